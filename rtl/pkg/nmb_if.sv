@@ -1,0 +1,182 @@
+// Unit interfaces
+
+// verilator lint_off DECLFILENAME
+// The interfaces share one file so that every unit sees one definition.
+
+// Group to collars, registered at the group output and at each collar input
+interface nmb_tbus_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic                valid;
+  logic [COLLAR_W-1:0] target;
+  top_e                op;
+  maddr_t              addr;
+  desc_t               desc;
+  tag_t                tag;
+
+  modport group(output valid, target, op, addr, desc, tag);
+  modport collar(input valid, target, op, addr, desc, tag);
+endinterface
+
+// Collar to group, OR-combined, so an idle collar drives zeros
+interface nmb_rbus_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic                valid;
+  logic [COLLAR_W-1:0] source;
+  rkind_e              kind;
+  logic                fail;
+  word_t               map;
+  tag_t                tag;
+
+  modport collar(output valid, source, kind, fail, map, tag);
+  modport group(input valid, source, kind, fail, map, tag);
+endinterface
+
+// Engine to fail log and analysis, one fail per cycle, no backpressure
+interface nmb_fail_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic  valid;
+  fail_t fail;
+  logic  clear;
+
+  modport engine(output valid, fail, clear);
+  modport log(input valid, fail, clear);
+endinterface
+
+// Fail log read-out
+interface nmb_diag_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic                   req_valid;
+  diag_req_t              req;
+  logic                   req_ready;
+  logic                   rsp_valid;
+  diag_rsp_t              rsp;
+  logic [COLLARS_PER_GROUP-1:0] overflow;
+  logic [COLLARS_PER_GROUP-1:0][JOB_FAILS_W-1:0] fails;
+
+  modport reader(output req_valid, req, input req_ready, rsp_valid, rsp, overflow, fails);
+  modport log(input req_valid, req, output req_ready, rsp_valid, rsp, overflow, fails);
+endinterface
+
+// Link node to group controller
+interface nmb_job_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic      job_valid;
+  job_t      job;
+  logic      job_ready;
+
+  logic      res_valid;
+  jres_t     res;
+  logic      res_ready;
+
+  logic      dreq_valid;
+  diag_req_t dreq;
+  logic      dreq_ready;
+
+  logic      drsp_valid;
+  diag_rsp_t drsp;
+  logic      drsp_ready;
+
+  logic      ucode_valid;
+  ucode_wr_t ucode;
+
+  logic      stop;
+  logic      idle;
+
+  modport node(
+      output job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode, stop,
+      input job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, idle
+  );
+  modport group(
+      input job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode, stop,
+      output job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, idle
+  );
+endinterface
+
+// Scheduler to the central link endpoint
+interface nmb_ring_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic                  dn_valid;
+  logic [GROUP_W-1:0]    dn_group;
+  dn_kind_e              dn_kind;
+  logic [DN_W-1:0]       dn_payload;
+  logic [NUM_GROUPS-1:0] dn_ready;
+
+  logic                  up_valid;
+  logic [GROUP_W-1:0]    up_group;
+  up_kind_e              up_kind;
+  logic [UP_W-1:0]       up_payload;
+  logic                  up_ready;
+
+  logic [NUM_GROUPS-1:0] stop;
+  logic [NUM_GROUPS-1:0] idle;
+  logic [NUM_GROUPS-1:0] unreachable;
+
+  modport sched(
+      output dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop,
+      input dn_ready, up_valid, up_group, up_kind, up_payload, idle, unreachable
+  );
+  modport link(
+      input dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop,
+      output dn_ready, up_valid, up_group, up_kind, up_payload, idle, unreachable
+  );
+endinterface
+
+// Host command queue and result FIFO to the scheduler
+interface nmb_cmd_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic          cmd_valid;
+  logic [63:0]   cmd;
+  logic          cmd_ready;
+
+  logic          abort;
+  logic          status_req;
+
+  logic          res_valid;
+  logic [63:0]   res;
+  logic          res_ready;
+
+  sched_status_t status;
+
+  modport host(
+      output cmd_valid, cmd, abort, status_req, res_ready,
+      input cmd_ready, res_valid, res, status
+  );
+  modport sched(
+      input cmd_valid, cmd, abort, status_req, res_ready,
+      output cmd_ready, res_valid, res, status
+  );
+endinterface
+
+// Configuration registers, written by APB or by CONFIG commands
+interface nmb_reg_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic               wr_valid;
+  logic [PADDR_W-1:0] wr_addr;
+  logic [31:0]        wr_data;
+  logic               wr_error;
+
+  logic               rd_valid;
+  logic [PADDR_W-1:0] rd_addr;
+  logic [31:0]        rd_data;
+  logic               rd_error;
+
+  modport host(output wr_valid, wr_addr, wr_data, rd_valid, rd_addr, input wr_error, rd_data, rd_error);
+  modport sched(input wr_valid, wr_addr, wr_data, rd_valid, rd_addr, output wr_error, rd_data, rd_error);
+endinterface
+// verilator lint_on DECLFILENAME

@@ -1,0 +1,366 @@
+// Shared definitions
+
+package nmb_pkg;
+
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+
+  // Index widths
+  localparam int unsigned COLLAR_W = (COLLARS_PER_GROUP > 1) ? $clog2(COLLARS_PER_GROUP) : 1;
+  localparam int unsigned GROUP_W  = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned MEM_W    = $clog2(NUM_MEMS);
+  localparam int unsigned BIT_W    = $clog2(MAX_WIDTH);
+  localparam int unsigned RADDR_W  = BANK_W + ROW_W;
+
+  // Field widths
+  localparam int unsigned BG_W        = 4;
+  localparam int unsigned ELEM_W      = 5;
+  localparam int unsigned OPIDX_W     = 2;
+  localparam int unsigned EPOCH_W     = 2;
+  localparam int unsigned UCODE_DEPTH = 32;
+  localparam int unsigned UCODE_AW    = 5;
+  localparam int unsigned PAUSE_W     = 24;
+  localparam int unsigned WEIGHT_W    = 4;
+  localparam int unsigned BUDGET_W    = 8;
+  localparam int unsigned JOB_FAILS_W = 16;
+
+  // Fail log
+  localparam int unsigned LOG_DEPTH   = 64;
+  localparam int unsigned LOG_AW      = 6;
+  localparam int unsigned LOG_COUNT_W = 8;
+
+  // Host queues
+  localparam int unsigned CMD_DEPTH = 8;
+  localparam int unsigned RES_DEPTH = 32;
+
+  // Defaults
+  localparam int unsigned DEFAULT_BUDGET = 24;
+  localparam int unsigned DEFAULT_PAUSE  = 2_000_000;
+
+  // Collar enter wait before a refusal, in cycles
+  localparam int unsigned ENTER_WAIT = 16;
+
+  // Data words and addresses
+  typedef logic [MAX_WIDTH-1:0] word_t;
+
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  col;
+  } maddr_t;
+
+  // ---------------------------------------------------------------------------
+  // March instruction
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ORD_UP     = 2'd0,
+    ORD_DOWN   = 2'd1,
+    ORD_EITHER = 2'd2
+  } order_e;
+
+  typedef enum logic [1:0] {
+    PAT_SOLID   = 2'd0,
+    PAT_CHECKER = 2'd1,
+    PAT_ROW     = 2'd2,
+    PAT_COL     = 2'd3
+  } pattern_e;
+
+  typedef struct packed {
+    logic write;
+    logic polarity;
+  } mop_t;
+
+  // ops[0] is applied first, op_count holds the operation count minus one
+  typedef struct packed {
+    logic           last;
+    logic           pause;
+    order_e         order;
+    logic           col_fast;
+    logic           complement;
+    pattern_e       pattern;
+    logic [1:0]     op_count;
+    mop_t [3:0]     ops;
+  } instr_t;
+
+  localparam int unsigned INSTR_W = $bits(instr_t);
+
+  typedef enum logic [1:0] {
+    ALG_MARCH_C     = 2'd0,
+    ALG_MARCH_9N    = 2'd1,
+    ALG_TRANSPARENT = 2'd2,
+    ALG_USER        = 2'd3
+  } alg_e;
+
+  // ---------------------------------------------------------------------------
+  // Group to collar forward bus
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    TOP_IDLE   = 3'd0,
+    TOP_READ   = 3'd1,
+    TOP_WRITE  = 3'd2,
+    TOP_SAVE   = 3'd3,
+    TOP_CHECK  = 3'd4,
+    TOP_STATUS = 3'd5,
+    TOP_ENTER  = 3'd6,
+    TOP_EXIT   = 3'd7
+  } top_e;
+
+  typedef struct packed {
+    pattern_e          pattern;
+    logic [BG_W-1:0]   bg;
+    logic              polarity;
+    logic              transparent;
+  } desc_t;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [ELEM_W-1:0]  element;
+    logic [BG_W-1:0]    bg;
+    logic [OPIDX_W-1:0] op_index;
+    maddr_t             addr;
+  } tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Collar to group return bus
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    RK_READ   = 3'd0,
+    RK_SAVED  = 3'd1,
+    RK_CHECK  = 3'd2,
+    RK_STATUS = 3'd3,
+    RK_GRANT  = 3'd4,
+    RK_REFUSE = 3'd5,
+    RK_EXITED = 3'd6
+  } rkind_e;
+
+  // Repair state of one memory, as held by its collar
+  typedef struct packed {
+    logic               used;
+    logic               defective;
+    logic [RADDR_W-1:0] row;
+  } spare_row_t;
+
+  typedef struct packed {
+    logic             used;
+    logic             defective;
+    logic [BIT_W-1:0] bit_index;
+  } spare_col_t;
+
+  typedef struct packed {
+    spare_row_t [SPARE_ROWS-1:0] rows;
+    spare_col_t [SPARE_COLS-1:0] cols;
+  } repair_t;
+
+  localparam int unsigned REPAIR_W = $bits(repair_t);
+
+  // ---------------------------------------------------------------------------
+  // Fail stream and log
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [COLLAR_W-1:0] collar;
+    maddr_t              addr;
+    word_t               map;
+    logic [ELEM_W-1:0]   element;
+    logic [BG_W-1:0]     bg;
+  } fail_t;
+
+  typedef struct packed {
+    logic [COLLAR_W-1:0]    collar;
+    maddr_t                 addr;
+    word_t                  map;
+    logic [LOG_COUNT_W-1:0] count;
+    logic [ELEM_W-1:0]      element;
+    logic [BG_W-1:0]        bg;
+  } log_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Jobs between the centre and a group
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [COLLAR_W-1:0] collar;
+    alg_e                alg;
+    logic [UCODE_AW-1:0] start;
+    logic [NUM_BG-1:0]   bg_mask;
+    logic [PAUSE_W-1:0]  pause;
+    logic                clear_log;
+  } job_t;
+
+  typedef enum logic [2:0] {
+    JR_PASS        = 3'd0,
+    JR_FAIL        = 3'd1,
+    JR_REFUSED     = 3'd2,
+    JR_ABORTED     = 3'd3,
+    JR_CHECK_ERROR = 3'd4,
+    JR_INVALID     = 3'd5
+  } jres_code_e;
+
+  typedef struct packed {
+    logic [COLLAR_W-1:0]    collar;
+    jres_code_e             code;
+    logic [JOB_FAILS_W-1:0] fails;
+    logic                   overflow;
+    repair_t                repair;
+  } jres_t;
+
+  typedef struct packed {
+    logic [COLLAR_W-1:0] collar;
+    logic [LOG_AW-1:0]   from;
+  } diag_req_t;
+
+  typedef struct packed {
+    logic              found;
+    logic [LOG_AW-1:0] index;
+    log_entry_t        entry;
+  } diag_rsp_t;
+
+  typedef struct packed {
+    logic [UCODE_AW-1:0] entry;
+    instr_t              instr;
+  } ucode_wr_t;
+
+  // Link message kinds and payloads
+  typedef enum logic [1:0] {
+    DN_JOB      = 2'd0,
+    DN_DIAG_REQ = 2'd1,
+    DN_UCODE    = 2'd2
+  } dn_kind_e;
+
+  typedef enum logic [1:0] {
+    UP_RESULT = 2'd0,
+    UP_DIAG   = 2'd1,
+    UP_EVENT  = 2'd2
+  } up_kind_e;
+
+  function automatic int unsigned max2(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  localparam int unsigned DN_W = max2(max2($bits(job_t), $bits(diag_req_t)), $bits(ucode_wr_t));
+  localparam int unsigned UP_W = max2($bits(jres_t), $bits(diag_rsp_t));
+
+  // ---------------------------------------------------------------------------
+  // Command words
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    OP_RUN          = 4'h1,
+    OP_DIAG         = 4'h2,
+    OP_ANALYZE      = 4'h3,
+    OP_REPAIR_SOFT  = 4'h4,
+    OP_FUSE_PROGRAM = 4'h5,
+    OP_FUSE_LOAD    = 4'h6,
+    OP_INFIELD      = 4'h7,
+    OP_STATUS       = 4'h8,
+    OP_ABORT        = 4'h9,
+    OP_CONFIG       = 4'hA
+  } opcode_e;
+
+  // Command word fields, bit positions
+  localparam int unsigned CF_OP_LSB      = 60;
+  localparam int unsigned CF_BY_MEM      = 59;
+  localparam int unsigned CF_ALG_LSB     = 57;
+  localparam int unsigned CF_START_LSB   = 52;
+  localparam int unsigned CF_BG_ALL      = 51;
+  localparam int unsigned CF_BG_LSB      = 42;
+  localparam int unsigned CF_WINDOW_LSB  = 42;
+  localparam int unsigned CF_GROUPS_LSB  = 34;
+  localparam int unsigned CF_MEM_LSB     = 34;
+  localparam int unsigned CF_BUDGET_LSB  = 26;
+  localparam int unsigned CF_PAUSE_LSB   = 2;
+  localparam int unsigned CF_PERIOD_LSB  = 2;
+  localparam int unsigned CF_REG_LSB     = 48;
+  localparam int unsigned CF_DATA_LSB    = 0;
+
+  typedef enum logic [3:0] {
+    RC_OK            = 4'h0,
+    RC_FAIL          = 4'h1,
+    RC_INVALID       = 4'h2,
+    RC_BUSY          = 4'h3,
+    RC_OVER_BUDGET   = 4'h4,
+    RC_NOT_TESTED    = 4'h5,
+    RC_ABORTED       = 4'h6,
+    RC_NOT_AVAILABLE = 4'h7,
+    RC_FUSE_ERROR    = 4'h8
+  } rcode_e;
+
+  // Result record kinds in bits 63:60
+  typedef enum logic [3:0] {
+    REC_EMPTY      = 4'h0,
+    REC_COMPLETION = 4'h1,
+    REC_DIAG_ENTRY = 4'h2,
+    REC_DIAG_MAP   = 4'h3,
+    REC_VERDICT    = 4'h4,
+    REC_EVENT      = 4'h5
+  } rec_kind_e;
+
+  localparam int unsigned MAP_CHUNK_W = 48;
+  localparam int unsigned MAP_CHUNKS  = (MAX_WIDTH + MAP_CHUNK_W - 1) / MAP_CHUNK_W;
+
+  // ---------------------------------------------------------------------------
+  // Register map, byte addresses
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned PADDR_W = 12;
+
+  localparam logic [PADDR_W-1:0] REG_ID          = 12'h000;
+  localparam logic [PADDR_W-1:0] REG_BUILD       = 12'h004;
+  localparam logic [PADDR_W-1:0] REG_CMD_LO      = 12'h008;
+  localparam logic [PADDR_W-1:0] REG_CMD_HI      = 12'h00C;
+  localparam logic [PADDR_W-1:0] REG_RES_LO      = 12'h010;
+  localparam logic [PADDR_W-1:0] REG_RES_HI      = 12'h014;
+  localparam logic [PADDR_W-1:0] REG_STATUS      = 12'h018;
+  localparam logic [PADDR_W-1:0] REG_IRQ_STATUS  = 12'h01C;
+  localparam logic [PADDR_W-1:0] REG_IRQ_ENABLE  = 12'h020;
+  localparam logic [PADDR_W-1:0] REG_BUDGET      = 12'h024;
+  localparam logic [PADDR_W-1:0] REG_PAUSE       = 12'h028;
+  localparam logic [PADDR_W-1:0] REG_WATCHDOG    = 12'h02C;
+  localparam logic [PADDR_W-1:0] REG_FUSE_PROG   = 12'h030;
+  localparam logic [PADDR_W-1:0] REG_FUSE_SENSE  = 12'h034;
+  localparam logic [PADDR_W-1:0] REG_FUSE_RETRY  = 12'h038;
+  localparam logic [PADDR_W-1:0] REG_FAULT       = 12'h03C;
+  localparam logic [PADDR_W-1:0] REG_WEIGHT_BASE = 12'h100;
+  localparam logic [PADDR_W-1:0] REG_RESULT_BASE = 12'h200;
+  localparam logic [PADDR_W-1:0] REG_UCODE_BASE  = 12'h400;
+
+  localparam logic [31:0] ID_VALUE = 32'h4E4D_4231;
+
+  // Configuration registers held by the scheduler start here
+  localparam logic [PADDR_W-1:0] REG_CFG_FIRST = REG_BUDGET;
+
+  // ---------------------------------------------------------------------------
+  // Faults
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    FAULT_NONE          = 4'h0,
+    FAULT_LOCKSTEP_ENG  = 4'h1,
+    FAULT_LOCKSTEP_SCHD = 4'h2,
+    FAULT_CHECK_MISSED  = 4'h3,
+    FAULT_WATCHDOG      = 4'h4,
+    FAULT_MEMORY        = 4'h5
+  } fault_e;
+
+  // ---------------------------------------------------------------------------
+  // Scheduler status seen by the host
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  busy;
+    logic                  infield;
+    opcode_e               opcode;
+    logic [NUM_GROUPS-1:0] unreachable;
+  } sched_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Fuse array
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned FUSE_AW = 8;
+  localparam int unsigned FUSE_DW = 16;
+
+endpackage
