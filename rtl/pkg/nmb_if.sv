@@ -140,7 +140,9 @@ interface nmb_cmd_if;
 
   logic          cmd_valid;
   logic [63:0]   cmd;
+  logic          cmd_killed;
   logic          cmd_ready;
+  logic [3:0]    cmd_level;
 
   logic          abort;
   logic          status_req;
@@ -148,15 +150,19 @@ interface nmb_cmd_if;
   logic          res_valid;
   logic [63:0]   res;
   logic          res_ready;
+  logic [5:0]    res_level;
 
+  logic          jtag_overflow;
   sched_status_t status;
 
   modport host(
-      output cmd_valid, cmd, abort, status_req, res_ready,
+      output cmd_valid, cmd, cmd_killed, cmd_level, abort, status_req, res_ready, res_level,
+      jtag_overflow,
       input cmd_ready, res_valid, res, status
   );
   modport sched(
-      input cmd_valid, cmd, abort, status_req, res_ready,
+      input cmd_valid, cmd, cmd_killed, cmd_level, abort, status_req, res_ready, res_level,
+      jtag_overflow,
       output cmd_ready, res_valid, res, status
   );
 endinterface

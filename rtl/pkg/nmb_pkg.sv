@@ -345,6 +345,46 @@ package nmb_pkg;
     FAULT_MEMORY        = 4'h5
   } fault_e;
 
+  // Per-memory outcome in the result table
+  typedef enum logic [3:0] {
+    MO_NONE        = 4'h0,
+    MO_PASS        = 4'h1,
+    MO_FAIL        = 4'h2,
+    MO_NOT_TESTED  = 4'h3,
+    MO_OVER_BUDGET = 4'h4,
+    MO_ABORTED     = 4'h5
+  } outcome_e;
+
+  // Refused jobs are dispatched again at most this often
+  localparam int unsigned BUSY_RETRIES = 2;
+
+  // A stopped group's weight is held at most this long without its idle line
+  localparam int unsigned STOP_BOUND = 1024;
+
+  // Status word, shared by the STATUS register, the STATUS record and the JTAG status register
+  typedef struct packed {
+    logic [3:0] cmd_level;
+    logic [5:0] res_level;
+    logic       busy;
+    logic       infield;
+    logic       repair_ready;
+    logic       repair_error;
+    logic       fault;
+    logic [3:0] fault_code;
+    logic       jtag_overflow;
+    logic [3:0] opcode;
+    logic [7:0] unreachable;
+  } status_word_t;
+
+  // JTAG
+  localparam int unsigned IR_W = 4;
+  localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;
+  localparam logic [IR_W-1:0] IR_CMD    = 4'h8;
+  localparam logic [IR_W-1:0] IR_RESULT = 4'h9;
+  localparam logic [IR_W-1:0] IR_STATUS = 4'hA;
+  localparam logic [IR_W-1:0] IR_BYPASS = 4'hF;
+  localparam logic [31:0] IDCODE_VALUE = 32'h14E4_D001;
+
   // ---------------------------------------------------------------------------
   // Scheduler status seen by the host
   // ---------------------------------------------------------------------------
