@@ -1,0 +1,90 @@
+# Neapolis-MBIST
+
+BUILD_DIR ?= build
+BUILDS    := small large
+SEED      ?= 1
+SLANG_WAIVERS ?=
+
+include tools/tools.mk
+
+.PHONY: all lint test elab model mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# Collect test registrations
+TESTS :=
+include $(sort $(wildcard dv/*/*/test.mk dv/*/test.mk))
+-include model/model.mk
+
+# Lint each build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%: rtl/%.f
+	@echo "lint: $* build, Verilator"
+	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f --top-module nmb_top
+	@echo "lint: $* build, slang"
+	slang --quiet -Werror $(SLANG_WAIVERS) -f rtl/$*.f --top nmb_top
+
+# Elaborate each build in synthesis, refusing latches, loops and bad nets
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%: rtl/%.f
+	@echo "elab: $* build"
+	@mkdir -p $(BUILD_DIR)/elab-$*
+	$(call ELAB_CMD,rtl/$*.f,nmb_top,$(BUILD_DIR)/elab-$*)
+
+# Run every registered test in the simulator and in Verilator
+test: $(addprefix test-,$(TESTS))
+	@echo "test: all $(words $(TESTS)) tests passed"
+
+# Test rule template: $(1) is the test name
+define TEST_RULE
+.PHONY: test-$(1) sim-$(1) vl-$(1)
+test-$(1): sim-$(1) vl-$(1)
+	@if [ ! -e $(BUILD_DIR)/$(1)/sim.failed ] && [ ! -e $(BUILD_DIR)/$(1)/vl.failed ]; then \
+	  touch $(BUILD_DIR)/$(1)/PASSED; else rm -f $(BUILD_DIR)/$(1)/PASSED; fi
+
+sim-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/sim.failed
+	@for seed in $$(or $$($(1)_SEEDS),$(SEED)); do \
+	  echo "test $(1): simulator, seed $$$$seed"; \
+	  $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$$$seed,$$($(1)_ARGS),$(BUILD_DIR)/$(1)) \
+	    > $(BUILD_DIR)/$(1)/sim_$$$$seed.log 2>&1; \
+	  status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$$$seed.log; \
+	  if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/sim_$$$$seed.log; then \
+	    echo "test $(1): FAILED in the simulator, seed $$$$seed (log $(BUILD_DIR)/$(1)/sim_$$$$seed.log)"; \
+	    touch $(BUILD_DIR)/$(1)/sim.failed; \
+	    $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi; \
+	done
+
+vl-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)/vl
+	@rm -f $(BUILD_DIR)/$(1)/vl.failed
+	@echo "test $(1): Verilator build"
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) -j 0 \
+	  --top-module $$($(1)_TOP) -Mdir $(BUILD_DIR)/$(1)/vl -o sim \
+	  $$(if $$($(1)_BUILD),-f rtl/$$($(1)_BUILD).f) -f $$($(1)_FILES) \
+	  > $(BUILD_DIR)/$(1)/vl_build.log 2>&1 || { tail -n 20 $(BUILD_DIR)/$(1)/vl_build.log; \
+	  echo "test $(1): Verilator build FAILED"; touch $(BUILD_DIR)/$(1)/vl.failed; \
+	  $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)"; exit 0,exit 1); }
+	@for seed in $$(or $$($(1)_SEEDS),$(SEED)); do \
+	  echo "test $(1): Verilator, seed $$$$seed"; \
+	  $(BUILD_DIR)/$(1)/vl/sim +verilator+seed+$$$$seed +verilator+rand+reset+2 $$($(1)_ARGS) \
+	    > $(BUILD_DIR)/$(1)/vl_$$$$seed.log 2>&1; \
+	  status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/vl_$$$$seed.log; \
+	  if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/vl_$$$$seed.log; then \
+	    echo "test $(1): FAILED in Verilator, seed $$$$seed (log $(BUILD_DIR)/$(1)/vl_$$$$seed.log)"; \
+	    touch $(BUILD_DIR)/$(1)/vl.failed; \
+	    $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi; \
+	done
+endef
+
+$(foreach t,$(TESTS),$(eval $(call TEST_RULE,$(t))))
+
+# Run the mutants of every unit whose own tests pass
+mutants: test
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build-dir $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""RTL mutant draw and run."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+# Unit of each RTL file prefix and the test that owns it
+UNITS = {
+    "nmb_agen": ("march", "march"),
+    "nmb_march": ("march", "march"),
+    "nmb_collar": ("collar", "collar"),
+    "nmb_dgen": ("collar", "collar"),
+    "nmb_diag": ("diag", "diag"),
+    "nmb_rbus_merge": ("group", "group"),
+    "nmb_group": ("group", "group"),
+    "nmb_link": ("link", "link"),
+    "nmb_host": ("host", "host"),
+    "nmb_sched": ("sched", "sched"),
+}
+
+# Fixed operator list: (name, class, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", "control", r"==", "!="),
+    ("ne-to-eq", "control", r"!=", "=="),
+    ("and-to-or", "control", r"&&", "||"),
+    ("or-to-and", "control", r"\|\|", "&&"),
+    ("true-to-false", "control", r"1'b1", "1'b0"),
+    ("false-to-true", "control", r"1'b0", "1'b1"),
+    ("lt-to-le", "control", r" < ", " <= "),
+    ("gt-to-ge", "control", r" > ", " >= "),
+    ("drop-not", "control", r"!(?!=)", ""),
+    ("xor-to-or", "data", r"\^", "|"),
+    ("plus-to-minus", "data", r" \+ ", " - "),
+    ("minus-to-plus", "data", r" - ", " + "),
+    ("bitand-to-bitor", "data", r"(?<![&])&(?![&])", "|"),
+    ("bitor-to-bitand", "data", r"(?<![|])\|(?![|])", "&"),
+    ("drop-invert", "data", r"~", ""),
+    ("ones-to-zeros", "data", r"'1", "'0"),
+]
+
+CONTROL_HINT = re.compile(
+    r"\b(if|case|valid|ready|state|busy|grant|stop|full|empty|last|done|count)\b|==|!=|&&|\|\|")
+SKIP_LINE = re.compile(
+    r"^\s*(//|module|endmodule|import|input|output|inout|logic|localparam|parameter|typedef|"
+    r"assert|assume|cover|property|end|begin|function|endfunction|genvar|for\b|\)|\()")
+
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for prefix, unit in UNITS.items():
+        if name.startswith(prefix):
+            return unit
+    return None
+
+
+def candidates(root):
+    rows = []
+    for folder, _, files in os.walk(os.path.join(root, "rtl")):
+        for name in sorted(files):
+            path = os.path.relpath(os.path.join(folder, name), root)
+            unit = unit_of(path)
+            if unit is None or not name.endswith(".sv"):
+                continue
+            with open(os.path.join(root, path)) as handle:
+                for number, text in enumerate(handle, 1):
+                    code = text.split("//")[0].rstrip()
+                    if not code or SKIP_LINE.match(code):
+                        continue
+                    kind = "control" if CONTROL_HINT.search(code) else "data"
+                    ops = [op for op in OPERATORS if op[1] == kind and re.search(op[2], code)]
+                    if ops:
+                        rows.append((path, number, kind, unit, code, ops))
+    return rows
+
+
+def shuf(lines, count, seed):
+    # Draw with shuf and a fixed random source so that the draw can be repeated
+    source = f"/tmp/mutant-seed-{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def draw(args):
+    rows = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates(args.root) if (c[0], str(c[1])) not in taken]
+    if args.units:
+        pool = [c for c in pool if c[3] in args.units.split(",")]
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        keyed = {f"{c[0]}:{c[1]}": c for c in pool if c[2] == kind}
+        for key in shuf(sorted(keyed), count, args.seed):
+            path, number, _, unit, code, ops = keyed[key]
+            name, _, pattern, replacement = ops[number % len(ops)]
+            mutated = re.sub(pattern, replacement, code, count=1)
+            rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "class": kind,
+                         "operator": name, "old": code.strip(), "new": mutated.strip(),
+                         "test": UNITS_TEST[unit]})
+            next_id += 1
+    with open(args.table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"mutants: table holds {len(rows)} rows")
+
+
+UNITS_TEST = {unit: test for unit, test in UNITS.values()}
+
+
+def copy_tree(root, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    ignore = shutil.ignore_patterns("build", ".git")
+    shutil.copytree(root, target, ignore=ignore)
+
+
+def run(args):
+    with open(args.table) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    if not rows:
+        print("mutants: the table is empty")
+        return 1
+    killed, survived, skipped, broken = [], [], [], []
+    for row in rows:
+        test = row["test"]
+        marker = os.path.join(args.build_dir, "..", test, "PASSED")
+        tag = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']})"
+        if not os.path.exists(marker):
+            print(f"{tag}: not run, the unit's own test {test} has not passed in this run")
+            skipped.append(row)
+            continue
+        work = os.path.join(args.build_dir, row["id"])
+        copy_tree(args.root, work)
+        path = os.path.join(work, row["file"])
+        with open(path) as handle:
+            lines = handle.readlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
+            print(f"{tag}: line no longer matches the table")
+            broken.append(row)
+            continue
+        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        build_check = subprocess.run(
+            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/small.f",
+             "--top-module", "nmb_top"], cwd=work, capture_output=True, text=True)
+        if build_check.returncode != 0:
+            print(f"{tag}: does not build")
+            broken.append(row)
+            continue
+        command = ["make", "-s", "-C", work, f"sim-{test}", "BUILD_DIR=build"]
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            print(f"{tag}: survived (wall-clock time-out is no kill)")
+            survived.append(row)
+            continue
+        if result.returncode == 0:
+            print(f"{tag}: survived")
+            survived.append(row)
+        else:
+            print(f"{tag}: killed by {test}")
+            killed.append(row)
+        shutil.rmtree(work, ignore_errors=True)
+    run_count = len(killed) + len(survived)
+    print(f"mutants: {len(killed)} killed, {len(survived)} survived, {len(broken)} not building,"
+          f" {len(skipped)} not run, of {len(rows)}")
+    for row in survived:
+        print(f"mutants: survivor {row['id']}: {row['file']}:{row['line']} {row['old']} -> {row['new']}")
+    if run_count == 0:
+        print("mutants: no mutant could run")
+        return 1
+    return 1 if survived or broken else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--table", required=True)
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", type=int, default=1)
+    p_draw.add_argument("--units", default="")
+    p_draw.add_argument("--root", default=".")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--table", required=True)
+    p_run.add_argument("--build-dir", required=True)
+    p_run.add_argument("--timeout", type=int, default=300)
+    p_run.add_argument("--root", default=".")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
