@@ -1,0 +1,398 @@
+// Group fail log
+
+module nmb_diag
+  import nmb_pkg::*;
+  import nmb_cfg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    nmb_fail_if.log fail_in,
+    nmb_diag_if.log diag,
+
+    output logic busy
+);
+
+  typedef struct packed {
+    logic [COLLAR_W-1:0] collar;
+    maddr_t              addr;
+  } key_t;
+
+  typedef struct packed {
+    word_t                  map;
+    logic [LOG_COUNT_W-1:0] count;
+    logic [ELEM_W-1:0]      element;
+    logic [BG_W-1:0]        bg;
+  } record_t;
+
+  localparam int unsigned RECORD_W = $bits(record_t);
+  localparam logic [LOG_AW:0] FULL_LEVEL = (LOG_AW + 1)'(LOG_DEPTH);
+  localparam logic [LOG_COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [JOB_FAILS_W-1:0] FAILS_MAX = '1;
+
+  typedef enum logic [2:0] {
+    RO_IDLE,
+    RO_SEARCH,
+    RO_READ,
+    RO_DATA,
+    RO_REPLY
+  } readout_e;
+
+  // Entry keys and bookkeeping
+  key_t [LOG_DEPTH-1:0] entry_key;
+  logic [LOG_DEPTH-1:0] entry_valid;
+  logic [LOG_AW:0] next_free;
+  logic log_full;
+  logic [COLLARS_PER_GROUP-1:0] overflow;
+  logic [COLLARS_PER_GROUP-1:0][JOB_FAILS_W-1:0] fails;
+
+  // Pipeline stages
+  logic s1_valid;
+  fail_t s1_fail;
+  key_t s1_key;
+  logic [LOG_DEPTH-1:0] s1_match;
+  logic s1_match_s2;
+  logic s1_match_s3;
+  logic [LOG_AW-1:0] s1_cam_index;
+
+  logic s2_valid;
+  fail_t s2_fail;
+  key_t s2_key;
+  logic s2_follow;
+  logic s2_hit;
+  logic s2_stored;
+  logic [LOG_AW-1:0] s2_index;
+  logic s2_final_stored;
+  logic s2_new;
+  logic [LOG_AW-1:0] s2_final_index;
+  logic s2_forward;
+  logic s2_reads_ram;
+
+  logic s3_valid;
+  fail_t s3_fail;
+  key_t s3_key;
+  logic s3_stored;
+  logic s3_new;
+  logic [LOG_AW-1:0] s3_index;
+  record_t s3_base;
+  record_t s3_record;
+
+  // Last RAM write, forwarded over the read-during-write edge
+  logic last_valid;
+  logic [LOG_AW-1:0] last_index;
+  record_t last_record;
+
+  // RAM ports
+  logic ram_wr_en;
+  logic ram_rd_en;
+  logic [LOG_AW-1:0] ram_rd_addr;
+  logic [RECORD_W-1:0] ram_rd_data;
+  record_t read_record;
+
+  // Read-out
+  readout_e ro_state;
+  diag_req_t ro_req;
+  logic [LOG_DEPTH-1:0] ro_match;
+  logic ro_search_found;
+  logic [LOG_AW-1:0] ro_search_index;
+  logic [LOG_AW-1:0] ro_index;
+  logic ro_issue;
+  record_t ro_record;
+  diag_rsp_t ro_rsp;
+
+  assign s1_key = '{collar: s1_fail.collar, addr: s1_fail.addr};
+  assign s2_key = '{collar: s2_fail.collar, addr: s2_fail.addr};
+  assign s3_key = '{collar: s3_fail.collar, addr: s3_fail.addr};
+  assign log_full = (next_free == FULL_LEVEL);
+  assign busy = fail_in.valid || s1_valid || s2_valid || s3_valid;
+
+  // Capture the fail in stage one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= fail_in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fail_in.valid) begin
+      s1_fail <= fail_in.fail;
+    end
+  end
+
+  // Compare with the stored and in-flight keys
+  always_comb begin
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      s1_match[i] = entry_valid[i] && (entry_key[i] == s1_key);
+    end
+  end
+
+  // Keys are unique, so the match vector is one-hot and an OR encoder is enough
+  always_comb begin
+    s1_cam_index = '0;
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      if (s1_match[i]) begin
+        s1_cam_index = s1_cam_index | LOG_AW'(i);
+      end
+    end
+  end
+
+  assign s1_match_s2 = s2_valid && (s2_key == s1_key);
+  assign s1_match_s3 = s3_valid && (s3_key == s1_key);
+
+  // Register stage two. A key that matches stage two follows that fail, whose
+  // entry is known one cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid  <= 1'b0;
+      s2_follow <= 1'b0;
+      s2_hit    <= 1'b0;
+      s2_stored <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid && !fail_in.clear;
+      if (s1_valid) begin
+        s2_follow <= s1_match_s2;
+        s2_hit    <= s1_match_s3 || (|s1_match);
+        s2_stored <= s1_match_s3 ? s3_stored : 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_fail  <= s1_fail;
+      s2_index <= s1_match_s3 ? s3_index : s1_cam_index;
+    end
+  end
+
+  // Find the entry or allocate the next free one
+  always_comb begin
+    s2_final_index  = s2_index;
+    s2_final_stored = s2_stored;
+    s2_new          = 1'b0;
+    if (s2_follow) begin
+      s2_final_index  = s3_index;
+      s2_final_stored = s3_stored;
+    end else if (!s2_hit) begin
+      s2_final_index  = next_free[LOG_AW-1:0];
+      s2_final_stored = !log_full;
+      s2_new          = !log_full;
+    end
+  end
+
+  assign s2_forward   = s3_valid && s3_stored && (s3_index == s2_final_index);
+  assign s2_reads_ram = s2_valid && s2_final_stored && !s2_new && !s2_forward;
+
+  // Count the fail and flag an overflow
+  always_ff @(posedge clk) begin
+    if (!rst_n || fail_in.clear) begin
+      next_free <= '0;
+      overflow  <= '0;
+      fails     <= '0;
+    end else if (s2_valid) begin
+      if (s2_new) begin
+        next_free <= next_free + 1'b1;
+      end
+      if (!s2_final_stored) begin
+        overflow[s2_fail.collar] <= 1'b1;
+      end
+      if (fails[s2_fail.collar] != FAILS_MAX) begin
+        fails[s2_fail.collar] <= fails[s2_fail.collar] + 1'b1;
+      end
+    end
+  end
+
+  // Register stage three
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid  <= 1'b0;
+      s3_stored <= 1'b0;
+      s3_new    <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid && !fail_in.clear;
+      if (s2_valid) begin
+        s3_stored <= s2_final_stored;
+        s3_new    <= s2_new;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_fail  <= s2_fail;
+      s3_index <= s2_final_index;
+    end
+  end
+
+  // Merge into the entry
+  assign read_record = record_t'(ram_rd_data);
+
+  always_comb begin
+    s3_base = read_record;
+    if (last_valid && (last_index == s3_index)) begin
+      s3_base = last_record;
+    end
+  end
+
+  always_comb begin
+    if (s3_new) begin
+      s3_record.map     = s3_fail.map;
+      s3_record.count   = LOG_COUNT_W'(1);
+      s3_record.element = s3_fail.element;
+      s3_record.bg      = s3_fail.bg;
+    end else begin
+      s3_record.map     = s3_base.map | s3_fail.map;
+      s3_record.count   = s3_base.count + LOG_COUNT_W'(s3_base.count != COUNT_MAX);
+      s3_record.element = s3_base.element;
+      s3_record.bg      = s3_base.bg;
+    end
+  end
+
+  assign ram_wr_en = s3_valid && s3_stored;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fail_in.clear) begin
+      last_valid <= 1'b0;
+    end else begin
+      last_valid <= ram_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_wr_en) begin
+      last_index  <= s3_index;
+      last_record <= s3_record;
+    end
+  end
+
+  // Validate a new entry with its first RAM write
+  always_ff @(posedge clk) begin
+    if (!rst_n || fail_in.clear) begin
+      entry_valid <= '0;
+    end else if (ram_wr_en && s3_new) begin
+      entry_valid[s3_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_wr_en && s3_new) begin
+      entry_key[s3_index] <= s3_key;
+    end
+  end
+
+  // Fail maps, counts, elements and backgrounds
+  assign ro_issue = (ro_state == RO_READ) && !s2_reads_ram;
+  assign ram_rd_en = s2_reads_ram || ro_issue;
+  assign ram_rd_addr = s2_reads_ram ? s2_final_index : ro_index;
+
+  nmb_ram_1r1w #(
+      .DEPTH(LOG_DEPTH),
+      .WIDTH(RECORD_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(s3_index),
+      .wr_data(s3_record),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // Find the first entry of the collar at or above the start index
+  always_comb begin
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      ro_match[i] = entry_valid[i] && (entry_key[i].collar == ro_req.collar) &&
+          (LOG_AW'(i) >= ro_req.from);
+    end
+  end
+
+  always_comb begin
+    ro_search_found = 1'b0;
+    ro_search_index = '0;
+    for (int i = LOG_DEPTH - 1; i >= 0; i--) begin
+      if (ro_match[i]) begin
+        ro_search_found = 1'b1;
+        ro_search_index = LOG_AW'(i);
+      end
+    end
+  end
+
+  // Sequence the read-out. The fail pipeline keeps the RAM read port when both
+  // want it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ro_state <= RO_IDLE;
+    end else begin
+      case (ro_state)
+        RO_IDLE: begin
+          if (diag.req_valid) begin
+            ro_state <= RO_SEARCH;
+          end
+        end
+        RO_SEARCH: begin
+          ro_state <= (ro_search_found && !fail_in.clear) ? RO_READ : RO_REPLY;
+        end
+        RO_READ: begin
+          if (fail_in.clear) begin
+            ro_state <= RO_REPLY;
+          end else if (ro_issue) begin
+            ro_state <= RO_DATA;
+          end
+        end
+        RO_DATA: begin
+          ro_state <= RO_REPLY;
+        end
+        default: begin
+          ro_state <= RO_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ro_state == RO_IDLE && diag.req_valid) begin
+      ro_req <= diag.req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ro_state == RO_SEARCH) begin
+      ro_index <= ro_search_index;
+    end
+  end
+
+  always_comb begin
+    ro_record = read_record;
+    if (last_valid && (last_index == ro_index)) begin
+      ro_record = last_record;
+    end
+  end
+
+  // Build the answer, emptied by a clear that comes before it is presented
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ro_rsp <= '0;
+    end else if (ro_state != RO_IDLE && ro_state != RO_REPLY && fail_in.clear) begin
+      ro_rsp <= '0;
+    end else if (ro_state == RO_SEARCH && !ro_search_found) begin
+      ro_rsp <= '0;
+    end else if (ro_state == RO_DATA) begin
+      ro_rsp.found         <= 1'b1;
+      ro_rsp.index         <= ro_index;
+      ro_rsp.entry.collar  <= entry_key[ro_index].collar;
+      ro_rsp.entry.addr    <= entry_key[ro_index].addr;
+      ro_rsp.entry.map     <= ro_record.map;
+      ro_rsp.entry.count   <= ro_record.count;
+      ro_rsp.entry.element <= ro_record.element;
+      ro_rsp.entry.bg      <= ro_record.bg;
+    end
+  end
+
+  assign diag.req_ready = (ro_state == RO_IDLE);
+  assign diag.rsp_valid = (ro_state == RO_REPLY);
+  assign diag.rsp = ro_rsp;
+  assign diag.overflow = overflow;
+  assign diag.fails = fails;
+
+endmodule
