@@ -223,8 +223,10 @@ APB word is queued first. A push into a full queue is refused: APB answers
 ``pslverr``, and JTAG sets the sticky ``jtag_overflow`` status bit. The bit is
 cleared by writing 1 to bit 3 of ``IRQ_STATUS`` or by a TAP reset.
 
-Commands run one at a time in queue order. ABORT and STATUS bypass the queue and
-are accepted even when it is full:
+Commands run one at a time in queue order. ABORT and STATUS with every other
+bit clear bypass the queue and are accepted even when it is full. With any other
+bit set they are queued like any other command and complete with ``INVALID``.
+The bypass works as follows:
 
 - STATUS writes its completion record, which carries the status word, into the
   result FIFO without waiting for the running command.
@@ -289,8 +291,9 @@ A command completes with ``INVALID`` and has no other effect when:
 - RUN or ANALYZE selects no group, or sets a group bit at or above the group
   count while the mask is not 0xFF,
 - ``mem`` is at or above the memory count,
-- RUN has ``bg_all`` clear and a zero background mask, or selects a background
-  at or above ``NUM_BG``,
+- RUN has ``bg_all`` clear and a zero background mask, or sets a bit of the
+  background mask at or above ``NUM_BG`` (also when ``bg_all`` is set, which
+  otherwise makes the mask a don't-care),
 - RUN with alg 3 starts at an entry that was never written, or no entry from
   ``start`` to entry 31 has the last flag, or an entry between ``start`` and
   the first last flag was never written,
@@ -489,7 +492,8 @@ Bits    Field
 ======= =============================================
 
 DIAG payload (code ``OK``, or ``NOT_TESTED`` when the group is unreachable,
-``ABORTED`` after ABORT):
+``ABORTED`` after ABORT). The overflow flag and the fail count are the log's, so
+they describe the memory's last test since its group's log was cleared:
 
 ======= =============================================
 Bits    Field
@@ -598,7 +602,8 @@ clear it. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 
 The reset weight of a memory is ``min(15, 1 + floor(words x width / 2^18))``.
 A weight change takes effect for jobs dispatched after it. The registers from
-``0x024`` up can also be written by a CONFIG command. When an APB write and a
+``0x024`` up, except ``RESULT``, can also be written by a CONFIG command, so
+a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched fault. When an APB write and a
 CONFIG command write one register in the same cycle, the CONFIG value is kept.
 
 Memory outcomes in ``RESULT``: 0 none, 1 pass, 2 fail, 3 not tested, 4 over

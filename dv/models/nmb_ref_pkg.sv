@@ -1,0 +1,1233 @@
+// Transaction-level reference model
+
+package nmb_ref_pkg;
+
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_fault_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Faulty memory
+  // ---------------------------------------------------------------------------
+
+  // Applies the fault rules of the SRAM model in code of its own. Faults are
+  // indexed by address here and scanned as a list there, and the models
+  // self-test compares the two on random traffic.
+  class ref_memory;
+    mem_geom_t             geom;
+    word_t                 mask;
+    repair_port_t          repair;
+
+    protected int unsigned span;
+    protected int unsigned mux;
+    protected word_t       data                          [];
+    protected word_t       row_spare_data                [];
+    protected bit          col_spare_data                [];
+    protected word_t       stuck_ones[int unsigned];
+    protected word_t       stuck_zeros[int unsigned];
+    protected word_t       no_rise[int unsigned];
+    protected word_t       no_fall[int unsigned];
+    protected fault_t      decoders[int unsigned];
+    protected fault_t      edge_couplings                [$ ];
+    protected bit          aggressor_words[int unsigned];
+    protected fault_t      state_couplings               [$ ];
+    protected word_t       row_spare_ones[int unsigned];
+    protected word_t       row_spare_zeros[int unsigned];
+    protected bit          col_spare_stuck[int unsigned];
+    protected int unsigned fault_total;
+
+    function new(mem_geom_t shape);
+      geom           = shape;
+      mask           = width_mask(geom.width);
+      span           = address_span(geom);
+      mux            = 1 << geom.col_bits;
+      data           = new[span];
+      row_spare_data = new[SPARE_ROWS * mux];
+      col_spare_data = new[SPARE_COLS * span];
+      repair         = '0;
+      fault_total    = 0;
+      foreach (data[i]) data[i] = '0;
+      foreach (row_spare_data[i]) row_spare_data[i] = '0;
+      foreach (col_spare_data[i]) col_spare_data[i] = 1'b0;
+    endfunction
+
+    // Same seed convention as the SRAM model
+    function void fill(longint unsigned seed);
+      for (int unsigned address = 0; address < span; address++) begin
+        data[address] = init_word(seed, address, 0) & mask;
+      end
+      for (int unsigned index = 0; index < SPARE_ROWS * mux; index++) begin
+        row_spare_data[index] = init_word(seed, index, 1) & mask;
+      end
+      for (int unsigned index = 0; index < SPARE_COLS * span; index++) begin
+        word_t random_bits;
+        random_bits = init_word(seed, index, 2);
+        col_spare_data[index] = random_bits[0];
+      end
+      restore_static();
+    endfunction
+
+    function void set_repair(repair_port_t port);
+      repair = port;
+    endfunction
+
+    function bit inject(fault_t fault);
+      string problem;
+      problem = fault_problem(geom, fault);
+      if (problem != "") begin
+        $error("reference memory: fault refused (%s): %s", problem, fault_text(geom, fault));
+        return 1'b0;
+      end
+      fault_total++;
+      case (fault.kind)
+        FAULT_STUCK_AT: begin
+          if (!stuck_ones.exists(fault.address)) begin
+            stuck_ones[fault.address]  = '0;
+            stuck_zeros[fault.address] = '0;
+          end
+          stuck_ones[fault.address][fault.bit_index]  = fault.value;
+          stuck_zeros[fault.address][fault.bit_index] = ~fault.value;
+        end
+        FAULT_TRANSITION: begin
+          if (!no_rise.exists(fault.address)) begin
+            no_rise[fault.address] = '0;
+            no_fall[fault.address] = '0;
+          end
+          if (fault.rising) no_rise[fault.address][fault.bit_index] = 1'b1;
+          else no_fall[fault.address][fault.bit_index] = 1'b1;
+        end
+        FAULT_COUPLING_INVERT, FAULT_COUPLING_IDEMPOTENT: begin
+          edge_couplings.push_back(fault);
+          aggressor_words[fault.aggressor_address] = 1'b1;
+        end
+        FAULT_COUPLING_STATE: state_couplings.push_back(fault);
+        FAULT_SPARE_ROW_STUCK: begin
+          int unsigned index;
+          index = fault.spare * mux + fault.address;
+          if (!row_spare_ones.exists(index)) begin
+            row_spare_ones[index]  = '0;
+            row_spare_zeros[index] = '0;
+          end
+          row_spare_ones[index][fault.bit_index]  = fault.value;
+          row_spare_zeros[index][fault.bit_index] = ~fault.value;
+        end
+        FAULT_SPARE_COL_STUCK: col_spare_stuck[fault.spare*span+fault.address] = fault.value;
+        default: if (!decoders.exists(fault.address)) decoders[fault.address] = fault;
+      endcase
+      restore_static();
+      return 1'b1;
+    endfunction
+
+    function void clear_faults();
+      stuck_ones.delete();
+      stuck_zeros.delete();
+      no_rise.delete();
+      no_fall.delete();
+      decoders.delete();
+      edge_couplings.delete();
+      aggressor_words.delete();
+      state_couplings.delete();
+      row_spare_ones.delete();
+      row_spare_zeros.delete();
+      col_spare_stuck.delete();
+      fault_total = 0;
+    endfunction
+
+    function int unsigned fault_count();
+      return fault_total;
+    endfunction
+
+    function word_t read(int unsigned address);
+      addr_fields_t at;
+      word_t        word;
+      word_t        taken;
+      int           spare;
+      at    = split_address(geom, address);
+      spare = row_spare_of(at);
+      if (spare >= 0) word = row_spare_data[spare*mux+at.col];
+      else word = main_read(address);
+
+      // Overlay spare columns, lowest index first
+      taken = '0;
+      for (int s = 0; s < SPARE_COLS; s++) begin
+        int unsigned position;
+        if (!column_spare_on(s, position) || taken[position]) continue;
+        word[position]  = col_spare_data[s*span+address];
+        taken[position] = 1'b1;
+      end
+      return word & mask;
+    endfunction
+
+    function void write(int unsigned address, word_t value);
+      addr_fields_t at;
+      word_t        enable;
+      int           spare;
+      value  = value & mask;
+      enable = mask;
+
+      // Spare columns take their bit
+      for (int s = 0; s < SPARE_COLS; s++) begin
+        int unsigned position;
+        if (!column_spare_on(s, position)) continue;
+        col_spare_data[s*span+address] = value[position];
+        if (col_spare_stuck.exists(s * span + address))
+          col_spare_data[s*span+address] = col_spare_stuck[s*span+address];
+        enable[position] = 1'b0;
+      end
+
+      // Spare row or main array
+      at    = split_address(geom, address);
+      spare = row_spare_of(at);
+      if (spare >= 0) begin
+        int unsigned index;
+        index = spare * mux + at.col;
+        row_spare_data[index] = (row_spare_data[index] & ~enable) | (value & enable);
+        if (row_spare_ones.exists(index))
+          row_spare_data[index] =
+              (row_spare_data[index] | row_spare_ones[index]) & ~row_spare_zeros[index];
+      end else if (decoders.exists(address)) begin
+        case (decoders[address].kind)
+          FAULT_DECODER_REMAP: update(decoders[address].aggressor_address, value, enable);
+          FAULT_DECODER_MULTI: begin
+            update(address, value, enable);
+            update(decoders[address].aggressor_address, value, enable);
+          end
+          default: ;
+        endcase
+      end else begin
+        update(address, value, enable);
+      end
+      apply_state();
+    endfunction
+
+    protected function int row_spare_of(addr_fields_t at);
+      for (int s = 0; s < SPARE_ROWS; s++) begin
+        if (repair.row_en[s] === 1'b1 && repair.row_addr[s][RADDR_W-1-:BANK_W] == BANK_W'(at.bank) &&
+            repair.row_addr[s][ROW_W-1:0] == ROW_W'(at.row))
+          return s;
+      end
+      return -1;
+    endfunction
+
+    protected function bit column_spare_on(int s, output int unsigned position);
+      position = int'(repair.col_bit[s]);
+      return repair.col_en[s] === 1'b1 && position < geom.width;
+    endfunction
+
+    protected function word_t main_read(int unsigned address);
+      if (!decoders.exists(address)) return data[address];
+      case (decoders[address].kind)
+        FAULT_DECODER_REMAP: return data[decoders[address].aggressor_address];
+        FAULT_DECODER_MULTI: return data[address] & data[decoders[address].aggressor_address];
+        default:             return decoders[address].value ? '1 : '0;
+      endcase
+    endfunction
+
+    protected function word_t with_stuck(int unsigned address, word_t word);
+      if (!stuck_ones.exists(address)) return word;
+      return (word | stuck_ones[address]) & ~stuck_zeros[address];
+    endfunction
+
+    // Write one physical word: blocked transitions, stuck cells, then couplings
+    protected function void update(int unsigned address, word_t value, word_t enable);
+      word_t previous;
+      word_t next;
+      word_t changed;
+      previous = data[address];
+      next = (previous & ~enable) | (value & enable);
+      if (no_rise.exists(address))
+        next = (next & ~(no_rise[address] & ~previous)) | (no_fall[address] & previous);
+      next          = with_stuck(address, next);
+      data[address] = next;
+      changed       = previous ^ next;
+      if (changed == '0 || !aggressor_words.exists(address)) return;
+      foreach (edge_couplings[i]) begin
+        fault_t link;
+        link = edge_couplings[i];
+        if (link.aggressor_address != address || !changed[link.aggressor_bit] ||
+            next[link.aggressor_bit] != link.rising)
+          continue;
+        if (link.kind == FAULT_COUPLING_INVERT)
+          data[link.address][link.bit_index] = ~data[link.address][link.bit_index];
+        else data[link.address][link.bit_index] = link.value;
+        data[link.address] = with_stuck(link.address, data[link.address]);
+      end
+    endfunction
+
+    protected function void apply_state();
+      foreach (state_couplings[i]) begin
+        fault_t link;
+        link = state_couplings[i];
+        if (data[link.aggressor_address][link.aggressor_bit] != link.aggressor_value) continue;
+        data[link.address][link.bit_index] = link.value;
+        data[link.address] = with_stuck(link.address, data[link.address]);
+      end
+    endfunction
+
+    protected function void restore_static();
+      foreach (stuck_ones[address]) data[address] = with_stuck(address, data[address]);
+      foreach (row_spare_ones[index]) begin
+        row_spare_data[index] = (row_spare_data[index] | row_spare_ones[index]) &
+            ~row_spare_zeros[index];
+      end
+      foreach (col_spare_stuck[index]) col_spare_data[index] = col_spare_stuck[index];
+      apply_state();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Algorithms
+  // ---------------------------------------------------------------------------
+
+  typedef instr_t algorithm_t[$];
+
+  // Build an element from text such as "r0w1"
+  function automatic instr_t march_element(order_e order, string ops, pattern_e pattern = PAT_SOLID,
+                                           bit col_fast = 1'b0, bit complement = 1'b0);
+    instr_t element;
+    int     count;
+    element            = '0;
+    element.order      = order;
+    element.pattern    = pattern;
+    element.col_fast   = col_fast;
+    element.complement = complement;
+    count              = ops.len() / 2;
+    if (count < 1 || count > 4 || ops.len() != 2 * count)
+      $error("march element \"%s\" needs one to four operations", ops);
+    for (int j = 0; j < count && j < 4; j++) begin
+      element.ops[j].write    = (ops[2*j] == "w");
+      element.ops[j].polarity = (ops[2*j+1] == "1");
+    end
+    element.op_count = 2'(count - 1);
+    return element;
+  endfunction
+
+  function automatic instr_t pause_element();
+    instr_t element;
+    element       = '0;
+    element.pause = 1'b1;
+    return element;
+  endfunction
+
+  // ROM algorithms, solid pattern, row-fast, no complement
+  function automatic algorithm_t rom_algorithm(alg_e alg);
+    algorithm_t algorithm;
+    case (alg)
+      ALG_MARCH_C: begin
+        algorithm.push_back(march_element(ORD_UP, "w0"));
+        algorithm.push_back(march_element(ORD_UP, "r0w1"));
+        algorithm.push_back(march_element(ORD_UP, "r1w0"));
+        algorithm.push_back(march_element(ORD_DOWN, "r0w1"));
+        algorithm.push_back(march_element(ORD_DOWN, "r1w0"));
+        algorithm.push_back(march_element(ORD_UP, "r0"));
+      end
+      ALG_MARCH_9N: begin
+        algorithm.push_back(march_element(ORD_UP, "w0"));
+        algorithm.push_back(march_element(ORD_UP, "r0w1"));
+        algorithm.push_back(march_element(ORD_UP, "r1w0"));
+        algorithm.push_back(march_element(ORD_DOWN, "r0w1"));
+        algorithm.push_back(march_element(ORD_DOWN, "r1w0"));
+        algorithm.push_back(pause_element());
+        algorithm.push_back(march_element(ORD_UP, "r0w1"));
+        algorithm.push_back(pause_element());
+        algorithm.push_back(march_element(ORD_UP, "r1"));
+      end
+      ALG_TRANSPARENT: begin
+        algorithm.push_back(march_element(ORD_UP, "r0w1"));
+        algorithm.push_back(march_element(ORD_UP, "r1w0"));
+        algorithm.push_back(march_element(ORD_DOWN, "r0w1"));
+        algorithm.push_back(march_element(ORD_DOWN, "r1w0"));
+        algorithm.push_back(march_element(ORD_UP, "r0"));
+      end
+      default: ;
+    endcase
+    if (algorithm.size() > 0) algorithm[algorithm.size()-1].last = 1'b1;
+    return algorithm;
+  endfunction
+
+  // Microcode entry layout of the UCODE registers, bits 17:0
+  function automatic instr_t instr_from_bits(logic [31:0] bits);
+    instr_t element;
+    element.last       = bits[17];
+    element.pause      = bits[16];
+    element.order      = order_e'(bits[15:14]);
+    element.col_fast   = bits[13];
+    element.complement = bits[12];
+    element.pattern    = pattern_e'(bits[11:10]);
+    element.op_count   = bits[9:8];
+    for (int j = 0; j < 4; j++) begin
+      element.ops[j].write    = bits[2*j+1];
+      element.ops[j].polarity = bits[2*j];
+    end
+    return element;
+  endfunction
+
+  function automatic logic [31:0] instr_to_bits(instr_t element);
+    logic [31:0] bits;
+    bits        = '0;
+    bits[17]    = element.last;
+    bits[16]    = element.pause;
+    bits[15:14] = element.order;
+    bits[13]    = element.col_fast;
+    bits[12]    = element.complement;
+    bits[11:10] = element.pattern;
+    bits[9:8]   = element.op_count;
+    for (int j = 0; j < 4; j++) begin
+      bits[2*j+1] = element.ops[j].write;
+      bits[2*j]   = element.ops[j].polarity;
+    end
+    return bits;
+  endfunction
+
+  // A user algorithm runs from start to the first last flag. It comes back
+  // empty when undefined, with an unwritten entry on the way or no last flag.
+  function automatic algorithm_t user_algorithm(instr_t ucode[UCODE_DEPTH],
+                                                bit written[UCODE_DEPTH], int unsigned start);
+    algorithm_t algorithm;
+    algorithm_t none;
+    for (int unsigned entry = start; entry < UCODE_DEPTH; entry++) begin
+      if (!written[entry]) return none;
+      algorithm.push_back(ucode[entry]);
+      if (ucode[entry].last) return algorithm;
+    end
+    return none;
+  endfunction
+
+  function automatic int unsigned element_ops(instr_t element);
+    return element.pause ? 0 : int'(element.op_count) + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Address order and data
+  // ---------------------------------------------------------------------------
+
+  function automatic addr_fields_t element_address(mem_geom_t geom, instr_t element,
+                                                   int unsigned step);
+    int unsigned  words;
+    int unsigned  mux;
+    int unsigned  position;
+    int unsigned  index;
+    addr_fields_t at;
+    words    = word_count(geom);
+    mux      = 1 << geom.col_bits;
+    position = (element.order == ORD_DOWN) ? words - 1 - step : step;
+    if (element.complement) index = (position % 2 == 0) ? position / 2 : words - 1 - position / 2;
+    else index = position;
+    if (element.col_fast) begin
+      at.col  = index % mux;
+      at.row  = (index / mux) % geom.rows;
+      at.bank = index / (mux * geom.rows);
+    end else begin
+      at.row  = index % geom.rows;
+      at.col  = (index / geom.rows) % mux;
+      at.bank = index / (geom.rows * mux);
+    end
+    return at;
+  endfunction
+
+  function automatic word_t background_word(int unsigned bg, int unsigned width);
+    word_t word;
+    word = '0;
+    if (bg == 0) return word;
+    for (int unsigned i = 0; i < width && i < MAX_WIDTH; i++) word[i] = (i >> (bg - 1)) & 1;
+    return word;
+  endfunction
+
+  function automatic bit pattern_value(pattern_e pattern, addr_fields_t at);
+    case (pattern)
+      PAT_CHECKER: return (at.row & 1) ^ (at.col & 1);
+      PAT_ROW:     return at.row & 1;
+      PAT_COL:     return at.col & 1;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  function automatic word_t data_word(mem_geom_t geom, int unsigned bg, pattern_e pattern,
+                                      bit polarity, addr_fields_t at);
+    return (background_word(bg, geom.width) ^ {MAX_WIDTH{pattern_value(pattern, at) ^ polarity}}) &
+        width_mask(geom.width);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Operation stream of a job
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    REF_READ,
+    REF_WRITE,
+    REF_PAUSE
+  } ref_kind_e;
+
+  typedef struct {
+    ref_kind_e    kind;
+    int unsigned  address;
+    addr_fields_t at;
+    word_t        data;
+    int unsigned  element;
+    int unsigned  bg;
+    int unsigned  op_index;
+    int unsigned  cycles;
+  } ref_op_t;
+
+  // Yields the operations one at a time: every selected background in
+  // ascending order, every element, every address, the element's operations
+  class job_stream;
+    mem_geom_t             geom;
+    algorithm_t            algorithm;
+    int unsigned           backgrounds [$];
+    int unsigned           pause;
+
+    protected word_t       mask;
+    protected word_t       bg_word;
+    protected int unsigned words;
+    protected int unsigned bg_position;
+    protected int unsigned element;
+    protected int unsigned step;
+    protected int unsigned op_index;
+
+    function new(mem_geom_t shape, algorithm_t elements, int unsigned bg_mask,
+                 int unsigned pause_cycles);
+      geom      = shape;
+      algorithm = elements;
+      pause     = pause_cycles;
+      mask      = width_mask(geom.width);
+      words     = word_count(geom);
+      for (int unsigned bg = 0; bg < 32; bg++) if (bg_mask[bg]) backgrounds.push_back(bg);
+      restart();
+    endfunction
+
+    function void restart();
+      bg_position = 0;
+      element     = 0;
+      step        = 0;
+      op_index    = 0;
+      if (backgrounds.size() > 0) bg_word = background_word(backgrounds[0], geom.width);
+    endfunction
+
+    function bit next(output ref_op_t op);
+      op.kind     = REF_PAUSE;
+      op.address  = 0;
+      op.at       = split_address(geom, 0);
+      op.data     = '0;
+      op.element  = 0;
+      op.bg       = 0;
+      op.op_index = 0;
+      op.cycles   = 0;
+      while (bg_position < backgrounds.size()) begin
+        instr_t current;
+
+        // Next background
+        if (element >= algorithm.size()) begin
+          bg_position++;
+          element  = 0;
+          step     = 0;
+          op_index = 0;
+          if (bg_position < backgrounds.size())
+            bg_word = background_word(backgrounds[bg_position], geom.width);
+          continue;
+        end
+        current    = algorithm[element];
+        op.element = element;
+        op.bg      = backgrounds[bg_position];
+
+        // Pause element
+        if (current.pause) begin
+          op.cycles = pause;
+          element++;
+          return 1'b1;
+        end
+
+        // Next element
+        if (step >= words) begin
+          element++;
+          step     = 0;
+          op_index = 0;
+          continue;
+        end
+
+        // One operation
+        op.at = element_address(geom, current, step);
+        op.address = pack_address(geom, op.at);
+        op.op_index = op_index;
+        op.kind = current.ops[op_index].write ? REF_WRITE : REF_READ;
+        op.data = (bg_word ^ {MAX_WIDTH{pattern_value(current.pattern, op.at) ^
+                                        current.ops[op_index].polarity}}) & mask;
+        if (op_index >= int'(current.op_count)) begin
+          op_index = 0;
+          step++;
+        end else begin
+          op_index++;
+        end
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Element cost
+  // ---------------------------------------------------------------------------
+
+  // Cycles of an element at full rate, N x k or the pause length
+  function automatic longint unsigned element_cycles(mem_geom_t geom, instr_t element,
+                                                     int unsigned pause);
+    if (element.pause) return longint'(pause);
+    return longint'(word_count(geom)) * longint'(element_ops(element));
+  endfunction
+
+  // Most cycles an element may take at the memory port
+  function automatic longint unsigned element_limit(mem_geom_t geom, instr_t element,
+                                                    int unsigned pause);
+    return element_cycles(geom, element, pause) + 8;
+  endfunction
+
+  function automatic longint unsigned algorithm_cycles(
+      mem_geom_t geom, algorithm_t algorithm, int unsigned backgrounds, int unsigned pause);
+    longint unsigned sum;
+    sum = 0;
+    foreach (algorithm[i]) sum += element_cycles(geom, algorithm[i], pause);
+    return sum * backgrounds;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fail log and job prediction
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned collar;
+    int unsigned address;
+    word_t       map;
+    int unsigned element;
+    int unsigned bg;
+  } ref_fail_t;
+
+  typedef struct {
+    int unsigned collar;
+    int unsigned address;
+    word_t       map;
+    int unsigned count;
+    int unsigned element;
+    int unsigned bg;
+  } ref_entry_t;
+
+  // One group's log
+  class fail_log;
+    ref_entry_t            entries                 [$];
+
+    protected int unsigned counts[int unsigned];
+    protected bit          overflows[int unsigned];
+
+    function void clear();
+      entries.delete();
+      counts.delete();
+      overflows.delete();
+    endfunction
+
+    function void add(ref_fail_t fail);
+      int unsigned sum;
+      sum = counts.exists(fail.collar) ? counts[fail.collar] : 0;
+      counts[fail.collar] = (sum >= 65535) ? 65535 : sum + 1;
+
+      // Merge into the entry of this address
+      foreach (entries[i]) begin
+        if (entries[i].collar == fail.collar && entries[i].address == fail.address) begin
+          entries[i].map   = entries[i].map | fail.map;
+          entries[i].count = (entries[i].count >= 255) ? 255 : entries[i].count + 1;
+          return;
+        end
+      end
+
+      // Allocate, or overflow
+      if (entries.size() < LOG_DEPTH) begin
+        ref_entry_t entry;
+        entry.collar  = fail.collar;
+        entry.address = fail.address;
+        entry.map     = fail.map;
+        entry.count   = 1;
+        entry.element = fail.element;
+        entry.bg      = fail.bg;
+        entries.push_back(entry);
+      end else begin
+        overflows[fail.collar] = 1'b1;
+      end
+    endfunction
+
+    function int unsigned fail_count(int unsigned collar);
+      return counts.exists(collar) ? counts[collar] : 0;
+    endfunction
+
+    function bit overflow(int unsigned collar);
+      return overflows.exists(collar) ? overflows[collar] : 1'b0;
+    endfunction
+
+    // Log indices of one memory's entries, in increasing order
+    function void indices_of(int unsigned collar, output int unsigned indices[$]);
+      indices.delete();
+      foreach (entries[i]) if (entries[i].collar == collar) indices.push_back(i);
+    endfunction
+
+    function void points_of(int unsigned collar, output diag_point_t points[$]);
+      points.delete();
+      foreach (entries[i]) begin
+        if (entries[i].collar == collar) begin
+          diag_point_t point;
+          point.address = entries[i].address;
+          point.map     = entries[i].map;
+          points.push_back(point);
+        end
+      end
+    endfunction
+  endclass
+
+  class job_result;
+    bit              pass;
+    int unsigned     fails;
+    bit              overflow;
+    longint unsigned reads;
+    longint unsigned writes;
+    longint unsigned pauses;
+    longint unsigned pause_cycles;
+    ref_fail_t       failures     [$];
+  endclass
+
+  // Run a job on a memory and log its fails. The log may be null. Failing
+  // reads are kept in the result when keep_failures is set.
+  function automatic job_result run_job(ref_memory memory, job_stream stream, int unsigned collar,
+                                        fail_log log, bit keep_failures = 1'b1);
+    job_result result;
+    ref_op_t   op;
+    word_t     read_word;
+    result = new();
+    stream.restart();
+    while (stream.next(
+        op
+    )) begin
+      case (op.kind)
+        REF_WRITE: begin
+          memory.write(op.address, op.data);
+          result.writes++;
+        end
+        REF_READ: begin
+          read_word = memory.read(op.address);
+          result.reads++;
+          if (((read_word ^ op.data) & memory.mask) != '0) begin
+            ref_fail_t fail;
+            fail.collar  = collar;
+            fail.address = op.address;
+            fail.map     = (read_word ^ op.data) & memory.mask;
+            fail.element = op.element;
+            fail.bg      = op.bg;
+            if (result.fails < 65535) result.fails++;
+            if (log != null) log.add(fail);
+            if (keep_failures) result.failures.push_back(fail);
+          end
+        end
+        default: begin
+          result.pauses++;
+          result.pause_cycles += op.cycles;
+        end
+      endcase
+    end
+    result.pass     = (result.fails == 0);
+    result.overflow = (log != null) ? log.overflow(collar) : 1'b0;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command words and records
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [63:0] run_command(bit by_mem, alg_e alg, int unsigned start, bit bg_all,
+                                              int unsigned bg_mask, int unsigned target,
+                                              int unsigned budget, int unsigned pause);
+    logic [63:0] word;
+    word        = '0;
+    word[63:60] = OP_RUN;
+    word[59]    = by_mem;
+    word[58:57] = alg;
+    word[56:52] = 5'(start);
+    word[51]    = bg_all;
+    word[50:42] = 9'(bg_mask);
+    if (by_mem) word[40:34] = 7'(target);
+    else word[41:34] = 8'(target);
+    word[33:26] = 8'(budget);
+    word[25:2]  = 24'(pause);
+    return word;
+  endfunction
+
+  function automatic logic [63:0] diag_command(int unsigned mem);
+    logic [63:0] word;
+    word        = '0;
+    word[63:60] = OP_DIAG;
+    word[40:34] = 7'(mem);
+    return word;
+  endfunction
+
+  function automatic logic [63:0] analyze_command(int unsigned groups);
+    logic [63:0] word;
+    word        = '0;
+    word[63:60] = OP_ANALYZE;
+    word[41:34] = 8'(groups);
+    return word;
+  endfunction
+
+  function automatic logic [63:0] infield_command(
+      alg_e alg, int unsigned start, int unsigned window, int unsigned groups, int unsigned period);
+    logic [63:0] word;
+    word        = '0;
+    word[63:60] = OP_INFIELD;
+    word[58:57] = alg;
+    word[56:52] = 5'(start);
+    word[51:42] = 10'(window);
+    word[41:34] = 8'(groups);
+    word[25:2]  = 24'(period);
+    return word;
+  endfunction
+
+  function automatic logic [63:0] config_command(int unsigned register_address, logic [31:0] value);
+    logic [63:0] word;
+    word        = '0;
+    word[63:60] = OP_CONFIG;
+    word[59:48] = 12'(register_address);
+    word[31:0]  = value;
+    return word;
+  endfunction
+
+  function automatic logic [63:0] plain_command(opcode_e opcode);
+    logic [63:0] word;
+    word        = '0;
+    word[63:60] = opcode;
+    return word;
+  endfunction
+
+  function automatic logic [63:0] completion_record(logic [3:0] opcode, rcode_e code,
+                                                    logic [51:0] payload);
+    return {REC_COMPLETION, opcode, code, payload};
+  endfunction
+
+  function automatic logic [63:0] diag_entry_record(int unsigned mem, maddr_t address,
+                                                    int unsigned element, int unsigned bg,
+                                                    int unsigned count, int unsigned index);
+    logic [63:0] word;
+    word        = '0;
+    word[63:60] = REC_DIAG_ENTRY;
+    word[59:53] = 7'(mem);
+    word[52:51] = 2'(address.bank);
+    word[50:39] = 12'(address.row);
+    word[38:35] = 4'(address.col);
+    word[34:30] = 5'(element);
+    word[29:26] = 4'(bg);
+    word[25:18] = 8'(count);
+    word[17:12] = 6'(index);
+    return word;
+  endfunction
+
+  function automatic logic [63:0] diag_map_record(int unsigned mem, int unsigned chunk, word_t map);
+    logic [ 63:0] word;
+    logic [191:0] wide;
+    wide        = 192'(map);
+    word        = '0;
+    word[63:60] = REC_DIAG_MAP;
+    word[59:53] = 7'(mem);
+    word[52:51] = 2'(chunk);
+    word[47:0]  = wide[48*chunk+:48];
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command level
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    OUTCOME_NONE        = 0,
+    OUTCOME_PASS        = 1,
+    OUTCOME_FAIL        = 2,
+    OUTCOME_NOT_TESTED  = 3,
+    OUTCOME_OVER_BUDGET = 4,
+    OUTCOME_ABORTED     = 5
+  } outcome_e;
+
+  // Predicts the records of each command in the absence of aborts, refusals
+  // and unreachable groups. Each executed command appends its records to
+  // expected, with the bits that can be compared in expected_mask.
+  class ref_block;
+    mem_geom_t          geoms             [   NUM_MEMS];
+    ref_memory          memories          [   NUM_MEMS];
+    int unsigned        weights           [   NUM_MEMS];
+    int unsigned        budget;
+    int unsigned        pause;
+    int unsigned        watchdog;
+    int unsigned        fuse_program;
+    int unsigned        fuse_sense;
+    int unsigned        fuse_retry;
+    instr_t             ucode             [UCODE_DEPTH];
+    bit                 ucode_written     [UCODE_DEPTH];
+    fail_log            logs              [ NUM_GROUPS];
+    outcome_e           outcomes          [   NUM_MEMS];
+    bit                 overflows         [   NUM_MEMS];
+    int unsigned        fail_counts       [   NUM_MEMS];
+    job_result          jobs              [   NUM_MEMS];
+
+    // Memories in the order their jobs start, size order when empty
+    int unsigned        dispatch_order    [          $];
+
+    // Units built so far
+    bit                 transparent_built;
+    bit                 analysis_built;
+
+    logic        [63:0] expected          [          $];
+    logic        [63:0] expected_mask     [          $];
+
+    function new();
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        geoms[m]    = cfg_geom(m);
+        memories[m] = null;
+      end
+      foreach (logs[g]) logs[g] = new();
+      transparent_built = 1'b0;
+      analysis_built    = 1'b0;
+      reset();
+    endfunction
+
+    // State after rst_n
+    function void reset();
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        weights[m]     = nmb_geom_pkg::weight_rule(word_count(geoms[m]), geoms[m].width);
+        outcomes[m]    = OUTCOME_NONE;
+        overflows[m]   = 1'b0;
+        fail_counts[m] = 0;
+        jobs[m]        = null;
+      end
+      budget       = DEFAULT_BUDGET;
+      pause        = DEFAULT_PAUSE;
+      watchdog     = 65535;
+      fuse_program = 2665;
+      fuse_sense   = 54;
+      fuse_retry   = 3;
+      foreach (ucode[e]) begin
+        ucode[e]         = '0;
+        ucode_written[e] = 1'b0;
+      end
+      foreach (logs[g]) logs[g].clear();
+      expected.delete();
+      expected_mask.delete();
+    endfunction
+
+    // Memory under test, created fault-free with zero contents when unset
+    function ref_memory memory(int unsigned mem);
+      if (memories[mem] == null) memories[mem] = new(geoms[mem]);
+      return memories[mem];
+    endfunction
+
+    function void execute(logic [63:0] command);
+      logic [3:0] opcode;
+      opcode = command[63:60];
+      if (!command_valid(command)) begin
+        complete(opcode, RC_INVALID, '0);
+        return;
+      end
+      case (opcode)
+        OP_RUN:
+        if (command[58:57] == ALG_TRANSPARENT && !transparent_built)
+          complete(opcode, RC_NOT_AVAILABLE, '0);
+        else run(command);
+        OP_DIAG: diag(int'(command[40:34]));
+        OP_STATUS: begin
+          expected.push_back(completion_record(opcode, RC_OK, '0));
+          expected_mask.push_back({12'hFFF, 32'h0, 20'hFFFFF});
+        end
+        OP_ABORT: complete(opcode, RC_OK, '0);
+        OP_CONFIG: begin
+          write_register(int'(command[59:48]), command[31:0]);
+          complete(opcode, RC_OK, '0);
+        end
+        default: complete(opcode, RC_NOT_AVAILABLE, '0);
+      endcase
+    endfunction
+
+    function void complete(logic [3:0] opcode, rcode_e code, logic [51:0] payload);
+      expected.push_back(completion_record(opcode, code, payload));
+      expected_mask.push_back('1);
+    endfunction
+
+    // Checks that make a command INVALID
+    function bit command_valid(logic [63:0] command);
+      logic [63:0] used;
+      logic [ 7:0] groups;
+      int unsigned alg;
+      int unsigned start;
+      algorithm_t    algorithm;
+      used   = 64'hF000_0000_0000_0000;
+      groups = command[41:34];
+      alg    = command[58:57];
+      start  = command[56:52];
+      case (command[63:60])
+        OP_RUN: used = command[59] ? 64'hFFFF_FDFF_FFFF_FFFC : 64'hFFFF_FFFF_FFFF_FFFC;
+        OP_DIAG: used[40:34] = '1;
+        OP_ANALYZE: used[41:34] = '1;
+        OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD, OP_STATUS, OP_ABORT: ;
+        OP_INFIELD: begin
+          used[58:34] = '1;
+          used[25:2]  = '1;
+        end
+        OP_CONFIG: begin
+          used[59:48] = '1;
+          used[31:0]  = '1;
+        end
+        default: return 1'b0;
+      endcase
+      if ((command & ~used) != '0) return 1'b0;
+      case (command[63:60])
+        OP_RUN: begin
+          if (command[59]) begin
+            if (command[40:34] >= NUM_MEMS) return 1'b0;
+          end else if (!groups_valid(groups)) begin
+            return 1'b0;
+          end
+          if (!command[51] && command[50:42] == '0) return 1'b0;
+          if ((int'(command[50:42]) >> NUM_BG) != 0) return 1'b0;
+          if (start != 0 && alg != ALG_USER) return 1'b0;
+          if (alg == ALG_USER) begin
+            algorithm = user_algorithm(ucode, ucode_written, start);
+            if (algorithm.size() == 0) return 1'b0;
+          end
+        end
+        OP_DIAG: if (command[40:34] >= NUM_MEMS) return 1'b0;
+        OP_ANALYZE: if (!groups_valid(groups)) return 1'b0;
+        OP_INFIELD: if (start != 0 && alg != ALG_USER) return 1'b0;
+        OP_CONFIG: return register_writable(int'(command[59:48]), command[31:0]);
+        default: ;
+      endcase
+      return 1'b1;
+    endfunction
+
+    function bit groups_valid(logic [7:0] groups);
+      if (groups == '0) return 1'b0;
+      if (groups == 8'hFF) return 1'b1;
+      return (int'(groups) >> NUM_GROUPS) == 0;
+    endfunction
+
+    function bit register_writable(int unsigned address, logic [31:0] value);
+      if (address % 4 != 0) return 1'b0;
+      if (address >= 'h024 && address <= 'h038) return 1'b1;
+      if (address >= 'h100 && address < 'h100 + NUM_MEMS / 2) begin
+        for (int j = 0; j < 8; j++) if (value[4*j+:4] == '0) return 1'b0;
+        return 1'b1;
+      end
+      return address >= 'h400 && address < 'h400 + 4 * UCODE_DEPTH;
+    endfunction
+
+    function void write_register(int unsigned address, logic [31:0] value);
+      case (address)
+        'h024: budget = value[7:0];
+        'h028: pause = value[23:0];
+        'h02C: watchdog = value[23:0];
+        'h030: fuse_program = value[15:0];
+        'h034: fuse_sense = value[15:0];
+        'h038: fuse_retry = value[3:0];
+        default:
+        if (address >= 'h400) begin
+          ucode[(address-'h400)/4]         = instr_from_bits(value);
+          ucode_written[(address-'h400)/4] = 1'b1;
+        end else begin
+          for (int j = 0; j < 8; j++) weights[(address-'h100)/4*8+j] = value[4*j+:4];
+        end
+      endcase
+    endfunction
+
+    // Memories that a RUN's job order visits in one group
+    function void group_jobs(int unsigned group, bit selected[NUM_MEMS],
+                             output int unsigned order[$]);
+      order.delete();
+      if (dispatch_order.size() > 0) begin
+        foreach (dispatch_order[i]) begin
+          if (dispatch_order[i] / COLLARS_PER_GROUP == group && selected[dispatch_order[i]])
+            order.push_back(dispatch_order[i]);
+        end
+        return;
+      end
+
+      // Largest first, lower collar on a tie
+      for (int c = 0; c < COLLARS_PER_GROUP; c++) begin
+        int unsigned mem;
+        int          slot;
+        mem = group * COLLARS_PER_GROUP + c;
+        if (!selected[mem]) continue;
+        slot = order.size();
+        for (int i = 0; i < order.size(); i++) begin
+          if (word_count(geoms[mem]) > word_count(geoms[order[i]])) begin
+            slot = i;
+            break;
+          end
+        end
+        order.insert(slot, mem);
+      end
+    endfunction
+
+    function void run(logic [63:0] command);
+      bit                 selected   [NUM_MEMS];
+      algorithm_t         algorithm;
+      int unsigned        bg_mask;
+      int unsigned        run_budget;
+      int unsigned        run_pause;
+      int unsigned        tested;
+      int unsigned        failed;
+      int unsigned        untested;
+      logic        [51:0] payload;
+      rcode_e             code;
+
+      // Settings
+      algorithm = (command[58:57] == ALG_USER) ? user_algorithm(
+          ucode, ucode_written, int'(command[56:52])) : rom_algorithm(alg_e'(command[58:57]));
+      bg_mask = command[51] ? (1 << NUM_BG) - 1 : int'(command[50:42]);
+      run_budget = (command[33:26] != 0) ? int'(command[33:26]) : budget;
+      run_pause = (command[25:2] != 0) ? int'(command[25:2]) : pause;
+
+      // Selection and budget
+      tested = 0;
+      failed = 0;
+      untested = 0;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        selected[m] = command[59] ? (m == int'(command[40:34])) :
+            (command[41:34] == 8'hFF || command[34+m/COLLARS_PER_GROUP]);
+        if (selected[m] && weights[m] > run_budget) begin
+          selected[m]    = 1'b0;
+          outcomes[m]    = OUTCOME_OVER_BUDGET;
+          overflows[m]   = 1'b0;
+          fail_counts[m] = 0;
+          jobs[m]        = null;
+          untested++;
+        end
+      end
+
+      // Jobs, group by group
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        int unsigned order[$];
+        group_jobs(g, selected, order);
+        if (order.size() > 0) logs[g].clear();
+        foreach (order[i]) begin
+          int unsigned mem;
+          job_stream   stream;
+          mem              = order[i];
+          stream           = new(geoms[mem], algorithm, bg_mask, run_pause);
+          jobs[mem]        = run_job(memory(mem), stream, mem % COLLARS_PER_GROUP, logs[g], 1'b0);
+          outcomes[mem]    = jobs[mem].pass ? OUTCOME_PASS : OUTCOME_FAIL;
+          overflows[mem]   = jobs[mem].overflow;
+          fail_counts[mem] = jobs[mem].fails;
+          tested++;
+          if (!jobs[mem].pass) failed++;
+        end
+      end
+
+      // Completion
+      if (untested > 0) code = RC_OVER_BUDGET;
+      else if (failed > 0) code = RC_FAIL;
+      else code = RC_OK;
+      payload        = '0;
+      payload[51:44] = 8'(tested);
+      payload[43:36] = 8'(failed);
+      payload[35:28] = 8'(untested);
+      complete(OP_RUN, code, payload);
+    endfunction
+
+    function void diag(int unsigned mem);
+      int unsigned group;
+      int unsigned collar;
+      int unsigned indices[$];
+      logic [51:0] payload;
+      group  = mem / COLLARS_PER_GROUP;
+      collar = mem % COLLARS_PER_GROUP;
+      logs[group].indices_of(collar, indices);
+      foreach (indices[i]) begin
+        ref_entry_t entry;
+        entry = logs[group].entries[indices[i]];
+        expected.push_back(diag_entry_record(
+                           mem,
+                           to_maddr(
+                               geoms[mem], entry.address
+                           ),
+                           entry.element,
+                           entry.bg,
+                           entry.count,
+                           indices[i]
+                           ));
+        expected_mask.push_back('1);
+        for (int chunk = 0; chunk < MAP_CHUNKS; chunk++) begin
+          expected.push_back(diag_map_record(mem, chunk, entry.map));
+          expected_mask.push_back('1);
+        end
+      end
+      payload        = '0;
+      payload[51:44] = 8'(indices.size());
+      payload[43]    = logs[group].overflow(collar);
+      payload[42:27] = 16'(logs[group].fail_count(collar));
+      payload[26:23] = 4'(outcomes[mem]);
+      complete(OP_DIAG, RC_OK, payload);
+    endfunction
+
+    // RESULT register of a memory
+    function logic [31:0] result_register(int unsigned mem);
+      logic [31:0] value;
+      value        = '0;
+      value[3:0]   = 4'(outcomes[mem]);
+      value[4]     = overflows[mem];
+      value[31:16] = 16'(fail_counts[mem]);
+      return value;
+    endfunction
+
+    function logic [31:0] weight_register(int unsigned word);
+      logic [31:0] value;
+      for (int j = 0; j < 8; j++) value[4*j+:4] = 4'(weights[8*word+j]);
+      return value;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Drawn power
+  // ---------------------------------------------------------------------------
+
+  // Sums the weights of the memories in test mode every cycle
+  class budget_monitor;
+    int unsigned     weights    [NUM_MEMS];
+    int unsigned     budget;
+    longint unsigned cycles;
+    longint unsigned drawn;
+    int unsigned     peak;
+    int unsigned     violations;
+    bit              quiet;
+
+    function new(int unsigned limit);
+      budget = limit;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        mem_geom_t geom;
+        geom       = cfg_geom(m);
+        weights[m] = nmb_geom_pkg::weight_rule(word_count(geom), geom.width);
+      end
+      cycles     = 0;
+      drawn      = 0;
+      peak       = 0;
+      violations = 0;
+      quiet      = 1'b0;
+    endfunction
+
+    function void sample (logic [NUM_MEMS-1:0] busy);
+      int unsigned sum;
+      sum = 0;
+      for (int m = 0; m < NUM_MEMS; m++) if (busy[m] === 1'b1) sum += weights[m];
+      cycles++;
+      drawn += sum;
+      if (sum > peak) peak = sum;
+      if (sum > budget) begin
+        violations++;
+        if (!quiet) $error("budget monitor: %0d units drawn against a budget of %0d", sum, budget);
+      end
+    endfunction
+
+    // Mean drawn power in thousandths of the budget
+    function int unsigned use_permille();
+      if (cycles == 0 || budget == 0) return 0;
+      return int'((drawn * 1000) / (cycles * budget));
+    endfunction
+  endclass
+
+endpackage
