@@ -1,0 +1,211 @@
+// March engine checks
+
+module nmb_march_chk
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+#(
+    parameter int unsigned INFLIGHT_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job side
+    input logic                 job_valid,
+    input logic                 job_ready,
+    input logic                 res_valid,
+    input jres_t                res,
+    input logic                 res_ready,
+    input logic                 stop,
+    input logic  [COLLAR_W-1:0] collar,
+    input logic  [ EPOCH_W-1:0] epoch,
+
+    // Forward bus register
+    input logic                  bus_valid,
+    input top_e                  bus_op,
+    input logic   [COLLAR_W-1:0] bus_target,
+    input maddr_t                bus_addr,
+    input tag_t                  bus_tag,
+    input maddr_t                limit,
+
+    // Returns
+    input logic                    answer,
+    input rkind_e                  kind,
+    input logic                    read_back,
+    input logic                    issue_read,
+    input logic                    running,
+    input logic                    element_op,
+    input logic   [INFLIGHT_W-1:0] inflight,
+    input logic                    fail_valid
+);
+
+  // Failures, read by testbenches for their final verdict
+  int unsigned failures = 0;
+
+  logic bus_rw;
+  logic in_test;
+  logic enter_open;
+  logic logged_read;
+
+  assign bus_rw = bus_valid && (bus_op == TOP_READ || bus_op == TOP_WRITE);
+
+  // Track test mode as granted by the collar
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_test     <= 1'b0;
+      enter_open  <= 1'b0;
+      logged_read <= 1'b0;
+    end else begin
+      if (answer && kind == RK_GRANT) in_test <= 1'b1;
+      else if (bus_valid && bus_op == TOP_EXIT) in_test <= 1'b0;
+
+      if (bus_valid && bus_op == TOP_ENTER) enter_open <= 1'b1;
+      else if (answer && (kind == RK_GRANT || kind == RK_REFUSE)) enter_open <= 1'b0;
+
+      logged_read <= read_back;
+    end
+  end
+
+  // Operations only in test mode, and nothing while the enter request is open
+  a_op_in_test :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid && bus_op != TOP_ENTER |-> in_test)
+  else begin
+    failures++;
+    $error("%m: a_op_in_test");
+  end
+
+  a_quiet_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_open |-> !bus_valid)
+  else begin
+    failures++;
+    $error("%m: a_quiet_enter");
+  end
+
+  a_enter_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bus_valid && bus_op == TOP_ENTER |-> !in_test && !enter_open)
+  else begin
+    failures++;
+    $error("%m: a_enter_released");
+  end
+
+  // Fields of every operation
+  a_op_defined :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid |-> bus_op != TOP_IDLE)
+  else begin
+    failures++;
+    $error("%m: a_op_defined");
+  end
+
+  a_op_target :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid |-> bus_target == collar)
+  else begin
+    failures++;
+    $error("%m: a_op_target");
+  end
+
+  a_op_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid |-> bus_tag.epoch == epoch)
+  else begin
+    failures++;
+    $error("%m: a_op_epoch");
+  end
+
+  a_op_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bus_rw |-> bus_addr.bank <= limit.bank && bus_addr.row <= limit.row &&
+               bus_addr.col <= limit.col && bus_tag.addr == bus_addr)
+  else begin
+    failures++;
+    $error("%m: a_op_addr");
+  end
+
+  // One operation every cycle while an element runs
+  a_op_each_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) running && element_op && !stop |=> bus_rw)
+  else begin
+    failures++;
+    $error("%m: a_op_each_cycle");
+  end
+
+  // A stop lets no further read or write out
+  a_stop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |=> !bus_rw)
+  else begin
+    failures++;
+    $error("%m: a_stop_quiet");
+  end
+
+  // Reads in flight never wrap
+  a_inflight_high :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight == '1 |-> !issue_read || read_back)
+  else begin
+    failures++;
+    $error("%m: a_inflight_high");
+  end
+
+  a_inflight_low :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight == '0 |-> !read_back || issue_read)
+  else begin
+    failures++;
+    $error("%m: a_inflight_low");
+  end
+
+  // Only read results reach the fail stream
+  a_fail_from_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> logged_read)
+  else begin
+    failures++;
+    $error("%m: a_fail_from_read");
+  end
+
+  // Job handshakes
+  a_res_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !res_ready |=> res_valid && $stable(
+      res
+  ))
+  else begin
+    failures++;
+    $error("%m: a_res_hold");
+  end
+
+  a_job_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !res_valid && !stop)
+  else begin
+    failures++;
+    $error("%m: a_job_ready_idle");
+  end
+
+  c_job_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready);
+
+endmodule
+
+bind nmb_march nmb_march_chk #(
+    .INFLIGHT_W(INFLIGHT_W)
+) u_march_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .job_valid (job_valid),
+    .job_ready (job_ready),
+    .res_valid (res_valid),
+    .res       (res),
+    .res_ready (res_ready),
+    .stop      (stop),
+    .collar    (job_q.collar),
+    .epoch     (epoch),
+    .bus_valid (bus_valid),
+    .bus_op    (bus_op),
+    .bus_target(bus_target),
+    .bus_addr  (bus_addr),
+    .bus_tag   (bus_tag),
+    .limit     (u_agen.span.limit),
+    .answer    (answer),
+    .kind      (rbus.kind),
+    .read_back (read_back),
+    .issue_read(issue_read),
+    .running   (state == S_RUN),
+    .element_op(u_elem.active && !u_elem.current.pause && !u_elem.finished),
+    .inflight  (inflight),
+    .fail_valid(fail_valid)
+);

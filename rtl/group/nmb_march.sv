@@ -1,0 +1,401 @@
+// March engine and job sequencer
+
+module nmb_march
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+#(
+    parameter int unsigned GROUP                = 0,
+    parameter geom_t       GEOM_TABLE[NUM_MEMS] = nmb_cfg::GEOM
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Jobs
+    input  logic  job_valid,
+    input  job_t  job,
+    output logic  job_ready,
+    output logic  res_valid,
+    output jres_t res,
+    input  logic  res_ready,
+    input  logic  stop,
+    output logic  idle,
+
+    // User microcode
+    input logic      ucode_valid,
+    input ucode_wr_t ucode,
+
+    // Collars and fail log
+    nmb_tbus_if.group  tbus,
+    nmb_rbus_if.group  rbus,
+    nmb_fail_if.engine fail,
+
+    // Safety
+    output logic progress,
+    output logic check_error
+);
+
+  localparam int unsigned INFLIGHT_W = 6;
+
+  typedef enum logic [3:0] {
+    S_IDLE        = 4'd0,
+    S_SETUP       = 4'd1,
+    S_ENTER       = 4'd2,
+    S_ENTER_WAIT  = 4'd3,
+    S_STATUS      = 4'd4,
+    S_STATUS_WAIT = 4'd5,
+    S_CHECK       = 4'd6,
+    S_CHECK_WAIT  = 4'd7,
+    S_RUN         = 4'd8,
+    S_DRAIN       = 4'd9,
+    S_EXIT        = 4'd10,
+    S_EXIT_WAIT   = 4'd11,
+    S_DONE        = 4'd12
+  } state_e;
+
+  state_e                    state;
+  job_t                      job_q;
+  logic    [    EPOCH_W-1:0] epoch;
+  logic                      stopped;
+  logic                      invalid;
+  logic                      refused;
+  logic                      check_bad;
+  repair_t                   repair;
+  logic    [JOB_FAILS_W-1:0] fails;
+  logic    [ INFLIGHT_W-1:0] inflight;
+
+  // Address generator
+  word_t                     width_mask;
+  maddr_t                    agen_addr;
+  logic                      agen_last;
+  logic                      next_load;
+  logic                      next_down;
+  logic                      next_col_fast;
+  logic                      next_complement;
+  logic                      agen_start;
+  logic                      agen_advance;
+
+  nmb_agen #(
+      .GROUP     (GROUP),
+      .GEOM_TABLE(GEOM_TABLE)
+  ) u_agen (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .geom_load      (state == S_SETUP),
+      .collar         (job_q.collar),
+      .width_mask     (width_mask),
+      .next_load      (next_load),
+      .next_down      (next_down),
+      .next_col_fast  (next_col_fast),
+      .next_complement(next_complement),
+      .start          (agen_start),
+      .advance        (agen_advance),
+      .addr           (agen_addr),
+      .last           (agen_last)
+  );
+
+  // Element sequencer
+  logic                   fetch_en;
+  logic                   run;
+  logic                   alg_ok;
+  logic                   op_valid;
+  logic                   op_write;
+  logic                   op_polarity;
+  pattern_e               op_pattern;
+  logic     [   BG_W-1:0] op_bg;
+  logic     [ ELEM_W-1:0] op_element;
+  logic     [OPIDX_W-1:0] op_index;
+  logic                   pausing;
+  logic                   alg_done;
+
+  assign fetch_en = (state != S_IDLE) && (state != S_SETUP) && (state != S_DONE);
+  assign run      = (state == S_RUN) && !stop;
+
+  nmb_march_elem u_elem (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (state == S_SETUP),
+      .alg            (job_q.alg),
+      .start          (job_q.start),
+      .bg_mask        (job_q.bg_mask),
+      .pause          (job_q.pause),
+      .fetch_en       (fetch_en),
+      .run            (run),
+      .alg_ok         (alg_ok),
+      .ucode_valid    (ucode_valid),
+      .ucode          (ucode),
+      .next_load      (next_load),
+      .next_down      (next_down),
+      .next_col_fast  (next_col_fast),
+      .next_complement(next_complement),
+      .agen_start     (agen_start),
+      .agen_advance   (agen_advance),
+      .agen_last      (agen_last),
+      .op_valid       (op_valid),
+      .op_write       (op_write),
+      .op_polarity    (op_polarity),
+      .op_pattern     (op_pattern),
+      .op_bg          (op_bg),
+      .op_element     (op_element),
+      .op_index       (op_index),
+      .pausing        (pausing),
+      .done           (alg_done)
+  );
+
+  // Answers from the job's collar in this job's epoch
+  logic [OPIDX_W-1:0] unused_op_index;
+  logic answer;
+  logic job_bad;
+  logic check_ok;
+  logic abort;
+  logic read_back;
+  logic testing;
+  logic check_miss;
+
+  // Results are matched by epoch and kind only, so the operation index is not needed
+  assign unused_op_index = rbus.tag.op_index;
+  assign answer = rbus.valid && (rbus.tag.epoch == epoch) && (rbus.source == job_q.collar);
+  assign job_bad = (job_q.bg_mask == '0) || (32'(job_q.collar) >= COLLARS_PER_GROUP) || !alg_ok;
+  assign check_ok = rbus.fail && (rbus.map == width_mask);
+  assign testing = (state == S_RUN) || (state == S_DRAIN);
+  assign read_back = answer && (rbus.kind == RK_READ) && testing;
+  assign check_miss = (state == S_CHECK_WAIT) && !abort && answer && (rbus.kind == RK_CHECK) &&
+      !check_ok;
+
+  // A stop after the grant leaves through the exit step
+  always_comb begin
+    case (state)
+      S_STATUS, S_STATUS_WAIT, S_CHECK, S_CHECK_WAIT, S_RUN, S_DRAIN: abort = stop;
+      default: abort = 1'b0;
+    endcase
+  end
+
+  // Job sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+    end else begin
+      case (state)
+        S_IDLE:      if (job_valid && !stop) state <= S_SETUP;
+        S_SETUP:     state <= (stop || job_bad) ? S_DONE : S_ENTER;
+        S_ENTER:     state <= stop ? S_DONE : S_ENTER_WAIT;
+        S_ENTER_WAIT: begin
+          if (answer && rbus.kind == RK_GRANT) state <= (stopped || stop) ? S_EXIT : S_STATUS;
+          else if (answer && rbus.kind == RK_REFUSE) state <= S_DONE;
+        end
+        S_STATUS:    state <= abort ? S_EXIT : S_STATUS_WAIT;
+        S_STATUS_WAIT: begin
+          if (abort) state <= S_EXIT;
+          else if (answer && rbus.kind == RK_STATUS) state <= S_CHECK;
+        end
+        S_CHECK:     state <= abort ? S_EXIT : S_CHECK_WAIT;
+        S_CHECK_WAIT: begin
+          if (abort) state <= S_EXIT;
+          else if (answer && rbus.kind == RK_CHECK) state <= check_ok ? S_RUN : S_EXIT;
+        end
+        S_RUN: begin
+          if (abort) state <= S_EXIT;
+          else if (alg_done) state <= S_DRAIN;
+        end
+        S_DRAIN: begin
+          if (abort) state <= S_EXIT;
+          else if (inflight == '0) state <= S_EXIT;
+        end
+        S_EXIT:      state <= S_EXIT_WAIT;
+        S_EXIT_WAIT: if (answer && rbus.kind == RK_EXITED) state <= S_DONE;
+        S_DONE:      if (res_ready) state <= S_IDLE;
+        default:     state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Job, epoch and outcome
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_q     <= '0;
+      epoch     <= '0;
+      stopped   <= 1'b0;
+      invalid   <= 1'b0;
+      refused   <= 1'b0;
+      check_bad <= 1'b0;
+      repair    <= '0;
+    end else begin
+      if (state == S_IDLE && job_valid && !stop) begin
+        job_q     <= job;
+        epoch     <= epoch + 1'b1;
+        stopped   <= 1'b0;
+        invalid   <= 1'b0;
+        refused   <= 1'b0;
+        check_bad <= 1'b0;
+        repair    <= '0;
+      end
+
+      if (stop && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
+      if (state == S_SETUP && job_bad) invalid <= 1'b1;
+      if (state == S_ENTER_WAIT && answer && rbus.kind == RK_REFUSE) refused <= 1'b1;
+      if (state == S_STATUS_WAIT && !abort && answer && rbus.kind == RK_STATUS) begin
+        repair <= rbus.map[REPAIR_W-1:0];
+      end
+      if (check_miss) check_bad <= 1'b1;
+    end
+  end
+
+  // Reads in flight and failing reads
+  logic issue_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight <= '0;
+      fails    <= '0;
+    end else if (state == S_IDLE) begin
+      inflight <= '0;
+      fails    <= '0;
+    end else begin
+      inflight <= abort ? '0 : inflight + INFLIGHT_W'(issue_read) - INFLIGHT_W'(read_back);
+
+      // A read answered in the stop cycle still counts, as it reaches the fail stream
+      if (read_back && rbus.fail && fails != '1) fails <= fails + 1'b1;
+    end
+  end
+
+  // Forward bus register
+  logic seq_issue;
+  top_e seq_op;
+  logic issue;
+
+  always_comb begin
+    seq_issue = 1'b0;
+    seq_op    = TOP_IDLE;
+    case (state)
+      S_ENTER: begin
+        seq_issue = !stop;
+        seq_op    = TOP_ENTER;
+      end
+      S_STATUS: begin
+        seq_issue = !stop;
+        seq_op    = TOP_STATUS;
+      end
+      S_CHECK: begin
+        seq_issue = !stop;
+        seq_op    = TOP_CHECK;
+      end
+      S_EXIT: begin
+        seq_issue = 1'b1;
+        seq_op    = TOP_EXIT;
+      end
+      default: ;
+    endcase
+  end
+
+  assign issue      = seq_issue || op_valid;
+  assign issue_read = op_valid && !op_write;
+
+  logic                  bus_valid;
+  logic   [COLLAR_W-1:0] bus_target;
+  top_e                  bus_op;
+  maddr_t                bus_addr;
+  desc_t                 bus_desc;
+  tag_t                  bus_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_valid  <= 1'b0;
+      bus_target <= '0;
+      bus_op     <= TOP_IDLE;
+      bus_addr   <= '0;
+      bus_desc   <= '0;
+      bus_tag    <= '0;
+    end else if (op_valid) begin
+      bus_valid            <= 1'b1;
+      bus_target           <= job_q.collar;
+      bus_op               <= op_write ? TOP_WRITE : TOP_READ;
+      bus_addr             <= agen_addr;
+      bus_desc.pattern     <= op_pattern;
+      bus_desc.bg          <= op_bg;
+      bus_desc.polarity    <= op_polarity;
+      bus_desc.transparent <= 1'b0;
+      bus_tag.epoch        <= epoch;
+      bus_tag.element      <= op_element;
+      bus_tag.bg           <= op_bg;
+      bus_tag.op_index     <= op_index;
+      bus_tag.addr         <= agen_addr;
+    end else if (seq_issue) begin
+      bus_valid     <= 1'b1;
+      bus_target    <= job_q.collar;
+      bus_op        <= seq_op;
+      bus_addr      <= '0;
+      bus_desc      <= '0;
+      bus_tag       <= '0;
+      bus_tag.epoch <= epoch;
+    end else begin
+      bus_valid  <= 1'b0;
+      bus_target <= '0;
+      bus_op     <= TOP_IDLE;
+      bus_addr   <= '0;
+      bus_desc   <= '0;
+      bus_tag    <= '0;
+    end
+  end
+
+  assign tbus.valid  = bus_valid;
+  assign tbus.target = bus_target;
+  assign tbus.op     = bus_op;
+  assign tbus.addr   = bus_addr;
+  assign tbus.desc   = bus_desc;
+  assign tbus.tag    = bus_tag;
+
+  // Fail stream and safety outputs
+  logic  fail_valid;
+  fail_t fail_word;
+  logic  fail_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid  <= 1'b0;
+      fail_clear  <= 1'b0;
+      progress    <= 1'b0;
+      check_error <= 1'b0;
+    end else begin
+      fail_valid  <= read_back && rbus.fail;
+      fail_clear  <= (state == S_SETUP) && !stop && !job_bad && job_q.clear_log;
+      progress    <= issue || pausing;
+      check_error <= check_miss;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_word <= '0;
+    end else if (read_back && rbus.fail) begin
+      fail_word.collar  <= job_q.collar;
+      fail_word.addr    <= rbus.tag.addr;
+      fail_word.map     <= rbus.map;
+      fail_word.element <= rbus.tag.element;
+      fail_word.bg      <= rbus.tag.bg;
+    end
+  end
+
+  assign fail.valid = fail_valid;
+  assign fail.fail  = fail_word;
+  assign fail.clear = fail_clear;
+
+  // Job handshake
+  assign job_ready  = (state == S_IDLE) && !stop;
+  assign res_valid  = (state == S_DONE);
+  assign idle       = (state == S_IDLE) || (state == S_DONE);
+
+  always_comb begin
+    res          = '0;
+    res.collar   = job_q.collar;
+    res.fails    = fails;
+    res.overflow = 1'b0;
+    res.repair   = repair;
+    if (stopped) res.code = JR_ABORTED;
+    else if (invalid) res.code = JR_INVALID;
+    else if (refused) res.code = JR_REFUSED;
+    else if (check_bad) res.code = JR_CHECK_ERROR;
+    else if (fails != '0) res.code = JR_FAIL;
+    else res.code = JR_PASS;
+  end
+
+endmodule

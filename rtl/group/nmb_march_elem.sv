@@ -1,0 +1,265 @@
+// March element sequencer
+
+module nmb_march_elem
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Job
+    input  logic                init,
+    input  alg_e                alg,
+    input  logic [UCODE_AW-1:0] start,
+    input  logic [  NUM_BG-1:0] bg_mask,
+    input  logic [ PAUSE_W-1:0] pause,
+    input  logic                fetch_en,
+    input  logic                run,
+    output logic                alg_ok,
+
+    // Microcode load
+    input logic      ucode_valid,
+    input ucode_wr_t ucode,
+
+    // Address generator
+    output logic next_load,
+    output logic next_down,
+    output logic next_col_fast,
+    output logic next_complement,
+    output logic agen_start,
+    output logic agen_advance,
+    input  logic agen_last,
+
+    // Operation of this cycle
+    output logic                   op_valid,
+    output logic                   op_write,
+    output logic                   op_polarity,
+    output pattern_e               op_pattern,
+    output logic     [   BG_W-1:0] op_bg,
+    output logic     [ ELEM_W-1:0] op_element,
+    output logic     [OPIDX_W-1:0] op_index,
+    output logic                   pausing,
+    output logic                   done
+);
+
+  localparam logic [UCODE_AW-1:0] LAST_ENTRY = UCODE_AW'(UCODE_DEPTH - 1);
+
+  // Instruction fields that stay after the address generator has taken the rest
+  typedef struct packed {
+    logic       pause;
+    pattern_e   pattern;
+    logic [1:0] op_count;
+    mop_t [3:0] ops;
+  } work_t;
+
+  // Lowest selected background above a given one, or none
+  function automatic logic [BG_W:0] bg_after(logic [NUM_BG-1:0] mask, logic [BG_W-1:0] bg,
+                                             logic from_start);
+    logic [BG_W:0] found;
+    found = '0;
+    for (int i = NUM_BG - 1; i >= 0; i--) begin
+      if (mask[i] && (from_start || i > int'(bg))) found = {1'b1, BG_W'(i)};
+    end
+    return found;
+  endfunction
+
+  // Instruction sources
+  instr_t                   rom_instr;
+  instr_t                   user_instr;
+  instr_t                   fetch_instr;
+  logic   [UCODE_DEPTH-1:0] user_last;
+  logic   [   UCODE_AW-1:0] fetch_pc;
+
+  nmb_march_rom u_rom (
+      .alg  (alg),
+      .index(fetch_pc),
+      .instr(rom_instr)
+  );
+
+  nmb_march_ucode u_ucode (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  (ucode_valid),
+      .wr        (ucode),
+      .rd_entry  (fetch_pc),
+      .rd_instr  (user_instr),
+      .last_flags(user_last)
+  );
+
+  assign fetch_instr = (alg == ALG_USER) ? user_instr : rom_instr;
+
+  // A user algorithm needs a last flag at or after its start entry
+  assign alg_ok = (alg != ALG_USER) || |(user_last & ({UCODE_DEPTH{1'b1}} << start));
+
+  // Fetch pointer and prefetch stages
+  logic   [ ELEM_W-1:0] fetch_elem;
+  logic   [   BG_W-1:0] fetch_bg;
+  logic                 fetch_end;
+  logic                 fetched;
+  instr_t               fetched_instr;
+  logic   [ ELEM_W-1:0] fetched_elem;
+  logic   [   BG_W-1:0] fetched_bg;
+  logic                 fetched_top;
+
+  // Next element slot
+  logic                 slot_valid;
+  logic                 slot_end;
+  work_t                slot_work;
+  logic   [ ELEM_W-1:0] slot_elem;
+  logic   [   BG_W-1:0] slot_bg;
+
+  // Current element
+  logic                 active;
+  work_t                current;
+  logic   [ ELEM_W-1:0] current_elem;
+  logic   [   BG_W-1:0] current_bg;
+  logic   [OPIDX_W-1:0] op_step;
+  logic   [PAUSE_W-1:0] pause_left;
+  logic                 finished;
+
+  logic                 current_end;
+  logic                 take;
+  logic                 fetch_go;
+  logic                 end_go;
+  logic                 wrap;
+  logic   [     BG_W:0] bg_next;
+  logic   [     BG_W:0] bg_first;
+
+  assign current_end = !active || (current.pause ? (pause_left[PAUSE_W-1:1] == '0) :
+                                   (op_step == current.op_count && agen_last));
+  assign take = run && !finished && current_end && slot_valid;
+  assign fetch_go = fetch_en && !fetched && !fetch_end && (!slot_valid || take);
+  assign end_go = fetch_en && !fetched && fetch_end && !finished && (!slot_valid || take);
+  assign wrap = fetched_instr.last || fetched_top;
+  assign bg_next = bg_after(bg_mask, fetched_bg, 1'b0);
+  assign bg_first = bg_after(bg_mask, '0, 1'b1);
+
+  // Read the instruction at the fetch pointer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetched       <= 1'b0;
+      fetched_instr <= '0;
+      fetched_elem  <= '0;
+      fetched_bg    <= '0;
+      fetched_top   <= 1'b0;
+    end else if (init) begin
+      fetched <= 1'b0;
+    end else if (fetch_go) begin
+      fetched       <= 1'b1;
+      fetched_instr <= fetch_instr;
+      fetched_elem  <= fetch_elem;
+      fetched_bg    <= fetch_bg;
+      fetched_top   <= (alg == ALG_USER) && (fetch_pc == LAST_ENTRY);
+    end else begin
+      fetched <= 1'b0;
+    end
+  end
+
+  // Move the pointer on: next entry, or the first entry with the next background
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_pc   <= '0;
+      fetch_elem <= '0;
+      fetch_bg   <= '0;
+      fetch_end  <= 1'b1;
+    end else if (init) begin
+      fetch_pc   <= (alg == ALG_USER) ? start : '0;
+      fetch_elem <= '0;
+      fetch_bg   <= bg_first[BG_W-1:0];
+      fetch_end  <= !bg_first[BG_W];
+    end else if (fetched) begin
+      if (!wrap) begin
+        fetch_pc   <= fetch_pc + 1'b1;
+        fetch_elem <= fetch_elem + 1'b1;
+      end else if (bg_next[BG_W]) begin
+        fetch_pc   <= (alg == ALG_USER) ? start : '0;
+        fetch_elem <= '0;
+        fetch_bg   <= bg_next[BG_W-1:0];
+      end else begin
+        fetch_end <= 1'b1;
+      end
+    end
+  end
+
+  // Fill the slot from the fetched instruction, or mark the end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+      slot_end   <= 1'b0;
+      slot_work  <= '0;
+      slot_elem  <= '0;
+      slot_bg    <= '0;
+    end else if (init) begin
+      slot_valid <= 1'b0;
+      slot_end   <= 1'b0;
+    end else if (fetched) begin
+      slot_valid         <= 1'b1;
+      slot_end           <= 1'b0;
+      slot_work.pause    <= fetched_instr.pause;
+      slot_work.pattern  <= fetched_instr.pattern;
+      slot_work.op_count <= fetched_instr.op_count;
+      slot_work.ops      <= fetched_instr.ops;
+      slot_elem          <= fetched_elem;
+      slot_bg            <= fetched_bg;
+    end else if (end_go) begin
+      slot_valid <= 1'b1;
+      slot_end   <= 1'b1;
+    end else if (take) begin
+      slot_valid <= 1'b0;
+    end
+  end
+
+  assign next_load       = fetched;
+  assign next_down       = (fetched_instr.order == ORD_DOWN);
+  assign next_col_fast   = fetched_instr.col_fast;
+  assign next_complement = fetched_instr.complement;
+
+  // Run the current element
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active       <= 1'b0;
+      finished     <= 1'b0;
+      current      <= '0;
+      current_elem <= '0;
+      current_bg   <= '0;
+      op_step      <= '0;
+      pause_left   <= '0;
+    end else if (init) begin
+      active   <= 1'b0;
+      finished <= 1'b0;
+    end else if (run && !finished) begin
+      if (current_end) begin
+        active   <= take && !slot_end;
+        finished <= take && slot_end;
+        op_step  <= '0;
+        if (take) begin
+          current      <= slot_work;
+          current_elem <= slot_elem;
+          current_bg   <= slot_bg;
+          pause_left   <= pause;
+        end
+      end else if (current.pause) begin
+        pause_left <= pause_left - 1'b1;
+      end else if (op_step == current.op_count) begin
+        op_step <= '0;
+      end else begin
+        op_step <= op_step + 1'b1;
+      end
+    end
+  end
+
+  assign agen_start   = take && !slot_end && !slot_work.pause;
+  assign agen_advance = op_valid && (op_step == current.op_count) && !agen_last;
+
+  // Operation of this cycle
+  assign op_valid     = run && active && !current.pause && !finished;
+  assign op_write     = current.ops[op_step].write;
+  assign op_polarity  = current.ops[op_step].polarity;
+  assign op_pattern   = current.pattern;
+  assign op_bg        = current_bg;
+  assign op_element   = current_elem;
+  assign op_index     = op_step;
+  assign pausing      = run && active && current.pause && !finished;
+  assign done         = finished;
+
+endmodule
