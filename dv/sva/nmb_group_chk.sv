@@ -1,0 +1,130 @@
+// Group controller checker
+
+module nmb_group_chk
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      job_valid,
+    input job_t      job,
+    input logic      job_ready,
+    input logic      res_valid,
+    input jres_t     res,
+    input logic      res_ready,
+    input logic      dreq_valid,
+    input diag_req_t dreq,
+    input logic      dreq_ready,
+    input logic      drsp_valid,
+    input diag_rsp_t drsp,
+    input logic      drsp_ready,
+    input logic      stop,
+
+    input logic                tbus_valid,
+    input logic [COLLAR_W-1:0] tbus_target,
+    input top_e                tbus_op,
+
+    input logic                  rbus_valid,
+    input logic   [COLLAR_W-1:0] rbus_source,
+    input rkind_e                rbus_kind,
+
+    input logic log_busy
+);
+
+  logic diag_open;
+  logic [COLLARS_PER_GROUP-1:0] entering;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      diag_open <= 1'b0;
+    end else if (dreq_valid && dreq_ready) begin
+      diag_open <= 1'b1;
+    end else if (drsp_valid && drsp_ready) begin
+      diag_open <= 1'b0;
+    end
+  end
+
+  // Collars asked to enter test mode and not yet answered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entering <= '0;
+    end else begin
+      for (int c = 0; c < COLLARS_PER_GROUP; c++) begin
+        if (tbus_valid && tbus_op == TOP_ENTER && tbus_target == COLLAR_W'(c)) begin
+          entering[c] <= 1'b1;
+        end else if (rbus_valid && rbus_source == COLLAR_W'(c) &&
+                     (rbus_kind == RK_GRANT || rbus_kind == RK_REFUSE)) begin
+          entering[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Node side holds its requests
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready && !stop |=> job_valid && $stable(
+      job
+  ));
+
+  a_dreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dreq_valid && !dreq_ready && !stop |=> dreq_valid && $stable(
+      dreq
+  ));
+
+  // Group side holds its answers
+  a_res_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !res_ready |=> res_valid && $stable(
+      res
+  ));
+
+  a_drsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drsp_valid && !drsp_ready && !stop |=> drsp_valid && $stable(
+      drsp
+  ));
+
+  // A result leaves only after the log has taken every fail of its job
+  a_res_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !log_busy);
+
+  // One log answer per request
+  a_drsp_open :
+  assert property (@(posedge clk) disable iff (!rst_n) drsp_valid |-> diag_open);
+
+  a_dreq_single :
+  assert property (@(posedge clk) disable iff (!rst_n) dreq_valid && dreq_ready |-> !diag_open);
+
+  // Nothing reaches a collar between its enter request and the answer
+  a_enter_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tbus_valid && entering[tbus_target]));
+
+endmodule
+
+bind nmb_group nmb_group_chk u_group_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_valid  (job.job_valid),
+    .job        (job.job),
+    .job_ready  (job.job_ready),
+    .res_valid  (job.res_valid),
+    .res        (job.res),
+    .res_ready  (job.res_ready),
+    .dreq_valid (job.dreq_valid),
+    .dreq       (job.dreq),
+    .dreq_ready (job.dreq_ready),
+    .drsp_valid (job.drsp_valid),
+    .drsp       (job.drsp),
+    .drsp_ready (job.drsp_ready),
+    .stop       (job.stop),
+    .tbus_valid (tbus.valid),
+    .tbus_target(tbus.target),
+    .tbus_op    (tbus.op),
+    .rbus_valid (merged_bus.valid),
+    .rbus_source(merged_bus.source),
+    .rbus_kind  (merged_bus.kind),
+    .log_busy   (log_busy)
+);

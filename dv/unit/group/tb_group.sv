@@ -1,0 +1,689 @@
+// Group end-to-end testbench
+
+module tb_group;
+
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_fault_pkg::*;
+  import nmb_ref_pkg::*;
+
+  localparam int unsigned GROUP = 0;
+  localparam int unsigned COLLARS = COLLARS_PER_GROUP;
+  localparam int unsigned FIRST_MEM = GROUP * COLLARS_PER_GROUP;
+  localparam longint unsigned SEED = 64'h6772_6F75_7030;
+
+  typedef struct {
+    longint cycle;
+    bit     write;
+    int     address;
+    word_t  data;
+  } access_t;
+
+  logic clk;
+  logic rst_n;
+  logic por_n;
+  longint cycle;
+
+  logic [COLLARS-1:0] func_req;
+  logic [COLLARS-1:0] func_we;
+  logic [COLLARS-1:0][ADDR_W-1:0] func_addr;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] func_wdata;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] func_rdata;
+  logic [COLLARS-1:0] func_busy;
+
+  logic [COLLARS-1:0] mem_ce;
+  logic [COLLARS-1:0] mem_we;
+  logic [COLLARS-1:0][ADDR_W-1:0] mem_addr;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] mem_wdata;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] mem_rdata;
+
+  nmb_job_if job_if ();
+  nmb_tbus_if tbus ();
+  nmb_rbus_if rbus[COLLARS] ();
+
+  // Reference state
+  ref_memory memories[COLLARS];
+  fail_log expected_log;
+  instr_t ucode[UCODE_DEPTH];
+  bit ucode_written[UCODE_DEPTH];
+  access_t accesses[COLLARS][$];
+
+  int unsigned errors;
+  bit job_finished;
+  bit reader_busy;
+  int unsigned jobs_run;
+  int unsigned entries_checked;
+  int worst_over;
+  string worst_text;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Place the group under test
+  nmb_group #(
+      .GROUP(GROUP)
+  ) u_group (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job_if.group),
+      .tbus (tbus.group),
+      .rbus (rbus)
+  );
+
+  // Place a collar and a memory model at every memory of the group
+  for (genvar c = 0; c < COLLARS; c++) begin : g_mem
+    logic [SPARE_ROWS-1:0] rep_row_en;
+    logic [SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr;
+    logic [SPARE_COLS-1:0] rep_col_en;
+    logic [SPARE_COLS-1:0][BIT_W-1:0] rep_col_bit;
+    logic chain_out;
+
+    nmb_collar #(
+        .MEM(FIRST_MEM + c)
+    ) u_collar (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .por_n        (por_n),
+        .tbus         (tbus.collar),
+        .rbus         (rbus[c].collar),
+        .func_req     (func_req[c]),
+        .func_we      (func_we[c]),
+        .func_addr    (func_addr[c]),
+        .func_wdata   (func_wdata[c]),
+        .func_rdata   (func_rdata[c]),
+        .func_busy    (func_busy[c]),
+        .mem_ce       (mem_ce[c]),
+        .mem_we       (mem_we[c]),
+        .mem_addr     (mem_addr[c]),
+        .mem_wdata    (mem_wdata[c]),
+        .mem_rdata    (mem_rdata[c]),
+        .rep_row_en   (rep_row_en),
+        .rep_row_addr (rep_row_addr),
+        .rep_col_en   (rep_col_en),
+        .rep_col_bit  (rep_col_bit),
+        .chain_capture(1'b0),
+        .chain_shift  (1'b0),
+        .chain_update (1'b0),
+        .chain_in     (1'b0),
+        .chain_out    (chain_out)
+    );
+
+    nmb_sram_model #(
+        .MEM(FIRST_MEM + c)
+    ) u_sram (
+        .clk         (clk),
+        .mem_ce      (mem_ce[c]),
+        .mem_we      (mem_we[c]),
+        .mem_addr    (mem_addr[c]),
+        .mem_wdata   (mem_wdata[c]),
+        .mem_rdata   (mem_rdata[c]),
+        .rep_row_en  (rep_row_en),
+        .rep_row_addr(rep_row_addr),
+        .rep_col_en  (rep_col_en),
+        .rep_col_bit (rep_col_bit)
+    );
+
+    // Record every test access at the memory port
+    always @(posedge clk) begin
+      if (func_busy[c] && mem_ce[c] === 1'b1) begin
+        access_t access;
+        access.cycle = cycle;
+        access.write = mem_we[c];
+        access.address = int'(mem_addr[c]);
+        access.data = mem_wdata[c];
+        accesses[c].push_back(access);
+      end
+    end
+  end
+
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $fatal(1, "FAIL tb_group: time-out");
+  end
+
+  function automatic void error(string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic mem_geom_t geom_of(int unsigned collar);
+    return cfg_geom(FIRST_MEM + collar);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job interface driver
+  // ---------------------------------------------------------------------------
+
+  task automatic send_job(int unsigned collar, alg_e alg, int unsigned start,
+                          logic [NUM_BG-1:0] bg_mask, bit clear_log);
+    job_if.job_valid <= 1'b1;
+    job_if.job.collar <= COLLAR_W'(collar);
+    job_if.job.alg <= alg;
+    job_if.job.start <= UCODE_AW'(start);
+    job_if.job.bg_mask <= bg_mask;
+    job_if.job.pause <= PAUSE_W'(16);
+    job_if.job.clear_log <= clear_log;
+    do @(posedge clk); while (!job_if.job_ready);
+    job_if.job_valid <= 1'b0;
+  endtask
+
+  task automatic take_result(output jres_t res);
+    job_if.res_ready <= 1'b1;
+    do @(posedge clk); while (!job_if.res_valid);
+    res = job_if.res;
+    job_if.res_ready <= 1'b0;
+  endtask
+
+  task automatic diag_read(int unsigned collar, int unsigned from, output diag_rsp_t rsp);
+    job_if.dreq_valid  <= 1'b1;
+    job_if.dreq.collar <= COLLAR_W'(collar);
+    job_if.dreq.from   <= LOG_AW'(from);
+    do @(posedge clk); while (!job_if.dreq_ready);
+    job_if.dreq_valid <= 1'b0;
+    repeat ($urandom_range(2)) @(posedge clk);
+    job_if.drsp_ready <= 1'b1;
+    do @(posedge clk); while (!job_if.drsp_valid);
+    rsp = job_if.drsp;
+    job_if.drsp_ready <= 1'b0;
+  endtask
+
+  task automatic write_ucode(int unsigned entry, instr_t instr);
+    job_if.ucode_valid <= 1'b1;
+    job_if.ucode.entry <= UCODE_AW'(entry);
+    job_if.ucode.instr <= instr;
+    @(posedge clk);
+    job_if.ucode_valid <= 1'b0;
+    ucode[entry] = instr;
+    ucode_written[entry] = 1'b1;
+  endtask
+
+  task automatic pulse_stop();
+    job_if.stop <= 1'b1;
+    @(posedge clk);
+    job_if.stop <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  // Walk the log of one collar and compare it with the reference log
+  task automatic check_log(int unsigned collar, string label);
+    int unsigned indices[$];
+    diag_rsp_t rsp;
+    int unsigned from;
+    mem_geom_t geom = geom_of(collar);
+    expected_log.indices_of(collar, indices);
+    from = 0;
+    foreach (indices[i]) begin
+      ref_entry_t entry = expected_log.entries[indices[i]];
+      diag_read(collar, from, rsp);
+      if (!rsp.found || rsp.index != LOG_AW'(indices[i]) ||
+          int'(rsp.entry.collar) != collar ||
+          rsp.entry.addr != to_maddr(
+              geom, entry.address
+          ) || rsp.entry.map != entry.map || int'(rsp.entry.count) != entry.count ||
+              int'(rsp.entry.element) != entry.element || int'(rsp.entry.bg) != entry.bg) begin
+        error($sformatf(
+              "%s: log index %0d gave found %0d index %0d addr %s map %0h count %0d element %0d bg %0d, expected addr %s map %0h count %0d element %0d bg %0d",
+              label,
+              indices[i],
+              rsp.found,
+              rsp.index,
+              address_text(
+                  geom, from_maddr(geom, rsp.entry.addr)
+              ),
+              rsp.entry.map,
+              rsp.entry.count,
+              rsp.entry.element,
+              rsp.entry.bg,
+              address_text(
+                  geom, entry.address
+              ),
+              entry.map,
+              entry.count,
+              entry.element,
+              entry.bg
+              ));
+        return;
+      end
+      entries_checked++;
+      from = indices[i] + 1;
+    end
+    if (from < LOG_DEPTH) begin
+      diag_read(collar, from, rsp);
+      if (rsp.found) begin
+        error($sformatf(
+              "%s: extra log entry at index %0d, addr %s count %0d",
+              label,
+              rsp.index,
+              address_text(
+                  geom, from_maddr(geom, rsp.entry.addr)
+              ),
+              rsp.entry.count
+              ));
+      end
+    end
+    $display("[%0d] %s: %0d log entries match the reference", cycle, label, indices.size());
+  endtask
+
+  // Compare the memory port accesses with the reference operation stream and measure elements
+  function automatic void check_accesses(int unsigned collar, job_stream stream, string label);
+    ref_op_t op;
+    mem_geom_t geom = geom_of(collar);
+    word_t mask = width_mask(geom.width);
+    int unsigned position = 0;
+    longint element_start = -1;
+    int unsigned element_index = 0;
+    int unsigned element_bg = 0;
+    int unsigned ops_of_element = 0;
+    longint last_cycle = 0;
+    bit started = 0;
+    stream.restart();
+    while (stream.next(
+        op
+    )) begin
+      access_t access;
+      if (op.kind == REF_PAUSE) continue;
+      if (position >= accesses[collar].size()) begin
+        error($sformatf("%s: memory port saw %0d accesses, reference has more", label, position));
+        return;
+      end
+      access = accesses[collar][position];
+      if (access.write != (op.kind == REF_WRITE) || access.address != int'(op.address) ||
+          (op.kind == REF_WRITE && (access.data & mask) != op.data)) begin
+        error($sformatf(
+              "%s: access %0d is %s %s data %0h, reference %s %s data %0h",
+              label,
+              position,
+              access.write ? "write" : "read",
+              address_text(
+                  geom, access.address
+              ),
+              access.data,
+              (op.kind == REF_WRITE) ? "write" : "read",
+              address_text(
+                  geom, op.address
+              ),
+              op.data
+              ));
+        return;
+      end
+
+      // Close the previous element at the first access of the next one
+      if (!started || op.element != element_index || op.bg != element_bg) begin
+        if (started)
+          measure(collar, element_index, element_bg, ops_of_element, access.cycle - element_start);
+        started = 1;
+        element_start = access.cycle;
+        element_index = op.element;
+        element_bg = op.bg;
+        ops_of_element = element_ops_of(stream, op.element);
+      end
+      last_cycle = access.cycle;
+      position++;
+    end
+    if (started)
+      measure(collar, element_index, element_bg, ops_of_element, last_cycle + 1 - element_start);
+    if (position != accesses[collar].size()) begin
+      error($sformatf(
+            "%s: memory port saw %0d accesses, reference %0d",
+            label,
+            accesses[collar].size(),
+            position
+            ));
+    end
+  endfunction
+
+  function automatic int unsigned element_ops_of(job_stream stream, int unsigned element);
+    return nmb_ref_pkg::element_ops(stream.algorithm[element]);
+  endfunction
+
+  // Measure an element from its first access to the first access of the next one
+  function automatic void measure(int unsigned collar, int unsigned element, int unsigned bg,
+                                  int unsigned ops, longint cycles);
+    longint ideal = longint'(word_count(geom_of(collar))) * ops;
+    if (cycles - ideal > worst_over) begin
+      worst_over = int'(cycles - ideal);
+      worst_text = $sformatf(
+          "memory %0d, background %0d, element %0d: %0d cycles for N x k = %0d",
+          FIRST_MEM + collar,
+          bg,
+          element,
+          cycles,
+          ideal
+      );
+    end
+    if (cycles > ideal + 8) begin
+      error($sformatf(
+            "memory %0d background %0d element %0d took %0d cycles, limit %0d",
+            FIRST_MEM + collar,
+            bg,
+            element,
+            cycles,
+            ideal + 8
+            ));
+    end
+  endfunction
+
+  // Run one job on the group and on the reference, then compare everything
+  task automatic run_and_check(int unsigned collar, alg_e alg, int unsigned start,
+                               logic [NUM_BG-1:0] bg_mask, bit clear_log, string label);
+    algorithm_t algorithm;
+    job_stream stream;
+    job_result expected;
+    jres_t res;
+    mem_geom_t geom = geom_of(collar);
+    algorithm = (alg == ALG_USER) ? user_algorithm(ucode, ucode_written, start) :
+        rom_algorithm(alg);
+    stream = new(geom, algorithm, int'(bg_mask), 16);
+    if (clear_log) expected_log.clear();
+    expected = run_job(memories[collar], stream, collar, expected_log);
+    accesses[collar].delete();
+    $display("[%0d] %s: memory %0d, %0d words, %0d bits, latency %0d", cycle, label,
+             FIRST_MEM + collar, word_count(geom), geom.width, geom.latency);
+    send_job(collar, alg, start, bg_mask, clear_log);
+    take_result(res);
+    job_finished = 1'b1;
+    wait (!reader_busy);
+    jobs_run++;
+    if (res.code != (expected.pass ? JR_PASS : JR_FAIL) || int'(res.collar) != collar ||
+        int'(res.fails) != expected.fails || res.overflow != expected.overflow) begin
+      error($sformatf(
+            "%s: result code %s fails %0d overflow %0d, expected %s fails %0d overflow %0d",
+            label,
+            res.code.name(),
+            res.fails,
+            res.overflow,
+            expected.pass ? "JR_PASS" : "JR_FAIL",
+            expected.fails,
+            expected.overflow
+            ));
+    end
+    check_accesses(collar, stream, label);
+    check_log(collar, label);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Faults
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned last_address(mem_geom_t geom);
+    addr_fields_t fields;
+    fields.bank = (1 << geom.bank_bits) - 1;
+    fields.row  = geom.rows - 1;
+    fields.col  = (1 << geom.col_bits) - 1;
+    return pack_address(geom, fields);
+  endfunction
+
+  function automatic void inject(int unsigned collar, fault_t fault);
+    if (memories[collar].inject(fault)) begin
+      sram_registry[FIRST_MEM+collar].inject(fault);
+      $display("[%0d]   memory %0d: %s", cycle, FIRST_MEM + collar, fault_text(geom_of(collar),
+                                                                               fault));
+    end
+  endfunction
+
+  // Inject corner faults and one fault of every class from the shared generator
+  function automatic void inject_set(int unsigned collar);
+    mem_geom_t geom = geom_of(collar);
+    fault_generator generator = new(SEED + collar, 0);
+    prng random = new(SEED ^ (64'(collar) << 8));
+    int unsigned last = last_address(geom);
+    inject(collar, stuck_at(0, random.below(geom.width), 1'b1));
+    inject(collar, stuck_at(last, random.below(geom.width), 1'b0));
+    inject(collar, transition_fault(last, random.below(geom.width), 1'b1));
+    for (int k = 0; k < CAMPAIGN_CLASSES; k++) begin
+      fault_class_e chosen = fault_class_e'(k);
+      if (chosen == CLASS_COUPLING_IN_WORD && geom.width < 2) continue;
+      inject(collar, generator.draw_class(geom, chosen, random));
+    end
+  endfunction
+
+  function automatic void reset_memory(int unsigned collar, longint unsigned seed);
+    memories[collar].clear_faults();
+    sram_registry[FIRST_MEM+collar].clear_faults();
+    memories[collar].fill(seed);
+    sram_registry[FIRST_MEM+collar].fill(seed);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic scenario_march_c();
+    for (int c = 0; c < COLLARS; c++) begin
+      reset_memory(c, SEED + 16 + c);
+      inject_set(c);
+      run_and_check(c, ALG_MARCH_C, 0, '1, 1'b1, "March C, every background");
+    end
+  endtask
+
+  // Two memories in one log without a clear between them
+  task automatic scenario_shared_log();
+    reset_memory(5, SEED + 40);
+    inject(5, stuck_at(3, 2, 1'b1));
+    reset_memory(3, SEED + 41);
+    inject(3, coupling_invert(7, 0, 1'b1, 8, 5));
+    run_and_check(5, ALG_MARCH_C, 0, NUM_BG'(3), 1'b1, "shared log, first memory");
+    run_and_check(3, ALG_MARCH_C, 0, NUM_BG'(2), 1'b0, "shared log, second memory");
+    check_log(5, "shared log, first memory again");
+  endtask
+
+  // More failing words than log entries
+  task automatic scenario_overflow();
+    mem_geom_t geom = geom_of(4);
+    reset_memory(4, SEED + 50);
+    for (int a = 0; a < 80; a++)
+      inject(4, stuck_at(a * 5 % word_count(geom), a % geom.width, 1'b1));
+    run_and_check(4, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1, "log overflow");
+  endtask
+
+  // A user algorithm from the microcode RAM, every operation count and address mode
+  task automatic scenario_user();
+    write_ucode(3, march_element(ORD_UP, "w0", PAT_CHECKER));
+    write_ucode(4, march_element(ORD_UP, "r0r0", PAT_CHECKER));
+    write_ucode(5, march_element(ORD_DOWN, "r0w1r1", PAT_CHECKER, 1'b1));
+    write_ucode(6, march_element(ORD_EITHER, "r1w0r0w1", PAT_CHECKER, 1'b0, 1'b1));
+    write_ucode(7, march_element(ORD_DOWN, "r1", PAT_CHECKER, 1'b1, 1'b1));
+    begin
+      instr_t last = march_element(ORD_UP, "w0r0", PAT_ROW);
+      last.last = 1'b1;
+      write_ucode(8, last);
+    end
+    for (int c = 0; c < COLLARS; c++) begin
+      reset_memory(c, SEED + 60 + c);
+      inject(c, stuck_at(0, 0, 1'b1));
+      inject(c, stuck_at(last_address(geom_of(c)), geom_of(c).width - 1, 1'b1));
+      run_and_check(c, ALG_USER, 3, NUM_BG'(5), 1'b1, "user algorithm");
+    end
+  endtask
+
+  // Functional request held high through the enter wait
+  task automatic scenario_refusal();
+    jres_t res;
+    int unsigned collar = 6;
+    accesses[collar].delete();
+    func_req[collar] <= 1'b1;
+    send_job(collar, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1);
+    take_result(res);
+    func_req[collar] <= 1'b0;
+    if (res.code != JR_REFUSED) error($sformatf("refusal: result %s", res.code.name()));
+    if (accesses[collar].size() != 0) error("refusal: memory accessed in test mode");
+    $display("[%0d] refusal: result %s", cycle, res.code.name());
+
+    // A request that drops within the wait is granted
+    reset_memory(collar, SEED + 70);
+    inject(collar, stuck_at(1, 1, 1'b0));
+    func_req[collar] <= 1'b1;
+    fork
+      run_and_check(collar, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1, "late grant");
+      begin
+        repeat (8) @(posedge clk);
+        func_req[collar] <= 1'b0;
+      end
+    join
+  endtask
+
+  // Stop in mid-job, then a clean job on the same memory
+  task automatic scenario_stop();
+    jres_t res;
+    int unsigned collar = 2;
+    for (int round = 0; round < 3; round++) begin
+      reset_memory(collar, SEED + 80 + round);
+      inject(collar, stuck_at(round * 7, round, 1'b1));
+      send_job(collar, ALG_MARCH_C, 0, '1, 1'b1);
+      repeat (200 + round * 1013 + $urandom_range(7)) @(posedge clk);
+      pulse_stop();
+      take_result(res);
+      if (res.code != JR_ABORTED) error($sformatf("stop: result %s", res.code.name()));
+      repeat (4) @(posedge clk);
+      if (func_busy != '0) error("stop: a collar is still in test mode");
+      $display("[%0d] stop %0d: result %s", cycle, round, res.code.name());
+      reset_memory(collar, SEED + 90 + round);
+      inject(collar, stuck_at(0, 1, 1'b1));
+      run_and_check(collar, ALG_MARCH_C, 0, NUM_BG'(1 << round), 1'b1, "job after stop");
+    end
+  endtask
+
+  // Stop with a read-out inside the log, and with an answer held for the node
+  task automatic scenario_stop_readout();
+    for (int held = 0; held < 2; held++) begin
+      job_if.dreq_valid  <= 1'b1;
+      job_if.dreq.collar <= COLLAR_W'(2);
+      job_if.dreq.from   <= '0;
+      do @(posedge clk); while (!job_if.dreq_ready);
+      job_if.dreq_valid <= 1'b0;
+      if (held) begin
+        do @(posedge clk); while (!job_if.drsp_valid);
+      end
+      pulse_stop();
+      job_if.drsp_ready <= 1'b1;
+      repeat (10) begin
+        @(posedge clk);
+        if (job_if.drsp_valid) error("stop: a dropped log answer reached the node");
+      end
+      job_if.drsp_ready <= 1'b0;
+      check_log(2,
+                held ? "log after a stop with an answer held" :
+                "log after a stop with a read-out in flight");
+    end
+  endtask
+
+  // Reset in mid-job, then a job in the first cycle after it, logged without a clear
+  task automatic scenario_reset();
+    diag_rsp_t   rsp;
+    int unsigned collar = 1;
+    reset_memory(collar, SEED + 110);
+    inject(collar, stuck_at(0, 4, 1'b0));
+    send_job(collar, ALG_MARCH_C, 0, '1, 1'b1);
+    repeat (700 + $urandom_range(5)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    reset_memory(collar, SEED + 111);
+    inject(collar, stuck_at(last_address(geom_of(collar)), 3, 1'b1));
+    expected_log.clear();
+    rst_n <= 1'b1;
+    run_and_check(collar, ALG_MARCH_C, 0, NUM_BG'(2), 1'b0, "job in the first cycle after reset");
+    diag_read(0, 0, rsp);
+    if (rsp.found) error("reset left an entry of another memory in the log");
+  endtask
+
+  // Log read-outs while a job fails at full rate
+  task automatic scenario_readout_during_job();
+    diag_rsp_t   rsp;
+    int unsigned collar = 5;
+    reset_memory(collar, SEED + 100);
+    for (int a = 0; a < 40; a++) inject(collar, stuck_at(a, a % 8, 1'b1));
+    job_finished = 1'b0;
+    reader_busy  = 1'b1;
+    fork
+      run_and_check(collar, ALG_MARCH_C, 0, NUM_BG'(3), 1'b1, "read-out during a job");
+      begin
+        int unsigned reads = 0;
+        repeat (60) @(posedge clk);
+        while (!job_finished) begin
+          diag_read(collar, reads % 48, rsp);
+          if (rsp.found && (int'(rsp.entry.collar) != collar || rsp.index < LOG_AW'(reads % 48)))
+          begin
+            error($sformatf(
+                  "read-out during a job: request from %0d gave index %0d collar %0d",
+                  reads % 48,
+                  rsp.index,
+                  rsp.entry.collar
+                  ));
+          end
+          reads++;
+        end
+        reader_busy = 1'b0;
+        $display("[%0d] %0d read-outs during the job", cycle, reads);
+      end
+    join
+  endtask
+
+  initial begin
+    errors = 0;
+    job_finished = 1'b0;
+    reader_busy = 1'b0;
+    jobs_run = 0;
+    entries_checked = 0;
+    worst_over = -1000;
+    worst_text = "none";
+    expected_log = new();
+    for (int c = 0; c < COLLARS; c++) memories[c] = new(geom_of(c));
+    foreach (ucode_written[e]) ucode_written[e] = 1'b0;
+
+    // The memories see random enables until the first reset edge
+    foreach (sram_registry[m]) sram_registry[m].quiet = 1'b1;
+    rst_n = 1'b0;
+    por_n = 1'b0;
+    func_req = '0;
+    func_we = '0;
+    func_addr = '0;
+    func_wdata = '0;
+    job_if.job_valid = 1'b0;
+    job_if.job = '0;
+    job_if.res_ready = 1'b0;
+    job_if.dreq_valid = 1'b0;
+    job_if.dreq = '0;
+    job_if.drsp_ready = 1'b0;
+    job_if.ucode_valid = 1'b0;
+    job_if.ucode = '0;
+    job_if.stop = 1'b0;
+    repeat (4) @(posedge clk);
+    por_n <= 1'b1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    foreach (sram_registry[m]) begin
+      sram_registry[m].quiet  = 1'b0;
+      sram_registry[m].errors = 0;
+    end
+    $display("[%0d] reset released", cycle);
+
+    scenario_march_c();
+    scenario_shared_log();
+    scenario_overflow();
+    scenario_user();
+    scenario_refusal();
+    scenario_stop();
+    scenario_stop_readout();
+    scenario_readout_during_job();
+    scenario_reset();
+
+    foreach (sram_registry[m]) begin
+      if (sram_registry[m].errors != 0) error($sformatf("memory model %0d flagged errors", m));
+    end
+    $display("[%0d] %0d jobs, %0d log entries compared", cycle, jobs_run, entries_checked);
+    $display("element cost worst case: %0d cycles over N x k (%s)", worst_over, worst_text);
+    if (errors != 0) $fatal(1, "FAIL tb_group: %0d errors", errors);
+    $display("PASS tb_group");
+    $finish;
+  end
+
+endmodule
