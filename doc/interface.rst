@@ -185,8 +185,8 @@ Resets
 update registers of the collars and the collars' save state. The command
 queue, the result FIFO and every job are lost, and every collar returns to
 functional mode. A collar that holds a word inverted by a transparent test
-keeps ``func_busy`` high while ``rst_n`` is low, writes the saved word back and
-then lowers ``func_busy``. ``rst_n`` must stay low for at least two ``clk``
+keeps ``func_busy`` high until it has written the saved word back, which it
+does while ``rst_n`` is low, and then lowers ``func_busy``. ``rst_n`` must stay low for at least two ``clk``
 cycles with ``clk`` running. The TAP is not affected. A JTAG command written
 while ``rst_n`` is low is dropped and reported as not accepted, and a capture of
 the result register returns the empty marker.
@@ -334,6 +334,9 @@ pending memory of its group, at most twice. After the third refusal it is not
 tested.
 
 Every read is compared with its expected word. A job passes when no read fails.
+At the start of every job, after the enter handshake, the collar's comparator
+is checked with a forced mismatch that does not access the memory. A job whose
+check fails is stopped, and its memory is reported as not tested.
 The log of a group is cleared when the first job of a RUN starts in that group.
 
 Algorithms
@@ -365,7 +368,8 @@ write 1, wait, read 1. A pause waits the RUN's pause length in cycles.
 
 Elements are numbered from 0 at the algorithm's first element, pause elements
 included. A user algorithm runs from entry ``start`` to the first entry with
-the last flag.
+the last flag, and entry 31 always ends it. A pause lasts at least two cycles.
+The microcode entries are cleared by ``rst_n``.
 
 Microcode entries
 ~~~~~~~~~~~~~~~~~
