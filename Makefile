@@ -58,19 +58,12 @@ sim-$(1):
 	    $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi; \
 	done
 
-vl-$(1):
-	@mkdir -p $(BUILD_DIR)/$(1)/vl
+vl-$(1): $$(call VL_BIN,$(1))
+	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/vl.failed
-	@echo "test $(1): Verilator build"
-	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) -j 0 \
-	  --top-module $$($(1)_TOP) -Mdir $(BUILD_DIR)/$(1)/vl -o sim \
-	  $$(if $$($(1)_BUILD),-f rtl/$$($(1)_BUILD).f) -f $$($(1)_FILES) \
-	  > $(BUILD_DIR)/$(1)/vl_build.log 2>&1 || { tail -n 20 $(BUILD_DIR)/$(1)/vl_build.log; \
-	  echo "test $(1): Verilator build FAILED"; touch $(BUILD_DIR)/$(1)/vl.failed; \
-	  $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)"; exit 0,exit 1); }
 	@for seed in $$(or $$($(1)_SEEDS),$(SEED)); do \
 	  echo "test $(1): Verilator, seed $$$$seed"; \
-	  $(BUILD_DIR)/$(1)/vl/sim +verilator+seed+$$$$seed +verilator+rand+reset+2 $$($(1)_ARGS) \
+	  $$(call VL_BIN,$(1)) +verilator+seed+$$$$seed +verilator+rand+reset+2 $$($(1)_ARGS) \
 	    > $(BUILD_DIR)/$(1)/vl_$$$$seed.log 2>&1; \
 	  status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/vl_$$$$seed.log; \
 	  if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/vl_$$$$seed.log; then \
@@ -79,6 +72,28 @@ vl-$(1):
 	    $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi; \
 	done
 endef
+
+SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+
+# Tests that share a testbench, top and build share one Verilator binary
+VL_KEY = $($(1)_TOP)-$(or $($(1)_BUILD),none)-$(basename $(notdir $($(1)_FILES)))
+VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
+
+# A failed build leaves no binary, so every test that needs it fails
+define VL_RULE
+$(call VL_BIN,$(1)): $(SOURCES)
+	@mkdir -p $$(dir $$@)
+	@echo "verilator: building $(call VL_KEY,$(1))"
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) -j 0 \
+	  --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
+	  $(if $($(1)_BUILD),-f rtl/$($(1)_BUILD).f) -f $($(1)_FILES) \
+	  > $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
+	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }
+endef
+
+VL_KEYS :=
+$(foreach t,$(TESTS),$(if $(filter $(call VL_KEY,$(t)),$(VL_KEYS)),,\
+  $(eval VL_KEYS += $(call VL_KEY,$(t)))$(eval $(call VL_RULE,$(t)))))
 
 $(foreach t,$(TESTS),$(eval $(call TEST_RULE,$(t))))
 
