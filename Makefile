@@ -19,7 +19,7 @@ include $(sort $(wildcard dv/*/*/test.mk dv/*/test.mk))
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%: rtl/%.f
+$(addprefix lint-,$(BUILDS)): lint-%: rtl/%.f
 	@echo "lint: $* build, Verilator"
 	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f --top-module nmb_top
 	@echo "lint: $* build, slang"
@@ -28,7 +28,7 @@ lint-%: rtl/%.f
 # Elaborate each build in synthesis, refusing latches, loops and bad nets
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%: rtl/%.f
+$(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 	@echo "elab: $* build"
 	@mkdir -p $(BUILD_DIR)/elab-$*
 	$(call ELAB_CMD,rtl/$*.f,nmb_top,$(BUILD_DIR)/elab-$*)

@@ -11,3 +11,21 @@ lint_off -rule UNUSEDPARAM -file "*rtl/cfg/*/nmb_cfg.sv"
 
 // Elaboration-time helpers take integer arguments whose upper bits are never set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_geom_pkg.sv"
+
+// The safety monitor, fuse controller and repair unit are not built yet, so their
+// inputs at the top and the scheduler's settings for them have no reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fuse_rdata*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fault_clear*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*watchdog_limit*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fuse_*_time*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fuse_retry_limit*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*protocol_error*"
+
+// APB protection is ignored, as the specification states.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*pprot*"
+
+// The log's per-memory fail counts are read by the analysis unit, which is not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'fails'*"
+
+// The abort request name clashes only with a C++ library word, and no C++ code names it.
+lint_off -rule SYMRSVDWORD -file "*rtl/pkg/nmb_if.sv" -match "*abort*"
