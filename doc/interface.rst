@@ -626,15 +626,19 @@ Code   Name       Length  Data register
 0x1    IDCODE     32      ``0x14E4D001`` (version 1, part 0x4E4D, manufacturer
                           field 0 to be set by the integrator)
 0x8    CMD        64      Command word. Capture-DR loads bit 0 = the last push
-                          was accepted, bit 1 = ``jtag_overflow``. Update-DR
-                          pushes the shifted word
+                          was accepted, bit 1 = ``jtag_overflow``, bit 2 = the
+                          last push is still crossing. Update-DR pushes the
+                          shifted word
 0x9    RESULT     64      Capture-DR loads the oldest record and removes it
                           from the FIFO, or the EMPTY record
 0xA    STATUS     64      Capture-DR loads the status word in bits 31:0
 0xF    BYPASS     1       Bypass. Every other code selects BYPASS too
 ====== ========== ======= =====================================================
 
-Data registers shift least significant bit first. Each record reaches exactly
+Data registers shift least significant bit first. Reset the TAP with
+``trst_n`` before the first scan after power-up, because a TAP that powers up
+in Update-DR with CMD selected would push its data register at the first
+``tck`` edge, and a reset by ``tms`` passes that edge. Each record reaches exactly
 one reader. If APB and JTAG both read results, each of them sees its records
 in FIFO order.
 
@@ -710,3 +714,84 @@ These rules are fixed now and apply when the units are built.
 - In-field events. The centre always acknowledges an event frame. It keeps one
   pending event per memory, merges repeats into it, and writes the EVENT record
   when the result FIFO has room.
+
+
+Host implementation notes
+-------------------------
+
+APB
+~~~
+
+The host registers every transfer in its setup cycle. A transfer whose access
+phase is already under way when ``rst_n`` rises completes with one wait state.
+An address with ``paddr[1:0]`` not zero is unmapped and is not passed to the
+configuration registers. ``irq`` is a register, so it follows ``IRQ_STATUS`` and
+``IRQ_ENABLE`` one cycle later.
+
+The JTAG crossing
+~~~~~~~~~~~~~~~~~
+
+Pushes, result reads and the status register each cross between ``tck`` and
+``clk`` with a level request and a four-phase handshake on two-flop
+synchronizers. The crossing relies on ``clk`` running at least eight times as
+fast as ``tck``. After ``rst_n`` the ``clk`` side acts on a request only once it
+has seen it low. A request that is already high when ``rst_n`` rises, for
+example from a TAP that powered up with random state and a stopped ``tck``, is
+answered as not accepted. It pushes nothing, takes no record and does not set
+``jtag_overflow``. Each request carries a one-bit id that toggles from one
+request to the next, and the answer comes back on a line of that id. An answer
+given just before ``rst_n`` and the refusal of the same request just after it
+are therefore never taken for the answer to a newer request.
+
+Pushing by JTAG
+~~~~~~~~~~~~~~~
+
+Capture-DR of ``CMD`` loads three bits:
+
+===== ==================================================================
+Bit   Meaning
+===== ==================================================================
+0     The last push was accepted
+1     ``jtag_overflow``
+2     The last push is still crossing, and bit 0 reads 0
+===== ==================================================================
+
+Bits 0 and 2 are settled when the TAP stays in Run-Test/Idle for at least two
+TCK cycles between Update-DR and the next Capture-DR. Bit 1 and the JTAG status
+register show the ``clk`` side as it was at most 12 TCK cycles before
+Capture-DR, and bit 1 always includes a refusal that bit 0 reports. Because
+every DR scan ends in Update-DR, you read the outcome of your last push by
+pushing STATUS, which is never refused and adds one STATUS completion.
+
+A push made while the previous one is still crossing is dropped and reads as
+not accepted. With 64-bit scans this happens only while ``rst_n`` is low, where
+the first push waits, reads as pending, and reads as not accepted once
+``rst_n`` rises.
+
+Reading results by JTAG
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While the instruction register holds ``RESULT``, the TAP asks for the oldest
+record, and the host takes it out of the FIFO and holds it for JTAG. Capture-DR
+of ``RESULT`` takes the held record, which is then gone, and asks for the next
+one. A record is ready for Capture-DR when the TAP stays in Run-Test/Idle for at
+least two TCK cycles after the Update-IR that selects ``RESULT``, and eight TCK
+cycles after the previous Capture-DR of ``RESULT``, which every 64-bit scan
+meets. An earlier capture, or one while APB is between a ``RES_LO`` and a
+``RES_HI`` read, captures EMPTY and loses nothing.
+
+While a record is held for JTAG, APB sees no record. ``RES_LO`` and ``RES_HI``
+answer as for an empty FIFO, bit 0 of ``IRQ_STATUS`` is clear, and ``res_level``
+still counts the held record. When the instruction register leaves ``RESULT``
+without a capture, by Update-IR or by a TAP reset, the record goes back to the
+head of the FIFO and APB reads it next. In this way each reader sees its
+records in FIFO order. A read of ``RES_LO`` keeps the head for APB until the
+next APB transfer completes, so ``RES_LO`` followed directly by ``RES_HI``
+always returns one record. The 32 places of the FIFO include the held record.
+
+A TAP reset gives a held record back. After Capture-DR the record is gone, so a
+capture cut short by a TAP reset loses its record, unless the reset comes in the
+next TCK cycle, which may still give it back. ``rst_n`` clears the held record
+with the FIFO. The TAP learns of ``rst_n`` through its synchronizer, so a
+Capture-DR up to three TCK cycles after ``rst_n`` falls can still return the
+record held before it.
