@@ -2,6 +2,7 @@
 """RTL mutant draw and run."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -49,7 +50,7 @@ SKIP_LINE = re.compile(
     r"^\s*(//|module|endmodule|import|input|output|inout|logic|localparam|parameter|typedef|"
     r"assert|assume|cover|property|end|begin|function|endfunction|genvar|for\b|\)|\()")
 
-FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 
 def unit_of(path):
@@ -108,7 +109,7 @@ def draw(args):
             mutated = re.sub(pattern, replacement, code, count=1)
             rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "class": kind,
                          "operator": name, "old": code.strip(), "new": mutated.strip(),
-                         "test": UNITS_TEST[unit]})
+                         "test": UNITS_TEST[unit], "waiver": ""})
             next_id += 1
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
@@ -127,64 +128,69 @@ def copy_tree(root, target):
     shutil.copytree(root, target, ignore=ignore)
 
 
+def run_one(args, row):
+    test = row["test"]
+    tag = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']})"
+    marker = os.path.join(args.build_dir, "..", test, "PASSED")
+    if not os.path.exists(marker):
+        return "skipped", f"{tag}: not run, the unit's own test {test} has not passed in this run"
+    work = os.path.join(args.build_dir, row["id"])
+    copy_tree(args.root, work)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
+        return "broken", f"{tag}: line no longer matches the table"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    for build in ("small", "large"):
+        check = subprocess.run(
+            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", f"rtl/{build}.f",
+             "--top-module", "nmb_top"], cwd=work, capture_output=True, text=True)
+        if check.returncode != 0:
+            return "broken", f"{tag}: does not build"
+    command = ["make", "-s", "-C", work, f"sim-{test}", "BUILD_DIR=build", f"{test}_SEEDS={args.seed}"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return "survived", f"{tag}: survived (a wall-clock time-out is no kill)"
+    finally:
+        pass
+    shutil.rmtree(work, ignore_errors=True)
+    if result.returncode == 0:
+        return "survived", f"{tag}: survived"
+    return "killed", f"{tag}: killed by {test}"
+
+
 def run(args):
     with open(args.table) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     if not rows:
         print("mutants: the table is empty")
         return 1
-    killed, survived, skipped, broken = [], [], [], []
-    for row in rows:
-        test = row["test"]
-        marker = os.path.join(args.build_dir, "..", test, "PASSED")
-        tag = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']})"
-        if not os.path.exists(marker):
-            print(f"{tag}: not run, the unit's own test {test} has not passed in this run")
-            skipped.append(row)
-            continue
-        work = os.path.join(args.build_dir, row["id"])
-        copy_tree(args.root, work)
-        path = os.path.join(work, row["file"])
-        with open(path) as handle:
-            lines = handle.readlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-            print(f"{tag}: line no longer matches the table")
-            broken.append(row)
-            continue
-        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
-        with open(path, "w") as handle:
-            handle.writelines(lines)
-        build_check = subprocess.run(
-            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/small.f",
-             "--top-module", "nmb_top"], cwd=work, capture_output=True, text=True)
-        if build_check.returncode != 0:
-            print(f"{tag}: does not build")
-            broken.append(row)
-            continue
-        command = ["make", "-s", "-C", work, f"sim-{test}", "BUILD_DIR=build"]
-        try:
-            result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            print(f"{tag}: survived (wall-clock time-out is no kill)")
-            survived.append(row)
-            continue
-        if result.returncode == 0:
-            print(f"{tag}: survived")
-            survived.append(row)
-        else:
-            print(f"{tag}: killed by {test}")
-            killed.append(row)
-        shutil.rmtree(work, ignore_errors=True)
-    run_count = len(killed) + len(survived)
-    print(f"mutants: {len(killed)} killed, {len(survived)} survived, {len(broken)} not building,"
-          f" {len(skipped)} not run, of {len(rows)}")
-    for row in survived:
-        print(f"mutants: survivor {row['id']}: {row['file']}:{row['line']} {row['old']} -> {row['new']}")
-    if run_count == 0:
+    os.makedirs(args.build_dir, exist_ok=True)
+    outcome = {"killed": [], "survived": [], "skipped": [], "broken": []}
+    workers = max(1, os.cpu_count() or 1)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(run_one, args, row): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            kind, message = future.result()
+            print(message, flush=True)
+            outcome[kind].append(futures[future])
+    print(f"mutants: {len(outcome['killed'])} killed, {len(outcome['survived'])} survived,"
+          f" {len(outcome['broken'])} not building or stale, {len(outcome['skipped'])} not run,"
+          f" of {len(rows)}")
+    waived = {row["id"] for row in rows if row.get("waiver")}
+    failing = [row for row in outcome["survived"] + outcome["broken"] if row["id"] not in waived]
+    for row in outcome["survived"]:
+        note = f" (waived: {row['waiver']})" if row["id"] in waived else ""
+        print(f"mutants: survivor {row['id']}: {row['file']}:{row['line']} {row['old']} -> {row['new']}{note}")
+    if not outcome["killed"] and not outcome["survived"]:
         print("mutants: no mutant could run")
         return 1
-    return 1 if survived or broken else 0
+    return 1 if failing else 0
 
 
 def main():
@@ -200,6 +206,7 @@ def main():
     p_run.add_argument("--table", required=True)
     p_run.add_argument("--build-dir", required=True)
     p_run.add_argument("--timeout", type=int, default=300)
+    p_run.add_argument("--seed", type=int, default=1)
     p_run.add_argument("--root", default=".")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
