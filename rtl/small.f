@@ -15,6 +15,9 @@ rtl/group/nmb_march.sv
 rtl/group/nmb_diag.sv
 rtl/group/nmb_rbus_merge.sv
 rtl/group/nmb_group.sv
+rtl/link/nmb_link_pkg.sv
+rtl/link/nmb_link_central.sv
+rtl/link/nmb_link_node.sv
 rtl/central/nmb_host_fifo.sv
 rtl/central/nmb_host_handshake.sv
 rtl/central/nmb_host_cdc.sv

@@ -1,0 +1,401 @@
+Link
+====
+
+The link carries commands from the scheduler to the group controllers and
+their messages back. It is a slotted serial ring. The central endpoint
+(``nmb_link_central``) sends fixed-length slots without a break. Each slot
+passes the node of group 0, then group 1 and so on up to group N-1
+(``nmb_link_node``, one per group), and then returns to the centre, which ends
+it. Every hop is registered. A node delays the stream by one header length, so
+that it has seen a slot's whole header before the first beat of that slot
+leaves it, and can then pass the slot on, empty it, or write its own frame
+into it.
+
+Between the centre and each group, each direction is stop-and-wait with a
+one-bit sequence number. Every group also has a dedicated stop line from the
+centre and dedicated idle and fault lines back, registered at every hop and so
+faster than any frame. A stop starts a new epoch for its group. The retry
+protocol, stops included, was checked with a Murphi model before the RTL was
+written (see `Protocol model`_).
+
+Slots
+-----
+
+The lane is 8 bits wide, with a ``start`` wire that marks the first beat of
+every slot. A slot is a header, a payload and one parity beat. Both fill whole
+beats.
+
+============ =========== =========== =============================================
+Part         Small build Large build Contents
+============ =========== =========== =============================================
+Header       2 beats     2 beats     fields below
+Payload      6 beats     10 beats    message bits
+Parity       1 beat      1 beat      XOR of all header and payload beats
+Slot         9 beats     13 beats
+============ =========== =========== =============================================
+
+The header fills the first beats from their most significant bit, so
+``occupied`` is bit 7 of the first beat. Payload bit 0 is bit 0 of the last
+payload beat. The header fields, in that order:
+
+========== ======== ===========================================================
+Field      Bits     Meaning
+========== ======== ===========================================================
+occupied   1        the slot carries a frame
+frame      2        frame type, below
+kind       2        ``dn_kind_e`` of a command, ``up_kind_e`` of a message
+group      GROUP_W  the group that sends or receives the frame
+seq        1        sequence number of the frame, or of the frame acknowledged
+epoch      1        epoch of the group when the frame was written
+last       1        last fragment of a message
+========== ======== ===========================================================
+
+Unused header bits are zero. An empty slot is all zeros, parity included.
+
+========= ======== ====== ==================================================
+Frame     Code     From   Meaning
+========= ======== ====== ==================================================
+``CMD``   0        centre a command (job, DIAG request or microcode write)
+``CACK``  1        group  acknowledges the command with the given ``seq``
+``RES``   2        group  one fragment of a message (job result, DIAG entry)
+``RACK``  3        centre acknowledges the fragment with the given ``seq``
+========= ======== ====== ==================================================
+
+A command fills the payload from bit 0 and always fits one slot. A message
+longer than the payload (a DIAG entry) is sent as fragments of the payload
+width, lowest bits first, and the centre joins them again. In both builds a
+job result takes one slot and a DIAG entry three. In-field event messages
+(``UP_EVENT``) will use the same ``RES`` frame.
+
+The lane width follows from the slot length and the round trip. A job result
+in the large build is 76 bits, so 8 bits give a 13-beat slot and a slot lap of
+about 40 cycles, against about 60 cycles with 4 bits. The 9 lane wires sit
+beside the 24 per-group lines of the large build, so a narrower lane would
+save little.
+
+The parity beat finds any single wrong bit in a slot. A frame with bad parity
+is dropped where it is checked and its sender retries. Two wrong bits in the
+same bit position of different beats are not found.
+
+Timing
+------
+
+All figures are clock cycles.
+
+================= ===== ===== ====================================================
+Constant          Small Large Rule
+================= ===== ===== ====================================================
+``NODE_DELAY``    3     3     header beats + 1
+``LAP``           28    54    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
+``RING_MARGIN``   9     13    one slot, for repeater flops added in layout
+``QUIET``         34    66    ``LAP`` + N + 4, the ring round trip
+``TIMEOUT``       128   524   2 x ``LAP`` + 4 x N x slot
+``RETRY_LIMIT``   8     8     retries before a group is unreachable
+================= ===== ===== ====================================================
+
+``LAP`` bounds the time from the first beat of a slot leaving the centre to
+the end of that slot being checked on its return. The testbench measures 19
+cycles (small) and 41 cycles (large) with its three fault-injector stages in
+the ring. ``QUIET`` adds the time the stop line takes to reach the last node.
+``TIMEOUT`` covers a lap each way plus the wait for a free slot at the centre
+and at the node when every group is busy, so a clean ring never retries.
+
+Normal operation
+----------------
+
+Commands
+~~~~~~~~
+
+The scheduler offers a command with ``dn_valid``, ``dn_group``, ``dn_kind``
+and ``dn_payload``, and the centre takes it when ``dn_ready[dn_group]`` is
+high. ``dn_ready[g]`` is high while the group has no command of its own on the
+link and its stop line is low. The scheduler can withdraw ``dn_valid`` at any
+time before the transfer.
+
+The centre writes at most every second slot, so that the nodes always find
+empty slots for their own frames. It picks among the groups with a frame to
+send by round robin, and sends an acknowledgement before a command of the same
+group. After it sends a command it starts the group's retry timer.
+
+A node takes every slot addressed to it (``CMD`` and ``RACK`` for its group),
+whatever the outcome of the parity check, and in its place writes its own
+pending frame or an empty slot. It also writes its frames into empty slots.
+An acknowledgement goes before a message fragment.
+
+A command with the expected sequence number, the node's epoch and good parity
+is held in the node and offered to the group on ``job``, ``dreq`` or ``ucode``
+of ``nmb_job_if``. When the group takes it (``ucode_valid`` is one cycle and
+needs no ready), the node acknowledges it and expects the other sequence
+number. A duplicate of the command still held is dropped, and a duplicate of
+the previous command is acknowledged again without being run.
+
+Messages
+~~~~~~~~
+
+A node takes one message at a time from the group, a job result (``res``)
+before a DIAG entry (``drsp``). It sends the fragments one by one, each with
+the next sequence number, and each waits for its acknowledgement.
+
+The centre has a message buffer for each group. A fragment with the expected
+sequence number is stored there and acknowledged. Once the last fragment is
+in, the message waits for the up port register, which the groups' buffers
+share by round robin, and is offered there (``up_valid``, ``up_group``,
+``up_kind``, ``up_payload``, zero-extended) until ``up_ready``. A first
+fragment that finds the group's buffer still full is dropped without an
+acknowledgement and is sent again later. A duplicate of an earlier fragment is
+acknowledged again and dropped.
+
+A group therefore must not have a second message ready before the scheduler
+has taken the first. The scheduler meets this by sending a group its next job
+or DIAG request only after it has taken the answer to the last one. DIAG
+entries are pulled one request at a time, so the result FIFO provides the
+flow control.
+
+Retries and unreachable groups
+------------------------------
+
+A command or fragment that is not acknowledged within ``TIMEOUT`` cycles of
+leaving is sent again. After the eighth retry times out, the sender gives up:
+
+- The centre marks the group unreachable (``unreachable[g]``) and stops it.
+- A node gives up its message, raises its fault line and drops every frame
+  until its stop line rises. The centre sees the fault line, marks the group
+  unreachable and stops it.
+
+An unreachable group keeps its stop line high, ``dn_ready[g]`` low and
+``unreachable[g]`` high until the scheduler stops it again with ``stop[g]``.
+That stop clears ``unreachable[g]`` and is merged as described below, so the
+group can take commands again ``QUIET`` cycles later. The scheduler does this
+when it wants to try the group again, for example at the next command. The
+idle line of an unreachable group is passed on once the quiet period of its
+first stop is over, so the scheduler can release the group's weight when its
+collars are back in functional mode.
+
+Stops
+-----
+
+The scheduler stops a group by raising ``stop[g]`` for one cycle or more. The
+centre then:
+
+- raises the group's stop line and keeps it high for ``QUIET`` cycles after
+  the last cycle of the request,
+- toggles the group's epoch,
+- drops the group's command and its retry state, clears its sequence numbers
+  to 0, and drops its stored message and any pending acknowledgement,
+- withdraws the group's message from the up port unless it is taken in the
+  same cycle as the request,
+- sends the group no frame, drops every frame from it and holds
+  ``dn_ready[g]`` and ``idle[g]`` low while the stop line is high.
+
+A stop request while the stop line is still high is merged into the stop in
+progress: the epoch is not toggled again, and the quiet period restarts.
+
+A node sees its stop line rise a few cycles later. It toggles its epoch,
+clears its sequence numbers and pending acknowledgement, drops the command it
+holds and its message, clears its fault line, and raises ``stop`` of
+``nmb_job_if``. While the line is high it drops every frame and takes and
+drops every message the group offers.
+
+The group must abort its job on ``stop`` without a result, and must keep
+``idle`` low while any of its collars is in test mode. A command that reached
+the group before its stop line rose may have run, and the stop aborts it
+like any other job.
+
+When the quiet period ends, every slot that was on the ring at the stop, and
+every frame the node wrote before it saw the line, has returned to the
+centre. Frames of the old epoch are therefore gone before the first frame of
+the new one is sent, and two epochs never meet on the ring. The epoch bit
+stays as a second guard, and frames of another epoch are dropped at both
+ends.
+
+ABORT and every safety fault stop all groups at once.
+
+Reset
+-----
+
+``rst_n`` is synchronous and resets the centre and all nodes together. The
+ring's ``start`` flags are reset, so no slot from before the reset survives,
+and both ends start in epoch 0 with sequence numbers 0. ``dn_ready`` stays low
+while ``rst_n`` is low and in the first cycle after it, and ``up_valid`` is
+low. ``rst_n`` must be low for at least two cycles.
+
+Ports
+-----
+
+``nmb_link_central``:
+
+================== ====== ==================================================
+Port               Dir    Meaning
+================== ====== ==================================================
+``ring``           in/out ``nmb_ring_if.link`` to the scheduler
+``ring_out``       out    lane to node 0 (``lane_t``: ``start``, ``data``)
+``ring_in``        in     lane from node N-1
+``stop_out``       out    stop lines, one per group, to node 0
+``idle_in``        in     idle lines from node N-1
+``fault_in``       in     fault lines from node N-1
+``protocol_error`` out    one-cycle pulse on a frame the state does not expect
+================== ====== ==================================================
+
+``nmb_link_node`` (parameter ``GROUP``):
+
+================== ====== ==================================================
+Port               Dir    Meaning
+================== ====== ==================================================
+``ring_in``        in     lane from the previous node or the centre
+``ring_out``       out    lane to the next node or the centre
+``stop_in``        in     stop lines from the previous hop
+``stop_out``       out    stop lines, registered, to the next hop
+``idle_in``        in     idle lines from the previous hop, zero at node 0
+``idle_out``       out    idle lines, registered, with this group's own
+``fault_in``       in     fault lines from the previous hop, zero at node 0
+``fault_out``      out    fault lines, registered, with this group's own
+``job``            in/out ``nmb_job_if.node`` to the group controller
+``protocol_error`` out    one-cycle pulse on a frame the state does not expect
+================== ====== ==================================================
+
+Both modules take ``TIMEOUT_CYCLES`` (default ``TIMEOUT``), and the centre
+also ``QUIET_CYCLES`` (default ``QUIET``). Only the testbench changes them.
+
+``protocol_error`` never rises in a working link: the model shows that no
+reachable state sees such a frame. It rises on an acknowledgement of a command
+or fragment that was never sent, on a command out of sequence at the start of
+an epoch, on a command of an unknown kind, and on a message with too many
+fragments. The frame is dropped in every case.
+
+Protocol model
+--------------
+
+``model/link.m`` models the centre, two groups and the ring in Murphi. Each
+direction between the centre and a group is a queue of frames that the ring
+can lose at any place. Corruption is a loss, because parity drops the frame.
+Retries make the only duplicates. The scheduler sends commands, takes
+messages, stops one group or aborts all of them. Each group runs a job for
+every command and answers it with one message.
+
+Time is left out. A frame may stay on the ring for any time, except that a
+sender retries only when neither its frame nor the answer is on the ring, and
+a quiet period ends only when the ring holds no frame of its group. The RTL
+gets both from ``TIMEOUT`` and ``QUIET`` being longer than a round trip, which
+the checker asserts (below).
+
+The model checks that:
+
+- every command runs at most once, and only after its acknowledgement has been
+  sent,
+- no command runs after its group has seen a stop that followed it,
+- every message arrives in order and at most once, never after a stop of its
+  group, and none is skipped unless a stop cancelled it,
+- a frame that a state does not expect is an error (an acknowledgement of a
+  command or message never sent, a command out of sequence),
+- both ends hold the same epoch whenever the stop line is low,
+- every state can reach rest (nothing pending, or the group unreachable),
+  which excludes deadlock and livelock, and no state other than rest is
+  without a successor.
+
+Two cover points must be reached: a stop while a command's acknowledgement is
+on the ring (the case of DR-4, after which the next command must still run),
+and a second stop while a command of the first epoch is still on the ring
+(DR-5).
+
+What the model decided:
+
+- A stop clears the sequence numbers at both ends. Without it at the node,
+  the next command is taken for a duplicate (DR-4): the model fails with
+  "command outside the sequence". Test ``link_dr4``.
+- A stop during the quiet period is merged. Without the merge the two ends
+  end up in different epochs: the model fails with "epochs agree". Test
+  ``link_dr5``.
+- The quiet period ends only once the ring holds no frame of the group.
+  Without this the model fails with "acknowledgement of a command never sent".
+  Tests ``link_dr5`` and ``link_random``, and the checker's old-epoch
+  assertion.
+- The centre drops a group's stored message at a stop. Without this the
+  model delivers a result of a stopped command. Scoreboard of every test.
+- A node that has given up its message drops every frame until its stop. The
+  first model let a late acknowledgement reach such a node, which failed with
+  "acknowledgement of a result never sent". Test ``link_giveup``, which
+  shortens the node's timeout so that acknowledgements arrive after the give-up.
+- An unreachable group stays stopped until the scheduler stops it again. The
+  first model deadlocked with both groups unreachable. Test
+  ``link_unreachable``.
+- A node can have two acknowledgements and a fragment on the ring at once (it
+  acknowledges a duplicate while its first acknowledgement travels). The model
+  holds three frames per direction and group, and reports an error if a frame
+  does not fit, so that bound cuts nothing.
+
+With the quiet period in place, the model finds no error even without the
+epoch bit. The RTL keeps the bit as a guard against a quiet period that is too
+short, and the bound checker fails any frame of an old epoch that arrives
+outside a quiet period.
+
+The model leaves out the slot timing and the every-second-slot rule, the
+payloads and the joining of fragments (each fragment is one frame), the idle
+and fault lines as wires (the fault line is seen at once), the weight the
+scheduler holds for an unreachable group, reset and in-field events. It uses a
+retry limit of 2 in place of 8, which changes no rule. ``make model`` runs it
+in two sizes:
+
+====== ====================================== ========= =========== =====
+Size   Bounds                                 States    Rules fired Time
+====== ====================================== ========= =========== =====
+pair   2 groups, 2 commands in all, 2 stops   3,114,615 24,182,855  156 s
+single 1 group, 4 commands, 3 stops           330,555   1,686,562   5 s
+====== ====================================== ========= =========== =====
+
+The times were taken on an 8-core machine shared with other work, where the
+pair size took between 126 s and 156 s over three runs, and 101 s with two
+threads. A third command in the pair size ran past
+five minutes, so the sequence wrap within one epoch is checked in the single
+size only.
+
+Tests
+-----
+
+The testbench (``dv/unit/link``) connects the centre, one node per group, a
+group model on each node and a scheduler model, with a fault injector after
+the centre, in the middle of the ring and before the centre. An injector can
+empty a slot, flip one bit, copy a slot over the next one, add latency, and
+lose every frame of chosen types for one group (by inverting the parity
+beat). A scoreboard records every command
+the centre accepts and every message a group offers, with the epoch count at
+each end, and checks that commands run in order, once and never after a stop
+of their group, and that messages arrive in order, once and never after a
+stop. After each test all traffic drains and everything of the current epoch
+must have arrived. The bound checkers (``dv/sva/nmb_link_chk.sv`` and
+``dv/sva/nmb_link_node_chk.sv``) check the handshakes, the quiet period, the
+idle mask, the retry limit, that no frame of an old epoch arrives outside a
+quiet period and that ``protocol_error`` never rises.
+
+====================== ======================================================
+Test                   Case
+====================== ======================================================
+``link_smoke``         clean ring: no retry, every command and message once,
+                       the measured lap fits ``QUIET``
+``link_random``        random traffic with lost slots, bit errors, copies,
+                       extra latency, stops and aborts, and one group cut
+                       off in every second period of 5,000 cycles, so that
+                       groups become unreachable and are released
+``link_dr4``           ABORT while a command's acknowledgement is on the
+                       ring, then a new command, which must run once
+``link_dr5``           two or three ABORTs a few cycles apart while commands
+                       are on the ring, at different ring positions
+``link_unreachable``   every command, then every acknowledgement, of one
+                       group lost: unreachable after exactly nine sends, stop
+                       line up, idle shown, other groups unaffected, release
+``link_giveup``        short timeouts: the node gives up a message whose
+                       acknowledgements arrive late, then random traffic
+``link_reset``         resets in mid-traffic, a command in the first cycle
+                       after each
+``*_large``            the same cases in the large build
+====================== ======================================================
+
+Run one with ``make test-link_dr4``, or all tests with ``make test``.
+
+Known limits
+------------
+
+- Parity misses an even number of wrong bits in one bit position of a slot.
+  The testbench injects bit errors at one hop per run for that reason.
+- The centre keeps one message per group. The planned in-field events must
+  always be acknowledged, with one event kept per memory and repeats merged,
+  and that store is not built yet.

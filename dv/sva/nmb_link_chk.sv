@@ -1,0 +1,116 @@
+// Link central endpoint checks
+
+module nmb_link_chk
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_link_pkg::*;
+#(
+    parameter int unsigned QUIET_CYCLES = QUIET
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 up_valid,
+    input logic                                                 up_ready,
+    input logic    [   GROUP_W-1:0]                             up_group,
+    input logic    [           1:0]                             up_kind,
+    input logic    [      UP_W-1:0]                             up_payload,
+    input logic    [NUM_GROUPS-1:0]                             stop,
+    input logic    [NUM_GROUPS-1:0]                             dn_ready,
+    input logic    [NUM_GROUPS-1:0]                             idle,
+    input logic    [NUM_GROUPS-1:0]                             line,
+    input logic    [NUM_GROUPS-1:0]                             unreachable,
+    input logic    [NUM_GROUPS-1:0][$clog2(QUIET_CYCLES+1)-1:0] quiet,
+    input logic    [NUM_GROUPS-1:0]                             epoch,
+    input logic    [NUM_GROUPS-1:0][ $clog2(RETRY_LIMIT+1)-1:0] dn_retries,
+    input logic                                                 tx_send,
+    input logic    [   GROUP_W-1:0]                             tx_group,
+    input logic                                                 rx_ok,
+    input header_t                                              rx_header,
+    input logic                                                 protocol_error
+);
+
+  // Up port holds a message until it is taken, unless its group is stopped
+  property up_hold;
+    @(posedge clk) disable iff (!rst_n)
+      up_valid && !up_ready && !stop[up_group]
+      |=> up_valid && $stable(
+        up_group
+    ) && $stable(
+        up_kind
+    ) && $stable(
+        up_payload
+    );
+  endproperty
+  a_up_hold :
+  assert property (up_hold)
+  else $error("up port dropped or changed a message");
+
+  // No frame for a group on a raised stop line
+  a_quiet_send :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_send |-> !line[tx_group])
+  else $error("frame sent during a quiet period");
+
+  a_protocol :
+  assert property (@(posedge clk) disable iff (!rst_n) !protocol_error)
+  else $error("frame the protocol state does not expect");
+
+  // A frame outside a quiet period is never from an old epoch
+  a_old_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_ok && (int'(rx_header.group) < NUM_GROUPS) && !line[rx_header.group]
+    |-> rx_header.epoch == epoch[rx_header.group])
+  else $error("frame of an old epoch outlived the quiet period");
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    a_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) line[g] |-> !dn_ready[g])
+    else $error("group %0d ready while stopped", g);
+
+    a_quiet_length :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        line[g]
+    ) |-> line[g] [* QUIET_CYCLES])
+    else $error("group %0d quiet period cut short", g);
+
+    a_unreachable_line :
+    assert property (@(posedge clk) disable iff (!rst_n) unreachable[g] |-> line[g])
+    else $error("group %0d unreachable without its stop line", g);
+
+    a_idle_masked :
+    assert property (@(posedge clk) disable iff (!rst_n) quiet[g] != '0 |-> !idle[g])
+    else $error("group %0d idle shown during its quiet period", g);
+
+    a_retries :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(dn_retries[g]) <= RETRY_LIMIT)
+    else $error("group %0d retried too often", g);
+
+    c_merge :
+    cover property (@(posedge clk) disable iff (!rst_n) line[g] && stop[g] && !unreachable[g]);
+  end
+
+endmodule
+
+bind nmb_link_central nmb_link_chk #(
+    .QUIET_CYCLES(QUIET_CYCLES)
+) u_link_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .up_valid      (ring.up_valid),
+    .up_ready      (ring.up_ready),
+    .up_group      (ring.up_group),
+    .up_kind       (ring.up_kind),
+    .up_payload    (ring.up_payload),
+    .stop          (ring.stop),
+    .dn_ready      (ring.dn_ready),
+    .idle          (ring.idle),
+    .line          (line),
+    .unreachable   (unreachable),
+    .quiet         (quiet),
+    .epoch         (epoch),
+    .dn_retries    (dn_retries),
+    .tx_send       (tx_send),
+    .tx_group      (tx_group),
+    .rx_ok         (rx_ok),
+    .rx_header     (rx_header),
+    .protocol_error(protocol_error)
+);

@@ -1,0 +1,144 @@
+// Ring fault injector and slot monitor
+
+module nmb_link_fault
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_link_pkg::*;
+#(
+    parameter int unsigned HOP = 0
+) (
+    input  logic  clk,
+    input  logic  rst_n,
+    input  lane_t ring_in,
+    output lane_t ring_out
+);
+
+  // Random faults per thousand slots, and extra latency in cycles
+  int unsigned              drop_rate = 0;
+  int unsigned              corrupt_rate = 0;
+  int unsigned              dup_rate = 0;
+  int unsigned              delay = 0;
+
+  // Directed loss of frames matching a group and a set of frame types. The whole
+  // parity beat is inverted, so that a bit error elsewhere cannot hide the loss.
+  bit                       filter_on = 0;
+  int unsigned              filter_group = 0;
+  bit          [       3:0] filter_frames = '0;
+  int                       filter_left = -1;
+
+  // What passed, counted at the output
+  int unsigned              frames             [         4] [NUM_GROUPS];
+  int unsigned              bad_slots;
+  int unsigned              dropped;
+  int unsigned              corrupted;
+  int unsigned              duplicated;
+  int unsigned              filtered;
+  event                     frame_seen;
+  header_t                  seen_header;
+
+  int unsigned              beat;
+  logic        [LANE_W-1:0] record             [SLOT_BEATS];
+  bit                       replay;
+  bit                       dup_next;
+  bit                       act_drop;
+  bit                       act_corrupt;
+  int unsigned              corrupt_beat;
+  int unsigned              corrupt_bit;
+  logic        [BODY_W-1:0] in_body;
+  lane_t                    pipe               [         $];
+
+  function automatic bit roll(int unsigned rate);
+    return $urandom_range(999) < rate;
+  endfunction
+
+  function automatic void clear_counts();
+    foreach (frames[f, g]) frames[f][g] = 0;
+    bad_slots  = 0;
+    dropped    = 0;
+    corrupted  = 0;
+    duplicated = 0;
+    filtered   = 0;
+  endfunction
+
+  initial clear_counts();
+
+  // Change the slots as they pass
+  always @(posedge clk) begin
+    lane_t lane;
+    lane = ring_in;
+    if (!rst_n) begin
+      beat     = SLOT_BEATS;
+      dup_next = 0;
+      replay   = 0;
+      pipe.delete();
+      ring_out.start <= 1'b0;
+      ring_out.data  <= '0;
+    end else begin
+      if (lane.start) begin
+        beat         = 0;
+        replay       = dup_next;
+        dup_next     = roll(dup_rate);
+        act_drop     = roll(drop_rate);
+        act_corrupt  = roll(corrupt_rate);
+        corrupt_beat = $urandom_range(SLOT_BEATS - 1);
+        corrupt_bit  = $urandom_range(LANE_W - 1);
+        if (replay) duplicated++;
+        if (act_drop) dropped++;
+        if (act_corrupt) corrupted++;
+      end else if (beat < SLOT_BEATS) begin
+        beat++;
+      end
+      if (beat < SLOT_BEATS) begin
+        logic [LANE_W-1:0] original;
+        original = lane.data;
+        if (replay) lane.data = record[beat];
+        record[beat] = original;
+        if (act_drop) lane.data = '0;
+        if (act_corrupt && beat == corrupt_beat) lane.data[corrupt_bit] = !lane.data[corrupt_bit];
+        if (beat < BODY_BEATS) in_body[(BODY_BEATS-1-beat)*LANE_W+:LANE_W] = lane.data;
+        if (beat == SLOT_BEATS - 1 && filter_on && filter_left != 0) begin
+          header_t header;
+          header = in_body[BODY_W-1-:HEADER_W];
+          if (header.occupied && int'(header.group) == filter_group
+              && filter_frames[header.frame]) begin
+            lane.data = ~lane.data;
+            filtered++;
+            if (filter_left > 0) filter_left--;
+          end
+        end
+      end
+      pipe.push_back(lane);
+      if (pipe.size() > delay) ring_out <= pipe.pop_front();
+      else ring_out <= '0;
+    end
+  end
+
+  // Decode the slots that leave
+  int unsigned              out_beat = SLOT_BEATS;
+  logic        [BODY_W-1:0] out_body;
+  logic        [LANE_W-1:0] out_parity;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_beat = SLOT_BEATS;
+    end else begin
+      if (ring_out.start) out_beat = 0;
+      else if (out_beat < SLOT_BEATS) out_beat++;
+      if (out_beat < BODY_BEATS) begin
+        out_body[(BODY_BEATS-1-out_beat)*LANE_W+:LANE_W] = ring_out.data;
+        out_parity = (out_beat == 0) ? ring_out.data : out_parity ^ ring_out.data;
+      end else if (out_beat == SLOT_BEATS - 1) begin
+        header_t header;
+        header = out_body[BODY_W-1-:HEADER_W];
+        if (out_parity != ring_out.data) begin
+          bad_slots++;
+        end else if (header.occupied && int'(header.group) < NUM_GROUPS) begin
+          frames[header.frame][header.group]++;
+          seen_header = header;
+          ->frame_seen;
+        end
+      end
+    end
+  end
+
+endmodule

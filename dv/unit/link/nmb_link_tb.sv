@@ -1,0 +1,686 @@
+// Link testbench
+
+module nmb_link_tb
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_link_pkg::*;
+  import nmb_link_tb_pkg::*;
+#(
+    parameter int unsigned CENTRE_TIMEOUT = TIMEOUT,
+    parameter int unsigned NODE_TIMEOUT   = TIMEOUT
+);
+
+  localparam int unsigned MID = NUM_GROUPS / 2;
+  localparam int unsigned LAST = NUM_GROUPS - 1;
+
+  typedef enum int unsigned {
+    WAIT_NONE   = 0,
+    WAIT_QUEUED = 1,
+    WAIT_ISSUED = 2
+  } wait_e;
+
+  typedef struct {
+    int unsigned     group;
+    dn_kind_e        kind;
+    logic [DN_W-1:0] payload;
+  } request_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  // Design and ring
+  nmb_ring_if ring ();
+  nmb_job_if jobs[NUM_GROUPS] ();
+
+  lane_t                  hop_src      [NUM_GROUPS+1];
+  lane_t                  hop_dst      [NUM_GROUPS+1];
+  logic  [NUM_GROUPS-1:0] stop_line    [NUM_GROUPS+1];
+  logic  [NUM_GROUPS-1:0] idle_line    [NUM_GROUPS+1];
+  logic  [NUM_GROUPS-1:0] fault_line   [NUM_GROUPS+1];
+  logic                   centre_error;
+  logic  [NUM_GROUPS-1:0] node_error;
+
+  assign idle_line[0]  = '0;
+  assign fault_line[0] = '0;
+
+  nmb_link_central #(
+      .TIMEOUT_CYCLES(CENTRE_TIMEOUT)
+  ) u_central (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ring          (ring.link),
+      .ring_out      (hop_src[0]),
+      .ring_in       (hop_dst[NUM_GROUPS]),
+      .stop_out      (stop_line[0]),
+      .idle_in       (idle_line[NUM_GROUPS]),
+      .fault_in      (fault_line[NUM_GROUPS]),
+      .protocol_error(centre_error)
+  );
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    nmb_link_node #(
+        .GROUP         (g),
+        .TIMEOUT_CYCLES(NODE_TIMEOUT)
+    ) u_node (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .ring_in       (hop_dst[g]),
+        .ring_out      (hop_src[g+1]),
+        .stop_in       (stop_line[g]),
+        .stop_out      (stop_line[g+1]),
+        .idle_in       (idle_line[g]),
+        .idle_out      (idle_line[g+1]),
+        .fault_in      (fault_line[g]),
+        .fault_out     (fault_line[g+1]),
+        .job           (jobs[g].node),
+        .protocol_error(node_error[g])
+    );
+
+    nmb_link_group_agent #(
+        .GROUP(g)
+    ) u_agent (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .job  (jobs[g].group)
+    );
+  end
+
+  // Fault injectors after the centre, in the middle and before the centre
+  nmb_link_fault #(
+      .HOP(0)
+  ) u_fault_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ring_in (hop_src[0]),
+      .ring_out(hop_dst[0])
+  );
+
+  nmb_link_fault #(
+      .HOP(MID)
+  ) u_fault_mid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ring_in (hop_src[MID]),
+      .ring_out(hop_dst[MID])
+  );
+
+  nmb_link_fault #(
+      .HOP(NUM_GROUPS)
+  ) u_fault_in (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ring_in (hop_src[NUM_GROUPS]),
+      .ring_out(hop_dst[NUM_GROUPS])
+  );
+
+  for (genvar h = 1; h < NUM_GROUPS; h++) begin : g_wire
+    if (h != MID) begin : g_plain
+      assign hop_dst[h] = hop_src[h];
+    end
+  end
+
+  // Scheduler side
+  logic                      dn_valid;
+  logic     [   GROUP_W-1:0] dn_group;
+  dn_kind_e                  dn_kind;
+  logic     [      DN_W-1:0] dn_payload;
+  logic                      up_ready;
+  logic     [NUM_GROUPS-1:0] stop_random;
+  logic     [NUM_GROUPS-1:0] stop_release;
+  logic     [NUM_GROUPS-1:0] stop_directed;
+
+  assign ring.dn_valid   = dn_valid;
+  assign ring.dn_group   = dn_group;
+  assign ring.dn_kind    = dn_kind;
+  assign ring.dn_payload = dn_payload;
+  assign ring.up_ready   = up_ready;
+  assign ring.stop       = stop_random | stop_release | stop_directed;
+
+  // Settings of the run
+  string                            test_name = "random";
+  int unsigned                      cycles = 20000;
+  int unsigned                      traffic_rate = 30;
+  int unsigned                      stop_rate = 0;
+  int unsigned                      ready_percent = 80;
+  bit                               traffic_on;
+  logic            [NUM_GROUPS-1:0] traffic_groups = '1;
+  bit                               release_on;
+
+  // Scheduler state
+  request_t                         queue                [         $];
+  wait_e                            waiting              [NUM_GROUPS];
+  int unsigned                      waiting_era          [NUM_GROUPS];
+  int unsigned                      job_serial           [NUM_GROUPS];
+  int unsigned                      release_at           [NUM_GROUPS];
+  logic            [NUM_GROUPS-1:0] line_seen;
+  logic            [NUM_GROUPS-1:0] unreachable_seen;
+
+  // Totals
+  int unsigned                      commands;
+  int unsigned                      messages;
+  int unsigned                      fragments;
+  int unsigned                      unreachable_count;
+  int unsigned                      failures;
+  longint unsigned                  cycle;
+
+  function automatic void fail(string text);
+    failures++;
+    $error("%s", text);
+  endfunction
+
+  // Make a command for a group
+  function automatic request_t make_request(int unsigned group, dn_kind_e kind);
+    request_t request;
+    job_t     job;
+    request.group   = group;
+    request.kind    = kind;
+    request.payload = DN_W'({$urandom, $urandom});
+    if (kind == DN_JOB) begin
+      job                               = job_t'(request.payload);
+      job.pause                         = PAUSE_W'(job_serial[group]);
+      job_serial[group]                 = job_serial[group] + 1;
+      request.payload                   = '0;
+      request.payload[$bits(job_t)-1:0] = job;
+    end else if (kind == DN_DIAG_REQ) begin
+      request.payload[DN_W-1:$bits(diag_req_t)] = '0;
+    end else begin
+      request.payload[DN_W-1:$bits(ucode_wr_t)] = '0;
+    end
+    return request;
+  endfunction
+
+  function automatic void send(int unsigned group, dn_kind_e kind);
+    queue.push_back(make_request(group, kind));
+    if (kind != DN_UCODE) waiting[group] = WAIT_QUEUED;
+  endfunction
+
+  // Present queued commands one at a time
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dn_valid <= 1'b0;
+    end else begin
+      bit taken;
+      taken = dn_valid && ring.dn_ready[dn_group];
+      if (taken) begin
+        sb_issue(int'(dn_group), int'(dn_kind), data_t'(dn_payload));
+        commands++;
+        if (dn_kind != DN_UCODE) begin
+          waiting[dn_group]     = WAIT_ISSUED;
+          waiting_era[dn_group] = centre_era[dn_group];
+        end
+      end
+      if (!dn_valid || taken) begin
+        if (queue.size() != 0) begin
+          request_t request;
+          request = queue.pop_front();
+          dn_valid   <= 1'b1;
+          dn_group   <= GROUP_W'(request.group);
+          dn_kind    <= request.kind;
+          dn_payload <= request.payload;
+        end else begin
+          dn_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Take messages, count stops and release unreachable groups
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      up_ready         <= 1'b0;
+      stop_release     <= '0;
+      line_seen        <= '0;
+      unreachable_seen <= '0;
+    end else begin
+      cycle++;
+      if (ring.up_valid && up_ready) begin
+        sb_deliver(int'(ring.up_group), int'(ring.up_kind), data_t'(ring.up_payload));
+        messages++;
+        if (waiting[ring.up_group] == WAIT_ISSUED) waiting[ring.up_group] = WAIT_NONE;
+      end
+      up_ready <= ($urandom_range(99) < ready_percent);
+
+      stop_release <= '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (stop_line[0][g] && !line_seen[g]) begin
+          sb_centre_stop(g);
+          if (waiting[g] == WAIT_ISSUED && waiting_era[g] < centre_era[g]) waiting[g] = WAIT_NONE;
+        end
+        if (ring.unreachable[g] && !unreachable_seen[g]) begin
+          unreachable_count++;
+          release_at[g] = 20 + $urandom_range(300);
+          $display("[%0d] group %0d unreachable", cycle, g);
+        end
+        if (release_on && ring.unreachable[g] && release_at[g] != 0) begin
+          release_at[g]--;
+          if (release_at[g] == 0) stop_release[g] <= 1'b1;
+        end
+      end
+      line_seen        <= stop_line[0];
+      unreachable_seen <= ring.unreachable;
+    end
+  end
+
+  // Random commands and stops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_random <= '0;
+    end else begin
+      stop_random <= '0;
+      if (traffic_on) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (traffic_groups[g] && $urandom_range(999) < traffic_rate && queue.size() < 4) begin
+            int unsigned pick;
+            pick = $urandom_range(9);
+            if (waiting[g] == WAIT_NONE && pick < 6) send(g, DN_JOB);
+            else if (waiting[g] == WAIT_NONE && pick < 8) send(g, DN_DIAG_REQ);
+            else if (pick >= 8) send(g, DN_UCODE);
+          end
+        end
+        if ($urandom_range(99999) < stop_rate) begin
+          if ($urandom_range(1) == 0) stop_random <= '1;
+          else stop_random[$urandom_range(NUM_GROUPS-1)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Measure how long a slot takes around the ring
+  longint unsigned slot_left   [$];
+  int unsigned     max_transit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_left.delete();
+    end else begin
+      if (hop_src[0].start) slot_left.push_back(cycle);
+      if (hop_dst[NUM_GROUPS].start && slot_left.size() != 0) begin
+        int unsigned transit;
+        transit = int'(cycle - slot_left.pop_front());
+        if (transit > max_transit) max_transit = transit;
+      end
+    end
+  end
+
+  // Link error outputs
+  always @(posedge clk) begin
+    if (rst_n && (centre_error || node_error != '0)) fail("link reported a protocol error");
+  end
+
+  // Helpers for the directed cases
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_until_ready(int unsigned group, int unsigned limit);
+    int unsigned count;
+    count = 0;
+    while (!(ring.dn_ready[group] && waiting[group] == WAIT_NONE && queue.size() == 0 && !dn_valid)) begin
+      @(posedge clk);
+      count++;
+      if (count > limit) begin
+        fail($sformatf("group %0d not ready after %0d cycles", group, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic abort_all();
+    stop_directed <= '1;
+    @(posedge clk);
+    stop_directed <= '0;
+  endtask
+
+  // Parity finds one bit error per slot, so only one hop corrupts in a run
+  task automatic set_faults(int unsigned drop, int unsigned corrupt, int unsigned dup);
+    int unsigned corrupt_hop;
+    corrupt_hop              = $urandom_range(2);
+    u_fault_out.drop_rate    = drop;
+    u_fault_out.corrupt_rate = (corrupt_hop == 0) ? corrupt : 0;
+    u_fault_out.dup_rate     = dup;
+    u_fault_mid.drop_rate    = drop;
+    u_fault_mid.corrupt_rate = (corrupt_hop == 1) ? corrupt : 0;
+    u_fault_mid.dup_rate     = dup;
+    u_fault_in.drop_rate     = drop;
+    u_fault_in.corrupt_rate  = (corrupt_hop == 2) ? corrupt : 0;
+    u_fault_in.dup_rate      = dup;
+  endtask
+
+  task automatic apply_reset(int unsigned length);
+    rst_n <= 1'b0;
+    wait_cycles(length);
+    queue.delete();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      waiting[g]    = WAIT_NONE;
+      release_at[g] = 0;
+    end
+    sb_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  // Let everything in flight arrive, then check nothing is missing
+  task automatic drain();
+    int unsigned count;
+    traffic_on = 0;
+    release_on = 1;
+    set_faults(0, 0, 0);
+    u_fault_out.filter_on = 0;
+    u_fault_mid.filter_on = 0;
+    u_fault_in.filter_on  = 0;
+    $display("[%0d] draining", cycle);
+    count = 0;
+    while (1) begin
+      bit busy;
+      busy = (queue.size() != 0) || dn_valid;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (waiting[g] != WAIT_NONE || !ring.dn_ready[g]) busy = 1;
+      end
+      if (!busy) break;
+      @(posedge clk);
+      count++;
+      if (count > 40 * TIMEOUT) begin
+        fail("link did not drain");
+        break;
+      end
+    end
+    wait_cycles(4 * TIMEOUT);
+    sb_final();
+  endtask
+
+  // Traffic with faults, stops and unreachable groups
+  task automatic test_random();
+    int unsigned drop;
+    int unsigned corrupt;
+    int unsigned dup;
+    drop    = 10;
+    corrupt = 10;
+    dup     = 5;
+    void'($value$plusargs("drop=%d", drop));
+    void'($value$plusargs("corrupt=%d", corrupt));
+    void'($value$plusargs("dup=%d", dup));
+    set_faults(drop, corrupt, dup);
+    if (stop_rate == 0) stop_rate = 40;
+    traffic_on = 1;
+    release_on = 1;
+    for (int unsigned step = 0; step < cycles; step += 5000) begin
+      // Cut one group off for every other period, so that it becomes unreachable
+      u_fault_out.filter_on = 0;
+      u_fault_in.filter_on  = 0;
+      if ((step / 5000) % 2 == 1) begin
+        int unsigned group;
+        group = $urandom_range(NUM_GROUPS - 1);
+        if ($urandom_range(1) == 0) begin
+          u_fault_out.filter_group  = group;
+          u_fault_out.filter_frames = 4'((1 << FT_CMD) | (1 << FT_RACK));
+          u_fault_out.filter_left   = -1;
+          u_fault_out.filter_on     = 1;
+        end else begin
+          u_fault_in.filter_group  = group;
+          u_fault_in.filter_frames = 4'((1 << FT_CACK) | (1 << FT_RES));
+          u_fault_in.filter_left   = -1;
+          u_fault_in.filter_on     = 1;
+        end
+      end
+      wait_cycles(5000);
+      $display("[%0d] %0d commands, %0d messages, %0d stops, %0d unreachable", cycle, commands,
+               messages, stops_seen, unreachable_count);
+    end
+    drain();
+  endtask
+
+  // Clean ring: every frame is sent once and the lap fits the quiet period
+  task automatic test_smoke();
+    int unsigned sent;
+    int unsigned lap;
+    traffic_on = 1;
+    wait_cycles(cycles);
+    drain();
+    lap = max_transit + SLOT_BEATS + 1;
+    $display("[%0d] lap %0d cycles, quiet period %0d", cycle, lap, QUIET);
+    if (lap + NUM_GROUPS + 2 > QUIET)
+      fail($sformatf("lap of %0d cycles exceeds the quiet period", lap));
+    sent = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) sent += u_fault_out.frames[FT_CMD][g];
+    $display("[%0d] %0d commands sent in %0d frames", cycle, commands, sent);
+    if (sent != commands) fail("clean ring needed retries");
+    if (executed != commands) fail("not every command ran");
+    if (messages != delivered || cancelled != 0) fail("messages lost on a clean ring");
+  endtask
+
+  // Stop while a command's acknowledgement is on the ring, then run again
+  task automatic test_dr4();
+    for (int round = 0; round < 6; round++) begin
+      int unsigned group;
+      int unsigned ran_before;
+      group = (round % 2 == 0) ? LAST : 0;
+      wait_until_ready(group, 20 * TIMEOUT);
+      send(group, DN_JOB);
+      forever begin
+        @(u_fault_in.frame_seen);
+        if (u_fault_in.seen_header.frame == FT_CACK && int'(u_fault_in.seen_header.group) == group)
+          break;
+      end
+      $display("[%0d] acknowledgement from group %0d on the ring, abort", cycle, group);
+      abort_all();
+      wait_until_ready(group, 20 * TIMEOUT);
+      ran_before = executed_by[group];
+      send(group, DN_JOB);
+      wait_until_ready(group, 20 * TIMEOUT);
+      if (executed_by[group] != ran_before + 1 || sb_pending(group) != 0) begin
+        fail("command after the abort did not run exactly once");
+      end
+    end
+    drain();
+  endtask
+
+  // Two aborts a few cycles apart while commands are on the ring
+  task automatic test_dr5();
+    for (int round = 0; round < 24; round++) begin
+      int unsigned group;
+      int unsigned ran_before;
+      group = round % NUM_GROUPS;
+      wait_until_ready(group, 20 * TIMEOUT);
+      for (int g = 0; g < NUM_GROUPS; g++)
+      if (ring.dn_ready[g] && waiting[g] == WAIT_NONE) send(g, DN_JOB);
+      wait_cycles(1 + (round * 3) % (NUM_GROUPS * NODE_DELAY + SLOT_BEATS));
+      abort_all();
+      wait_cycles(2 + round % 4);
+      abort_all();
+      if (round % 3 == 2) begin
+        // A third stop just after the quiet period ends
+        wait_until_ready(group, 20 * TIMEOUT);
+        send(group, DN_JOB);
+        wait_cycles(3);
+        abort_all();
+      end
+      wait_until_ready(group, 20 * TIMEOUT);
+      ran_before = executed_by[group];
+      send(group, DN_JOB);
+      wait_until_ready(group, 20 * TIMEOUT);
+      if (executed_by[group] != ran_before + 1 || sb_pending(group) != 0) begin
+        fail("command after the aborts did not run exactly once");
+      end
+    end
+    drain();
+  endtask
+
+  // Lost commands, then lost acknowledgements, make a group unreachable
+  task automatic test_unreachable();
+    int unsigned group;
+    int unsigned ran_before;
+    int unsigned sent_before;
+    int unsigned transmissions;
+    group                 = LAST;
+    release_on            = 0;
+    traffic_groups[group] = 1'b0;
+    for (int phase = 0; phase < 2; phase++) begin
+      wait_until_ready(group, 20 * TIMEOUT);
+      u_fault_out.filtered = 0;
+      u_fault_in.filtered  = 0;
+      sent_before          = u_fault_out.frames[FT_CMD][group];
+      if (phase == 0) begin
+        // Every command to the group is lost
+        u_fault_out.filter_group  = group;
+        u_fault_out.filter_frames = 4'b0001 << FT_CMD;
+        u_fault_out.filter_left   = -1;
+        u_fault_out.filter_on     = 1;
+      end else begin
+        // Every acknowledgement from the group is lost
+        u_fault_in.filter_group  = group;
+        u_fault_in.filter_frames = 4'b0001 << FT_CACK;
+        u_fault_in.filter_left   = -1;
+        u_fault_in.filter_on     = 1;
+      end
+      traffic_on = 1;
+      send(group, DN_JOB);
+      while (!ring.unreachable[group]) begin
+        @(posedge clk);
+        if (cycle > 64'(100 * TIMEOUT * 2 + 10000)) begin
+          fail("group never became unreachable");
+          break;
+        end
+      end
+      transmissions = (phase == 0) ? u_fault_out.filtered
+                                   : u_fault_out.frames[FT_CMD][group] - sent_before;
+      $display("[%0d] group %0d unreachable after %0d transmissions", cycle, group, transmissions);
+      if (transmissions != RETRY_LIMIT + 1) begin
+        fail($sformatf(
+             "unreachable after %0d transmissions, expected %0d", transmissions, RETRY_LIMIT + 1));
+      end
+      wait_cycles(NUM_GROUPS + 2);
+      if (!stop_line[group+1][group]) fail("unreachable group has no stop line");
+      wait_cycles(QUIET + 200);
+      if (!ring.unreachable[group] || !stop_line[group+1][group])
+        fail("unreachable group released by itself");
+      if (!ring.idle[group]) fail("stopped group does not show idle");
+      traffic_on = 0;
+      u_fault_out.filter_on = 0;
+      u_fault_in.filter_on = 0;
+      wait_cycles(100);
+      stop_directed[group] <= 1'b1;
+      @(posedge clk);
+      stop_directed[group] <= 1'b0;
+      wait_until_ready(group, 20 * TIMEOUT);
+      ran_before = executed_by[group];
+      send(group, DN_JOB);
+      wait_until_ready(group, 20 * TIMEOUT);
+      if (executed_by[group] != ran_before + 1 || sb_pending(group) != 0) begin
+        fail("released group did not run its next command exactly once");
+      end
+    end
+    traffic_groups[group] = 1'b1;
+    drain();
+  endtask
+
+  // The node gives up a result while acknowledgements are still on their way
+  task automatic test_giveup();
+    int unsigned good_before;
+    wait_until_ready(0, 20 * TIMEOUT);
+    u_fault_out.filter_group  = 0;
+    u_fault_out.filter_frames = 4'b0001 << FT_RACK;
+    u_fault_out.filter_left   = RETRY_LIMIT;
+    u_fault_out.filter_on     = 1;
+    send(0, DN_JOB);
+    while (!fault_line[1][0]) @(posedge clk);
+    good_before = u_fault_out.frames[FT_RACK][0];
+    $display("[%0d] group 0 gave up its result", cycle);
+    while (!ring.unreachable[0]) @(posedge clk);
+    wait_cycles(LAP);
+    if (u_fault_out.frames[FT_RACK][0] == good_before) begin
+      $display("[%0d] no acknowledgement arrived after the give-up in this run", cycle);
+    end else begin
+      $display("[%0d] %0d acknowledgements arrived after the give-up and were dropped", cycle,
+               u_fault_out.frames[FT_RACK][0] - good_before);
+    end
+    if (messages != 1) fail("given-up result not delivered exactly once");
+    drain();
+    traffic_on = 1;
+    wait_cycles(cycles);
+    drain();
+  endtask
+
+  // Resets in the middle of traffic, with a command in the first cycle after each
+  task automatic test_reset();
+    set_faults(5, 5, 2);
+    traffic_on = 1;
+    release_on = 1;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned group;
+      int unsigned ran_before;
+      group = round % NUM_GROUPS;
+      wait_cycles(500 + $urandom_range(2000));
+      $display("[%0d] reset in mid-traffic", cycle);
+      traffic_on = 0;
+      apply_reset(2 + $urandom_range(4));
+      send(group, DN_JOB);
+      ran_before = executed_by[group];
+      wait_until_ready(group, 20 * TIMEOUT);
+      if (executed_by[group] != ran_before + 1 || sb_pending(group) != 0) begin
+        fail("command after reset did not run exactly once");
+      end
+      traffic_on = 1;
+    end
+    drain();
+  endtask
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("traffic=%d", traffic_rate));
+    void'($value$plusargs("stops=%d", stop_rate));
+    void'($value$plusargs("up_ready=%d", ready_percent));
+    $display("link test %s: %0d groups, slot of %0d beats, lap %0d, quiet %0d, timeout %0d/%0d",
+             test_name, NUM_GROUPS, SLOT_BEATS, LAP, QUIET, CENTRE_TIMEOUT, NODE_TIMEOUT);
+    traffic_on    = 0;
+    release_on    = 1;
+    stop_directed = '0;
+
+    // Add latency in the middle of the ring, within the margin the quiet period allows
+    if (test_name == "random") begin
+      int unsigned delay;
+      delay = $urandom_range(RING_MARGIN - 3);
+      void'($value$plusargs("delay=%d", delay));
+      u_fault_mid.delay = delay;
+      $display("extra ring latency %0d cycles", delay);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      waiting[g]    = WAIT_NONE;
+      job_serial[g] = 0;
+      release_at[g] = 0;
+    end
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    case (test_name)
+      "smoke":       test_smoke();
+      "random":      test_random();
+      "dr4":         test_dr4();
+      "dr5":         test_dr5();
+      "unreachable": test_unreachable();
+      "giveup":      test_giveup();
+      "reset":       test_reset();
+      default:       fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("%0d commands, %0d ran, %0d messages, %0d cancelled, %0d stops, %0d unreachable",
+             commands, executed, delivered, cancelled, stops_seen, unreachable_count);
+    if (failures != 0 || errors != 0) begin
+      $display("FAIL: link test %s, %0d failures", test_name, failures + errors);
+      $fatal(1, "link test failed");
+    end
+    $display("PASS: link test %s", test_name);
+    $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    #(2 * 64'd4000000);
+    $display("FAIL: link test %s timed out", test_name);
+    $fatal(1, "link test timed out");
+  end
+
+endmodule

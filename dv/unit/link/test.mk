@@ -1,0 +1,77 @@
+# Link unit tests, small and large build
+
+TESTS += link_smoke
+link_smoke_FILES := dv/unit/link/link.f
+link_smoke_TOP := nmb_link_tb
+link_smoke_BUILD := small
+link_smoke_ARGS := +test=smoke
+
+TESTS += link_random
+link_random_FILES := dv/unit/link/link.f
+link_random_TOP := nmb_link_tb
+link_random_BUILD := small
+link_random_ARGS := +test=random +cycles=40000 +drop=20 +corrupt=20 +dup=10
+link_random_SEEDS := 1 2 3
+
+TESTS += link_dr4
+link_dr4_FILES := dv/unit/link/link.f
+link_dr4_TOP := nmb_link_tb
+link_dr4_BUILD := small
+link_dr4_ARGS := +test=dr4
+
+TESTS += link_dr5
+link_dr5_FILES := dv/unit/link/link.f
+link_dr5_TOP := nmb_link_tb
+link_dr5_BUILD := small
+link_dr5_ARGS := +test=dr5
+
+TESTS += link_unreachable
+link_unreachable_FILES := dv/unit/link/link.f
+link_unreachable_TOP := nmb_link_tb
+link_unreachable_BUILD := small
+link_unreachable_ARGS := +test=unreachable
+
+TESTS += link_giveup
+link_giveup_FILES := dv/unit/link/link.f
+link_giveup_TOP := nmb_link_short_tb
+link_giveup_BUILD := small
+link_giveup_ARGS := +test=giveup
+link_giveup_SEEDS := 1 2
+
+TESTS += link_reset
+link_reset_FILES := dv/unit/link/link.f
+link_reset_TOP := nmb_link_tb
+link_reset_BUILD := small
+link_reset_ARGS := +test=reset
+link_reset_SEEDS := 1 2
+
+TESTS += link_smoke_large
+link_smoke_large_FILES := dv/unit/link/link.f
+link_smoke_large_TOP := nmb_link_tb
+link_smoke_large_BUILD := large
+link_smoke_large_ARGS := +test=smoke
+
+TESTS += link_random_large
+link_random_large_FILES := dv/unit/link/link.f
+link_random_large_TOP := nmb_link_tb
+link_random_large_BUILD := large
+link_random_large_ARGS := +test=random +cycles=40000 +drop=20 +corrupt=20 +dup=10
+link_random_large_SEEDS := 4 5
+
+TESTS += link_directed_large
+link_directed_large_FILES := dv/unit/link/link.f
+link_directed_large_TOP := nmb_link_tb
+link_directed_large_BUILD := large
+link_directed_large_ARGS := +test=dr5
+
+TESTS += link_unreachable_large
+link_unreachable_large_FILES := dv/unit/link/link.f
+link_unreachable_large_TOP := nmb_link_tb
+link_unreachable_large_BUILD := large
+link_unreachable_large_ARGS := +test=unreachable
+
+TESTS += link_giveup_large
+link_giveup_large_FILES := dv/unit/link/link.f
+link_giveup_large_TOP := nmb_link_short_tb
+link_giveup_large_BUILD := large
+link_giveup_large_ARGS := +test=giveup

@@ -1,0 +1,393 @@
+// Link central endpoint
+
+module nmb_link_central
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_link_pkg::*;
+#(
+    parameter int unsigned TIMEOUT_CYCLES = TIMEOUT,
+    parameter int unsigned QUIET_CYCLES   = QUIET
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+           nmb_ring_if.link                  ring,
+    output lane_t                            ring_out,
+    input  lane_t                            ring_in,
+    output logic            [NUM_GROUPS-1:0] stop_out,
+    input  logic            [NUM_GROUPS-1:0] idle_in,
+    input  logic            [NUM_GROUPS-1:0] fault_in,
+    output logic                             protocol_error
+);
+
+  localparam int unsigned TIMER_W = $clog2(TIMEOUT_CYCLES + 1);
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+  localparam int unsigned RETRY_W = $clog2(RETRY_LIMIT + 1);
+
+  typedef logic [GROUP_W-1:0] group_t;
+
+  // Pick the first request at or after a pointer, else the first one
+  function automatic group_t round_robin(logic [NUM_GROUPS-1:0] request, group_t pointer);
+    group_t pick;
+    pick = pointer;
+    for (int index = NUM_GROUPS - 1; index >= 0; index--) begin
+      if (request[index]) pick = group_t'(index);
+    end
+    for (int index = NUM_GROUPS - 1; index >= 0; index--) begin
+      if (request[index] && index >= int'(pointer)) pick = group_t'(index);
+    end
+    return pick;
+  endfunction
+
+  function automatic group_t next_group(group_t group);
+    return (int'(group) == NUM_GROUPS - 1) ? '0 : group + 1'b1;
+  endfunction
+
+  logic                                   in_service;
+
+  // Per-group stop state
+  logic     [NUM_GROUPS-1:0]              epoch;
+  logic     [NUM_GROUPS-1:0]              line;
+  logic     [NUM_GROUPS-1:0]              unreachable;
+  logic     [NUM_GROUPS-1:0][QUIET_W-1:0] quiet;
+
+  // Per-group command sender
+  logic     [NUM_GROUPS-1:0]              dn_busy;
+  logic     [NUM_GROUPS-1:0]              dn_due;
+  logic     [NUM_GROUPS-1:0]              dn_seq;
+  logic     [NUM_GROUPS-1:0][TIMER_W-1:0] dn_timer;
+  logic     [NUM_GROUPS-1:0][RETRY_W-1:0] dn_retries;
+  dn_kind_e [NUM_GROUPS-1:0]              dn_kind;
+  logic     [NUM_GROUPS-1:0][   DN_W-1:0] dn_payload;
+
+  // Per-group result receiver
+  logic     [NUM_GROUPS-1:0]              rack_due;
+  logic     [NUM_GROUPS-1:0]              rack_seq;
+  logic     [NUM_GROUPS-1:0]              up_expect;
+  logic     [NUM_GROUPS-1:0]              rx_full;
+  logic     [NUM_GROUPS-1:0][ FRAG_W-1:0] rx_frag;
+  logic     [NUM_GROUPS-1:0][        1:0] rx_kind;
+  // The last fragment carries padding above the message, which is never read
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [NUM_GROUPS-1:0][  MSG_W-1:0] rx_msg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Transmitter
+  logic     [    BEAT_W-1:0]              tx_beat;
+  logic     [    BODY_W-1:0]              tx_body;
+  logic     [    LANE_W-1:0]              tx_parity;
+  logic                                   tx_filled;
+  group_t                                 tx_pointer;
+
+  // Receiver
+  logic     [    LANE_W-1:0]              rx_data;
+  logic     [    BEAT_W-1:0]              rx_beat;
+  logic     [    BODY_W-1:0]              rx_body;
+  logic     [    LANE_W-1:0]              rx_parity;
+
+  // Decode the slot in the receiver
+  header_t                                rx_header;
+  logic     [ PAYLOAD_W-1:0]              rx_payload;
+  logic                                   rx_end;
+  logic                                   rx_ok;
+  group_t                                 rx_group;
+  logic                                   rx_match;
+
+  always_comb begin
+    rx_header = rx_body[BODY_W-1-:HEADER_W];
+    rx_payload = rx_body[PAYLOAD_W-1:0];
+    rx_group = rx_header.group;
+    rx_end = (rx_beat == BEAT_W'(SLOT_BEATS - 1));
+    rx_ok = rx_end && (rx_parity == rx_data) && rx_header.occupied;
+    rx_match   = rx_ok && (int'(rx_group) < NUM_GROUPS) && !line[rx_group]
+                 && (rx_header.epoch == epoch[rx_group]);
+  end
+
+  // Up port
+  logic                    out_valid;
+  group_t                  out_group;
+  logic   [           1:0] out_kind;
+  logic   [      UP_W-1:0] out_msg;
+  group_t                  out_pointer;
+
+  // Stop requests and retry expiry
+  logic   [NUM_GROUPS-1:0] acked;
+  logic   [NUM_GROUPS-1:0] expired;
+  logic   [NUM_GROUPS-1:0] give_up;
+  logic   [NUM_GROUPS-1:0] lost;
+  logic   [NUM_GROUPS-1:0] stop_now;
+  logic   [NUM_GROUPS-1:0] merge_now;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      acked[g]     = rx_match && (int'(rx_group) == g) && (rx_header.frame == FT_CACK)
+                     && (rx_header.seq == dn_seq[g]) && dn_busy[g];
+      expired[g]   = dn_busy[g] && !dn_due[g] && !acked[g]
+                     && (dn_timer[g] == TIMER_W'(TIMEOUT_CYCLES - 1));
+      give_up[g] = expired[g] && (dn_retries[g] == RETRY_W'(RETRY_LIMIT));
+      lost[g] = give_up[g] || (fault_in[g] && !line[g]);
+      stop_now[g] = !line[g] && (ring.stop[g] || lost[g]);
+      merge_now[g] = line[g] && ring.stop[g];
+    end
+  end
+
+  // Scheduler side
+  logic   dn_take;
+  group_t dn_group;
+
+  assign dn_group = ring.dn_group;
+  assign dn_take  = ring.dn_valid && ring.dn_ready[dn_group];
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ring.dn_ready[g]    = in_service && !line[g] && !dn_busy[g];
+      ring.idle[g]        = idle_in[g] && (quiet[g] == '0);
+      ring.unreachable[g] = unreachable[g];
+    end
+  end
+
+  assign ring.up_valid   = out_valid;
+  assign ring.up_group   = out_group;
+  assign ring.up_kind    = up_kind_e'(out_kind);
+  assign ring.up_payload = out_msg;
+  assign stop_out        = line;
+
+  // Choose the frame of the next slot. Every second slot leaves empty, so that
+  // the nodes always find room for their own frames.
+  logic    [NUM_GROUPS-1:0] tx_request;
+  group_t                   tx_group;
+  logic                     tx_send;
+  logic                     tx_rack;
+  header_t                  tx_header;
+  logic    [ PAYLOAD_W-1:0] tx_payload;
+  logic    [    BODY_W-1:0] tx_next;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      tx_request[g] = !line[g] && (rack_due[g] || dn_due[g]);
+    end
+    tx_group           = round_robin(tx_request, tx_pointer);
+    tx_send            = (tx_beat == '0) && !tx_filled && (tx_request != '0);
+    tx_rack            = rack_due[tx_group];
+
+    tx_header          = '0;
+    tx_header.occupied = tx_send;
+    tx_header.frame    = tx_rack ? FT_RACK : FT_CMD;
+    tx_header.kind     = tx_rack ? 2'd0 : 2'(dn_kind[tx_group]);
+    tx_header.group    = tx_group;
+    tx_header.seq      = tx_rack ? rack_seq[tx_group] : dn_seq[tx_group];
+    tx_header.epoch    = epoch[tx_group];
+    tx_header.last     = 1'b1;
+    tx_payload         = '0;
+    if (!tx_rack) tx_payload[DN_W-1:0] = dn_payload[tx_group];
+    tx_next = tx_send ? slot_body(tx_header, tx_payload) : '0;
+  end
+
+  // Choose the message for the up port
+  logic   out_load;
+  group_t out_next;
+
+  always_comb begin
+    out_next = round_robin(rx_full & ~stop_now, out_pointer);
+    out_load = (!out_valid || ring.up_ready) && ((rx_full & ~stop_now) != '0);
+  end
+
+  // Transmit slots
+  always_ff @(posedge clk) begin
+    if (tx_beat == '0) begin
+      ring_out.data <= tx_next[BODY_W-1-:LANE_W];
+      tx_body       <= tx_next << LANE_W;
+      tx_parity     <= tx_next[BODY_W-1-:LANE_W];
+    end else if (tx_beat == BEAT_W'(SLOT_BEATS - 1)) begin
+      ring_out.data <= tx_parity;
+    end else begin
+      ring_out.data <= tx_body[BODY_W-1-:LANE_W];
+      tx_body       <= tx_body << LANE_W;
+      tx_parity     <= tx_parity ^ tx_body[BODY_W-1-:LANE_W];
+    end
+
+    if (!rst_n) begin
+      tx_beat        <= '0;
+      tx_filled      <= 1'b0;
+      tx_pointer     <= '0;
+      ring_out.start <= 1'b0;
+    end else begin
+      ring_out.start <= (tx_beat == '0);
+      if (tx_beat == BEAT_W'(SLOT_BEATS - 1)) begin
+        tx_beat <= '0;
+      end else begin
+        tx_beat <= tx_beat + 1'b1;
+      end
+      if (tx_beat == '0) begin
+        tx_filled <= tx_send;
+        if (tx_send) tx_pointer <= next_group(tx_group);
+      end
+    end
+  end
+
+  // Receive slots
+  always_ff @(posedge clk) begin
+    rx_data <= ring_in.data;
+    if (int'(rx_beat) < BODY_BEATS) begin
+      rx_body   <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
+      rx_parity <= (rx_beat == '0) ? rx_data : rx_parity ^ rx_data;
+    end
+
+    if (!rst_n) begin
+      rx_beat <= BEAT_W'(SLOT_BEATS);
+    end else if (ring_in.start) begin
+      rx_beat <= '0;
+    end else if (rx_beat != BEAT_W'(SLOT_BEATS)) begin
+      rx_beat <= rx_beat + 1'b1;
+    end
+  end
+
+  // Protocol state of each group
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_service     <= 1'b0;
+      epoch          <= '0;
+      line           <= '0;
+      unreachable    <= '0;
+      quiet          <= '0;
+      dn_busy        <= '0;
+      dn_due         <= '0;
+      dn_seq         <= '0;
+      dn_timer       <= '0;
+      dn_retries     <= '0;
+      rack_due       <= '0;
+      rack_seq       <= '0;
+      up_expect      <= '0;
+      rx_full        <= '0;
+      rx_frag        <= '0;
+      out_valid      <= 1'b0;
+      out_group      <= '0;
+      out_pointer    <= '0;
+      protocol_error <= 1'b0;
+    end else begin
+      in_service     <= 1'b1;
+      protocol_error <= 1'b0;
+
+      // Accept a command from the scheduler
+      if (dn_take) begin
+        dn_busy[dn_group]    <= 1'b1;
+        dn_due[dn_group]     <= 1'b1;
+        dn_retries[dn_group] <= '0;
+      end
+
+      // Start the retry timer when the frame leaves
+      if (tx_send) begin
+        if (tx_rack) begin
+          rack_due[tx_group] <= 1'b0;
+        end else begin
+          dn_due[tx_group]   <= 1'b0;
+          dn_timer[tx_group] <= '0;
+        end
+      end
+
+      // Time out and retry
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (dn_busy[g] && !dn_due[g] && !(tx_send && !tx_rack && int'(tx_group) == g)) begin
+          dn_timer[g] <= dn_timer[g] + 1'b1;
+        end
+        if (expired[g] && !give_up[g]) begin
+          dn_due[g]     <= 1'b1;
+          dn_retries[g] <= dn_retries[g] + 1'b1;
+        end
+      end
+
+      // Act on a received frame
+      if (rx_match) begin
+        case (rx_header.frame)
+          FT_CACK: begin
+            if (rx_header.seq == dn_seq[rx_group]) begin
+              if (dn_busy[rx_group]) begin
+                dn_busy[rx_group] <= 1'b0;
+                dn_due[rx_group]  <= 1'b0;
+                dn_seq[rx_group]  <= !dn_seq[rx_group];
+              end else begin
+                protocol_error <= 1'b1;
+              end
+            end
+          end
+          FT_RES: begin
+            if (rx_header.seq != up_expect[rx_group]) begin
+              rack_due[rx_group] <= 1'b1;
+              rack_seq[rx_group] <= rx_header.seq;
+            end else if (!rx_full[rx_group]) begin
+              if (!rx_header.last && (int'(rx_frag[rx_group]) == FRAGMENTS - 1)) begin
+                protocol_error <= 1'b1;
+              end else begin
+                rack_due[rx_group]  <= 1'b1;
+                rack_seq[rx_group]  <= rx_header.seq;
+                up_expect[rx_group] <= !up_expect[rx_group];
+                if (rx_header.last) begin
+                  rx_full[rx_group] <= 1'b1;
+                  rx_frag[rx_group] <= '0;
+                end else begin
+                  rx_frag[rx_group] <= rx_frag[rx_group] + 1'b1;
+                end
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // Offer a message on the up port
+      if (out_valid && ring.up_ready) out_valid <= 1'b0;
+      if (out_load) begin
+        out_valid         <= 1'b1;
+        out_group         <= out_next;
+        out_pointer       <= next_group(out_next);
+        rx_full[out_next] <= 1'b0;
+      end
+
+      // Stop, merge and quiet period
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (stop_now[g]) begin
+          epoch[g]       <= !epoch[g];
+          line[g]        <= 1'b1;
+          quiet[g]       <= QUIET_W'(QUIET_CYCLES);
+          unreachable[g] <= lost[g];
+          dn_busy[g]     <= 1'b0;
+          dn_due[g]      <= 1'b0;
+          dn_seq[g]      <= 1'b0;
+          rack_due[g]    <= 1'b0;
+          up_expect[g]   <= 1'b0;
+          rx_full[g]     <= 1'b0;
+          rx_frag[g]     <= '0;
+          if (out_valid && !ring.up_ready && int'(out_group) == g) out_valid <= 1'b0;
+        end else if (merge_now[g]) begin
+          quiet[g]       <= QUIET_W'(QUIET_CYCLES);
+          unreachable[g] <= 1'b0;
+        end else if (quiet[g] != '0) begin
+          quiet[g] <= quiet[g] - 1'b1;
+          if (quiet[g] == QUIET_W'(1) && !unreachable[g]) line[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Command and message data
+  always_ff @(posedge clk) begin
+    if (dn_take) begin
+      dn_kind[dn_group]    <= ring.dn_kind;
+      dn_payload[dn_group] <= ring.dn_payload;
+    end
+    if (rx_match && rx_header.frame == FT_RES && rx_header.seq == up_expect[rx_group]
+        && !rx_full[rx_group]) begin
+      // The first fragment clears the rest, so a short message arrives zero-extended
+      if (rx_frag[rx_group] == '0) begin
+        rx_kind[rx_group] <= rx_header.kind;
+        rx_msg[rx_group]  <= MSG_W'(rx_payload);
+      end else begin
+        rx_msg[rx_group][rx_frag[rx_group]*PAYLOAD_W+:PAYLOAD_W] <= rx_payload;
+      end
+    end
+    if (out_load) begin
+      out_kind <= rx_kind[out_next];
+      out_msg  <= rx_msg[out_next][UP_W-1:0];
+    end
+  end
+
+endmodule
