@@ -13,3 +13,5 @@ tool-versions:
 	@gatesyn --version
 	@laypnr -version
 	@eqcheck --version
+
+-include tools/synth.mk

@@ -1,0 +1,182 @@
+# Synthesis script for gatesyn
+
+set options [dict create top "" filelist "" sdc "" out "" threads 1 paths 20 \
+  mem_max_bits 4096 free_period 0 netlist 1]
+set repeated [dict create lib {} lef {} param {} dont_use {}]
+
+# Read the words, of which lib, lef, param and dont_use may repeat
+foreach word $argv {
+  set split [string first = $word]
+  if {$split < 1} {
+    error "synth: expected key=value, got '$word'"
+  }
+  set key [string range $word 0 [expr {$split - 1}]]
+  set value [string range $word [expr {$split + 1}] end]
+  if {[dict exists $repeated $key]} {
+    dict lappend repeated $key $value
+  } elseif {[dict exists $options $key]} {
+    dict set options $key $value
+  } else {
+    error "synth: unknown key '$key'"
+  }
+}
+foreach key {top filelist sdc out} {
+  if {[dict get $options $key] eq ""} {
+    error "synth: $key= is missing"
+  }
+}
+if {[llength [dict get $repeated lib]] == 0} {
+  error "synth: no lib= given"
+}
+set top [dict get $options top]
+set out [dict get $options out]
+file mkdir $out
+
+# Expand a file list as the simulators read it
+proc read_file_list {path sources_name includes_name defines_name} {
+  upvar $sources_name sources
+  upvar $includes_name includes
+  upvar $defines_name defines
+  if {![file readable $path]} {
+    error "synth: cannot read file list $path"
+  }
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set nested 0
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {^\s*#.*$} $line {} line
+    foreach word $line {
+      if {$nested} {
+        read_file_list $word sources includes defines
+        set nested 0
+      } elseif {$word eq "-f" || $word eq "-F"} {
+        set nested 1
+      } elseif {[string match +incdir+* $word]} {
+        foreach dir [lrange [split $word +] 2 end] {
+          if {$dir ne ""} {
+            lappend includes $dir
+          }
+        }
+      } elseif {[string match +define+* $word]} {
+        foreach define [lrange [split $word +] 2 end] {
+          if {$define ne ""} {
+            lappend defines $define
+          }
+        }
+      } else {
+        lappend sources $word
+      }
+    }
+  }
+}
+
+set sources {}
+set includes {}
+set defines {}
+read_file_list [dict get $options filelist] sources includes defines
+puts "synth: $top, [llength $sources] files from [dict get $options filelist]"
+
+# Load the libraries
+set_thread_count [dict get $options threads]
+foreach lib [dict get $repeated lib] {
+  read_liberty $lib
+}
+foreach lef [dict get $repeated lef] {
+  read_lef $lef
+}
+foreach pattern [dict get $repeated dont_use] {
+  set_dont_use -quiet $pattern
+}
+
+# Set the build rules
+# Registers keep their polarity so that the equivalence check pairs them, and
+# reset gates go only where a netlist started from X would keep an unknown.
+set_memory_limit [dict get $options mem_max_bits]
+set_design_rules -same_polarity
+set_reset_gates -where_needed
+if {[dict get $options free_period]} {
+  set_free_period
+}
+
+# Read the design and constraints
+set rtl_words [list -top $top -ignore_assertions]
+foreach dir $includes {
+  lappend rtl_words -include $dir
+}
+foreach define $defines {
+  lappend rtl_words -define $define
+}
+foreach param [dict get $repeated param] {
+  lappend rtl_words -parameter $param
+}
+read_rtl {*}$rtl_words $sources
+
+set before_placement 1
+read_sdc [dict get $options sdc]
+
+# Build the netlist
+puts "synth: synthesizing $top"
+synthesize
+
+# Write the reports
+puts "synth: writing reports to $out"
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count [dict get $options paths] > $out/paths.txt
+report_checks -path_count 500 -format end > $out/endpoints.txt
+if {[dict get $options netlist]} {
+  write_netlist $out/$top.v
+}
+
+# Summarize the layout estimate
+set channel [open $out/estimate.txt r]
+set estimate [read $channel]
+close $channel
+set period ""
+regexp {period ([0-9.]+)} $estimate -> period
+set worst ""
+foreach {match slack} [regexp -all -inline {slack (-?[0-9.]+)} $estimate] {
+  if {$worst eq "" || $slack < $worst} {
+    set worst $slack
+  }
+}
+
+set channel [open $out/results.txt r]
+set results [read $channel]
+close $channel
+set cells ""
+set registers ""
+set area ""
+regexp {cells ([0-9]+)} $results -> cells
+regexp {registers ([0-9]+)} $results -> registers
+regexp {area ([0-9.]+)} $results -> area
+
+set ideal [worst_slack -max]
+if {$ideal >= 1e29} {
+  set ideal none
+} else {
+  set ideal [format %.1f $ideal]
+}
+if {$worst eq ""} {
+  set worst none
+}
+set period_kind period
+if {[dict get $options free_period]} {
+  set period_kind aim_period
+}
+set summary "top $top cells $cells registers $registers area $area $period_kind $period"
+append summary " estimate_slack $worst ideal_slack $ideal"
+set channel [open $out/summary.txt w]
+puts $channel $summary
+close $channel
+puts "synth: $summary"
+
+# Fail on a missed clock, so that the path is mended in the RTL
+if {![dict get $options free_period] && $worst ne "none" && $worst < 0} {
+  puts "synth: FAILED, $top misses the clock by [expr {-$worst}] ps (see $out/estimate.txt)"
+  exit 1
+}
+puts "synth: done"
