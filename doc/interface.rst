@@ -191,9 +191,10 @@ cycles with ``clk`` running. The TAP is not affected. A JTAG command written
 while ``rst_n`` is low is dropped and reported as not accepted, and a capture of
 the result register returns the empty marker.
 
-``por_n`` is the power-on reset. It must be low whenever power comes up and
-then rises together with or after ``rst_n``. It also clears the repair update
-registers and the collars' save state.
+``por_n`` is the power-on reset. It must be low whenever power comes up. It
+resets everything that ``rst_n`` resets, and also clears the repair update
+registers and the collars' save state. The ``clk`` domain is in reset while
+either of the two is low.
 
 ``trst_n``, or five ``tck`` cycles with ``tms`` high, resets the TAP to
 Test-Logic-Reset with IDCODE selected. The ``clk`` domain is not affected. A

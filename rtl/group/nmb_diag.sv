@@ -389,7 +389,8 @@ module nmb_diag
     end
   end
 
-  assign diag.req_ready = (ro_state == RO_IDLE);
+  // Accept nothing while in reset
+  assign diag.req_ready = (ro_state == RO_IDLE) && rst_n;
   assign diag.rsp_valid = (ro_state == RO_REPLY);
   assign diag.rsp = ro_rsp;
   assign diag.overflow = overflow;

@@ -46,7 +46,11 @@ module nmb_group
       .merged    (merged_bus.collar)
   );
 
-  // March engine
+  // March engine, its job port closed in reset
+  logic engine_job_ready;
+
+  assign job.job_ready = engine_job_ready && rst_n;
+
   nmb_march #(
       .GROUP(GROUP)
   ) u_march (
@@ -54,7 +58,7 @@ module nmb_group
       .rst_n      (rst_n),
       .job_valid  (job.job_valid),
       .job        (job.job),
-      .job_ready  (job.job_ready),
+      .job_ready  (engine_job_ready),
       .res_valid  (engine_res_valid),
       .res        (engine_res),
       .res_ready  (engine_res_ready),

@@ -65,6 +65,11 @@ module nmb_top
   output logic [NUM_MEMS-1:0][SPARE_COLS-1:0][BIT_W-1:0]   rep_col_bit
 );
 
+  // Power-on reset also resets the whole clk domain
+  logic clk_rst_n;
+
+  assign clk_rst_n = rst_n && por_n;
+
   // Central units
   nmb_cmd_if  cmd_bus ();
   nmb_reg_if  reg_bus ();
@@ -88,7 +93,7 @@ module nmb_top
 
   // Report the repair as loaded once reset ends, as there is no fuse load yet
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!clk_rst_n) begin
       repair_ready <= 1'b0;
     end else begin
       repair_ready <= 1'b1;
@@ -97,7 +102,7 @@ module nmb_top
 
   nmb_host u_host (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (clk_rst_n),
       .psel        (psel),
       .penable     (penable),
       .pwrite      (pwrite),
@@ -124,7 +129,7 @@ module nmb_top
 
   nmb_sched u_sched (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (clk_rst_n),
       .cmd         (cmd_bus.sched),
       .regs        (reg_bus.sched),
       .ring        (ring_bus.sched),
@@ -151,7 +156,7 @@ module nmb_top
 
   nmb_link_central u_link (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (clk_rst_n),
       .ring          (ring_bus.link),
       .ring_out      (ring_hop[0]),
       .ring_in       (ring_hop[NUM_GROUPS]),
@@ -176,7 +181,7 @@ module nmb_top
         .GROUP(g)
     ) u_node (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (clk_rst_n),
         .ring_in       (ring_hop[g]),
         .ring_out      (ring_hop[g+1]),
         .stop_in       (stop_hop[g]),
@@ -193,7 +198,7 @@ module nmb_top
         .GROUP(g)
     ) u_group (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(clk_rst_n),
         .job  (job_bus.group),
         .tbus (tbus.group),
         .rbus (rbus)
@@ -206,7 +211,7 @@ module nmb_top
           .MEM(MEM)
       ) u_collar (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (clk_rst_n),
           .por_n        (por_n),
           .tbus         (tbus.collar),
           .rbus         (rbus[c].collar),
