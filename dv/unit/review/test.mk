@@ -1,0 +1,32 @@
+# Review tests of the group datapath: groups, collars and memories of the small build
+
+TESTS += review_group
+review_group_FILES := dv/unit/review/review.f
+review_group_TOP := tb_review_group
+review_group_BUILD := small
+review_group_SEEDS := 1
+review_group_ARGS := +scenario=geometry,pause,enter,jobs,log,stop,reset
+
+TESTS += review_reset_ports
+review_reset_ports_FILES := dv/unit/review/review.f
+review_reset_ports_TOP := tb_review_group
+review_reset_ports_BUILD := small
+review_reset_ports_SEEDS := 1
+review_reset_ports_ARGS := +scenario=reset_ports
+review_reset_ports_KNOWN_ISSUE := job_ready and dreq_ready are high while rst_n is low so a job or read-out offered in reset is taken and lost
+
+TESTS += review_por_startup
+review_por_startup_FILES := dv/unit/review/review.f
+review_por_startup_TOP := tb_review_group
+review_por_startup_BUILD := small
+review_por_startup_SEEDS := 1
+review_por_startup_ARGS := +scenario=por_startup
+review_por_startup_KNOWN_ISSUE := a job taken while por_n holds the collars in reset waits forever for the enter answer and a stop does not release it
+
+TESTS += review_por_midjob
+review_por_midjob_FILES := dv/unit/review/review.f
+review_por_midjob_TOP := tb_review_group
+review_por_midjob_BUILD := small
+review_por_midjob_SEEDS := 1
+review_por_midjob_ARGS := +scenario=por_midjob
+review_por_midjob_KNOWN_ISSUE := por_n alone in mid-job leaves the engine testing a collar in functional mode whose reads answer clean so the job passes untested
