@@ -13,7 +13,6 @@ review_reset_ports_TOP := tb_review_group
 review_reset_ports_BUILD := small
 review_reset_ports_SEEDS := 1
 review_reset_ports_ARGS := +scenario=reset_ports
-review_reset_ports_KNOWN_ISSUE := job_ready and dreq_ready are high while rst_n is low so a job or read-out offered in reset is taken and lost
 
 TESTS += review_por_startup
 review_por_startup_FILES := dv/unit/review/review.f
@@ -21,7 +20,7 @@ review_por_startup_TOP := tb_review_group
 review_por_startup_BUILD := small
 review_por_startup_SEEDS := 1
 review_por_startup_ARGS := +scenario=por_startup
-review_por_startup_KNOWN_ISSUE := a job taken while por_n holds the collars in reset waits forever for the enter answer and a stop does not release it
+review_por_startup_KNOWN_ISSUE := with por_n low alone at the group's own ports a job waits forever for the enter answer and a stop does not release it (nmb_top resets the whole clk domain on por_n so the top never drives this case)
 
 TESTS += review_por_midjob
 review_por_midjob_FILES := dv/unit/review/review.f
@@ -29,4 +28,4 @@ review_por_midjob_TOP := tb_review_group
 review_por_midjob_BUILD := small
 review_por_midjob_SEEDS := 1
 review_por_midjob_ARGS := +scenario=por_midjob
-review_por_midjob_KNOWN_ISSUE := por_n alone in mid-job leaves the engine testing a collar in functional mode whose reads answer clean so the job passes untested
+review_por_midjob_KNOWN_ISSUE := with por_n low alone at the group's own ports in mid-job the collar answers reads clean outside test mode and the job passes untested (nmb_top resets the whole clk domain on por_n)
