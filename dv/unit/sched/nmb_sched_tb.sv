@@ -1,0 +1,641 @@
+// Scheduler unit testbench
+
+module nmb_sched_tb;
+
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_tb_pkg::*;
+
+  localparam int GAP = 24;
+  localparam int QUIET = 30;
+  localparam int GIVE_UP = 150;
+  localparam int TIMEOUT = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned now = 0;
+  int errors = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) now <= now + 1;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  nmb_cmd_if cmd ();
+  nmb_reg_if regs ();
+  nmb_ring_if ring ();
+
+  logic fault = 1'b0;
+  logic [3:0] fault_code = 4'd0;
+  logic fault_clear;
+  logic repair_ready = 1'b1;
+  logic repair_error = 1'b0;
+  logic [23:0] watchdog;
+  logic [15:0] fuse_prog;
+  logic [15:0] fuse_sense;
+  logic [3:0] fuse_retry;
+
+  nmb_sched dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd         (cmd),
+      .regs        (regs),
+      .ring        (ring),
+      .fault       (fault),
+      .fault_code  (fault_code),
+      .fault_clear (fault_clear),
+      .repair_ready(repair_ready),
+      .repair_error(repair_error),
+      .watchdog    (watchdog),
+      .fuse_prog   (fuse_prog),
+      .fuse_sense  (fuse_sense),
+      .fuse_retry  (fuse_retry)
+  );
+
+  function automatic void error(string msg);
+    errors++;
+    $display("ERROR %0d: %s", now, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Host stand-in: command queue and result FIFO
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [63:0] word;
+    bit killed;
+  } qword_t;
+
+  qword_t queue_words[$];
+  logic [63:0] push_words[$];
+  logic [63:0] records[$];
+  bit verbose = $test$plusargs("verbose");
+  int abort_count = 0;
+  int status_count = 0;
+  int ready_percent = 100;
+  logic [5:0] res_level_drive = 6'd0;
+  logic jtag_overflow_drive = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_words.delete();
+      cmd.cmd_valid <= 1'b0;
+      cmd.cmd <= '0;
+      cmd.cmd_killed <= 1'b0;
+      cmd.cmd_level <= '0;
+      cmd.abort <= 1'b0;
+      cmd.status_req <= 1'b0;
+      cmd.res_ready <= 1'b0;
+    end else begin
+      if (cmd.cmd_valid && cmd.cmd_ready) void'(queue_words.pop_front());
+      if (push_words.size() > 0 && queue_words.size() < CMD_DEPTH) begin
+        queue_words.push_back('{word: push_words.pop_front(), killed: 0});
+      end
+      cmd.abort <= 1'b0;
+      cmd.status_req <= 1'b0;
+      if (abort_count > 0) begin
+        abort_count--;
+        cmd.abort <= 1'b1;
+        foreach (queue_words[i]) queue_words[i].killed = 1;
+      end else if (status_count > 0) begin
+        status_count--;
+        cmd.status_req <= 1'b1;
+      end
+      if (cmd.res_valid && cmd.res_ready) begin
+        records.push_back(cmd.res);
+        if (verbose) $display("%0d: record %h", now, cmd.res);
+      end
+      cmd.res_ready <= ($urandom_range(99) < ready_percent);
+      cmd.cmd_valid <= queue_words.size() > 0;
+      cmd.cmd <= (queue_words.size() > 0) ? queue_words[0].word : '0;
+      cmd.cmd_killed <= (queue_words.size() > 0) ? queue_words[0].killed : 1'b0;
+      cmd.cmd_level <= 4'(queue_words.size());
+    end
+  end
+
+  assign cmd.res_level = res_level_drive;
+  assign cmd.jtag_overflow = jtag_overflow_drive;
+
+  // ---------------------------------------------------------------------------
+  // Register port
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    regs.wr_valid = 1'b0;
+    regs.wr_addr  = '0;
+    regs.wr_data  = '0;
+    regs.rd_valid = 1'b0;
+    regs.rd_addr  = '0;
+  end
+
+  task automatic reg_write(int addr, logic [31:0] data, output bit err);
+    @(posedge clk);
+    regs.wr_valid <= 1'b1;
+    regs.wr_addr  <= PADDR_W'(addr);
+    regs.wr_data  <= data;
+    @(negedge clk);
+    err = regs.wr_error;
+    @(posedge clk);
+    regs.wr_valid <= 1'b0;
+  endtask
+
+  task automatic reg_read(int addr, output logic [31:0] data, output bit err);
+    @(posedge clk);
+    regs.rd_valid <= 1'b1;
+    regs.rd_addr  <= PADDR_W'(addr);
+    @(posedge clk);
+    regs.rd_valid <= 1'b0;
+    @(negedge clk);
+    data = regs.rd_data;
+    err  = regs.rd_error;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Link and group stand-ins
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    jres_code_e code;
+    int fails;
+    bit overflow;
+  } answer_t;
+
+  typedef struct {
+    int group;
+    up_kind_e kind;
+    logic [UP_W-1:0] payload;
+    int ready_at;
+    bit is_result;
+  } up_msg_t;
+
+  typedef struct {
+    int collar;
+    log_entry_t entry;
+  } log_t;
+
+  run_model model = new();
+  ucode_model ucode = new();
+
+  // Scripts and knobs
+  answer_t script[NUM_MEMS][$];
+  int job_min = 40;
+  int job_max = 200;
+  bit serial = 1'b0;
+  bit check_order = 1'b0;
+  int ready_random = 0;
+  int idle_delay[NUM_GROUPS];
+  bit idle_never[NUM_GROUPS];
+  bit broken[NUM_GROUPS];
+  log_t logs[NUM_GROUPS][$];
+  int diag_requests = 0;
+
+  // Stand-in state
+  int job_mem[NUM_GROUPS];
+  int job_end[NUM_GROUPS];
+  int draw[NUM_GROUPS];
+  int stop_at[NUM_GROUPS];
+  bit stopped[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] unreachable_drive;
+  bit lose_req[NUM_GROUPS];
+  int quiet_until[NUM_GROUPS];
+  int give_up_at[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] idle_drive;
+  logic [NUM_GROUPS-1:0] dn_ready_drive;
+  up_msg_t up_queue[$];
+  bit up_offered = 1'b0;
+  int last_dn = 0;
+  int last_up = 0;
+  int run_budget = 0;
+  int dispatches = 0;
+  int stop_pulses[NUM_GROUPS];
+  int ucode_msgs[NUM_GROUPS];
+  logic [17:0] ucode_seen[NUM_GROUPS][32];
+  bit ucode_seen_valid[NUM_GROUPS][32];
+  int dispatch_log[$];
+  job_t expect_job;
+  bit hold_results = 1'b0;
+  int budget_reg = DEFAULT_BUDGET;
+  int pause_reg = DEFAULT_PAUSE;
+
+  assign ring.dn_ready = dn_ready_drive;
+  assign ring.idle = idle_drive;
+  assign ring.unreachable = unreachable_drive;
+
+  initial begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      job_mem[g] = -1;
+      draw[g] = 0;
+      idle_delay[g] = 5;
+      idle_never[g] = 0;
+      broken[g] = 0;
+      stopped[g] = 0;
+      stop_pulses[g] = 0;
+      ucode_msgs[g] = 0;
+      lose_req[g] = 0;
+      quiet_until[g] = 0;
+      give_up_at[g] = -1;
+      for (int e = 0; e < 32; e++) ucode_seen_valid[g][e] = 0;
+    end
+  end
+
+  function automatic int drawn();
+    int sum = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) sum += draw[g];
+    return sum;
+  endfunction
+
+  function automatic answer_t next_answer(int m);
+    answer_t a;
+    if (script[m].size() > 0) return script[m].pop_front();
+    a.code = JR_PASS;
+    a.fails = 0;
+    a.overflow = 0;
+    return a;
+  endfunction
+
+  // Take a job, check it against the model and the budget
+  function automatic void take_job(int g, job_t job);
+    int m = g * CPG + int'(job.collar);
+    int expect_group;
+    int expect_mem;
+    bit first;
+    dispatches++;
+    dispatch_log.push_back(m);
+    if (job_mem[g] >= 0)
+      error($sformatf("job for group %0d while it runs memory %0d", g, job_mem[g]));
+    if (stopped[g]) error($sformatf("job for group %0d while its collars may still be in test", g));
+    for (int e = 0; e < 32; e++) begin
+      if (ucode.written[e] && (!ucode_seen_valid[g][e] || ucode_seen[g][e] != ucode.entry[e]))
+        error($sformatf("job for group %0d ahead of microcode entry %0d", g, e));
+    end
+    if (check_order) begin
+      if (!model.pick(expect_group, expect_mem))
+        error($sformatf("dispatch of memory %0d where the model has none", m));
+      else if (expect_mem != m)
+        error($sformatf("dispatch of memory %0d, model picks %0d", m, expect_mem));
+    end
+    if (!model.pending[m]) error($sformatf("dispatch of memory %0d that is not pending", m));
+    first = model.dispatch(m);
+    if (job.clear_log !== first) error($sformatf("memory %0d clear_log %0b", m, job.clear_log));
+    if (job.alg != expect_job.alg || job.start != expect_job.start ||
+        job.bg_mask != expect_job.bg_mask || job.pause != expect_job.pause)
+      error($sformatf("memory %0d job fields %h, expected %h", m, job, expect_job));
+    draw[g] = model.weight[m];
+    if (drawn() > run_budget)
+      error($sformatf("drawn %0d above budget %0d at memory %0d", drawn(), run_budget, m));
+    if (broken[g]) begin
+      job_mem[g] = -2;
+    end else begin
+      job_mem[g] = m;
+      job_end[g] = now + $urandom_range(job_max, job_min);
+    end
+  endfunction
+
+  // Answer a DIAG request from the group's log
+  function automatic void take_diag_request(int g, diag_req_t req);
+    up_msg_t   msg;
+    diag_rsp_t rsp = '0;
+    for (int i = 0; i < logs[g].size(); i++) begin
+      if (logs[g][i].collar == int'(req.collar) && i >= int'(req.from) && !rsp.found) begin
+        rsp.found = 1'b1;
+        rsp.index = LOG_AW'(i);
+        rsp.entry = logs[g][i].entry;
+      end
+    end
+    msg.group = g;
+    msg.kind = UP_DIAG;
+    msg.payload = UP_W'(rsp);
+    msg.ready_at = now + $urandom_range(30, 4);
+    msg.is_result = 0;
+    up_queue.push_back(msg);
+  endfunction
+
+  // A stop aborts the job; the collars are functional after the idle delay
+  function automatic void take_stop(int g);
+    if (job_mem[g] != -1) begin
+      stopped[g] = 1;
+      stop_at[g] = now;
+      job_mem[g] = -1;
+    end
+    for (int i = up_queue.size() - 1; i >= ((up_offered) ? 1 : 0); i--) begin
+      if (up_queue[i].group == g) up_queue.delete(i);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      up_queue.delete();
+      up_offered = 0;
+      ring.up_valid <= 1'b0;
+      ring.up_group <= '0;
+      ring.up_kind <= UP_RESULT;
+      ring.up_payload <= '0;
+      dn_ready_drive <= '1;
+      idle_drive <= '1;
+      unreachable_drive <= '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        job_mem[g] = -1;
+        draw[g] = 0;
+        stopped[g] = 0;
+      end
+    end else begin
+      // Messages down, then ABORT as the scheduler saw it, then messages up
+      if (ring.dn_valid && ring.dn_ready[ring.dn_group]) begin
+        automatic int g = int'(ring.dn_group);
+        last_dn = now;
+        if (broken[g] && give_up_at[g] < 0) give_up_at[g] = now + GIVE_UP;
+        unique case (ring.dn_kind)
+          DN_JOB:  take_job(g, job_t'(ring.dn_payload[$bits(job_t)-1:0]));
+          DN_DIAG_REQ: begin
+            diag_requests++;
+            if (!broken[g])
+              take_diag_request(g, diag_req_t'(ring.dn_payload[$bits(diag_req_t)-1:0]));
+          end
+          DN_UCODE: begin
+            automatic ucode_wr_t u = ucode_wr_t'(ring.dn_payload[$bits(ucode_wr_t)-1:0]);
+            ucode_msgs[g]++;
+            ucode_seen[g][u.entry] = u.instr;
+            ucode_seen_valid[g][u.entry] = 1;
+          end
+          default: error("unknown message kind");
+        endcase
+      end
+
+      if (cmd.abort) model.abort_run();
+
+      if (ring.up_valid && ring.up_ready) begin
+        automatic up_msg_t msg = up_queue.pop_front();
+        up_offered = 0;
+        last_up = now;
+        if (msg.is_result) begin
+          automatic jres_t r = jres_t'(msg.payload[$bits(jres_t)-1:0]);
+          model.result(msg.group, r.code, int'(r.fails), r.overflow);
+        end
+      end
+
+      // Groups lost on the link; the link raises their stop lines itself
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (give_up_at[g] >= 0 && now >= give_up_at[g]) begin
+          give_up_at[g] = -1;
+          lose_req[g]   = 1;
+        end
+        if (lose_req[g]) begin
+          lose_req[g] = 0;
+          quiet_until[g] = now + QUIET;
+          broken[g] = 1;
+          unreachable_drive[g] <= 1'b1;
+          take_stop(g);
+          model.group_lost(g);
+        end
+      end
+
+      // Stops
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (ring.stop[g]) begin
+          stop_pulses[g]++;
+          take_stop(g);
+          unreachable_drive[g] <= 1'b0;
+          quiet_until[g] = now + QUIET;
+        end
+      end
+
+      // Finish jobs
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (job_mem[g] >= 0 && now >= job_end[g]) begin
+          automatic answer_t a = next_answer(job_mem[g]);
+          automatic jres_t r = '0;
+          up_msg_t msg;
+          r.collar = COLLAR_W'(job_mem[g] % CPG);
+          r.code = a.code;
+          r.fails = JOB_FAILS_W'(a.fails);
+          r.overflow = a.overflow;
+          msg.group = g;
+          msg.kind = UP_RESULT;
+          msg.payload = UP_W'(r);
+          msg.ready_at = now;
+          msg.is_result = 1;
+          up_queue.push_back(msg);
+          job_mem[g] = -1;
+        end
+      end
+
+      // Release stopped collars
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (stopped[g] && ((!idle_never[g] && now >= stop_at[g] + idle_delay[g]) ||
+                           now >= stop_at[g] + STOP_BOUND)) begin
+          stopped[g] = 0;
+          draw[g] = 0;
+        end
+        if (job_mem[g] == -1 && !stopped[g]) draw[g] = 0;
+        idle_drive[g] <= (job_mem[g] == -1) && !stopped[g] && now >= quiet_until[g];
+      end
+
+      // Offer the next message up
+      if (!up_offered && up_queue.size() > 0) begin
+        automatic up_msg_t msg = up_queue[0];
+        int dummy_group;
+        int dummy_mem;
+        automatic bit go = msg.ready_at <= now && !(hold_results && msg.is_result);
+        if (serial && msg.is_result) begin
+          go = go && (now - last_dn >= GAP) && (now - last_up >= GAP) &&
+              !model.pick(dummy_group, dummy_mem);
+        end
+        if (go) begin
+          up_offered = 1;
+          ring.up_valid <= 1'b1;
+          ring.up_group <= GROUP_W'(msg.group);
+          ring.up_kind <= msg.kind;
+          ring.up_payload <= msg.payload;
+        end else begin
+          ring.up_valid <= 1'b0;
+        end
+      end else if (!up_offered) begin
+        ring.up_valid <= 1'b0;
+      end
+
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        dn_ready_drive[g] <= ($urandom_range(99) >= ready_random) && !unreachable_drive[g] &&
+            now >= quiet_until[g];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record checks
+  // ---------------------------------------------------------------------------
+
+  task automatic next_record(output logic [63:0] rec);
+    int waited = 0;
+    while (records.size() == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TIMEOUT) begin
+        error("no record");
+        rec = '0;
+        return;
+      end
+    end
+    rec = records.pop_front();
+  endtask
+
+  task automatic expect_completion(logic [3:0] opcode, rcode_e code, logic [51:0] payload,
+                                   string what);
+    logic [63:0] rec;
+    next_record(rec);
+    if (rec[63:60] != REC_COMPLETION || rec[59:56] != opcode || rec[55:52] != code ||
+        rec[51:0] != payload) begin
+      error($sformatf(
+            "%s: record %h, expected opcode %h code %s payload %h",
+            what,
+            rec,
+            opcode,
+            code.name(),
+            payload
+            ));
+    end
+  endtask
+
+  task automatic push(logic [63:0] word);
+    push_words.push_back(word);
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int waited = 0;
+    while (push_words.size() > 0 || queue_words.size() > 0 || cmd.status.busy) begin
+      @(posedge clk);
+      if (++waited > TIMEOUT) begin
+        error("scheduler stays busy");
+        return;
+      end
+    end
+    wait_cycles(4);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command words
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [63:0] run_word(bit by_mem, int mem, logic [7:0] groups, int alg,
+                                           int start, bit bg_all, int bg, int budget, int pause);
+    logic [63:0] w = '0;
+    w[63:60] = OP_RUN;
+    w[59] = by_mem;
+    w[58:57] = 2'(alg);
+    w[56:52] = 5'(start);
+    w[51] = bg_all;
+    w[50:42] = 9'(bg);
+    if (by_mem) w[40:34] = 7'(mem);
+    else w[41:34] = groups;
+    w[33:26] = 8'(budget);
+    w[25:2]  = 24'(pause);
+    return w;
+  endfunction
+
+  function automatic logic [63:0] diag_word(int mem);
+    logic [63:0] w = '0;
+    w[63:60] = OP_DIAG;
+    w[40:34] = 7'(mem);
+    return w;
+  endfunction
+
+  function automatic logic [63:0] config_word(int addr, logic [31:0] data);
+    logic [63:0] w = '0;
+    w[63:60] = OP_CONFIG;
+    w[59:48] = 12'(addr);
+    w[31:0]  = data;
+    return w;
+  endfunction
+
+  // Start the model and the budget monitor for a RUN about to be queued
+  task automatic begin_run(logic [63:0] w);
+    logic [NUM_GROUPS-1:0] groups;
+    groups = (w[41:34] == 8'hFF) ? '1 : w[34+:NUM_GROUPS];
+    run_budget = (w[33:26] != 0) ? int'(w[33:26]) : budget_reg;
+    model.start(w[59], int'(w[40:34]), groups, run_budget);
+    expect_job = '0;
+    expect_job.alg = alg_e'(w[58:57]);
+    expect_job.start = w[56:52];
+    expect_job.bg_mask = w[51] ? '1 : w[42+:NUM_BG];
+    expect_job.pause = (w[25:2] != 0) ? w[25:2] : PAUSE_W'(pause_reg);
+  endtask
+
+  // Compare the RUN completion with the model once it arrives
+  task automatic finish_run(string what);
+    logic [63:0] rec;
+    next_record(rec);
+    if (rec != {REC_COMPLETION, OP_RUN, model.code(), model.payload()})
+      error($sformatf(
+            "%s: record %h, expected code %s payload %h",
+            what,
+            rec,
+            model.code().name(),
+            model.payload()
+            ));
+    model.active = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks of the result table
+  // ---------------------------------------------------------------------------
+
+  task automatic check_results(string what);
+    logic [31:0] data;
+    bit err;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      reg_read('h200 + 4 * m, data, err);
+      if (err || data[3:0] != model.outcome[m] || data[4] != model.overflow[m] ||
+          data[31:16] != 16'(model.fails[m]) || data[15:5] != 0)
+        error($sformatf(
+              "%s: RESULT[%0d] %h, expected outcome %0d fails %0d",
+              what,
+              m,
+              data,
+              model.outcome[m],
+              model.fails[m]
+              ));
+    end
+  endtask
+
+  `include "nmb_sched_tb_tests.svh"
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string only;
+    $display("scheduler testbench: %0d groups of %0d collars", NUM_GROUPS, CPG);
+    if (!$value$plusargs("test=%s", only)) only = "";
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    if (only == "" || only == "registers") test_registers();
+    if (only == "" || only == "validation") test_validation();
+    if (only == "" || only == "order") test_order();
+    if (only == "" || only == "refusal") test_refusal();
+    if (only == "" || only == "budget") test_budget();
+    if (only == "" || only == "ucode") test_ucode();
+    if (only == "" || only == "diag") test_diag();
+    if (only == "" || only == "status") test_status();
+    if (only == "" || only == "abort") test_abort();
+    if (only == "" || only == "unreachable") test_unreachable();
+
+    if (records.size() != 0) error($sformatf("%0d records left over", records.size()));
+    if (errors == 0) begin
+      $display("PASS: scheduler testbench");
+      $finish;
+    end else begin
+      $display("FAIL: scheduler testbench, %0d errors", errors);
+      $fatal(1, "scheduler testbench failed");
+    end
+  end
+
+endmodule

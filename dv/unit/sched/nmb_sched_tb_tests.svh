@@ -1,0 +1,921 @@
+// Scheduler testbench scenarios
+
+// ---------------------------------------------------------------------------
+// Shared steps
+// ---------------------------------------------------------------------------
+
+task automatic wait_records(int count);
+  int waited = 0;
+  while (records.size() < count && waited < TIMEOUT) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (records.size() < count) error($sformatf("fewer than %0d records", count));
+endtask
+
+task automatic write_ok(int addr, logic [31:0] data);
+  bit err;
+  reg_write(addr, data, err);
+  if (err) error($sformatf("write of %h to %03h refused", data, addr));
+endtask
+
+task automatic read_expect(int addr, logic [31:0] expected, bit expect_err = 0);
+  logic [31:0] data;
+  bit err;
+  reg_read(addr, data, err);
+  if (err != expect_err || data != expected)
+    error(
+        $sformatf(
+        "read %03h gave %h error %0b, expected %h error %0b", addr, data, err, expected, expect_err
+        ));
+endtask
+
+function automatic logic [31:0] weight_word(int w);
+  logic [31:0] v = '0;
+  for (int j = 0; j < 8; j++) v[4*j+:4] = 4'(model.weight[8*w+j]);
+  return v;
+endfunction
+
+// Program every weight through APB, each from 1 to the limit given
+task automatic random_weights(int limit);
+  for (int w = 0; w < NUM_MEMS / 8; w++) begin
+    for (int j = 0; j < 8; j++) model.weight[8*w+j] = $urandom_range(limit, 1);
+    write_ok('h100 + 4 * w, weight_word(w));
+  end
+endtask
+
+task automatic default_weights();
+  for (int m = 0; m < NUM_MEMS; m++) model.weight[m] = reset_weight(m);
+  for (int w = 0; w < NUM_MEMS / 8; w++) write_ok('h100 + 4 * w, weight_word(w));
+endtask
+
+task automatic random_script(int fail_percent, int refuse_percent);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    script[m].delete();
+    for (int k = 0; k < 4; k++) begin
+      answer_t a;
+      int roll = $urandom_range(99);
+      a.fails = 0;
+      a.overflow = 0;
+      if (roll < refuse_percent) begin
+        a.code = JR_REFUSED;
+      end else if (roll < refuse_percent + fail_percent) begin
+        a.code = JR_FAIL;
+        a.fails = $urandom_range(65535, 1);
+        a.overflow = $urandom_range(1);
+      end else begin
+        a.code = JR_PASS;
+      end
+      script[m].push_back(a);
+    end
+  end
+endtask
+
+task automatic clear_scripts();
+  for (int m = 0; m < NUM_MEMS; m++) script[m].delete();
+endtask
+
+task automatic run_and_check(logic [63:0] w, string what);
+  begin_run(w);
+  push(w);
+  finish_run(what);
+  wait_idle();
+endtask
+
+// ---------------------------------------------------------------------------
+// Registers
+// ---------------------------------------------------------------------------
+
+task automatic test_registers();
+  logic [31:0] data;
+  bit err;
+  int fault_clears;
+  int bad_addr[$];
+  $display("registers: reset values, writes and refused accesses");
+
+  // Reset values
+  read_expect('h024, 24);
+  read_expect('h028, 2000000);
+  read_expect('h02C, 65535);
+  read_expect('h030, 2665);
+  read_expect('h034, 54);
+  read_expect('h038, 3);
+  read_expect('h03C, 0);
+  for (int w = 0; w < NUM_MEMS / 8; w++) read_expect('h100 + 4 * w, weight_word(w));
+  for (int e = 0; e < 32; e++) read_expect('h400 + 4 * e, 0);
+  check_results("reset");
+  if (watchdog != 65535 || fuse_prog != 2665 || fuse_sense != 54 || fuse_retry != 3)
+    error("settings outputs after reset");
+
+  // Writes and read-back
+  write_ok('h024, 32'hFFFF_FF30);
+  read_expect('h024, 32'h30);
+  write_ok('h024, 24);
+  write_ok('h028, 32'hAB12_3456);
+  read_expect('h028, 32'h12_3456);
+  write_ok('h028, DEFAULT_PAUSE);
+  write_ok('h02C, 32'h00C0_FFEE);
+  read_expect('h02C, 32'hC0_FFEE);
+  write_ok('h030, 32'h1_2345);
+  read_expect('h030, 32'h2345);
+  write_ok('h034, 77);
+  write_ok('h038, 32'h1F);
+  read_expect('h038, 32'hF);
+  wait_cycles(2);
+  if (watchdog != 24'hC0_FFEE || fuse_prog != 16'h2345 || fuse_sense != 77 || fuse_retry != 15)
+    error("settings outputs after writes");
+
+  // Refused accesses
+  bad_addr = '{'h040, 'h0FC, 'h026, 'h101, 'h100 + 4 * (NUM_MEMS / 8), 'h480, 'h7FC, 'hFFC};
+  if (NUM_MEMS < 128) bad_addr.push_back('h200 + 4 * NUM_MEMS);
+  foreach (bad_addr[i]) begin
+    reg_write(bad_addr[i], 32'h1111_1111, err);
+    if (!err) error($sformatf("write to %03h accepted", bad_addr[i]));
+    read_expect(bad_addr[i], 0, 1);
+  end
+  reg_write('h200, 32'h1, err);
+  if (!err) error("write to RESULT accepted");
+  reg_write('h100, 32'h1111_1101, err);
+  if (!err) error("zero weight accepted");
+  read_expect('h100, weight_word(0));
+  reg_write('h100, 32'h0111_1111, err);
+  if (!err) error("zero weight in the top field accepted");
+
+  // Weights
+  for (int j = 0; j < 8; j++) model.weight[j] = j + 8;
+  write_ok('h100, weight_word(0));
+  read_expect('h100, weight_word(0));
+  default_weights();
+
+  // Fault read-back and clear
+  fault = 1'b1;
+  fault_code = 4'h5;
+  read_expect('h03C, 32'h51);
+  fault_clears = 0;
+  fork
+    begin
+      repeat (8) begin
+        @(posedge clk);
+        if (fault_clear) fault_clears++;
+      end
+    end
+    begin
+      write_ok('h03C, 32'h0);
+      write_ok('h03C, 32'h1);
+    end
+  join
+  if (fault_clears != 1) error($sformatf("%0d fault clears for one write of 1", fault_clears));
+  fault = 1'b0;
+  fault_code = 4'h0;
+
+  // A CONFIG write wins over an APB write to the same register in the same cycle
+  push(config_word('h024, 77));
+  @(posedge clk);
+  regs.wr_valid <= 1'b1;
+  regs.wr_addr  <= PADDR_W'('h024);
+  regs.wr_data  <= 55;
+  do @(negedge clk); while (!dut.u_regs.cfg_valid);
+  @(posedge clk);
+  regs.wr_valid <= 1'b0;
+  expect_completion(OP_CONFIG, RC_OK, '0, "CONFIG against APB");
+  read_expect('h024, 77);
+  write_ok('h024, 24);
+  wait_idle();
+endtask
+
+// ---------------------------------------------------------------------------
+// Validation
+// ---------------------------------------------------------------------------
+
+function automatic logic [63:0] random_word();
+  logic [63:0] w = {$urandom, $urandom};
+  int shape = $urandom_range(9);
+  w[63:60] = 4'($urandom_range(15));
+  if (shape < 4) w[63:60] = OP_RUN;
+  if (shape == 4) w[63:60] = OP_CONFIG;
+  if (shape == 5) w[63:60] = OP_DIAG;
+  // Clear most spare fields so that many words pass
+  if ($urandom_range(3) != 0) begin
+    unique case (w[63:60])
+      OP_RUN: begin
+        w[1:0]   = 0;
+        w[56:52] = 0;
+        if ($urandom_range(1)) w[58:57] = 2'($urandom_range(1));
+        if (w[59]) begin
+          w[41] = 0;
+          if (NUM_MEMS < 128) w[40:34] = 7'($urandom_range(NUM_MEMS - 1));
+        end else if ($urandom_range(1)) begin
+          w[41:34] = 8'hFF;
+        end else begin
+          w[41:34] = 8'($urandom_range((1 << NUM_GROUPS) - 1));
+        end
+        if (w[33:26] < 8 && $urandom_range(1)) w[33:26] = 0;
+        w[25:2] = 24'($urandom_range(100));
+      end
+      OP_DIAG: begin
+        w[59:41] = 0;
+        w[33:0]  = 0;
+        if (NUM_MEMS < 128 && $urandom_range(1)) w[40:34] = 7'($urandom_range(NUM_MEMS - 1));
+      end
+      OP_ANALYZE: begin
+        w[59:42] = 0;
+        w[33:0]  = 0;
+      end
+      OP_CONFIG: begin
+        w[47:32] = 0;
+        unique case ($urandom_range(
+            3
+        ))
+          0: w[59:48] = 12'h02C;
+          1: w[59:48] = 12'h030 + 12'(4 * $urandom_range(2));
+          2: w[59:48] = 12'h100 + 12'(4 * $urandom_range(NUM_MEMS / 8 - 1));
+          default: w[59:48] = 12'($urandom_range('h7FF));
+        endcase
+      end
+      OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: w[59:0] = 0;
+      OP_INFIELD: begin
+        w[59] = 0;
+        w[33:26] = 0;
+        w[1:0] = 0;
+        if (w[58:57] != 3) w[56:52] = 0;
+      end
+      default: ;
+    endcase
+  end
+  // Keep STATUS and ABORT out of the queue
+  if (w[63:60] == OP_STATUS || w[63:60] == OP_ABORT) w[63:60] = 4'hB;
+  return w;
+endfunction
+
+task automatic check_word(logic [63:0] w, string what);
+  rcode_e code;
+  unique case (classify(
+      w, ucode, code
+  ))
+    EXP_RUN: begin
+      run_and_check(w, what);
+    end
+    EXP_DIAG: begin
+      int m = int'(w[40:34]);
+      logic [51:0] payload = '0;
+      payload[43] = model.overflow[m];
+      payload[42:27] = 16'(model.fails[m]);
+      payload[26:23] = model.outcome[m];
+      push(w);
+      expect_completion(OP_DIAG, RC_OK, payload, what);
+    end
+    EXP_CONFIG: begin
+      int addr = int'(w[59:48]);
+      push(w);
+      expect_completion(OP_CONFIG, RC_OK, '0, what);
+      if (weight_reg(addr)) begin
+        for (int j = 0; j < 8; j++) model.weight[8*((addr-'h100)/4)+j] = int'(w[4*j+:4]);
+      end
+      if (addr == 'h024) budget_reg = int'(w[7:0]);
+      if (addr == 'h028) pause_reg = int'(w[23:0]);
+      if (addr >= 'h400) ucode.write((addr - 'h400) / 4, w[17:0]);
+    end
+    default: begin
+      push(w);
+      expect_completion(w[63:60], code, '0, what);
+    end
+  endcase
+endtask
+
+task automatic test_validation();
+  logic [63:0] cases[$];
+  int fuzz = 300;
+  $display("validation: directed and random command words");
+  job_min = 10;
+  job_max = 40;
+  ready_percent = 70;
+
+  // Directed cases, each against the model's reading of the rules
+  cases.push_back(64'h0);
+  cases.push_back({4'hB, 60'h0});
+  cases.push_back({4'hF, 60'h0});
+  cases.push_back(run_word(0, 0, 8'h01, 0, 0, 1, 0, 0, 0) | 64'h1);
+  cases.push_back(run_word(0, 0, 8'h00, 0, 0, 1, 0, 0, 0));
+  cases.push_back(run_word(0, 0, 8'(1 << NUM_GROUPS), 0, 0, 1, 0, 0, 0));
+  cases.push_back(run_word(0, 0, 8'h7F, 0, 0, 1, 0, 0, 0));
+  cases.push_back(run_word(1, NUM_MEMS - 1, 0, 0, 0, 1, 0, 0, 0) | (64'h1 << 41));
+  cases.push_back(run_word(1, 127, 0, 0, 0, 1, 0, 0, 0));
+  cases.push_back(run_word(0, 0, 8'h01, 0, 0, 0, 0, 0, 0));
+  cases.push_back(run_word(0, 0, 8'h01, 0, 0, 0, 1 << 8, 0, 0));
+  cases.push_back(run_word(0, 0, 8'h01, 0, 0, 0, 1 << (NUM_BG - 1), 0, 0));
+  cases.push_back(run_word(0, 0, 8'h01, 0, 3, 1, 0, 0, 0));
+  cases.push_back(run_word(0, 0, 8'h01, 3, 0, 1, 0, 0, 0));
+  cases.push_back(run_word(0, 0, 8'h01, 2, 0, 1, 0, 0, 0));
+  cases.push_back(run_word(0, 0, 8'h01, 2, 1, 1, 0, 0, 0));
+  cases.push_back(run_word(1, 3, 0, 1, 0, 0, 3, 4, 7));
+  cases.push_back(diag_word(NUM_MEMS - 1));
+  cases.push_back(diag_word(127));
+  cases.push_back(diag_word(0) | (64'h1 << 41));
+  cases.push_back({4'h3, 18'h0, 8'hFF, 34'h0});
+  cases.push_back({4'h3, 18'h0, 8'h00, 34'h0});
+  cases.push_back({4'h3, 18'h0, 8'h01, 34'h1});
+  cases.push_back({4'h4, 60'h0});
+  cases.push_back({4'h4, 60'h100});
+  cases.push_back({4'h5, 60'h0});
+  cases.push_back({4'h6, 60'h0});
+  cases.push_back({4'h6, 59'h0, 1'b1});
+  cases.push_back({4'h7, 1'b0, 2'd0, 5'd0, 10'd64, 8'h03, 8'd0, 24'd50000, 2'd0});
+  cases.push_back({4'h7, 1'b0, 2'd0, 5'd0, 10'd64, 8'h03, 8'd1, 24'd50000, 2'd0});
+  cases.push_back({4'h7, 1'b0, 2'd3, 5'd0, 10'd64, 8'h03, 8'd0, 24'd50000, 2'd0});
+  cases.push_back(config_word('h024, 30));
+  cases.push_back(config_word('h024, 24));
+  cases.push_back(config_word('h025, 30));
+  cases.push_back(config_word('h000, 30));
+  cases.push_back(config_word('h014, 30));
+  cases.push_back(config_word('h200, 30));
+  cases.push_back(config_word('h100, 32'h1111_1110));
+  cases.push_back(config_word('h100, weight_word(0)));
+  cases.push_back(config_word('h100, weight_word(0)) | (64'h1 << 40));
+  cases.push_back(config_word('h03C, 0));
+  foreach (cases[i]) check_word(cases[i], $sformatf("directed case %0d", i));
+
+  // Random words
+  void'($value$plusargs("fuzz=%d", fuzz));
+  for (int i = 0; i < fuzz; i++) check_word(random_word(), $sformatf("random word %0d", i));
+  default_weights();
+  write_ok('h024, 24);
+  budget_reg = 24;
+  write_ok('h028, DEFAULT_PAUSE);
+  pause_reg = DEFAULT_PAUSE;
+  check_results("after validation");
+  wait_idle();
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatch order, one event at a time
+// ---------------------------------------------------------------------------
+
+task automatic test_order();
+  int budgets[3];
+  $display("order: most-work group first, largest fitting memory, budget kept");
+  serial = 1;
+  check_order = 1;
+  ready_random = 0;
+  ready_percent = 80;
+  job_min = 40;
+  job_max = 400;
+  clear_scripts();
+
+  // Default weights under a tight budget, then random weights
+  budgets = '{3, 5, 12};
+  foreach (budgets[i]) begin
+    run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, budgets[i], 0), $sformatf(
+                  "ordered RUN under budget %0d", budgets[i]));
+  end
+  for (int k = 0; k < 3; k++) begin
+    random_weights(6);
+    random_script(20, 0);
+    run_and_check(run_word(0, 0, 8'hFF, 1, 0, 0, 9'h05, $urandom_range(16, 6), 1000), $sformatf(
+                  "ordered RUN with random weights %0d", k));
+  end
+  check_results("after ordered RUNs");
+
+  // A weight write while a RUN runs applies to later dispatches
+  default_weights();
+  clear_scripts();
+  begin
+    logic [63:0] w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 4, 0);
+    int written = 0;
+    begin_run(w);
+    push(w);
+    while (!model.finished() || written == 0) begin
+      int g;
+      int m;
+      @(posedge clk);
+      if (written == 0 && dispatches > 0 && !model.pick(g, m) && now - last_dn > GAP) begin
+        int word = -1;
+        for (int mem = NUM_MEMS - 1; mem >= 0; mem--) if (model.pending[mem]) word = mem / 8;
+        if (word >= 0) begin
+          hold_results = 1;
+          for (int j = 0; j < 8; j++) model.weight[8*word+j] = 1 + (model.weight[8*word+j] % 3);
+          write_ok('h100 + 4 * word, weight_word(word));
+          hold_results = 0;
+          written = 1;
+        end
+      end
+      if (model.finished() && written == 0) written = 2;
+    end
+    finish_run("RUN with a weight change");
+    wait_idle();
+  end
+  default_weights();
+
+  // Single memories
+  for (int k = 0; k < 4; k++) begin
+    int m = $urandom_range(NUM_MEMS - 1);
+    run_and_check(run_word(1, m, 0, 0, 0, 0, 9'h1, 0, 0), $sformatf("RUN of memory %0d", m));
+  end
+  check_results("after single RUNs");
+  serial = 0;
+  check_order = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Busy refusals
+// ---------------------------------------------------------------------------
+
+task automatic test_refusal();
+  answer_t refuse;
+  answer_t pass;
+  answer_t failing;
+  $display("refusal: retried after the rest of the group, at most twice");
+  serial = 1;
+  check_order = 1;
+  job_min = 40;
+  job_max = 300;
+  clear_scripts();
+  refuse = '{code: JR_REFUSED, fails: 0, overflow: 0};
+  pass = '{code: JR_PASS, fails: 0, overflow: 0};
+  failing = '{code: JR_FAIL, fails: 3, overflow: 0};
+
+  // Memory 1 refused once, 2 twice then fails, 3 three times, 4 every time
+  script[1] = '{refuse, pass};
+  script[2] = '{refuse, refuse, failing};
+  script[3] = '{refuse, refuse, refuse, pass};
+  script[4] = '{refuse, refuse, refuse, refuse};
+  script[CPG+1] = '{refuse, refuse, pass};
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 12, 0), "RUN with refusals");
+  if (model.outcome[3] != MO_NOT_TESTED || model.outcome[4] != MO_NOT_TESTED ||
+      model.outcome[1] != MO_PASS || model.outcome[2] != MO_FAIL)
+    error("refusal outcomes in the model");
+
+  // A single memory refused three times
+  script[5] = '{refuse, refuse, refuse};
+  run_and_check(run_word(1, 5, 0, 0, 0, 1, 0, 0, 0), "single memory refused three times");
+  check_results("after refusals");
+  clear_scripts();
+  serial = 0;
+  check_order = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Budget under random timing
+// ---------------------------------------------------------------------------
+
+task automatic test_budget();
+  int runs = 6;
+  $display("budget: random weights, budgets, answers and link readiness");
+  serial = 0;
+  check_order = 0;
+  ready_random = 30;
+  ready_percent = 60;
+  job_min = 5;
+  job_max = 300;
+  void'($value$plusargs("budget_runs=%d", runs));
+  for (int k = 0; k < runs; k++) begin
+    random_weights(15);
+    random_script(25, 15);
+    run_and_check(run_word(0, 0, 8'hFF, $urandom_range(1), 0, 1, 0, $urandom_range(40, 1), 0),
+                  $sformatf("random RUN %0d", k));
+  end
+  check_results("after random RUNs");
+  default_weights();
+  clear_scripts();
+  ready_random  = 0;
+  ready_percent = 100;
+endtask
+
+// ---------------------------------------------------------------------------
+// Microcode
+// ---------------------------------------------------------------------------
+
+function automatic logic [17:0] element(bit last, int ops);
+  logic [17:0] e = '0;
+  e[17] = last;
+  e[9:8] = 2'(ops - 1);
+  e[7:0] = 8'($urandom);
+  e[15:10] = 6'($urandom);
+  return e;
+endfunction
+
+task automatic test_ucode();
+  bit err;
+  logic [63:0] w;
+  int starts[6] = '{0, 3, 13, 20, 21, 31};
+  int count_before;
+  $display("ucode: shadow, written flags, copies to every group, user algorithm checks");
+  ready_random = 40;
+  job_min = 100;
+  job_max = 300;
+
+  // APB writes of entries 4 to 9, last at 9
+  for (int e = 4; e <= 9; e++) begin
+    ucode.write(e, element(e == 9, 1 + e % 4));
+    write_ok('h400 + 4 * e, {14'h3FFF, ucode.entry[e]});
+  end
+  for (int e = 0; e < 32; e++) begin
+    read_expect('h400 + 4 * e, ucode.written[e] ? {1'b1, 13'd0, ucode.entry[e]} : 0);
+  end
+
+  // CONFIG writes of entries 10 to 12, then entries 20 and 21 with no last flag
+  for (int e = 10; e <= 12; e++) begin
+    ucode.write(e, element(e == 12, 2));
+    push(config_word('h400 + 4 * e, 32'(ucode.entry[e])));
+    expect_completion(OP_CONFIG, RC_OK, '0, "CONFIG of a microcode entry");
+  end
+  for (int e = 20; e <= 21; e++) begin
+    ucode.write(e, element(0, 1));
+    write_ok('h400 + 4 * e, 32'(ucode.entry[e]));
+  end
+
+  // Every group gets every entry count_before its next job
+  run_and_check(run_word(0, 0, 8'hFF, 3, 4, 1, 0, 0, 0), "user algorithm from entry 4");
+  run_and_check(run_word(1, 1, 0, 3, 11, 0, 9'h3, 0, 0), "user algorithm from entry 11");
+  for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int e = 0; e < 32; e++) begin
+      if (ucode.written[e] && (!ucode_seen_valid[g][e] || ucode_seen[g][e] != ucode.entry[e]))
+        error($sformatf("group %0d lacks microcode entry %0d", g, e));
+    end
+  end
+
+  // Undefined algorithms, unless earlier random CONFIG words defined them
+  job_min = 20;
+  job_max = 60;
+  foreach (starts[i]) begin
+    w = run_word(0, 0, 8'hFF, 3, starts[i], 1, 0, 0, 0);
+    check_word(w, $sformatf("user algorithm from entry %0d", starts[i]));
+  end
+
+  // No APB write while a command runs
+  job_min = 2000;
+  job_max = 3000;
+  w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0);
+  count_before = dispatches;
+  begin_run(w);
+  push(w);
+  while (dispatches == count_before) @(posedge clk);
+  wait_cycles(10);
+  reg_write('h400 + 4 * 30, 32'h1_0000, err);
+  if (!err) error("microcode write accepted while a command runs");
+  read_expect('h400 + 4 * 30, 0);
+  finish_run("RUN during a refused microcode write");
+  wait_idle();
+
+  // A write right count_before a RUN reaches the groups first
+  ucode.write(9, element(1, 4));
+  write_ok('h400 + 4 * 9, 32'(ucode.entry[9]));
+  job_min = 20;
+  job_max = 60;
+  run_and_check(run_word(0, 0, 8'hFF, 3, 4, 1, 0, 0, 0), "user algorithm after a rewrite");
+  ready_random = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// DIAG
+// ---------------------------------------------------------------------------
+
+function automatic log_entry_t random_entry(int m);
+  log_entry_t e = '0;
+  e.collar = COLLAR_W'(m % CPG);
+  e.addr.bank = BANK_W'($urandom);
+  e.addr.row = ROW_W'($urandom);
+  e.addr.col = COL_W'($urandom);
+  for (int b = 0; b < GEOM[m].width; b++) e.map[b] = 1'($urandom);
+  e.count = LOG_COUNT_W'($urandom_range(255, 1));
+  e.element = ELEM_W'($urandom);
+  e.bg = BG_W'($urandom_range(NUM_BG - 1));
+  return e;
+endfunction
+
+task automatic expect_diag(int m, rcode_e code, string what);
+  int g = m / CPG;
+  int entries = 0;
+  logic [63:0] rec;
+  logic [51:0] payload = '0;
+  for (int i = 0; i < logs[g].size(); i++) begin
+    log_entry_t e = logs[g][i].entry;
+    logic [MAP_CHUNKS*48-1:0] map = (MAP_CHUNKS * 48)'(e.map);
+    if (logs[g][i].collar != m % CPG) continue;
+    entries++;
+    next_record(rec);
+    if (rec[63:60] != REC_DIAG_ENTRY || rec[59:53] != 7'(m) || rec[52:51] != 2'(e.addr.bank) ||
+        rec[50:39] != 12'(e.addr.row) || rec[38:35] != 4'(e.addr.col) ||
+        rec[34:30] != e.element || rec[29:26] != e.bg || rec[25:18] != e.count ||
+        rec[17:12] != 6'(i) || rec[11:0] != 0)
+      error($sformatf("%s: entry record %h for log index %0d", what, rec, i));
+    for (int c = 0; c < MAP_CHUNKS; c++) begin
+      next_record(rec);
+      if (rec[63:60] != REC_DIAG_MAP || rec[59:53] != 7'(m) || rec[52:51] != 2'(c) ||
+          rec[50:48] != 0 || rec[47:0] != map[48*c+:48])
+        error($sformatf("%s: map record %h chunk %0d of index %0d", what, rec, c, i));
+    end
+  end
+  payload[51:44] = 8'(entries);
+  payload[43] = model.overflow[m];
+  payload[42:27] = 16'(model.fails[m]);
+  payload[26:23] = model.outcome[m];
+  expect_completion(OP_DIAG, code, payload, what);
+endtask
+
+task automatic test_diag();
+  int full_group = NUM_GROUPS - 1;
+  int full_mem = full_group * CPG + 2;
+  int mems[5] = '{1, 3, 6, 0, 5};
+  $display("diag: entries of one memory in index order, full log, backpressure");
+  ready_percent = 40;
+
+  // Mixed collars in group 0, a full log of one collar in the last group
+  for (int g = 0; g < NUM_GROUPS; g++) logs[g].delete();
+  for (int i = 0; i < 20; i++) begin
+    int m = (i % 3 == 0) ? 1 : (i % 3 == 1) ? 3 : 6;
+    logs[0].push_back('{collar: m, entry: random_entry(m)});
+  end
+  for (int i = 0; i < LOG_DEPTH; i++)
+    logs[full_group].push_back('{collar: 2, entry: random_entry(full_mem)});
+
+  foreach (mems[i]) begin
+    diag_requests = 0;
+    push(diag_word(mems[i]));
+    expect_diag(mems[i], RC_OK, $sformatf("DIAG of memory %0d", mems[i]));
+  end
+  diag_requests = 0;
+  push(diag_word(full_mem));
+  expect_diag(full_mem, RC_OK, "DIAG of a full log");
+  if (diag_requests != LOG_DEPTH)
+    error($sformatf("%0d requests for a full log of %0d entries", diag_requests, LOG_DEPTH));
+
+  // A group lost while a request waits, and tried again at the next DIAG
+  ready_percent = 100;
+  broken[0] = 1;
+  push(diag_word(3));
+  begin
+    logic [51:0] payload = '0;
+    payload[43] = model.overflow[3];
+    payload[42:27] = 16'(model.fails[3]);
+    payload[26:23] = model.outcome[3];
+    expect_completion(OP_DIAG, RC_NOT_TESTED, payload, "DIAG of an unreachable group");
+  end
+  broken[0] = 0;
+  push(diag_word(6));
+  expect_diag(6, RC_OK, "DIAG after the group returns");
+  if (unreachable_drive[0]) error("link stand-in kept the group unreachable");
+  wait_idle();
+endtask
+
+// ---------------------------------------------------------------------------
+// STATUS
+// ---------------------------------------------------------------------------
+
+function automatic logic [51:0] status_payload(int cmd_level, bit busy, int opcode);
+  status_word_t s = '0;
+  logic [51:0] p = '0;
+  s.cmd_level = 4'(cmd_level);
+  s.res_level = res_level_drive;
+  s.busy = busy;
+  s.repair_ready = repair_ready;
+  s.repair_error = repair_error;
+  s.fault = fault;
+  s.fault_code = fault_code;
+  s.jtag_overflow = jtag_overflow_drive;
+  s.opcode = 4'(opcode);
+  s.unreachable = 8'(unreachable_drive);
+  p[51:20] = s;
+  return p;
+endfunction
+
+task automatic test_status();
+  int count_before;
+  logic [63:0] rec;
+  int position;
+  $display("status: record contents and bypass of a stalled command");
+  ready_percent = 100;
+
+  // Idle, then with every reported input changed
+  status_count  = 1;
+  expect_completion(OP_STATUS, RC_OK, status_payload(0, 0, 0), "STATUS when idle");
+  res_level_drive = 6'd17;
+  jtag_overflow_drive = 1'b1;
+  fault = 1'b1;
+  fault_code = 4'h3;
+  repair_error = 1'b1;
+  wait_cycles(2);
+  status_count = 1;
+  expect_completion(OP_STATUS, RC_OK, status_payload(0, 0, 0), "STATUS with every flag set");
+  fault = 1'b0;
+  fault_code = 4'h0;
+  repair_error = 1'b0;
+  jtag_overflow_drive = 1'b0;
+
+  // Behind a stalled DIAG: at most the record already written goes first
+  if (logs[0].size() == 0) begin
+    for (int i = 0; i < 5; i++) logs[0].push_back('{collar: 1, entry: random_entry(1)});
+  end
+  ready_percent = 0;
+  push(diag_word(1));
+  while (!cmd.status.busy) @(posedge clk);
+  wait_cycles(100);
+  count_before = records.size();
+  status_count = 3;
+  wait_cycles(50);
+  ready_percent = 100;
+  wait_cycles(50);
+  position = -1;
+  for (int i = count_before; i < records.size(); i++) begin
+    if (records[i][63:56] == {REC_COMPLETION, OP_STATUS}) begin
+      position = i - count_before;
+      break;
+    end
+  end
+  if (position < 0 || position > 1) error($sformatf("STATUS record at position %0d", position));
+  for (int k = 0; k < 3; k++) begin
+    rec = records[count_before+position+k];
+    if (rec != {REC_COMPLETION, OP_STATUS, RC_OK, status_payload(0, 1, OP_DIAG)})
+      error($sformatf("STATUS record %0d behind DIAG: %h", k, rec));
+  end
+  for (int k = 0; k < 3; k++) records.delete(count_before + position);
+  expect_diag(1, RC_OK, "DIAG around STATUS");
+  res_level_drive = 6'd0;
+  wait_idle();
+endtask
+
+// ---------------------------------------------------------------------------
+// ABORT
+// ---------------------------------------------------------------------------
+
+task automatic test_abort();
+  logic [63:0] w;
+  logic [63:0] queued_words[$];
+  int stops_before[NUM_GROUPS];
+  int count_before;
+  $display("abort: running command, killed queue words, held weight, repeated aborts");
+  ready_percent = 70;
+
+  // When idle, only its own record
+  foreach (stop_pulses[g]) stops_before[g] = stop_pulses[g];
+  abort_count = 1;
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT when idle");
+  wait_cycles(4);
+  foreach (stop_pulses[g]) begin
+    if (stop_pulses[g] != stops_before[g] + 1) error($sformatf("group %0d stop pulses", g));
+  end
+
+  // During a RUN with three words queued behind it, jobs waiting on a slow link, and collars
+  // that take a while to go functional after the stop
+  job_min = 3000;
+  job_max = 5000;
+  ready_random = 90;
+  foreach (idle_delay[g]) idle_delay[g] = 900;
+  w = run_word(0, 0, 8'h01, 0, 0, 1, 0, 24, 0);
+  count_before = dispatches;
+  begin_run(w);
+  push(w);
+  while (dispatches == count_before) @(posedge clk);
+  wait_cycles(200);
+  queued_words = '{diag_word(0), config_word('h024, 99), run_word(1, 2, 0, 0, 0, 1, 0, 0, 0)};
+  foreach (queued_words[i]) push(queued_words[i]);
+  while (queue_words.size() != 3) @(posedge clk);
+  abort_count = 1;
+  finish_run("RUN stopped by ABORT");
+  if (model.code() != RC_ABORTED) error("model RUN not aborted");
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT after the RUN");
+  foreach (queued_words[i]) begin
+    expect_completion(queued_words[i][63:60], RC_ABORTED, '0, $sformatf("killed word %0d", i));
+  end
+  read_expect('h024, 24);
+  check_results("after ABORT");
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+
+  // The next RUN starts at once and keeps the held weight of group 0 in its budget, which the
+  // weight alone exceeds
+  job_min = 20;
+  job_max = 200;
+  ready_random = 0;
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 1, 0), "RUN right after ABORT");
+  foreach (idle_delay[g]) idle_delay[g] = 5;
+
+  // A job that waits for a slow link is withdrawn, never sent after the stop
+  ready_random = 90;
+  job_min = 3000;
+  job_max = 5000;
+  w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0);
+  begin_run(w);
+  push(w);
+  do
+    @(negedge clk);
+  while (!(ring.dn_valid && ring.dn_kind == DN_JOB && !ring.dn_ready[ring.dn_group]));
+  abort_count = 1;
+  finish_run("RUN stopped while a job waits for the link");
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT while a job waits");
+  ready_random = 0;
+  wait_cycles(300);
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+
+  // Two aborts a few cycles apart
+  job_min = 3000;
+  job_max = 5000;
+  w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0);
+  count_before = dispatches;
+  begin_run(w);
+  push(w);
+  while (dispatches == count_before) @(posedge clk);
+  wait_cycles(50);
+  abort_count = 2;
+  finish_run("RUN stopped by two ABORTs");
+  expect_completion(OP_ABORT, RC_OK, '0, "first ABORT");
+  expect_completion(OP_ABORT, RC_OK, '0, "second ABORT");
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+
+  // During DIAG streaming under backpressure
+  logs[NUM_GROUPS-1].delete();
+  for (int i = 0; i < LOG_DEPTH; i++) begin
+    logs[NUM_GROUPS-1].push_back('{collar: 2, entry: random_entry(NUM_GROUPS * CPG - CPG + 2)});
+  end
+  ready_percent = 10;
+  push(diag_word(NUM_GROUPS * CPG - CPG + 2));
+  wait_records(2);
+  abort_count = 1;
+  begin
+    logic [63:0] rec;
+    int streamed = 0;
+    do begin
+      next_record(rec);
+      if (rec[63:60] == REC_DIAG_ENTRY) streamed++;
+    end while (rec[63:60] != REC_COMPLETION);
+    if (rec[59:52] != {OP_DIAG, RC_ABORTED} || int'(rec[51:44]) != streamed)
+      error($sformatf("DIAG stopped by ABORT: %h after %0d entries", rec, streamed));
+  end
+  ready_percent = 100;
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT after DIAG");
+
+  // Words pushed after ABORT run normally
+  push(config_word('h02C, 1234));
+  expect_completion(OP_CONFIG, RC_OK, '0, "CONFIG after ABORT");
+  read_expect('h02C, 1234);
+  job_min = 20;
+  job_max = 200;
+  wait_cycles(STOP_BOUND + 100);
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after the ABORTs");
+endtask
+
+// ---------------------------------------------------------------------------
+// Unreachable groups
+// ---------------------------------------------------------------------------
+
+task automatic lose_group(int g);
+  lose_req[g] = 1;
+  @(posedge clk);
+endtask
+
+task automatic test_unreachable();
+  logic [63:0] w;
+  int lost_at;
+  int count_before;
+  $display("unreachable: weight held until idle or the bound, memories not tested");
+  ready_percent = 100;
+  serial = 0;
+  check_order = 0;
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+
+  // Held until the idle line rises
+  for (int m = 0; m < NUM_MEMS; m++) model.weight[m] = 3;
+  for (int word = 0; word < NUM_MEMS / 8; word++) write_ok('h100 + 4 * word, weight_word(word));
+  job_min = 400;
+  job_max = 600;
+  idle_delay[0] = 300;
+  w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 3 * NUM_GROUPS - 1, 0);
+  begin_run(w);
+  push(w);
+  while (model.busy_mem[0] < 0) @(posedge clk);
+  wait_cycles(100);
+  lose_group(0);
+  finish_run("RUN with a group lost while its weight is held");
+  wait_idle();
+  broken[0] = 0;
+  idle_delay[0] = 5;
+  model.held[0] = 0;
+
+  // The group is tried again at the next command
+  job_min = 20;
+  job_max = 100;
+  run_and_check(run_word(0, 0, 8'h01, 0, 0, 1, 0, 0, 0), "RUN of the group that came back");
+  if (unreachable_drive[0]) error("group still unreachable after a good RUN");
+
+  // Held for the bound when the idle line never rises
+  job_min = 300;
+  job_max = 300;
+  idle_never[1%NUM_GROUPS] = 1;
+  w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 3, 0);
+  begin_run(w);
+  push(w);
+  while (model.busy_mem[1%NUM_GROUPS] < 0) @(posedge clk);
+  wait_cycles(10);
+  lost_at = now;
+  lose_group(1 % NUM_GROUPS);
+  count_before = dispatches;
+  while (dispatches == count_before) @(posedge clk);
+  if (now - lost_at < STOP_BOUND || now - lost_at > STOP_BOUND + 32)
+    error($sformatf("held weight released %0d cycles after the stop", now - lost_at));
+  finish_run("RUN with a group lost and never idle");
+  wait_idle();
+  idle_never[1%NUM_GROUPS] = 0;
+  broken[1%NUM_GROUPS] = 0;
+  model.held[1%NUM_GROUPS] = 0;
+  default_weights();
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after the lost groups");
+  check_results("after unreachable groups");
+endtask

@@ -1,0 +1,13 @@
+# Scheduler unit tests, small and large build
+
+TESTS += sched
+sched_FILES := dv/unit/sched/sched.f
+sched_TOP := nmb_sched_tb
+sched_BUILD := small
+sched_SEEDS := 1 2 3
+
+TESTS += sched_large
+sched_large_FILES := dv/unit/sched/sched.f
+sched_large_TOP := nmb_sched_tb
+sched_large_BUILD := large
+sched_large_SEEDS := 4 5

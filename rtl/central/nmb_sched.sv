@@ -1,0 +1,322 @@
+// Command scheduler
+
+module nmb_sched
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    nmb_cmd_if.sched  cmd,
+    nmb_reg_if.sched  regs,
+    nmb_ring_if.sched ring,
+
+    // Safety and repair state
+    input  logic       fault,
+    input  logic [3:0] fault_code,
+    output logic       fault_clear,
+    input  logic       repair_ready,
+    input  logic       repair_error,
+
+    // Settings of other units
+    output logic [23:0] watchdog,
+    output logic [15:0] fuse_prog,
+    output logic [15:0] fuse_sense,
+    output logic [ 3:0] fuse_retry
+);
+
+  // Decoder
+  logic [63:0] word;
+  logic killed;
+  dcmd_t dcmd;
+
+  // Registers
+  logic [BUDGET_W-1:0] budget;
+  logic [PAUSE_W-1:0] pause;
+  logic cfg_valid;
+  logic [PADDR_W-1:0] cfg_addr;
+  logic [31:0] cfg_data;
+  logic [NUM_MEMS-1:0][WEIGHT_W-1:0] weight;
+  logic weight_written;
+  instr_t [UCODE_DEPTH-1:0] ucode;
+  logic [UCODE_DEPTH-1:0] ucode_ok;
+  logic ucode_write;
+  logic [UCODE_AW-1:0] ucode_entry;
+  logic [MEM_W-1:0] regs_result_mem;
+  result_t regs_result;
+
+  // RUN
+  logic link_retry;
+  logic [NUM_GROUPS-1:0] stop_request;
+  logic run_start;
+  logic [NUM_GROUPS-1:0] run_groups;
+  logic run_by_mem;
+  logic [MEM_W-1:0] run_mem;
+  logic [BUDGET_W-1:0] run_budget;
+  job_t run_job;
+  logic run_done;
+  tally_t tally;
+
+  // Ring traffic
+  logic job_valid;
+  logic [GROUP_W-1:0] job_group;
+  job_t job;
+  logic job_ready;
+  logic job_withdrawn;
+  logic [GROUP_W-1:0] withdrawn_group;
+  logic res_valid;
+  logic [GROUP_W-1:0] res_group;
+  jres_t res;
+  logic res_ready;
+  logic diag_valid;
+  logic [GROUP_W-1:0] diag_group;
+  diag_req_t diag_req;
+  logic diag_ready;
+  logic drsp_valid;
+  logic [GROUP_W-1:0] drsp_group;
+  diag_rsp_t drsp;
+  logic [NUM_GROUPS-1:0] ucode_pending;
+  logic [NUM_GROUPS-1:0] lost_edge;
+
+  // Result table
+  logic tw_en;
+  logic [MEM_W-1:0] tw_mem;
+  outcome_e tw_outcome;
+  logic tw_overflow;
+  logic [JOB_FAILS_W-1:0] tw_fails;
+  logic tc_en;
+  logic [GROUP_W-1:0] tc_group;
+  logic [COLLARS_PER_GROUP-1:0] tc_mask;
+  outcome_e tc_outcome;
+  logic [MEM_W-1:0] diag_mem;
+  result_t diag_result;
+
+  // Records and status
+  logic rec_valid;
+  logic [63:0] rec;
+  logic rec_ready;
+  logic busy;
+  logic [3:0] opcode;
+  status_word_t status_word;
+
+  nmb_sched_ctrl u_ctrl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_valid  (cmd.cmd_valid),
+      .cmd        (cmd.cmd),
+      .cmd_killed (cmd.cmd_killed),
+      .cmd_ready  (cmd.cmd_ready),
+      .abort      (cmd.abort),
+      .word       (word),
+      .killed     (killed),
+      .dcmd       (dcmd),
+      .budget     (budget),
+      .pause      (pause),
+      .cfg_valid  (cfg_valid),
+      .cfg_addr   (cfg_addr),
+      .cfg_data   (cfg_data),
+      .link_retry (link_retry),
+      .run_start  (run_start),
+      .run_groups (run_groups),
+      .run_by_mem (run_by_mem),
+      .run_mem    (run_mem),
+      .run_budget (run_budget),
+      .run_job    (run_job),
+      .run_done   (run_done),
+      .tally      (tally),
+      .diag_valid (diag_valid),
+      .diag_group (diag_group),
+      .diag_req   (diag_req),
+      .diag_ready (diag_ready),
+      .drsp_valid (drsp_valid),
+      .drsp_group (drsp_group),
+      .drsp       (drsp),
+      .lost_edge  (lost_edge),
+      .diag_mem   (diag_mem),
+      .diag_result(diag_result),
+      .rec_valid  (rec_valid),
+      .rec        (rec),
+      .rec_ready  (rec_ready),
+      .busy       (busy),
+      .opcode     (opcode)
+  );
+
+  nmb_sched_decode u_decode (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .word    (word),
+      .killed  (killed),
+      .ucode_ok(ucode_ok),
+      .dcmd    (dcmd)
+  );
+
+  nmb_sched_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_valid      (regs.wr_valid),
+      .wr_addr       (regs.wr_addr),
+      .wr_data       (regs.wr_data),
+      .wr_error      (regs.wr_error),
+      .rd_valid      (regs.rd_valid),
+      .rd_addr       (regs.rd_addr),
+      .rd_data       (regs.rd_data),
+      .rd_error      (regs.rd_error),
+      .cfg_valid     (cfg_valid),
+      .cfg_addr      (cfg_addr),
+      .cfg_data      (cfg_data),
+      .busy          (busy),
+      .budget        (budget),
+      .pause         (pause),
+      .watchdog      (watchdog),
+      .fuse_prog     (fuse_prog),
+      .fuse_sense    (fuse_sense),
+      .fuse_retry    (fuse_retry),
+      .weight        (weight),
+      .weight_written(weight_written),
+      .ucode         (ucode),
+      .ucode_ok      (ucode_ok),
+      .ucode_write   (ucode_write),
+      .ucode_entry   (ucode_entry),
+      .fault         (fault),
+      .fault_code    (fault_code),
+      .fault_clear   (fault_clear),
+      .result_mem    (regs_result_mem),
+      .result        (regs_result)
+  );
+
+  nmb_sched_dispatch u_dispatch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run_start      (run_start),
+      .run_groups     (run_groups),
+      .run_by_mem     (run_by_mem),
+      .run_mem        (run_mem),
+      .run_budget     (run_budget),
+      .run_job        (run_job),
+      .abort          (cmd.abort),
+      .run_done       (run_done),
+      .tally          (tally),
+      .weight         (weight),
+      .weight_written (weight_written),
+      .link_ready     (ring.dn_ready),
+      .ucode_pending  (ucode_pending),
+      .idle           (ring.idle),
+      .unreachable    (ring.unreachable),
+      .lost_edge      (lost_edge),
+      .job_valid      (job_valid),
+      .job_group      (job_group),
+      .job            (job),
+      .job_ready      (job_ready),
+      .job_withdrawn  (job_withdrawn),
+      .withdrawn_group(withdrawn_group),
+      .res_valid      (res_valid),
+      .res_group      (res_group),
+      .res            (res),
+      .res_ready      (res_ready),
+      .wr_en          (tw_en),
+      .wr_mem         (tw_mem),
+      .wr_outcome     (tw_outcome),
+      .wr_overflow    (tw_overflow),
+      .wr_fails       (tw_fails),
+      .clr_en         (tc_en),
+      .clr_group      (tc_group),
+      .clr_mask       (tc_mask),
+      .clr_outcome    (tc_outcome)
+  );
+
+  nmb_sched_result u_result (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (tw_en),
+      .wr_mem     (tw_mem),
+      .wr_outcome (tw_outcome),
+      .wr_overflow(tw_overflow),
+      .wr_fails   (tw_fails),
+      .clr_en     (tc_en),
+      .clr_group  (tc_group),
+      .clr_mask   (tc_mask),
+      .clr_outcome(tc_outcome),
+      .rd_a_mem   (regs_result_mem),
+      .rd_a       (regs_result),
+      .rd_b_mem   (diag_mem),
+      .rd_b       (diag_result)
+  );
+
+  // Try an unreachable group again at the next command that needs the ring. The link keeps such
+  // a group stopped until it sees another stop.
+  assign stop_request = link_retry ? ring.unreachable : '0;
+
+  nmb_sched_ring u_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dn_valid       (ring.dn_valid),
+      .dn_group       (ring.dn_group),
+      .dn_kind        (ring.dn_kind),
+      .dn_payload     (ring.dn_payload),
+      .dn_ready       (ring.dn_ready),
+      .up_valid       (ring.up_valid),
+      .up_group       (ring.up_group),
+      .up_kind        (ring.up_kind),
+      .up_payload     (ring.up_payload),
+      .up_ready       (ring.up_ready),
+      .stop           (ring.stop),
+      .abort          (cmd.abort),
+      .stop_request   (stop_request),
+      .job_valid      (job_valid),
+      .job_group      (job_group),
+      .job            (job),
+      .job_ready      (job_ready),
+      .job_withdrawn  (job_withdrawn),
+      .withdrawn_group(withdrawn_group),
+      .diag_valid     (diag_valid),
+      .diag_group     (diag_group),
+      .diag_req       (diag_req),
+      .diag_ready     (diag_ready),
+      .ucode_write    (ucode_write),
+      .ucode_entry    (ucode_entry),
+      .ucode          (ucode),
+      .ucode_pending  (ucode_pending),
+      .res_valid      (res_valid),
+      .res_group      (res_group),
+      .res            (res),
+      .res_ready      (res_ready),
+      .drsp_valid     (drsp_valid),
+      .drsp_group     (drsp_group),
+      .drsp           (drsp)
+  );
+
+  // Report the status
+  always_comb begin
+    status_word = '0;
+    status_word.cmd_level = cmd.cmd_level;
+    status_word.res_level = cmd.res_level;
+    status_word.busy = busy;
+    status_word.repair_ready = repair_ready;
+    status_word.repair_error = repair_error;
+    status_word.fault = fault;
+    status_word.fault_code = fault_code;
+    status_word.jtag_overflow = cmd.jtag_overflow;
+    status_word.opcode = opcode;
+    status_word.unreachable = 8'(ring.unreachable);
+  end
+
+  assign cmd.status.busy = busy;
+  assign cmd.status.infield = 1'b0;
+  assign cmd.status.opcode = opcode_e'(opcode);
+  assign cmd.status.unreachable = ring.unreachable;
+
+  nmb_sched_records u_records (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .status_req (cmd.status_req),
+      .status_word(status_word),
+      .rec_valid  (rec_valid),
+      .rec        (rec),
+      .rec_ready  (rec_ready),
+      .res_valid  (cmd.res_valid),
+      .res        (cmd.res),
+      .res_ready  (cmd.res_ready)
+  );
+
+endmodule

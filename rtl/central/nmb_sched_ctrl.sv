@@ -1,0 +1,357 @@
+// Command sequencer
+
+module nmb_sched_ctrl
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Command queue
+    input  logic        cmd_valid,
+    input  logic [63:0] cmd,
+    input  logic        cmd_killed,
+    output logic        cmd_ready,
+    input  logic        abort,
+
+    // Decoder
+    output logic  [63:0] word,
+    output logic         killed,
+    input  dcmd_t        dcmd,
+
+    // Registers
+    input  logic [BUDGET_W-1:0] budget,
+    input  logic [ PAUSE_W-1:0] pause,
+    output logic                cfg_valid,
+    output logic [ PADDR_W-1:0] cfg_addr,
+    output logic [        31:0] cfg_data,
+
+    // Ring
+    output logic link_retry,
+
+    // RUN
+    output logic                    run_start,
+    output logic   [NUM_GROUPS-1:0] run_groups,
+    output logic                    run_by_mem,
+    output logic   [     MEM_W-1:0] run_mem,
+    output logic   [  BUDGET_W-1:0] run_budget,
+    output job_t                    run_job,
+    input  logic                    run_done,
+    input  tally_t                  tally,
+
+    // DIAG
+    output logic                       diag_valid,
+    output logic      [   GROUP_W-1:0] diag_group,
+    output diag_req_t                  diag_req,
+    input  logic                       diag_ready,
+    input  logic                       drsp_valid,
+    input  logic      [   GROUP_W-1:0] drsp_group,
+    input  diag_rsp_t                  drsp,
+    input  logic      [NUM_GROUPS-1:0] lost_edge,
+    output logic      [     MEM_W-1:0] diag_mem,
+    input  result_t                    diag_result,
+
+    // Records
+    output logic        rec_valid,
+    output logic [63:0] rec,
+    input  logic        rec_ready,
+
+    // Status
+    output logic       busy,
+    output logic [3:0] opcode
+);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_DECODE,
+    ST_EXEC,
+    ST_RUN,
+    ST_DIAG_START,
+    ST_DIAG_REQ,
+    ST_DIAG_WAIT,
+    ST_DIAG_ENTRY,
+    ST_DIAG_MAP,
+    ST_FINISH,
+    ST_ABORT_ACK
+  } state_e;
+
+  localparam int unsigned CHUNK_W = (MAP_CHUNKS > 1) ? $clog2(MAP_CHUNKS) : 1;
+
+  state_e state;
+  logic [PENDING_W-1:0] abort_pending;
+  logic abort_seen;
+  logic [3:0] finish_code;
+  logic [51:0] finish_payload;
+
+  // DIAG progress
+  logic [GROUP_W-1:0] group_q;
+  logic [COLLAR_W-1:0] collar_q;
+  logic [LOG_AW-1:0] from_q;
+  logic [COUNT_W-1:0] entries_q;
+  maddr_t entry_addr_q;
+  word_t entry_map_q;
+  logic [LOG_COUNT_W-1:0] entry_count_q;
+  logic [ELEM_W-1:0] entry_element_q;
+  logic [BG_W-1:0] entry_bg_q;
+  logic [LOG_AW-1:0] index_q;
+  logic [CHUNK_W-1:0] chunk_q;
+  result_t result_q;
+  logic diag_last;
+
+  assign abort_seen = abort || (abort_pending != '0);
+  assign busy = (state != ST_IDLE);
+  assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? word[63:60] : 4'd0;
+  assign cmd_ready = (state == ST_IDLE) && !abort_seen;
+
+  // Feed the registers and the dispatcher from the decoded word
+  assign cfg_valid = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_CONFIG);
+  assign cfg_addr = dcmd.reg_addr;
+  assign cfg_data = dcmd.reg_data;
+
+  assign run_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_RUN);
+  assign link_retry = (state == ST_EXEC) && !abort_seen &&
+      ((dcmd.action == ACT_RUN) || (dcmd.action == ACT_DIAG));
+  assign run_groups = dcmd.groups;
+  assign run_by_mem = dcmd.by_mem;
+  assign run_mem = dcmd.mem;
+  assign run_budget = (dcmd.budget != '0) ? dcmd.budget : budget;
+
+  always_comb begin
+    run_job = '0;
+    run_job.alg = dcmd.alg;
+    run_job.start = dcmd.start;
+    run_job.bg_mask = dcmd.bg_mask;
+    run_job.pause = (dcmd.pause != '0) ? dcmd.pause : pause;
+  end
+
+  assign diag_valid = (state == ST_DIAG_REQ) && !abort_seen;
+  assign diag_group = group_q;
+  assign diag_req.collar = collar_q;
+  assign diag_req.from = from_q;
+  assign diag_mem = {group_q, collar_q};
+  assign diag_last = (index_q == LOG_AW'(LOG_DEPTH - 1));
+
+  // Split the fail map into record chunks
+  logic [(1<<CHUNK_W)-1:0][MAP_CHUNK_W-1:0] map_chunks;
+
+  assign map_chunks = $bits(map_chunks)'(entry_map_q);
+
+  // Build the records
+  always_comb begin
+    rec = '0;
+    rec_valid = 1'b0;
+    unique case (state)
+      ST_DIAG_ENTRY: begin
+        rec_valid  = !abort_seen;
+        rec[63:60] = REC_DIAG_ENTRY;
+        rec[59:53] = 7'(diag_mem);
+        rec[52:51] = 2'(entry_addr_q.bank);
+        rec[50:39] = 12'(entry_addr_q.row);
+        rec[38:35] = 4'(entry_addr_q.col);
+        rec[34:30] = entry_element_q;
+        rec[29:26] = entry_bg_q;
+        rec[25:18] = entry_count_q;
+        rec[17:12] = index_q;
+      end
+      ST_DIAG_MAP: begin
+        rec_valid = !abort_seen;
+        rec[63:60] = REC_DIAG_MAP;
+        rec[59:53] = 7'(diag_mem);
+        rec[52:51] = 2'(chunk_q);
+        rec[MAP_CHUNK_W-1:0] = map_chunks[chunk_q];
+      end
+      ST_FINISH: begin
+        rec_valid  = 1'b1;
+        rec[63:60] = REC_COMPLETION;
+        rec[59:56] = word[63:60];
+        rec[55:52] = finish_code;
+        rec[51:0]  = finish_payload;
+      end
+      ST_ABORT_ACK: begin
+        rec_valid  = 1'b1;
+        rec[63:60] = REC_COMPLETION;
+        rec[59:56] = OP_ABORT;
+        rec[55:52] = RC_OK;
+      end
+      default: ;
+    endcase
+  end
+
+  // RUN completion code and payload
+  rcode_e run_code;
+  logic [51:0] run_payload;
+  logic [51:0] diag_payload;
+
+  always_comb begin
+    if (tally.aborted) run_code = RC_ABORTED;
+    else if (tally.over_budget) run_code = RC_OVER_BUDGET;
+    else if (tally.not_tested != '0) run_code = RC_NOT_TESTED;
+    else if (tally.failed != '0) run_code = RC_FAIL;
+    else run_code = RC_OK;
+    run_payload = '0;
+    run_payload[51:44] = tally.tested;
+    run_payload[43:36] = tally.failed;
+    run_payload[35:28] = tally.not_tested;
+    diag_payload = '0;
+    diag_payload[51:44] = entries_q;
+    diag_payload[43] = result_q.overflow;
+    diag_payload[42:27] = result_q.fails;
+    diag_payload[26:23] = result_q.outcome;
+  end
+
+  // Sequence the commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      word <= '0;
+      killed <= 1'b0;
+      finish_code <= '0;
+      finish_payload <= '0;
+      group_q <= '0;
+      collar_q <= '0;
+      from_q <= '0;
+      entries_q <= '0;
+      entry_addr_q <= '0;
+      entry_map_q <= '0;
+      entry_count_q <= '0;
+      entry_element_q <= '0;
+      entry_bg_q <= '0;
+      index_q <= '0;
+      chunk_q <= '0;
+      result_q <= '0;
+      abort_pending <= '0;
+    end else begin
+      abort_pending <= abort_pending + PENDING_W'(abort) -
+          PENDING_W'((state == ST_ABORT_ACK) && rec_ready);
+
+      unique case (state)
+        ST_IDLE: begin
+          if (abort_seen) begin
+            state <= ST_ABORT_ACK;
+          end else if (cmd_valid) begin
+            word   <= cmd;
+            killed <= cmd_killed;
+            state  <= ST_DECODE;
+          end
+        end
+
+        ST_DECODE: state <= ST_EXEC;
+
+        ST_EXEC: begin
+          finish_payload <= '0;
+          finish_code <= dcmd.code;
+          state <= ST_FINISH;
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+          end else begin
+            unique case (dcmd.action)
+              ACT_RUN: state <= ST_RUN;
+              ACT_DIAG: begin
+                group_q <= dcmd.mem[MEM_W-1:COLLAR_W];
+                collar_q <= dcmd.mem[COLLAR_W-1:0];
+                state <= ST_DIAG_START;
+              end
+              ACT_CONFIG: finish_code <= RC_OK;
+              default: ;
+            endcase
+          end
+        end
+
+        ST_RUN: begin
+          if (run_done) begin
+            finish_code <= run_code;
+            finish_payload <= run_payload;
+            state <= ST_FINISH;
+          end
+        end
+
+        ST_DIAG_START: begin
+          from_q <= '0;
+          entries_q <= '0;
+          result_q <= diag_result;
+          state <= ST_DIAG_REQ;
+        end
+
+        ST_DIAG_REQ: begin
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+            finish_payload <= diag_payload;
+            state <= ST_FINISH;
+          end else if (diag_ready) begin
+            state <= ST_DIAG_WAIT;
+          end
+        end
+
+        ST_DIAG_WAIT: begin
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+            finish_payload <= diag_payload;
+            state <= ST_FINISH;
+          end else if (lost_edge[group_q]) begin
+            finish_code <= RC_NOT_TESTED;
+            finish_payload <= diag_payload;
+            state <= ST_FINISH;
+          end else if (drsp_valid && (drsp_group == group_q)) begin
+            if (drsp.found) begin
+              entry_addr_q <= drsp.entry.addr;
+              entry_map_q <= drsp.entry.map;
+              entry_count_q <= drsp.entry.count;
+              entry_element_q <= drsp.entry.element;
+              entry_bg_q <= drsp.entry.bg;
+              index_q <= drsp.index;
+              state <= ST_DIAG_ENTRY;
+            end else begin
+              finish_code <= RC_OK;
+              finish_payload <= diag_payload;
+              state <= ST_FINISH;
+            end
+          end
+        end
+
+        ST_DIAG_ENTRY: begin
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+            finish_payload <= diag_payload;
+            state <= ST_FINISH;
+          end else if (rec_ready) begin
+            entries_q <= entries_q + 1'b1;
+            chunk_q <= '0;
+            state <= ST_DIAG_MAP;
+          end
+        end
+
+        ST_DIAG_MAP: begin
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+            finish_payload <= diag_payload;
+            state <= ST_FINISH;
+          end else if (rec_ready) begin
+            chunk_q <= chunk_q + 1'b1;
+            if (chunk_q == CHUNK_W'(MAP_CHUNKS - 1)) begin
+              if (diag_last) begin
+                finish_code <= RC_OK;
+                finish_payload <= diag_payload;
+                state <= ST_FINISH;
+              end else begin
+                from_q <= index_q + 1'b1;
+                state  <= ST_DIAG_REQ;
+              end
+            end
+          end
+        end
+
+        ST_FINISH: begin
+          if (rec_ready) state <= ST_IDLE;
+        end
+
+        ST_ABORT_ACK: begin
+          if (rec_ready) state <= ST_IDLE;
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+endmodule

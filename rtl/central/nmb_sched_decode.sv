@@ -1,0 +1,136 @@
+// Command decode and validation
+
+module nmb_sched_decode
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic  [           63:0] word,
+    input  logic                    killed,
+    input  logic  [UCODE_DEPTH-1:0] ucode_ok,
+    output dcmd_t                   dcmd
+);
+
+  localparam logic [7:0] ALL_GROUPS = 8'hFF;
+  localparam logic [7:0] BUILD_GROUPS = 8'((1 << NUM_GROUPS) - 1);
+  localparam logic [8:0] BUILD_BGS = 9'((1 << NUM_BG) - 1);
+
+  // Split the fields
+  logic [3:0] opcode;
+  logic by_mem;
+  alg_e alg;
+  logic [UCODE_AW-1:0] start;
+  logic bg_all;
+  logic [8:0] bg;
+  logic [7:0] groups;
+  logic [6:0] mem;
+  logic [PADDR_W-1:0] reg_addr;
+
+  assign opcode = word[CF_OP_LSB+:4];
+  assign by_mem = word[CF_BY_MEM];
+  assign alg = alg_e'(word[CF_ALG_LSB+:2]);
+  assign start = word[CF_START_LSB+:UCODE_AW];
+  assign bg_all = word[CF_BG_ALL];
+  assign bg = word[CF_BG_LSB+:9];
+  assign groups = word[CF_GROUPS_LSB+:8];
+  assign mem = word[CF_MEM_LSB+:7];
+  assign reg_addr = word[CF_REG_LSB+:PADDR_W];
+
+  // Mark the bits each command uses
+  logic [59:0] used;
+
+  always_comb begin
+    used = '0;
+    unique case (opcode)
+      OP_RUN: begin
+        used[59:2] = '1;
+        if (by_mem) used[41] = 1'b0;
+      end
+      OP_DIAG: used[40:34] = '1;
+      OP_ANALYZE: used[41:34] = '1;
+      OP_INFIELD: begin
+        used[58:34] = '1;
+        used[25:2]  = '1;
+      end
+      OP_CONFIG: begin
+        used[59:48] = '1;
+        used[31:0]  = '1;
+      end
+      default: used = '0;
+    endcase
+  end
+
+  // Check the fields
+  logic stray_bits;
+  logic groups_bad;
+  logic mem_bad;
+  logic bg_bad;
+  logic alg_bad;
+  logic config_bad;
+  cfg_reg_e target;
+
+  assign stray_bits = |(word[59:0] & ~used);
+  assign groups_bad = (groups == 8'd0) ||
+      ((groups != ALL_GROUPS) && ((groups & ~BUILD_GROUPS) != 8'd0));
+  assign mem_bad = {1'b0, mem} >= 8'(NUM_MEMS);
+  assign bg_bad = (!bg_all && (bg == 9'd0)) || ((bg & ~BUILD_BGS) != 9'd0);
+  assign alg_bad = (alg == ALG_USER) ? !ucode_ok[start] : (start != '0);
+  assign target = cfg_reg(reg_addr);
+  assign config_bad = (target == CR_NONE) || (target == CR_RESULT) ||
+      ((target == CR_WEIGHT) && !weights_nonzero(
+      word[31:0]
+  ));
+
+  // Classify the command
+  dcmd_t next;
+
+  always_comb begin
+    next = '0;
+    next.action = ACT_FINISH;
+    next.code = RC_INVALID;
+    next.by_mem = by_mem;
+    next.alg = alg;
+    next.start = start;
+    next.bg_mask = bg_all ? '1 : bg[NUM_BG-1:0];
+    next.groups = (groups == ALL_GROUPS) ? '1 : groups[NUM_GROUPS-1:0];
+    next.mem = mem[MEM_W-1:0];
+    next.budget = word[CF_BUDGET_LSB+:BUDGET_W];
+    next.pause = word[CF_PAUSE_LSB+:PAUSE_W];
+    next.reg_addr = reg_addr;
+    next.reg_data = word[CF_DATA_LSB+:32];
+
+    if (killed) begin
+      next.code = RC_ABORTED;
+    end else if (!stray_bits) begin
+      unique case (opcode)
+        OP_RUN: begin
+          if ((by_mem ? mem_bad : groups_bad) || bg_bad || alg_bad) next.code = RC_INVALID;
+          else if (alg == ALG_TRANSPARENT) next.code = RC_NOT_AVAILABLE;
+          else next.action = ACT_RUN;
+        end
+        OP_DIAG: begin
+          if (!mem_bad) next.action = ACT_DIAG;
+        end
+        OP_ANALYZE: begin
+          if (!groups_bad) next.code = RC_NOT_AVAILABLE;
+        end
+        OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: next.code = RC_NOT_AVAILABLE;
+        OP_INFIELD: begin
+          if (!alg_bad) next.code = RC_NOT_AVAILABLE;
+        end
+        OP_CONFIG: begin
+          if (!config_bad) next.action = ACT_CONFIG;
+        end
+        default: next.code = RC_INVALID;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dcmd <= '0;
+    else dcmd <= next;
+  end
+
+endmodule

@@ -1,0 +1,657 @@
+// RUN job dispatch under the power budget
+
+module nmb_sched_dispatch
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // RUN control
+    input  logic                    run_start,
+    input  logic   [NUM_GROUPS-1:0] run_groups,
+    input  logic                    run_by_mem,
+    input  logic   [     MEM_W-1:0] run_mem,
+    input  logic   [  BUDGET_W-1:0] run_budget,
+    input  job_t                    run_job,
+    input  logic                    abort,
+    output logic                    run_done,
+    output tally_t                  tally,
+
+    // Weights
+    input logic [NUM_MEMS-1:0][WEIGHT_W-1:0] weight,
+    input logic                              weight_written,
+
+    // Group lines
+    input  logic [NUM_GROUPS-1:0] link_ready,
+    input  logic [NUM_GROUPS-1:0] ucode_pending,
+    input  logic [NUM_GROUPS-1:0] idle,
+    input  logic [NUM_GROUPS-1:0] unreachable,
+    output logic [NUM_GROUPS-1:0] lost_edge,
+
+    // Jobs out
+    output logic               job_valid,
+    output logic [GROUP_W-1:0] job_group,
+    output job_t               job,
+    input  logic               job_ready,
+    input  logic               job_withdrawn,
+    input  logic [GROUP_W-1:0] withdrawn_group,
+
+    // Job results in
+    input  logic                res_valid,
+    input  logic  [GROUP_W-1:0] res_group,
+    // verilator lint_off UNUSEDSIGNAL
+    // The repair state in a result belongs to the analysis, which does not use this path yet
+    input  jres_t               res,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                res_ready,
+
+    // Result table
+    output logic                             wr_en,
+    output logic     [            MEM_W-1:0] wr_mem,
+    output outcome_e                         wr_outcome,
+    output logic                             wr_overflow,
+    output logic     [      JOB_FAILS_W-1:0] wr_fails,
+    output logic                             clr_en,
+    output logic     [          GROUP_W-1:0] clr_group,
+    output logic     [COLLARS_PER_GROUP-1:0] clr_mask,
+    output outcome_e                         clr_outcome
+);
+
+  localparam int unsigned CPG = COLLARS_PER_GROUP;
+  localparam int unsigned LEAVES = 8;
+  localparam int unsigned FIFO_PTR_W = COLLAR_W;
+  localparam int unsigned HOLD_W = $clog2(STOP_BOUND);
+
+  // Ignore the idle line for this long after a stop. The link lowers it only a few cycles
+  // after the stop reaches it, and a job that had not started yet shows an idle group till then.
+  localparam int unsigned IDLE_SETTLE = 16;
+
+  typedef struct packed {
+    logic                valid;
+    logic [GROUP_W-1:0]  group;
+    logic [COLLAR_W-1:0] collar;
+    logic                from_fifo;
+    logic [WORK_W-1:0]   work;
+    logic [WORDS_W-1:0]  words;
+    logic [WEIGHT_W-1:0] weight;
+  } pick_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [GROUP_W-1:0]  group;
+    logic [COLLAR_W-1:0] collar;
+    logic                from_fifo;
+    logic [WORDS_W-1:0]  words;
+  } retire_t;
+
+  // Keep the RUN state
+  logic active;
+  logic [BUDGET_W-1:0] budget;
+  logic [BUDGET_W-1:0] reserved;
+  logic sweeping;
+  logic [GROUP_W-1:0] sweep_group;
+  job_t job_q;
+
+  logic [NUM_GROUPS-1:0][CPG-1:0] pending;
+  logic [NUM_GROUPS-1:0][CPG-1:0] queued;
+  logic [NUM_GROUPS-1:0][CPG-1:0][1:0] refusals;
+  logic [NUM_GROUPS-1:0][WORK_W-1:0] work;
+
+  logic [NUM_GROUPS-1:0][CPG-1:0][COLLAR_W-1:0] fifo;
+  logic [NUM_GROUPS-1:0][FIFO_PTR_W-1:0] fifo_head;
+  logic [NUM_GROUPS-1:0][FIFO_PTR_W-1:0] fifo_tail;
+  logic [NUM_GROUPS-1:0][FIFO_PTR_W:0] fifo_count;
+
+  logic [NUM_GROUPS-1:0] busy;
+  logic [NUM_GROUPS-1:0][COLLAR_W-1:0] busy_collar;
+  logic [NUM_GROUPS-1:0][WEIGHT_W-1:0] busy_weight;
+  logic [NUM_GROUPS-1:0] started;
+
+  logic [NUM_GROUPS-1:0] hold;
+  logic [NUM_GROUPS-1:0][WEIGHT_W-1:0] hold_weight;
+  logic [NUM_GROUPS-1:0][HOLD_W-1:0] hold_timer;
+
+  logic [NUM_GROUPS-1:0] lost;
+  logic [NUM_GROUPS-1:0] lost_req;
+
+  logic [NUM_GROUPS-1:0][CPG-1:0][WEIGHT_W-1:0] weight_grid;
+  assign weight_grid = weight;
+
+  // Invalidate the pick pipeline on any change
+  logic [NUM_GROUPS-1:0] ucode_pending_q;
+  logic [NUM_GROUPS-1:0] unreachable_q;
+  logic [NUM_GROUPS-1:0] release_now;
+  logic res_take;
+  logic res_hit;
+  logic lost_fire;
+  logic [GROUP_W-1:0] lost_group;
+  logic act_retire;
+  logic act_dispatch;
+  logic change;
+  logic change_q;
+  logic stale;
+
+  assign lost_edge = unreachable & ~unreachable_q;
+
+  assign change = run_start || abort || sweeping || res_hit || lost_fire || weight_written ||
+      (|release_now) || (|lost_edge) || (ucode_pending != ucode_pending_q);
+  assign stale = change || change_q || act_retire || act_dispatch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ucode_pending_q <= '0;
+      unreachable_q <= '0;
+      change_q <= 1'b1;
+    end else begin
+      ucode_pending_q <= ucode_pending;
+      unreachable_q <= unreachable;
+      change_q <= change || act_retire || act_dispatch;
+    end
+  end
+
+  // Sum the reserved weight
+  logic [BUDGET_W-1:0] reserved_sum;
+
+  always_comb begin
+    reserved_sum = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (busy[g]) reserved_sum += BUDGET_W'(busy_weight[g]);
+      else if (hold[g]) reserved_sum += BUDGET_W'(hold_weight[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reserved <= '0;
+    else reserved <= reserved_sum;
+  end
+
+  // Clamp the free budget to the weight range
+  logic [  BUDGET_W:0] free_wide;
+  logic [WEIGHT_W-1:0] free_cap;
+
+  assign free_wide = {1'b0, budget} - {1'b0, reserved};
+  assign free_cap = free_wide[BUDGET_W] ? '0 :
+      (free_wide[BUDGET_W-1:WEIGHT_W] != '0) ? '1 : free_wide[WEIGHT_W-1:0];
+
+  // Stage 0: check each memory against the free budget
+  logic [4:0] pass_valid;
+  logic [NUM_GROUPS-1:0][CPG-1:0] fits_q;
+  logic [NUM_GROUPS-1:0][CPG-1:0] over_q;
+  logic budget_wide;
+
+  assign budget_wide = (budget[BUDGET_W-1:WEIGHT_W] != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fits_q <= '0;
+      over_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        for (int unsigned c = 0; c < CPG; c++) begin
+          fits_q[g][c] <= weight_grid[g][c] <= free_cap;
+          over_q[g][c] <= !budget_wide && (weight_grid[g][c] > budget[WEIGHT_W-1:0]);
+        end
+      end
+    end
+  end
+
+  // Stage 1: pick per group the largest fitting memory and any memory to retire
+  pick_t   [LEAVES-1:0] leaf_q;
+  retire_t [LEAVES-1:0] retire_q;
+
+  for (genvar g = 0; g < LEAVES; g++) begin : g_leaf
+    if (g < NUM_GROUPS) begin : g_real
+      localparam order_t ORDER = size_order(g);
+      localparam word_list_t WORDS = group_word_list(g);
+
+      logic [CPG-1:0] fresh;
+      logic [CPG-1:0] fresh_fit;
+      logic [CPG-1:0] fresh_over;
+      logic [CPG-1:0] ranked;
+      logic [COLLAR_W-1:0] head;
+      logic head_valid;
+      logic free;
+      pick_t pick;
+      retire_t retire;
+
+      assign fresh = pending[g] & ~queued[g];
+      assign fresh_fit = fresh & fits_q[g] & ~over_q[g];
+      assign fresh_over = fresh & over_q[g];
+      assign head = fifo[g][fifo_head[g]];
+      assign head_valid = (fifo_count[g] != '0);
+      assign free = !busy[g] && !hold[g] && !lost[g] && !ucode_pending_q[g];
+
+      for (genvar r = 0; r < CPG; r++) begin : g_rank
+        assign ranked[r] = fresh_fit[ORDER[r]];
+      end
+
+      // Take the first fitting rank, else the queue head once no fresh memory is left
+      always_comb begin
+        logic seen;
+        pick = '0;
+        pick.group = GROUP_W'(g);
+        pick.work = work[g];
+        seen = 1'b0;
+        for (int unsigned r = 0; r < CPG; r++) begin
+          if (ranked[r] && !seen) begin
+            pick.valid  = 1'b1;
+            pick.collar = ORDER[r];
+            pick.words  = WORDS[ORDER[r]];
+          end
+          seen = seen || ranked[r];
+        end
+        if ((fresh & ~over_q[g]) == '0 && head_valid && fits_q[g][head] && !over_q[g][head]) begin
+          pick.valid = 1'b1;
+          pick.collar = head;
+          pick.from_fifo = 1'b1;
+          pick.words = WORDS[head];
+        end
+        pick.weight = weight_grid[g][pick.collar];
+        pick.valid  = pick.valid && free;
+      end
+
+      // Retire the lowest fresh memory over the budget, else an over-budget queue head
+      always_comb begin
+        logic seen;
+        retire = '0;
+        retire.group = GROUP_W'(g);
+        seen = 1'b0;
+        for (int unsigned c = 0; c < CPG; c++) begin
+          if (fresh_over[c] && !seen) begin
+            retire.valid  = 1'b1;
+            retire.collar = COLLAR_W'(c);
+            retire.words  = WORDS[c];
+          end
+          seen = seen || fresh_over[c];
+        end
+        if (!seen && head_valid && over_q[g][head]) begin
+          retire.valid = 1'b1;
+          retire.collar = head;
+          retire.from_fifo = 1'b1;
+          retire.words = WORDS[head];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          leaf_q[g]   <= '0;
+          retire_q[g] <= '0;
+        end else begin
+          leaf_q[g]   <= pick;
+          retire_q[g] <= retire;
+        end
+      end
+    end else begin : g_pad
+      assign leaf_q[g]   = '0;
+      assign retire_q[g] = '0;
+    end
+  end
+
+  // Stages 2 to 4: find the most remaining work, one comparison level per stage
+  function automatic pick_t most_work(pick_t low, pick_t high);
+    if (low.valid && (!high.valid || low.work >= high.work)) return low;
+    return high;
+  endfunction
+
+  pick_t [3:0] level1_q;
+  pick_t [1:0] level2_q;
+  pick_t level3_q;
+  retire_t [2:0] retire_pipe_q;
+  retire_t retire_first;
+
+  always_comb begin
+    logic seen;
+    retire_first = '0;
+    seen = 1'b0;
+    for (int unsigned g = 0; g < LEAVES; g++) begin
+      if (retire_q[g].valid && !seen) retire_first = retire_q[g];
+      seen = seen || retire_q[g].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level1_q <= '0;
+      level2_q <= '0;
+      level3_q <= '0;
+      retire_pipe_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < 4; i++) level1_q[i] <= most_work(leaf_q[2*i], leaf_q[2*i+1]);
+      for (int unsigned i = 0; i < 2; i++) level2_q[i] <= most_work(level1_q[2*i], level1_q[2*i+1]);
+      level3_q <= most_work(level2_q[0], level2_q[1]);
+      retire_pipe_q <= {retire_pipe_q[1:0], retire_first};
+    end
+  end
+
+  // A pass is good only if nothing it read changed on its way down
+  always_ff @(posedge clk) begin
+    if (!rst_n) pass_valid <= '0;
+    else if (stale) pass_valid <= '0;
+    else pass_valid <= {pass_valid[3:0], active && !sweeping};
+  end
+
+  // Retire one memory or dispatch one job
+  retire_t retire_sel;
+  // verilator lint_off UNUSEDSIGNAL
+  // The work field has done its job once the last level is decided
+  pick_t dispatch_sel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic act_ok;
+
+  assign retire_sel = retire_pipe_q[2];
+  assign dispatch_sel = level3_q;
+  assign act_ok = pass_valid[4] && !change;
+  assign act_retire = act_ok && retire_sel.valid;
+  // The link readiness is not part of the pass, so that a busy link cannot starve it
+  assign job_valid = act_ok && !retire_sel.valid && dispatch_sel.valid &&
+      link_ready[dispatch_sel.group];
+  assign act_dispatch = job_valid && job_ready;
+
+  always_comb begin
+    job = job_q;
+    job.collar = dispatch_sel.collar;
+    job.clear_log = !started[dispatch_sel.group];
+  end
+  assign job_group = dispatch_sel.group;
+
+  // Take job results
+  logic [MEM_W-1:0] res_mem;
+  logic [WORDS_W-1:0] res_words;
+  logic res_requeue;
+
+  assign res_ready = !sweeping && (lost_req == '0);
+  assign res_take = res_valid && res_ready;
+  assign res_hit = res_take && busy[res_group] && (busy_collar[res_group] == res.collar);
+  assign res_mem = {res_group, res.collar};
+  assign res_requeue = (res.code == JR_REFUSED) &&
+      (refusals[res_group][res.collar] < 2'(BUSY_RETRIES));
+
+  always_comb begin
+    word_list_t list;
+    res_words = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      list = group_word_list(g);
+      if (res_group == GROUP_W'(g)) res_words = list[res.collar];
+    end
+  end
+
+  // Drop unreachable groups, and every group on ABORT, one per cycle
+  logic [NUM_GROUPS-1:0] lost_first;
+  logic [GROUP_W-1:0] drop_group;
+  logic drop_fire;
+  logic [CPG-1:0] drop_pending;
+  logic finish;
+  logic [$clog2(CPG+1)-1:0] drop_count;
+
+  always_comb begin
+    logic seen;
+    lost_first = '0;
+    lost_group = '0;
+    seen = 1'b0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (lost_req[g] && !seen) begin
+        lost_first[g] = 1'b1;
+        lost_group = GROUP_W'(g);
+      end
+      seen = seen || lost_req[g];
+    end
+  end
+
+  assign lost_fire = !sweeping && (lost_req != '0);
+  assign finish = active && !sweeping && (pending == '0) && (busy == '0) && (lost_req == '0);
+  assign drop_fire = lost_fire || sweeping;
+  assign drop_group = sweeping ? sweep_group : lost_group;
+  assign drop_pending = pending[drop_group];
+
+  always_comb begin
+    drop_count = '0;
+    for (int unsigned c = 0; c < CPG; c++) drop_count += $bits(drop_count)'(drop_pending[c]);
+  end
+
+  // Write the result table
+
+  always_comb begin
+    wr_en = 1'b0;
+    wr_mem = '0;
+    wr_outcome = MO_NONE;
+    wr_overflow = 1'b0;
+    wr_fails = '0;
+    if (drop_fire) begin
+      wr_en = busy[drop_group];
+      wr_mem = {drop_group, busy_collar[drop_group]};
+      wr_outcome = sweeping ? MO_ABORTED : MO_NOT_TESTED;
+    end else if (res_hit) begin
+      wr_mem = res_mem;
+      unique case (res.code)
+        JR_PASS: begin
+          wr_en = 1'b1;
+          wr_outcome = MO_PASS;
+          wr_overflow = res.overflow;
+          wr_fails = res.fails;
+        end
+        JR_FAIL: begin
+          wr_en = 1'b1;
+          wr_outcome = MO_FAIL;
+          wr_overflow = res.overflow;
+          wr_fails = res.fails;
+        end
+        JR_REFUSED: begin
+          wr_en = !res_requeue;
+          wr_outcome = MO_NOT_TESTED;
+        end
+        JR_ABORTED: begin
+          wr_en = 1'b1;
+          wr_outcome = MO_ABORTED;
+        end
+        default: begin
+          wr_en = 1'b1;
+          wr_outcome = MO_NOT_TESTED;
+        end
+      endcase
+    end else if (act_retire) begin
+      wr_en = 1'b1;
+      wr_mem = {retire_sel.group, retire_sel.collar};
+      wr_outcome = MO_OVER_BUDGET;
+    end
+  end
+
+  assign clr_en = drop_fire;
+  assign clr_group = drop_group;
+  assign clr_mask = drop_pending;
+  assign clr_outcome = sweeping ? MO_ABORTED : MO_NOT_TESTED;
+
+  // Hold the weight of a stopped job
+  logic [NUM_GROUPS-1:0] hold_start;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_hold
+    assign hold_start[g] = busy[g] && (lost_edge[g] ||
+        (abort && active && !finish && !(job_withdrawn && (withdrawn_group == GROUP_W'(g)))));
+    assign release_now[g] = hold[g] && !busy[g] &&
+        ((idle[g] && (hold_timer[g] >= HOLD_W'(IDLE_SETTLE))) ||
+         (hold_timer[g] == HOLD_W'(STOP_BOUND - 2)));
+  end
+
+  // Update the state
+  function automatic logic [WORK_W-1:0] start_work(int unsigned g, logic [NUM_GROUPS-1:0] groups,
+                                                   logic by_mem, logic [MEM_W-1:0] mem);
+    word_list_t list;
+    list = group_word_list(g);
+    if (!by_mem) return groups[g] ? WORK_W'(group_words(g)) : '0;
+    if (mem[MEM_W-1:COLLAR_W] != GROUP_W'(g)) return '0;
+    return WORK_W'(list[mem[COLLAR_W-1:0]]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      sweeping <= 1'b0;
+      sweep_group <= '0;
+      job_q <= '0;
+      budget <= '0;
+      pending <= '0;
+      queued <= '0;
+      refusals <= '0;
+      work <= '0;
+      fifo <= '0;
+      fifo_head <= '0;
+      fifo_tail <= '0;
+      fifo_count <= '0;
+      busy <= '0;
+      busy_collar <= '0;
+      busy_weight <= '0;
+      started <= '0;
+      hold <= '0;
+      hold_weight <= '0;
+      hold_timer <= '0;
+      lost <= '0;
+      lost_req <= '0;
+      tally <= '0;
+      run_done <= 1'b0;
+    end else begin
+      run_done <= 1'b0;
+
+      // Start a RUN
+      if (run_start) begin
+        active <= 1'b1;
+        job_q <= run_job;
+        budget <= run_budget;
+        queued <= '0;
+        refusals <= '0;
+        fifo_head <= '0;
+        fifo_tail <= '0;
+        fifo_count <= '0;
+        started <= '0;
+        lost <= '0;
+        lost_req <= '0;
+        tally <= '0;
+        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+          work[g] <= start_work(g, run_groups, run_by_mem, run_mem);
+          for (int unsigned c = 0; c < CPG; c++) begin
+            pending[g][c] <= run_by_mem ? (run_mem == MEM_W'(g * CPG + c)) : run_groups[g];
+          end
+        end
+      end
+
+      // Stop the RUN on ABORT
+      if (abort && active && !sweeping && !finish) begin
+        sweeping <= 1'b1;
+        sweep_group <= '0;
+      end
+
+      // Note the groups that became unreachable
+      if (active && !sweeping) begin
+        lost_req <= (lost_req & ~(lost_fire ? lost_first : '0)) | (lost_edge & ~lost);
+      end
+
+      // Take back a job that ABORT kept from leaving, so that it counts as never started
+      if (job_withdrawn) begin
+        busy[withdrawn_group] <= 1'b0;
+        pending[withdrawn_group][busy_collar[withdrawn_group]] <= 1'b1;
+      end
+
+      // Retire an over-budget memory
+      if (act_retire) begin
+        pending[retire_sel.group][retire_sel.collar] <= 1'b0;
+        queued[retire_sel.group][retire_sel.collar] <= 1'b0;
+        work[retire_sel.group] <= work[retire_sel.group] - WORK_W'(retire_sel.words);
+        if (retire_sel.from_fifo) begin
+          fifo_head[retire_sel.group]  <= fifo_head[retire_sel.group] + 1'b1;
+          fifo_count[retire_sel.group] <= fifo_count[retire_sel.group] - 1'b1;
+        end
+        tally.not_tested  <= tally.not_tested + 1'b1;
+        tally.over_budget <= 1'b1;
+      end
+
+      // Dispatch a job
+      if (act_dispatch) begin
+        pending[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
+        queued[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
+        work[dispatch_sel.group] <= work[dispatch_sel.group] - WORK_W'(dispatch_sel.words);
+        if (dispatch_sel.from_fifo) begin
+          fifo_head[dispatch_sel.group]  <= fifo_head[dispatch_sel.group] + 1'b1;
+          fifo_count[dispatch_sel.group] <= fifo_count[dispatch_sel.group] - 1'b1;
+        end
+        busy[dispatch_sel.group] <= 1'b1;
+        busy_collar[dispatch_sel.group] <= dispatch_sel.collar;
+        busy_weight[dispatch_sel.group] <= dispatch_sel.weight;
+        started[dispatch_sel.group] <= 1'b1;
+      end
+
+      // Take a job result
+      if (res_hit) begin
+        busy[res_group] <= 1'b0;
+        unique case (res.code)
+          JR_PASS: tally.tested <= tally.tested + 1'b1;
+          JR_FAIL: begin
+            tally.tested <= tally.tested + 1'b1;
+            tally.failed <= tally.failed + 1'b1;
+          end
+          JR_REFUSED: begin
+            if (res_requeue) begin
+              refusals[res_group][res.collar] <= refusals[res_group][res.collar] + 1'b1;
+              pending[res_group][res.collar] <= 1'b1;
+              queued[res_group][res.collar] <= 1'b1;
+              work[res_group] <= work[res_group] + WORK_W'(res_words);
+              fifo[res_group][fifo_tail[res_group]] <= res.collar;
+              fifo_tail[res_group] <= fifo_tail[res_group] + 1'b1;
+              fifo_count[res_group] <= fifo_count[res_group] + 1'b1;
+            end else begin
+              tally.not_tested <= tally.not_tested + 1'b1;
+            end
+          end
+          JR_ABORTED: tally.aborted <= 1'b1;
+          default: tally.not_tested <= tally.not_tested + 1'b1;
+        endcase
+      end
+
+      // Drop a group: unreachable, or swept by ABORT
+      if (drop_fire) begin
+        pending[drop_group] <= '0;
+        queued[drop_group] <= '0;
+        work[drop_group] <= '0;
+        fifo_head[drop_group] <= '0;
+        fifo_tail[drop_group] <= '0;
+        fifo_count[drop_group] <= '0;
+        busy[drop_group] <= 1'b0;
+        if (sweeping) begin
+          tally.not_tested <= tally.not_tested + COUNT_W'(drop_count);
+          tally.aborted <= 1'b1;
+          if (sweep_group == GROUP_W'(NUM_GROUPS - 1)) begin
+            sweeping <= 1'b0;
+            active   <= 1'b0;
+            lost_req <= '0;
+            run_done <= 1'b1;
+          end else begin
+            sweep_group <= sweep_group + 1'b1;
+          end
+        end else begin
+          lost[drop_group] <= 1'b1;
+          tally.not_tested <= tally.not_tested + COUNT_W'(drop_count) + COUNT_W'(busy[drop_group]);
+        end
+      end
+
+      // Start and end the holds
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (hold_start[g]) begin
+          hold[g] <= 1'b1;
+          hold_weight[g] <= busy_weight[g];
+          hold_timer[g] <= '0;
+        end else if (release_now[g]) begin
+          hold[g] <= 1'b0;
+        end else if (hold[g]) begin
+          hold_timer[g] <= hold_timer[g] + 1'b1;
+        end
+      end
+
+      // Finish when nothing is pending or running
+      if (finish) begin
+        active   <= 1'b0;
+        run_done <= 1'b1;
+      end
+    end
+  end
+
+endmodule

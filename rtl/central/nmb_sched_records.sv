@@ -1,0 +1,65 @@
+// Result record writer
+
+module nmb_sched_records
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // STATUS requests and the word they report
+    input logic         status_req,
+    input status_word_t status_word,
+
+    // Records of the running command
+    input  logic        rec_valid,
+    input  logic [63:0] rec,
+    output logic        rec_ready,
+
+    // Result FIFO
+    output logic        res_valid,
+    output logic [63:0] res,
+    input  logic        res_ready
+);
+
+  logic [PENDING_W-1:0] status_pending;
+  logic out_free;
+  logic status_load;
+  logic [63:0] status_record;
+
+  assign out_free = !res_valid || res_ready;
+  assign status_load = out_free && (status_pending != '0);
+  assign rec_ready = out_free && (status_pending == '0);
+
+  always_comb begin
+    status_record = '0;
+    status_record[63:60] = REC_COMPLETION;
+    status_record[59:56] = OP_STATUS;
+    status_record[55:52] = RC_OK;
+    status_record[51:20] = status_word;
+  end
+
+  // Count STATUS requests not yet written
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_pending <= '0;
+    else status_pending <= status_pending + PENDING_W'(status_req) - PENDING_W'(status_load);
+  end
+
+  // Hold one record until the FIFO takes it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_valid <= 1'b0;
+      res <= '0;
+    end else if (status_load) begin
+      res_valid <= 1'b1;
+      res <= status_record;
+    end else if (rec_valid && rec_ready) begin
+      res_valid <= 1'b1;
+      res <= rec;
+    end else if (res_ready) begin
+      res_valid <= 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,240 @@
+// Scheduler configuration registers
+
+module nmb_sched_regs
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB side
+    input  logic               wr_valid,
+    input  logic [PADDR_W-1:0] wr_addr,
+    input  logic [       31:0] wr_data,
+    output logic               wr_error,
+    input  logic               rd_valid,
+    input  logic [PADDR_W-1:0] rd_addr,
+    output logic [       31:0] rd_data,
+    output logic               rd_error,
+
+    // CONFIG commands
+    input logic               cfg_valid,
+    input logic [PADDR_W-1:0] cfg_addr,
+    input logic [       31:0] cfg_data,
+
+    input logic busy,
+
+    // Values
+    output logic   [   BUDGET_W-1:0]               budget,
+    output logic   [    PAUSE_W-1:0]               pause,
+    output logic   [           23:0]               watchdog,
+    output logic   [           15:0]               fuse_prog,
+    output logic   [           15:0]               fuse_sense,
+    output logic   [            3:0]               fuse_retry,
+    output logic   [   NUM_MEMS-1:0][WEIGHT_W-1:0] weight,
+    output logic                                   weight_written,
+    output instr_t [UCODE_DEPTH-1:0]               ucode,
+    output logic   [UCODE_DEPTH-1:0]               ucode_ok,
+    output logic                                   ucode_write,
+    output logic   [   UCODE_AW-1:0]               ucode_entry,
+
+    // Safety unit
+    input  logic       fault,
+    input  logic [3:0] fault_code,
+    output logic       fault_clear,
+
+    // RESULT read-back
+    output logic    [MEM_W-1:0] result_mem,
+    input  result_t             result
+);
+
+  localparam logic [23:0] WATCHDOG_RESET = 24'd65535;
+  localparam logic [15:0] FUSE_PROG_RESET = 16'd2665;
+  localparam logic [15:0] FUSE_SENSE_RESET = 16'd54;
+  localparam logic [3:0] FUSE_RETRY_RESET = 4'd3;
+  localparam int unsigned WEIGHT_INDEX_W = (WEIGHT_WORDS > 1) ? $clog2(WEIGHT_WORDS) : 1;
+
+  // Pick the write of this cycle, CONFIG over APB
+  cfg_reg_e wr_target;
+  cfg_reg_e cfg_target;
+  logic apb_write;
+
+  assign wr_target  = cfg_reg(wr_addr);
+  assign cfg_target = cfg_reg(cfg_addr);
+
+  always_comb begin
+    unique case (wr_target)
+      CR_NONE, CR_RESULT: wr_error = 1'b1;
+      CR_WEIGHT: wr_error = !weights_nonzero(wr_data);
+      CR_UCODE: wr_error = busy;
+      default: wr_error = 1'b0;
+    endcase
+  end
+
+  assign apb_write = wr_valid && !wr_error;
+
+  // Index the word arrays
+  logic [WEIGHT_INDEX_W-1:0] apb_weight_word;
+  logic [WEIGHT_INDEX_W-1:0] cfg_weight_word;
+  logic [UCODE_AW-1:0] apb_ucode_entry;
+  logic [UCODE_AW-1:0] cfg_ucode_entry;
+
+  assign apb_weight_word = wr_addr[2+:$bits(apb_weight_word)];
+  assign cfg_weight_word = cfg_addr[2+:$bits(cfg_weight_word)];
+  assign apb_ucode_entry = wr_addr[2+:UCODE_AW];
+  assign cfg_ucode_entry = cfg_addr[2+:UCODE_AW];
+
+  // Write the scalar registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      budget <= BUDGET_W'(DEFAULT_BUDGET);
+      pause <= PAUSE_W'(DEFAULT_PAUSE);
+      watchdog <= WATCHDOG_RESET;
+      fuse_prog <= FUSE_PROG_RESET;
+      fuse_sense <= FUSE_SENSE_RESET;
+      fuse_retry <= FUSE_RETRY_RESET;
+    end else begin
+      if (apb_write) begin
+        unique case (wr_target)
+          CR_BUDGET: budget <= wr_data[BUDGET_W-1:0];
+          CR_PAUSE: pause <= wr_data[PAUSE_W-1:0];
+          CR_WATCHDOG: watchdog <= wr_data[23:0];
+          CR_FUSE_PROG: fuse_prog <= wr_data[15:0];
+          CR_FUSE_SENSE: fuse_sense <= wr_data[15:0];
+          CR_FUSE_RETRY: fuse_retry <= wr_data[3:0];
+          default: ;
+        endcase
+      end
+      if (cfg_valid) begin
+        unique case (cfg_target)
+          CR_BUDGET: budget <= cfg_data[BUDGET_W-1:0];
+          CR_PAUSE: pause <= cfg_data[PAUSE_W-1:0];
+          CR_WATCHDOG: watchdog <= cfg_data[23:0];
+          CR_FUSE_PROG: fuse_prog <= cfg_data[15:0];
+          CR_FUSE_SENSE: fuse_sense <= cfg_data[15:0];
+          CR_FUSE_RETRY: fuse_retry <= cfg_data[3:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Write the weights
+  logic apb_weight;
+  logic cfg_weight;
+
+  assign apb_weight = apb_write && (wr_target == CR_WEIGHT);
+  assign cfg_weight = cfg_valid && (cfg_target == CR_WEIGHT);
+
+  for (genvar w = 0; w < WEIGHT_WORDS; w++) begin : g_weight
+    logic [7:0][WEIGHT_W-1:0] reset_word;
+
+    for (genvar j = 0; j < 8; j++) begin : g_field
+      assign reset_word[j] = GEOM[8*w+j].weight;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) weight[8*w+:8] <= reset_word;
+      else if (cfg_weight && (cfg_weight_word == WEIGHT_INDEX_W'(w))) weight[8*w+:8] <= cfg_data;
+      else if (apb_weight && (apb_weight_word == WEIGHT_INDEX_W'(w))) weight[8*w+:8] <= wr_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) weight_written <= 1'b0;
+    else weight_written <= apb_weight || cfg_weight;
+  end
+
+  // Write the microcode shadow
+  logic [UCODE_DEPTH-1:0] written;
+  logic apb_ucode;
+  logic cfg_ucode;
+
+  assign apb_ucode   = apb_write && (wr_target == CR_UCODE);
+  assign cfg_ucode   = cfg_valid && (cfg_target == CR_UCODE);
+  assign ucode_write = apb_ucode || cfg_ucode;
+  assign ucode_entry = cfg_ucode ? cfg_ucode_entry : apb_ucode_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ucode   <= '0;
+      written <= '0;
+    end else if (ucode_write) begin
+      ucode[ucode_entry]   <= cfg_ucode ? cfg_data[INSTR_W-1:0] : wr_data[INSTR_W-1:0];
+      written[ucode_entry] <= 1'b1;
+    end
+  end
+
+  // Find the entries that start a complete user algorithm
+  logic [UCODE_DEPTH-1:0] reach[6];
+  logic [UCODE_DEPTH-1:0] chain[6];
+
+  always_comb begin
+    for (int unsigned e = 0; e < UCODE_DEPTH; e++) begin
+      reach[0][e] = written[e] && ucode[e].last;
+    end
+    chain[0] = written;
+    for (int unsigned k = 0; k < 5; k++) begin
+      for (int unsigned e = 0; e < UCODE_DEPTH; e++) begin
+        if (e + (1 << k) < UCODE_DEPTH) begin
+          reach[k+1][e] = reach[k][e] || (chain[k][e] && reach[k][e+(1<<k)]);
+          chain[k+1][e] = chain[k][e] && chain[k][e+(1<<k)];
+        end else begin
+          reach[k+1][e] = reach[k][e];
+          chain[k+1][e] = chain[k][e];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ucode_ok <= '0;
+    else ucode_ok <= reach[5];
+  end
+
+  // Clear the fault on a write of 1 to bit 0
+  assign fault_clear = (apb_write && (wr_target == CR_FAULT) && wr_data[0]) ||
+      (cfg_valid && (cfg_target == CR_FAULT) && cfg_data[0]);
+
+  // Read back
+  cfg_reg_e rd_target;
+  logic [31:0] rd_value;
+  logic [WEIGHT_INDEX_W-1:0] rd_weight_word;
+
+  assign rd_target = cfg_reg(rd_addr);
+  assign rd_weight_word = rd_addr[2+:$bits(rd_weight_word)];
+  assign result_mem = rd_addr[2+:MEM_W];
+
+  always_comb begin
+    rd_value = '0;
+    unique case (rd_target)
+      CR_BUDGET: rd_value = 32'(budget);
+      CR_PAUSE: rd_value = 32'(pause);
+      CR_WATCHDOG: rd_value = 32'(watchdog);
+      CR_FUSE_PROG: rd_value = 32'(fuse_prog);
+      CR_FUSE_SENSE: rd_value = 32'(fuse_sense);
+      CR_FUSE_RETRY: rd_value = 32'(fuse_retry);
+      CR_FAULT: rd_value = {24'd0, fault_code, 3'd0, fault};
+      CR_WEIGHT: rd_value = weight[8*rd_weight_word+:8];
+      CR_RESULT: rd_value = {result.fails, 11'd0, result.overflow, result.outcome};
+      CR_UCODE: begin
+        rd_value[31] = written[rd_addr[2+:UCODE_AW]];
+        rd_value[INSTR_W-1:0] = ucode[rd_addr[2+:UCODE_AW]];
+      end
+      default: rd_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_data  <= '0;
+      rd_error <= 1'b0;
+    end else if (rd_valid) begin
+      rd_data  <= rd_value;
+      rd_error <= (rd_target == CR_NONE);
+    end
+  end
+
+endmodule

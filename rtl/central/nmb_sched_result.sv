@@ -1,0 +1,57 @@
+// Per-memory result table
+
+module nmb_sched_result
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // One memory
+    input logic                       wr_en,
+    input logic     [      MEM_W-1:0] wr_mem,
+    input outcome_e                   wr_outcome,
+    input logic                       wr_overflow,
+    input logic     [JOB_FAILS_W-1:0] wr_fails,
+
+    // Several memories of one group
+    input logic                             clr_en,
+    input logic     [          GROUP_W-1:0] clr_group,
+    input logic     [COLLARS_PER_GROUP-1:0] clr_mask,
+    input outcome_e                         clr_outcome,
+
+    // Reads
+    input  logic    [MEM_W-1:0] rd_a_mem,
+    output result_t             rd_a,
+    input  logic    [MEM_W-1:0] rd_b_mem,
+    output result_t             rd_b
+);
+
+  result_t table_q[NUM_MEMS];
+
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
+    localparam int unsigned GROUP = m / COLLARS_PER_GROUP;
+    localparam int unsigned COLLAR = m % COLLARS_PER_GROUP;
+
+    logic single;
+    logic cleared;
+
+    assign single  = wr_en && (wr_mem == MEM_W'(m));
+    assign cleared = clr_en && (clr_group == GROUP_W'(GROUP)) && clr_mask[COLLAR];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: MO_NONE};
+      end else if (single) begin
+        table_q[m] <= '{fails: wr_fails, overflow: wr_overflow, outcome: wr_outcome};
+      end else if (cleared) begin
+        table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: clr_outcome};
+      end
+    end
+  end
+
+  assign rd_a = table_q[rd_a_mem];
+  assign rd_b = table_q[rd_b_mem];
+
+endmodule

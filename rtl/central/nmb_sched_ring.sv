@@ -1,0 +1,204 @@
+// Scheduler side of the ring
+
+module nmb_sched_ring
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Link endpoint
+    output logic                      dn_valid,
+    output logic     [   GROUP_W-1:0] dn_group,
+    output dn_kind_e                  dn_kind,
+    output logic     [      DN_W-1:0] dn_payload,
+    input  logic     [NUM_GROUPS-1:0] dn_ready,
+    input  logic                      up_valid,
+    input  logic     [   GROUP_W-1:0] up_group,
+    input  up_kind_e                  up_kind,
+    input  logic     [      UP_W-1:0] up_payload,
+    output logic                      up_ready,
+    output logic     [NUM_GROUPS-1:0] stop,
+
+    input logic                  abort,
+    input logic [NUM_GROUPS-1:0] stop_request,
+
+    // Jobs
+    input  logic               job_valid,
+    input  logic [GROUP_W-1:0] job_group,
+    input  job_t               job,
+    output logic               job_ready,
+    output logic               job_withdrawn,
+    output logic [GROUP_W-1:0] withdrawn_group,
+
+    // DIAG requests
+    input  logic                    diag_valid,
+    input  logic      [GROUP_W-1:0] diag_group,
+    input  diag_req_t               diag_req,
+    output logic                    diag_ready,
+
+    // Microcode copies
+    input  logic                     ucode_write,
+    input  logic   [   UCODE_AW-1:0] ucode_entry,
+    input  instr_t [UCODE_DEPTH-1:0] ucode,
+    output logic   [ NUM_GROUPS-1:0] ucode_pending,
+
+    // Messages from the groups
+    output logic                    res_valid,
+    output logic      [GROUP_W-1:0] res_group,
+    output jres_t                   res,
+    input  logic                    res_ready,
+    output logic                    drsp_valid,
+    output logic      [GROUP_W-1:0] drsp_group,
+    output diag_rsp_t               drsp
+);
+
+  // Hold one incoming message
+  logic up_held;
+  logic [GROUP_W-1:0] up_group_q;
+  up_kind_e up_kind_q;
+  logic [UP_W-1:0] up_payload_q;
+  logic up_done;
+
+  // Results wait for the dispatcher, everything else is taken at once
+  assign up_done  = (up_kind_q != UP_RESULT) || res_ready;
+  assign up_ready = !up_held || up_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_held <= 1'b0;
+      up_group_q <= '0;
+      up_kind_q <= UP_RESULT;
+      up_payload_q <= '0;
+    end else if (up_ready) begin
+      up_held <= up_valid;
+      up_group_q <= up_group;
+      up_kind_q <= up_kind;
+      up_payload_q <= up_payload;
+    end
+  end
+
+  assign res_valid = up_held && (up_kind_q == UP_RESULT);
+  assign res_group = up_group_q;
+  assign res = jres_t'(up_payload_q[$bits(jres_t)-1:0]);
+  assign drsp_valid = up_held && (up_kind_q == UP_DIAG);
+  assign drsp_group = up_group_q;
+  assign drsp = diag_rsp_t'(up_payload_q[$bits(diag_rsp_t)-1:0]);
+
+  // Track the microcode copies still to send, per group and entry
+  logic [NUM_GROUPS-1:0][UCODE_DEPTH-1:0] dirty;
+  logic [NUM_GROUPS-1:0] dirty_any_q;
+  logic [NUM_GROUPS-1:0][UCODE_AW-1:0] dirty_first_q;
+  logic [NUM_GROUPS-1:0] sent_q;
+  logic ucode_valid;
+  logic [GROUP_W-1:0] ucode_group;
+  logic ucode_load;
+  ucode_wr_t ucode_message;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_dirty
+    assign ucode_pending[g] = |dirty[g];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        dirty_any_q[g]   <= 1'b0;
+        dirty_first_q[g] <= '0;
+      end else begin
+        dirty_any_q[g]   <= |dirty[g];
+        dirty_first_q[g] <= '0;
+        for (int e = UCODE_DEPTH - 1; e >= 0; e--) begin
+          if (dirty[g][e]) dirty_first_q[g] <= UCODE_AW'(e);
+        end
+      end
+    end
+  end
+
+  // Send to the lowest ready group. A group just served waits a cycle, until its first dirty
+  // entry is found again.
+  always_comb begin
+    ucode_valid = 1'b0;
+    ucode_group = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (dirty_any_q[g] && dn_ready[g] && !sent_q[g]) begin
+        ucode_valid = 1'b1;
+        ucode_group = GROUP_W'(g);
+      end
+    end
+  end
+
+  assign ucode_message.entry = dirty_first_q[ucode_group];
+  assign ucode_message.instr = ucode[dirty_first_q[ucode_group]];
+
+  // Hold one outgoing message
+  logic dn_fire;
+  logic dn_free;
+  logic withdraw;
+  logic job_load;
+  logic diag_load;
+
+  assign dn_fire = dn_valid && dn_ready[dn_group];
+  assign dn_free = !dn_valid || dn_fire;
+  assign ucode_load = dn_free && ucode_valid;
+  assign job_ready = dn_free && !ucode_valid && !abort;
+  assign job_load = job_valid && job_ready;
+  assign diag_ready = dn_free && !ucode_valid && !job_valid && !abort;
+  assign diag_load = diag_valid && diag_ready;
+
+  // A job or DIAG request that has not left yet is withdrawn, so it never runs after the stop
+  assign withdraw = abort && dn_valid && !dn_fire && (dn_kind != DN_UCODE);
+  assign job_withdrawn = withdraw && (dn_kind == DN_JOB);
+  assign withdrawn_group = dn_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_valid <= 1'b0;
+      dn_group <= '0;
+      dn_kind <= DN_JOB;
+      dn_payload <= '0;
+    end else if (withdraw) begin
+      dn_valid <= 1'b0;
+    end else if (ucode_load) begin
+      dn_valid <= 1'b1;
+      dn_group <= ucode_group;
+      dn_kind <= DN_UCODE;
+      dn_payload <= DN_W'(ucode_message);
+    end else if (job_load) begin
+      dn_valid <= 1'b1;
+      dn_group <= job_group;
+      dn_kind <= DN_JOB;
+      dn_payload <= DN_W'(job);
+    end else if (diag_load) begin
+      dn_valid <= 1'b1;
+      dn_group <= diag_group;
+      dn_kind <= DN_DIAG_REQ;
+      dn_payload <= DN_W'(diag_req);
+    end else if (dn_fire) begin
+      dn_valid <= 1'b0;
+    end
+  end
+
+  // Mark every copy on a write, clear one as it is loaded
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dirty  <= '0;
+      sent_q <= '0;
+    end else begin
+      sent_q <= '0;
+      if (ucode_load) begin
+        dirty[ucode_group][dirty_first_q[ucode_group]] <= 1'b0;
+        sent_q[ucode_group] <= 1'b1;
+      end
+      if (ucode_write) begin
+        for (int g = 0; g < NUM_GROUPS; g++) dirty[g][ucode_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Pulse the stop lines
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stop <= '0;
+    else stop <= {NUM_GROUPS{abort}} | stop_request;
+  end
+
+endmodule
