@@ -33,14 +33,15 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 	@mkdir -p $(BUILD_DIR)/elab-$*
 	$(call ELAB_CMD,rtl/$*.f,nmb_top,$(BUILD_DIR)/elab-$*)
 
-# Run every registered test in the simulator and in Verilator
+# Run every registered test in the simulator and in Verilator, except the long
+# target runs marked NAME_SIM_ONLY, which run in the simulator alone
 test: $(addprefix test-,$(TESTS))
 	@echo "test: all $(words $(TESTS)) tests passed"
 
 # Test rule template: $(1) is the test name
 define TEST_RULE
 .PHONY: test-$(1) sim-$(1) vl-$(1)
-test-$(1): sim-$(1) vl-$(1)
+test-$(1): sim-$(1) $$(if $$($(1)_SIM_ONLY),,vl-$(1))
 	@if [ ! -e $(BUILD_DIR)/$(1)/sim.failed ] && [ ! -e $(BUILD_DIR)/$(1)/vl.failed ]; then \
 	  touch $(BUILD_DIR)/$(1)/PASSED; else rm -f $(BUILD_DIR)/$(1)/PASSED; fi
 
