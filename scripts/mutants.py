@@ -19,7 +19,7 @@ UNITS = {
     "nmb_diag": ("diag", "diag"),
     "nmb_rbus_merge": ("group", "group"),
     "nmb_group": ("group", "group"),
-    "nmb_link": ("link", "link"),
+    "nmb_link": ("link", "link_random"),
     "nmb_host": ("host", "host"),
     "nmb_sched": ("sched", "sched"),
 }
@@ -50,12 +50,15 @@ SKIP_LINE = re.compile(
     r"^\s*(//|module|endmodule|import|input|output|inout|logic|localparam|parameter|typedef|"
     r"assert|assume|cover|property|end|begin|function|endfunction|genvar|for\b|\)|\()")
 
+# Reset branches are left out: a fault there is caught by any test
+RESET_LINE = re.compile(r"if \(!?\s*rst_n|if \(!?\s*por_n|if \(!?\s*trst_n")
+
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 
 def unit_of(path):
     name = os.path.basename(path)
-    for prefix, unit in UNITS.items():
+    for prefix, (unit, _) in UNITS.items():
         if name.startswith(prefix):
             return unit
     return None
@@ -72,7 +75,7 @@ def candidates(root):
             with open(os.path.join(root, path)) as handle:
                 for number, text in enumerate(handle, 1):
                     code = text.split("//")[0].rstrip()
-                    if not code or SKIP_LINE.match(code):
+                    if not code or SKIP_LINE.match(code) or RESET_LINE.search(code):
                         continue
                     kind = "control" if CONTROL_HINT.search(code) else "data"
                     ops = [op for op in OPERATORS if op[1] == kind and re.search(op[2], code)]
@@ -91,6 +94,26 @@ def shuf(lines, count, seed):
     return result.stdout.splitlines()
 
 
+def shares(pool, count):
+    # Give every unit at least three rows and the rest by its number of candidate lines
+    units = sorted({c[3] for c in pool})
+    sizes = {u: sum(1 for c in pool if c[3] == u) for u in units}
+    share = {u: min(3, sizes[u]) for u in units}
+    left = count - sum(share.values())
+    total = sum(sizes.values())
+    for u in sorted(units, key=lambda u: -sizes[u]):
+        extra = min(left, round(count * sizes[u] / total) - share[u])
+        if extra > 0:
+            share[u] += extra
+            left -= extra
+    for u in sorted(units, key=lambda u: -sizes[u]):
+        if left <= 0:
+            break
+        share[u] += 1
+        left -= 1
+    return share
+
+
 def draw(args):
     rows = []
     if os.path.exists(args.table):
@@ -101,16 +124,21 @@ def draw(args):
     if args.units:
         pool = [c for c in pool if c[3] in args.units.split(",")]
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
-        keyed = {f"{c[0]}:{c[1]}": c for c in pool if c[2] == kind}
-        for key in shuf(sorted(keyed), count, args.seed):
-            path, number, _, unit, code, ops = keyed[key]
-            name, _, pattern, replacement = ops[number % len(ops)]
-            mutated = re.sub(pattern, replacement, code, count=1)
-            rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "class": kind,
-                         "operator": name, "old": code.strip(), "new": mutated.strip(),
-                         "test": UNITS_TEST[unit], "waiver": ""})
-            next_id += 1
+    for unit, count in sorted(shares(pool, args.count).items()):
+        for kind, kind_count in (("control", count - count // 2), ("data", count // 2)):
+            keyed = {f"{c[0]}:{c[1]}": c for c in pool if c[3] == unit and c[2] == kind}
+            if len(keyed) < kind_count:
+                other = "data" if kind == "control" else "control"
+                keyed.update({f"{c[0]}:{c[1]}": c for c in pool if c[3] == unit and c[2] == other})
+            for key in shuf(sorted(keyed), kind_count, args.seed):
+                path, number, line_kind, _, code, ops = keyed[key]
+                pool = [c for c in pool if (c[0], c[1]) != (path, number)]
+                name, _, pattern, replacement = ops[number % len(ops)]
+                mutated = re.sub(pattern, replacement, code, count=1)
+                rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
+                             "class": line_kind, "operator": name, "old": code.strip(),
+                             "new": mutated.strip(), "test": UNITS_TEST[unit], "waiver": ""})
+                next_id += 1
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
@@ -145,7 +173,7 @@ def run_one(args, row):
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
-    for build in ("small", "large"):
+    for build in ("small",):
         check = subprocess.run(
             ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", f"rtl/{build}.f",
              "--top-module", "nmb_top"], cwd=work, capture_output=True, text=True)
