@@ -35,8 +35,11 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 
 # Run every registered test in the simulator and in Verilator, except the long
 # target runs marked NAME_SIM_ONLY, which run in the simulator alone
-test: $(addprefix test-,$(TESTS))
-	@echo "test: all $(words $(TESTS)) tests passed"
+# Long runs listed in LONG_TESTS are left out of make test and run by name
+LONG_TESTS ?=
+
+test: $(addprefix test-,$(filter-out $(LONG_TESTS),$(TESTS)))
+	@echo "test: $(words $(filter-out $(LONG_TESTS),$(TESTS))) tests run, known issues are listed above"
 
 # Test rule template: $(1) is the test name
 define TEST_RULE

@@ -1,0 +1,140 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and who worked concrete cases through it. A second review of the plan
+added the cases R2-1 to R2-6. Each row gives the failing case, its severity,
+the fix or the reason for none, and the test or run that covers it. A row
+marked "not yet covered" belongs to a unit that is not built, and its rule is
+already fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - Two fails at one new address in consecutive cycles (two reads in one
+       element, or the reads at a direction turn at the last address) missed
+       each other in the log's first stage, giving two entries of count 1.
+     - Wrong result
+     - The first stage also compares with the keys in stages two and three,
+       and a match is a hit with the map and count forwarded.
+     - ``make test-diag`` (stuck bit at address 0 and at the last address
+       under March C and under up(r0,r0)), ``make test-group``
+   * - DR-2
+     - Redundancy analysis counted fails on lines it had just allocated, so a
+       stuck I/O turned into must-repair rows and an unrepairable verdict.
+     - Wrong result
+     - Fail words are masked by lines allocated in the job, the row test counts
+       distinct uncovered columns, and the CAM holds 2 x rows left x columns
+       left points.
+     - Not yet covered (analysis not built)
+   * - DR-3
+     - A window judged a collar idle from a registered view, so a functional
+       request raised a cycle later met the save read.
+     - Data corruption or hang
+     - The collar grants or refuses test mode through an enter handshake.
+     - ``make test-collar`` (functional requests in every cycle around entry
+       and exit, refusal), ``make test-review_group`` (enter scenario). The
+       in-field window part is not yet covered (in-field test not built)
+   * - DR-4
+     - ABORT while a command's acknowledgement was on the ring made the next
+       RUN reuse a sequence number, so the group dropped it as a duplicate.
+     - Hang
+     - A stop resets sequence numbers and retry state at both ends, and
+       duplicates are detected on epoch and sequence together.
+     - ``make model``, ``make test-link_dr4``, ``make test-top_abort``
+   * - DR-5
+     - Two aborts within one ring lap returned a one-bit epoch to its old
+       value, so an old command frame was accepted.
+     - Data corruption
+     - After a stop the centre sends that group nothing for one ring round
+       trip, and stops within it merge.
+     - ``make model``, ``make test-link_dr5``, ``make test-top_abort_dispatch``
+   * - DR-6
+     - A burned spare found defective later could not be retired.
+     - Wrong result
+     - Fuse records that retire a spare, and loads that never enable it.
+     - Not yet covered (fuse controller not built)
+   * - DR-7
+     - A segment cut off during FUSE PROGRAM made every later load fail.
+     - Wrong result
+     - Header first, commit mark last, uncommitted segments skipped.
+     - Not yet covered (fuse controller not built)
+   * - DR-8
+     - A group marked unreachable kept testing while its weight was released.
+     - Budget exceeded
+     - Stop line per group, weight held until the idle line or the bound.
+     - ``make test-sched`` (weight held until idle or the bound),
+       ``make test-link_unreachable``. The top-level case with every ack to
+       one group dropped is in ``make test-top_link_errors``, a known issue
+   * - DR-9
+     - A reset of ``clk`` between the inverting and the restoring write of a
+       transparent word left it inverted.
+     - Data corruption
+     - The collar writes the saved word back during reset while its dirty flag
+       is set.
+     - ``make test-collar`` (``rst_n`` at each cycle offset of a transparent
+       word). The in-field window part is not yet covered
+   * - DR-10
+     - The INFIELD acceptance check compared operations with cycles, and a
+       window shorter than one word never advanced.
+     - Wrong result
+     - A bound in cycles, and a window shorter than one word is refused.
+     - Not yet covered (in-field test not built)
+   * - DR-11
+     - The fault campaign and the large-build schedule needed far more
+       simulated cycles than CI allows.
+     - Missed CI time
+     - One fault per memory per RUN on small geometries in parallel processes,
+       and the schedule as its own process.
+     - ``make test-top_campaign_0`` and its three siblings, ``make
+       test-top_keyon``. The CI wall time is in the README
+   * - R2-1
+     - A functional reset dropped soft repairs that were not yet burned, and a
+       reload from the fuses returned the row to its faulty cells.
+     - Data corruption
+     - The repair update registers are reset only by ``por_n``. After
+       ``rst_n`` alone the image is rebuilt from the chain without FUSE LOAD.
+     - ``make test-collar`` (``por_n`` behaviour of the repair register).
+       The rebuild from the chain is not yet covered (repair unit not built)
+   * - R2-2
+     - A later RUN without the failing test's settings replaced an earlier
+       failing verdict, so a found fault was never repaired.
+     - Wrong result
+     - Analysis state and failing settings are kept until the memory is
+       repaired, and REPAIR SOFT repeats every failing setting.
+     - Not yet covered (analysis and repair not built)
+   * - R2-3
+     - A new wordline fault crossing a column replaced by a loaded spare
+       condemned that good spare.
+     - Wrong result
+     - A fail on a replaced line is an ordinary point, and the spare is marked
+       defective only if the solution must replace the line again.
+     - Not yet covered (analysis not built)
+   * - R2-4
+     - With ``tck`` stopped, the TAP kept random power-up state, and a request
+       flop at 1 pushed a random command after ``rst_n``.
+     - Data corruption
+     - Level request with a four-phase handshake, and the ``clk`` side ignores
+       the request after reset until it has seen it low.
+     - ``make test-host`` (``tck`` stopped in each TAP state with random
+       flops), ``make test-top_tck_stopped``
+   * - R2-5
+     - One misread commit bit made a committed segment look uncommitted, so it
+       was skipped without a CRC check.
+     - Wrong result
+     - A commit mark of three bits, any value but all clear is checked.
+     - Not yet covered (fuse controller not built)
+   * - R2-6
+     - In-field fail events had no flow control, so a full result FIFO made a
+       healthy group unreachable.
+     - Loss of test
+     - Event frames are always acknowledged, with one pending event per
+       memory at the centre.
+     - Not yet covered (in-field test not built)

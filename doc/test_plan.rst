@@ -1,0 +1,211 @@
+Test plan
+=========
+
+Every feature of Neapolis-MBIST is checked by at least one self-checking test
+that runs under ``make test``, in the simulator and in Verilator, on fixed
+seeds. Most features are checked at the top level, where the testbench drives
+``nmb_top`` only through its ports and predicts every outcome from the
+interface specification. The hardest units also have testbenches of their own,
+and where a unit test is the better place for a check, the tables below name
+it.
+
+The top-level tests are named ``top_<scenario>``. Each of them runs the small
+build unless the table says otherwise. You run one with ``make
+test-top_<scenario>``, and every test ends with a ``PASS`` or ``FAIL`` line.
+
+Checks that run in every top-level test
+---------------------------------------
+
+These checks are always on, so every scenario below also exercises them.
+
+================================================== ============================
+Check                                              Where it fails
+================================================== ============================
+Every test operation at the memory port matches    Memory agent, at the edge of
+the next operation of the model: read or write,    the operation
+address, and write data with zeros above the width
+Every read, test or functional, returns the word   Memory agent, at edge E + L
+that the reference memory predicts, sampled
+exactly L cycles after the read
+Every fail (expected XOR read) enters the model    Scoreboard, on DIAG records
+log, so DIAG and RESULT must match it              and RESULT reads
+Outside test mode the memory port equals the       Memory agent, every cycle
+functional port, and func_rdata equals mem_rdata
+Test mode starts only after a cycle with func_req  Memory agent
+low, and only for a memory that a waiting RUN
+selected within its budget
+A job leaves test mode only after its last         Memory agent
+operation, unless it was aborted or reset
+The weights of the memories in test mode never     Power monitor, every cycle
+exceed the budget of the running RUN
+Jobs of a group start in size order when the       Scoreboard
+budget does not bind, and a refused memory moves
+behind the others
+Every completion record matches the command model, Scoreboard
+in queue order, with the ABORT order and the
+STATUS bypass
+No APB transfer completes while rst_n is low       APB monitor
+fault, the fuse outputs and the spare enables stay Output monitor
+inactive, and repair_ready stays high
+================================================== ============================
+
+Commands and registers
+----------------------
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+ID, BUILD and every register reset value           top_registers
+IDCODE, BYPASS and an unused instruction           top_smoke
+Unmapped address, read-only register, partial      top_registers
+strobe and zero weight answer pslverr
+Read of an empty result FIFO                       top_registers, top_reset_clk
+CONFIG to every kind of configuration register     top_registers, top_run_user,
+                                                   top_budget
+APB write and CONFIG on one register               top_registers
+Interrupt status, enables and irq                  top_registers,
+                                                   top_diag_backpressure
+Every INVALID rule, pushed through APB and JTAG    top_invalid
+Commands of units not yet built give NOT_AVAILABLE top_invalid
+STATUS at any time, its record ahead of the        top_status
+running command
+Command queue full from APB (pslverr)              top_queue_full
+Command queue full from JTAG, the sticky overflow  top_queue_full
+and its clearing by IRQ_STATUS and by a TAP reset
+APB and JTAG pushes close together                 top_queue_full
+================================================== ============================
+
+Running tests
+-------------
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+RUN by group mask, 0xFF and an explicit mask       top_run_groups
+RUN by memory on every memory of up to 1024 words  top_run_mem
+March C with every background on every memory      top_run_all
+9N March with a short pause, its length from the   top_run_mem
+command and from PAUSE
+User algorithms at several start entries, with     top_run_user,
+every order, address mode, pattern and 1 to 4      top_element_cost
+operations
+A subset of backgrounds                            top_run_groups, top_run_mem
+Fail log merge, counts, element and background of  top_faults, diag
+the first fail
+Fault at address 0 and at the last address, fails  top_faults
+in consecutive cycles (DR-1)
+Full log: overflow flag, fails still counted       top_faults
+Entry count saturating at 255                      top_faults
+DIAG with the result FIFO full, read in bursts and top_diag_backpressure
+through JTAG
+Memory busy: refusal, retry behind the group,      top_refusal
+NOT_TESTED after the third refusal
+Functional requests around every enter handshake   top_refusal
+and during a test, served when func_busy falls
+Weight above the budget, tight budgets, weights by top_budget
+CONFIG, budget from BUDGET
+================================================== ============================
+
+ABORT and resets
+----------------
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+ABORT in mid-RUN with commands queued, then RUN    top_abort
+ABORT through JTAG with a RUN pushed right behind  top_abort
+it
+ABORT while idle and during a DIAG stream          top_abort
+ABORT between the read and the write of one        top_abort_sweep
+operation, then a RUN that starts clean
+rst_n alone in mid-traffic, with an APB and a      top_reset_clk
+functional access in the first cycle after it
+JTAG push and RESULT capture while rst_n is low    top_reset_clk
+trst_n alone and a TMS reset in mid-scan, with an  top_reset_tap
+IDCODE scan from the first TCK after it
+TAP reset while a push crosses to clk              top_reset_tap
+================================================== ============================
+
+Targets
+-------
+
+Each target prints one line of the form ``TARGET <name>: <value> (limit
+<limit>) PASS``.
+
+================================================== ============================
+Target                                             Test
+================================================== ============================
+Element cost at most N x k + 8 on several          top_element_cost
+geometries
+2,000 single faults, at least 98% located to       top_campaign_0,
+address and bit, misses printed by class           top_campaign_32,
+                                                   top_campaign_63,
+                                                   top_campaign_94
+Key-on schedule on the large build, 85% of budget  top_keyon
+24 in use and never exceeded
+================================================== ============================
+
+The campaign runs on its own build configuration in ``dv/top/campaign``. It
+has the RTL and field widths of the small build, with 2 groups of 8 memories of
+64 to 256 words, widths from 1 to 72 bits and every read latency. Each RUN puts
+one fault drawn at random into every memory, runs March C with every background
+and reads each log back with DIAG. The 125 RUNs are split over four processes by
+run number, and each process checks its own share against the 98% limit, so the
+whole campaign meets it when all four pass.
+
+Design review findings
+----------------------
+
+===== ======================================================= ============================
+Id    Case                                                    Test or status
+===== ======================================================= ============================
+DR-1  Two fails at one new address in consecutive cycles      top_faults, diag
+DR-2  BIRA counting fails on lines it had just allocated      Not yet testable, BIRA is
+                                                              not built
+DR-3  Functional request meeting the start of test mode       top_refusal for RUN,
+                                                              in-field windows not yet
+                                                              testable
+DR-4  ABORT while an acknowledgement is on the ring, then RUN top_abort_dispatch
+DR-5  Two ABORTs a few cycles apart during dispatch           top_abort_dispatch
+DR-6  Retiring a defective spare burned in fuses              Not yet testable, fuse and
+                                                              repair units are not built
+DR-7  Segment cut off during FUSE PROGRAM                     Not yet testable, fuse unit
+                                                              not built
+DR-8  Lost acknowledgements to one group, weight held         top_link_errors, which needs
+                                                              the ring hop signals
+DR-9  rst_n during a transparent window                       Not yet testable,
+                                                              transparent test is not
+                                                              built
+DR-10 INFIELD acceptance bound in cycles                      Not yet testable, INFIELD is
+                                                              not built
+DR-11 Campaign and schedule within the CI time                top_campaign_* and
+                                                              top_keyon, whose logs give
+                                                              the cycles
+===== ======================================================= ============================
+
+A second review added six cases.
+
+== ======================================================= ============================
+#  Case                                                    Test or status
+== ======================================================= ============================
+1  rst_n during an in-field window with a soft repair      Not yet testable, INFIELD
+   keeps every word                                        and repair are not built
+2  A later RUN does not hide an earlier failing verdict    Not yet testable, BIRA is
+                                                           not built
+3  BIRA does not condemn a good spare when a new fault     Not yet testable, BIRA is
+   crosses its line                                        not built
+4  TCK stopped with the TAP in a random state, then rst_n: top_tck_stopped
+   no command appears
+5  A misread commit bit does not drop a fuse segment       Not yet testable, fuse unit
+                                                           not built
+6  In-field fail events with the result FIFO full do not   Not yet testable, INFIELD is
+   shut down a healthy group                               not built
+== ======================================================= ============================
+
+Not covered yet
+---------------
+
+The fail count saturating at 65535 needs more failing reads than a short test
+gives, and is left to the diag unit test. Link errors need the names of the
+ring's hop signals, which the link description does not give yet, so
+``top_link_errors`` fails on purpose until it can inject them.

@@ -1,0 +1,320 @@
+Verification
+============
+
+Models
+------
+
+The testbenches check Neapolis-MBIST against three models written from the
+interface specification. ``nmb_sram_model`` stands in for every memory at its
+test port and repair port, with injected faults. ``nmb_ref_pkg`` is the
+transaction-level reference model, which predicts every operation, fail, log
+entry and command record. ``nmb_fault_pkg`` holds the fault descriptors and
+the pieces of the fault-location campaign. None of them is derived from the
+RTL.
+
+Memory model
+~~~~~~~~~~~~
+
+You place one ``nmb_sram_model`` per memory and connect it to that memory's
+slice of the ``mem_*`` and ``rep_*`` ports of ``nmb_top``. It takes its
+geometry from the build's table, and a testbench can override any field.
+
+============== ======= ==================================================
+Parameter      Default Meaning
+============== ======= ==================================================
+``MEM``        0       Memory number, selects the entry of ``nmb_cfg::GEOM``
+``ID``         ``MEM`` Key under which the model registers its storage
+``ROWS``       -1      Rows, -1 takes the build's value
+``COL_BITS``   -1      log2 of the column mux
+``BANK_BITS``  -1      log2 of the banks
+``WIDTH``      -1      Data bits
+``LATENCY``    -1      Read latency, 1 to 3
+============== ======= ==================================================
+
+The model samples the port at each rising edge of ``clk`` as the interface
+specification describes. Read data of a read sampled at edge E is driven from
+edge E + L - 1 and is sampled at edge E + L. In every other cycle
+``mem_rdata`` is X, or random bits in Verilator, so a capture in the wrong
+cycle fails the compare. Bits at and above the width read as zero.
+
+A spare row replaces every word of its ``{bank, row}`` and has its own cells.
+A spare column replaces its bit in every word, including the words of a row
+that a spare row replaces. The model reports an error for an access to an
+unused address (a row at or above the row count), an unknown write enable,
+address or write data bit, two enabled spare rows on the row being accessed,
+two enabled spare columns on one bit, and an enabled spare column outside the
+width. Cycles where ``mem_ce`` is X are counted, not reported, because the
+collar outputs are unknown before the first reset edge.
+
+The storage of each instance registers itself in ``nmb_fault_pkg::sram_registry``
+under its ``ID``, so a testbench reaches every memory by number.
+
+=========================== ====================================================
+Member                      Use
+=========================== ====================================================
+``fill(seed)``              Random contents in every cell and spare, the same
+                            contents as ``ref_memory.fill`` gives for the seed
+``inject(fault)``           Adds a fault, refusing one that does not fit
+``clear_faults()``          Removes every fault
+``peek(a)``, ``poke(a,d)``  Reads or writes a word as the port would, with the
+                            faults and the repair port of the last edge
+``raw_read``, ``raw_write`` A main array word, with no fault and no repair
+``quiet``                   When set, errors are counted but not reported
+``errors``                  Errors found so far
+``unknown_enables``         Edges where ``mem_ce`` was X or Z
+``repair``                  Repair port value of the last edge
+=========================== ====================================================
+
+Fault rules
+~~~~~~~~~~~
+
+A fault is a ``fault_t`` record built by one of the functions below. Addresses
+are the memory's packed address, and a cell is a bit of a word in the main
+array.
+
+=========================== =================================================
+Function                    Behaviour
+=========================== =================================================
+``stuck_at``                The cell always holds the value
+``transition_fault``        The cell cannot rise (0 to 1), or cannot fall
+``coupling_invert``         When the aggressor cell rises (or falls), the
+                            victim cell inverts
+``coupling_idempotent``     When the aggressor cell rises (or falls), the
+                            victim cell takes the given value
+``coupling_state``          While the aggressor cell holds the given value, the
+                            victim cell is forced to the other given value
+``decoder_remap``           Address A reaches the word of address B. A's own
+                            word is never reached
+``decoder_none``            Address A reaches no word. Reads return all zeros
+                            or all ones and writes are lost
+``decoder_multi``           Address A reaches its own word and B's word. Writes
+                            go to both and reads return their AND
+``spare_row_stuck``         A cell of a spare row is stuck
+``spare_col_stuck``         A cell of a spare column is stuck
+=========================== =================================================
+
+The aggressor and victim of a coupling can be in one word or in two words.
+Decoder faults act only on the main array, so an address whose row a spare row
+replaces reaches the spare row. A write is applied in this order:
+
+#. Every written bit takes its new value.
+#. A cell with a transition fault keeps its old value if the change is the one
+   it cannot make.
+#. Stuck cells keep their values.
+#. Every edge coupling whose aggressor changed in its direction inverts or sets
+   its victim.
+#. Every state coupling whose aggressor holds its value sets its victim, in
+   the order the faults were injected, and stuck cells are restored after each.
+
+A victim change is not a transition, so faults never cascade. In a word that
+is written as a whole, the coupling acts after the write, which is what makes
+couplings within a word visible to the word backgrounds. When two stuck-at
+faults name one cell, the later one applies.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``nmb_ref_pkg`` follows the interface specification, sections Algorithms,
+Address order, Data, Fail log and DIAG, and Result records. It contains its
+own faulty memory, ``ref_memory``, which applies the fault rules above in code
+written apart from the memory model. The self-test compares the two on random
+traffic with random faults and repairs, so a slip in either shows up.
+
+================================================ ===============================
+Prediction                                       Class or function
+================================================ ===============================
+ROM algorithms and user algorithms from the      ``rom_algorithm``,
+microcode, undefined user algorithms             ``user_algorithm``
+Address of each step of an element               ``element_address``
+Write data and expected read data                ``background_word``,
+                                                 ``data_word``
+Operation stream of a job, with element,         ``job_stream``
+background and operation index
+Failing reads (address, fail map, element,       ``run_job``
+background), fail count and PASS or FAIL
+Log entries with merged maps, saturating counts, ``fail_log``
+first element and background, overflow
+Cycles of an element and its limit N x k + 8     ``element_cycles``,
+                                                 ``element_limit``
+Completion and DIAG records, RESULT and WEIGHT   ``ref_block``
+registers
+Drawn power against the budget, mean use         ``budget_monitor``
+================================================ ===============================
+
+``ref_block.execute`` takes a command word and appends the records it expects
+to ``expected``, with the bits to compare in ``expected_mask``. It checks every
+rule that makes a command INVALID, answers NOT_AVAILABLE for the units not yet
+built, and runs a RUN job by job on the ``ref_memory`` of each selected memory.
+Give each memory under test a ``ref_memory`` with the same seed and faults as
+its memory model, or the block creates a fault-free one with zero contents.
+It predicts each command as if it ran to its end, so aborts, refusals and
+unreachable groups are for the testbench to account for. Log indices depend on
+the order in which a group's jobs start. The model assumes size order (the
+largest memory first, the lower collar on a tie) unless you put the observed
+order in ``dispatch_order``. The payload of a STATUS record is not predicted.
+
+Transparent test with the save register, in-field windows, redundancy
+analysis, repair and fuses are not modelled yet.
+
+Fault-location campaign
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``fault_generator`` draws one fault per memory and run. Each draw has its own
+generator seeded from the campaign seed, the memory number and the run, so a
+memory's fault does not depend on which other memories take part, and Verilator
+and the simulator place the same faults. The five classes are equally likely.
+A coupling within a word is drawn as a coupling between words for a memory one
+bit wide. One fault in ten is placed at the first or the last address, where
+the March direction turns.
+
+``fault_scorer`` compares each fault with the DIAG entries of its memory
+(address and fail map) and counts it as located as follows.
+
+=============================== ==============================================
+Class                           Located when
+=============================== ==============================================
+Stuck-at, transition            An entry at the cell's address has the cell's
+                                bit set
+Coupling in a word or between   An entry at the victim's address has the
+words                           victim's bit set
+Address decoder                 An entry at address A or B has a nonzero map
+                                (at A, for an address that reaches no word)
+=============================== ==============================================
+
+``report`` prints the count per class, the total rate and every miss grouped
+by class.
+
+Self-test
+~~~~~~~~~
+
+``tb_models`` checks the memory model at its port against hand-computed
+cases at every latency, each fault rule and the spares, the memory model
+against ``ref_memory``, the address orders, data words and operation streams
+against hand-written sequences on small geometries, the fail log, the command
+records and the campaign pieces. It also runs a campaign of 400 faults on the
+reference model alone and requires 98% of them located. You run it with
+``make test-models_small`` and ``make test-models_large``.
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``tb_top`` drives ``nmb_top`` through its ports only,
+so it checks the block exactly as an integrator sees it. It is written from the
+interface specification, and every expected value comes from its own model or
+from the reference memory, never from the design. One testbench serves every
+top-level test, and the plusarg ``+test=<scenario>`` picks the scenario.
+
+Structure
+~~~~~~~~~
+
+======================== ======================================================
+File                     Contents
+======================== ======================================================
+``tb_top.sv``            Clocks, resets, ``nmb_top``, one SRAM model per memory,
+                         the per-cycle sampling of every memory and the output
+                         monitors
+``tb_top_model_pkg.sv``  Command-level model: command words, result records,
+                         the ROM algorithms, address order, data words and the
+                         fail log of a group
+``tb_top_env_pkg.sv``    APB master, JTAG host, memory agents, scoreboard,
+                         power monitor and the INVALID rules
+``tests/*.svh``          One task per scenario
+``campaign/``            Build configuration and file list of the fault
+                         campaign
+``test.mk``              Registration of every top-level test
+======================== ======================================================
+
+The command-level model is the testbench's own. It decides what each command
+must return (including every INVALID rule), which memories a RUN tests, the
+order in which a group must start them, and the completion record, the RESULT
+registers and the DIAG records that follow. The reference memory of the models
+package (``ref_memory``) predicts what every read returns from a faulty memory.
+
+Memory agents
+~~~~~~~~~~~~~
+
+Each memory has an agent that samples its ports just before every rising edge
+of ``clk``. The agent holds a functional master, a copy of the reference memory
+that sees every access reaching the memory, and the expected operation stream of
+the job under test.
+
+Outside test mode the agent checks that the memory port equals the functional
+port, and it checks every functional read against the reference memory. In
+test mode it compares each operation with the next operation of the algorithm
+(read or write, address and write data), and it compares the read data that the
+collar samples at the read's latency with the reference memory. It then
+computes the fail map (expected XOR read, masked to the width) and adds every
+failing read to the model log of its group, which the scoreboard compares with
+DIAG and RESULT.
+
+The functional master has these modes.
+
+============ ==================================================================
+Mode         Behaviour
+============ ==================================================================
+idle         No requests
+random       Requests at a given rate to a few hot addresses, writing an
+             address before it first reads it
+hold         A request in every cycle, so that the collar can never enter test
+             mode and refuses
+busy only    Raises a request only while ``func_busy`` is high, so that the
+             request waits for the end of the test
+============ ==================================================================
+
+Every request is held while ``func_busy`` is high, as the specification
+requires.
+
+Scoreboard
+~~~~~~~~~~
+
+Records are read by a background reader, through APB (``IRQ_STATUS`` bit 0,
+then ``RES_LO`` and ``RES_HI``) or through the JTAG ``RESULT`` register. Tests
+stop the reader to build backpressure. The scoreboard matches each completion
+with the oldest outstanding command, except that STATUS records may come at any
+time after their push and an ABORT completion may come ahead of commands that
+were queued before it. Commands queued before an ABORT must then complete as
+ABORTED. The payload of an aborted RUN is not checked, and the RESULT registers
+of its memories are not compared until a later RUN writes them.
+
+The power monitor adds the weight of every memory whose ``func_busy`` is high,
+taken when its job started, and compares the sum with the budget of the running
+RUN in every cycle.
+
+Running a test
+~~~~~~~~~~~~~~
+
+You run a registered test with ``make test-top_<scenario>``, which runs it in
+the simulator and in Verilator on the seeds listed in ``dv/top/test.mk``. Every
+test prints its steps as it goes and ends with ``PASS: <scenario>`` or with
+``FAIL`` and a nonzero exit status. A test stops after 20 errors.
+
+============================ ==================================================
+Plusarg                      Meaning
+============================ ==================================================
+``+test=<scenario>``         Scenario to run, ``smoke`` by default
+``+timeout=<cycles>``        Limit in ``clk`` cycles, 20,000,000 by default
+``+first_run=<n>``           Campaign: first RUN number
+``+runs=<n>``                Campaign: number of RUNs
+``+campaign_seed=<n>``       Campaign: seed of the fault generator, 1 by default
+============================ ==================================================
+
+The testbench starts the design from random register values where the simulator
+supports it (``+verilator+rand+reset+2`` in Verilator), and the SRAM models stay
+quiet about accesses during the power-on reset, when the design's registers are
+still random.
+
+Where the specification leaves a choice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench takes these readings, and a test that depends on them says so.
+
+- In test mode the memory port carries only the operations of the algorithm,
+  in order.
+- Every ``func_busy`` falls within 256 cycles of an ABORT, and within 512 cycles
+  of two ABORTs.
+- Functional requests may or may not reach the memory while ``rst_n`` is low.
+  The agent follows whichever happens.
+- The flags of the JTAG ``CMD`` register are read while the next command is
+  pushed, because every way out of Shift-DR passes Update-DR.
+- Only one port reads results at a time, because a JTAG capture between the APB
+  reads of ``RES_LO`` and ``RES_HI`` would split a record.

@@ -1,0 +1,37 @@
+rtl/pkg/nmb_geom_pkg.sv
+dv/top/campaign/nmb_cfg.sv
+rtl/pkg/nmb_pkg.sv
+rtl/pkg/nmb_if.sv
+rtl/lib/nmb_sync.sv
+rtl/lib/nmb_ram_1r1w.sv
+rtl/lib/nmb_ram_1rw.sv
+rtl/collar/nmb_dgen.sv
+rtl/collar/nmb_collar.sv
+rtl/group/nmb_agen.sv
+rtl/group/nmb_march_rom.sv
+rtl/group/nmb_march_ucode.sv
+rtl/group/nmb_march_elem.sv
+rtl/group/nmb_march.sv
+rtl/group/nmb_diag.sv
+rtl/group/nmb_rbus_merge.sv
+rtl/group/nmb_group.sv
+rtl/link/nmb_link_pkg.sv
+rtl/link/nmb_link_central.sv
+rtl/link/nmb_link_node.sv
+rtl/central/nmb_host_fifo.sv
+rtl/central/nmb_host_handshake.sv
+rtl/central/nmb_host_cdc.sv
+rtl/central/nmb_host_apb.sv
+rtl/central/nmb_host_tap.sv
+rtl/central/nmb_host.sv
+rtl/central/nmb_sched_pkg.sv
+rtl/central/nmb_sched_decode.sv
+rtl/central/nmb_sched_regs.sv
+rtl/central/nmb_sched_result.sv
+rtl/central/nmb_sched_records.sv
+rtl/central/nmb_sched_dispatch.sv
+rtl/central/nmb_sched_ring.sv
+rtl/central/nmb_sched_ctrl.sv
+rtl/central/nmb_sched.sv
+rtl/top/nmb_top.sv
+-f dv/top/tb_top.f

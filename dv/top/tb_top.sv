@@ -1,0 +1,287 @@
+// Top-level testbench
+
+module tb_top;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_fault_pkg::*;
+  import tb_top_model_pkg::*;
+  import tb_top_env_pkg::*;
+
+  localparam realtime ClkHalf = 0.938;
+
+  // Clock and resets
+  logic clk = 1'b0;
+  logic rst_n;
+  logic por_n;
+  bit   clk_running = 1;
+
+  always begin
+    #(ClkHalf);
+    if (clk_running) clk = ~clk;
+  end
+
+  // Bus agents
+  tb_apb_if apb (.clk(clk));
+  tb_jtag_if jtag ();
+
+  // SoC and fuse signals
+  logic irq;
+  logic fault;
+  logic [3:0] fault_code;
+  logic repair_ready;
+  logic repair_error;
+  logic [FUSE_AW-1:0] fuse_addr;
+  logic [$clog2(FUSE_DW)-1:0] fuse_bit;
+  logic fuse_prog;
+  logic fuse_sense;
+  logic [FUSE_DW-1:0] fuse_rdata;
+
+  // Memory side
+  logic [NUM_MEMS-1:0] func_req;
+  logic [NUM_MEMS-1:0] func_we;
+  logic [NUM_MEMS-1:0][ADDR_W-1:0] func_addr;
+  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] func_wdata;
+  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] func_rdata;
+  logic [NUM_MEMS-1:0] func_busy;
+  logic [NUM_MEMS-1:0] mem_ce;
+  logic [NUM_MEMS-1:0] mem_we;
+  logic [NUM_MEMS-1:0][ADDR_W-1:0] mem_addr;
+  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] mem_wdata;
+  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] mem_rdata;
+  logic [NUM_MEMS-1:0][SPARE_ROWS-1:0] rep_row_en;
+  logic [NUM_MEMS-1:0][SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr;
+  logic [NUM_MEMS-1:0][SPARE_COLS-1:0] rep_col_en;
+  logic [NUM_MEMS-1:0][SPARE_COLS-1:0][BIT_W-1:0] rep_col_bit;
+
+  assign fuse_rdata = '0;
+
+  nmb_top dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .por_n       (por_n),
+      .psel        (apb.psel),
+      .penable     (apb.penable),
+      .pwrite      (apb.pwrite),
+      .paddr       (apb.paddr),
+      .pwdata      (apb.pwdata),
+      .pstrb       (apb.pstrb),
+      .pprot       (apb.pprot),
+      .prdata      (apb.prdata),
+      .pready      (apb.pready),
+      .pslverr     (apb.pslverr),
+      .tck         (jtag.tck),
+      .trst_n      (jtag.trst_n),
+      .tms         (jtag.tms),
+      .tdi         (jtag.tdi),
+      .tdo         (jtag.tdo),
+      .tdo_en      (jtag.tdo_en),
+      .irq         (irq),
+      .fault       (fault),
+      .fault_code  (fault_code),
+      .repair_ready(repair_ready),
+      .repair_error(repair_error),
+      .fuse_addr   (fuse_addr),
+      .fuse_bit    (fuse_bit),
+      .fuse_prog   (fuse_prog),
+      .fuse_sense  (fuse_sense),
+      .fuse_rdata  (fuse_rdata),
+      .func_req    (func_req),
+      .func_we     (func_we),
+      .func_addr   (func_addr),
+      .func_wdata  (func_wdata),
+      .func_rdata  (func_rdata),
+      .func_busy   (func_busy),
+      .mem_ce      (mem_ce),
+      .mem_we      (mem_we),
+      .mem_addr    (mem_addr),
+      .mem_wdata   (mem_wdata),
+      .mem_rdata   (mem_rdata),
+      .rep_row_en  (rep_row_en),
+      .rep_row_addr(rep_row_addr),
+      .rep_col_en  (rep_col_en),
+      .rep_col_bit (rep_col_bit)
+  );
+
+  // One SRAM model per memory
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
+    nmb_sram_model #(
+        .MEM(m)
+    ) u_sram (
+        .clk         (clk),
+        .mem_ce      (mem_ce[m]),
+        .mem_we      (mem_we[m]),
+        .mem_addr    (mem_addr[m]),
+        .mem_wdata   (mem_wdata[m]),
+        .mem_rdata   (mem_rdata[m]),
+        .rep_row_en  (rep_row_en[m]),
+        .rep_row_addr(rep_row_addr[m]),
+        .rep_col_en  (rep_col_en[m]),
+        .rep_col_bit (rep_col_bit[m])
+    );
+  end
+
+  tb_env env;
+
+  // Monitors and functional masters, sampled just before each edge
+  always @(posedge clk) begin
+    cycle++;
+    if (env != null) begin
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        env.agents[m].sample(rst_n, func_busy[m], func_req[m], func_we[m], func_addr[m],
+                             func_wdata[m], mem_ce[m], mem_we[m], mem_addr[m], mem_wdata[m],
+                             mem_rdata[m], func_rdata[m]);
+        func_req[m]   <= env.agents[m].req;
+        func_we[m]    <= env.agents[m].we;
+        func_addr[m]  <= ADDR_W'(env.agents[m].addr);
+        func_wdata[m] <= env.agents[m].wdata;
+      end
+      env.power_tick();
+    end
+  end
+
+  // No APB transfer completes while rst_n is low
+  always @(posedge clk) begin
+    if (env != null && env.armed && rst_n === 1'b0 && apb.pready !== 1'b0)
+      tb_error("pready high while rst_n is low");
+  end
+
+  // Outputs that must stay quiet while their units are absent, from the
+  // first cycle after the first edge with rst_n high
+  int unsigned rst_high_edges = 0;
+
+  always @(posedge clk) begin
+    rst_high_edges <= (rst_n === 1'b1) ? rst_high_edges + 1 : 0;
+    if (env != null && env.armed && rst_high_edges >= 1 && rst_n === 1'b1) begin
+      if (fault !== 1'b0) tb_error($sformatf("fault raised with code %0d", fault_code));
+      if (fuse_prog !== 1'b0 || fuse_sense !== 1'b0) tb_error("fuse outputs active");
+      if (repair_ready !== 1'b1 || repair_error !== 1'b0)
+        tb_error("repair_ready low or repair_error high after reset");
+      if ($isunknown({irq, fault, repair_ready, repair_error, func_busy}))
+        tb_error("unknown bits on irq, fault, repair or func_busy outputs");
+      if (rep_row_en !== '0 || rep_col_en !== '0) tb_error("a spare is enabled with no repair loaded");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers for the tests
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Power-on reset of the whole subsystem
+  task automatic power_on();
+    foreach (sram_registry[m]) sram_registry[m].quiet = 1;
+    rst_n = 1'b0;
+    por_n = 1'b0;
+    jtag.trst_n = 1'b0;
+    jtag.tck = 1'b0;
+    jtag.tms = 1'b1;
+    jtag.tdi = 1'b0;
+    env.apb.idle();
+    fork
+      env.jtag.trst(4);
+      wait_cycles(12);
+    join
+    @(posedge clk);
+    rst_n <= 1'b1;
+    por_n <= 1'b1;
+
+    // Outputs are checked from the first cycle after the first edge with rst_n high
+    repeat (2) @(posedge clk);
+    foreach (sram_registry[m]) begin
+      sram_registry[m].quiet  = 0;
+      sram_registry[m].errors = 0;
+    end
+    foreach (env.agents[m]) env.agents[m].sync_reference();
+    env.armed = 1;
+    env.jtag.tms_reset();
+    tb_note("power-on reset done");
+  endtask
+
+  // rst_n alone for the given cycles; the model loses every command
+  task automatic pulse_rst(int unsigned cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    env.lose_commands();
+    repeat (cycles) @(posedge clk);
+    env.reset_shadows();
+    rst_n <= 1'b1;
+  endtask
+
+  // Check the end state and print the verdict
+  task automatic finish(string name);
+    int unsigned model_errors = 0;
+    foreach (sram_registry[m]) model_errors += sram_registry[m].errors;
+    if (model_errors != 0) tb_error($sformatf("memory models flagged %0d errors", model_errors));
+    if (env.cmd_q.size() != 0 || env.status_pending != 0)
+      tb_error($sformatf("%0d commands still outstanding at the end", env.cmd_q.size()));
+    begin
+      longint unsigned ops = 0;
+      longint unsigned reads = 0;
+      longint unsigned func = 0;
+      foreach (env.agents[m]) begin
+        ops += env.agents[m].ops_checked;
+        reads += env.agents[m].reads_checked;
+        func += env.agents[m].func_reads + env.agents[m].func_writes;
+      end
+      $display("test %s: %0d test operations, %0d reads and %0d functional accesses checked", name,
+               ops, reads, func);
+    end
+    $display("test %s: %0d APB transfers, %0d JTAG updates, %0d records, %0d cycles", name,
+             env.apb.transfers, env.jtag.updates, env.records, cycle);
+    if (error_count == 0) begin
+      $display("PASS: %s", name);
+      $finish;
+    end else begin
+      $display("FAIL: %s with %0d errors", name, error_count);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // Tests
+`include "tb_top_tests.svh"
+
+  // Overall time limit
+  longint unsigned timeout_cycles = 20_000_000;
+
+  initial begin
+    string name;
+    $timeformat(-9, 3, " ns", 12);
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    env = new(apb, jtag);
+    jtag.trst_n = 1'b1;
+    jtag.tck = 1'b0;
+    jtag.tms = 1'b1;
+    jtag.tdi = 1'b0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      func_req[m]   = 1'b0;
+      func_we[m]    = 1'b0;
+      func_addr[m]  = '0;
+      func_wdata[m] = '0;
+    end
+    $display("test %s: %0d groups x %0d memories, seed check %0d", name, NUM_GROUPS,
+             COLLARS_PER_GROUP, $urandom_range(999_999));
+    fork
+      env.collector();
+      begin
+        wait (cycle >= timeout_cycles);
+        tb_error($sformatf("test %s did not finish in %0d cycles", name, timeout_cycles));
+        $display("FAIL: %s timed out", name);
+        $fatal(1, "time-out");
+      end
+      begin
+        power_on();
+        run_test(name);
+        finish(name);
+      end
+    join_none
+  end
+
+endmodule

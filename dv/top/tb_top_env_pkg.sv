@@ -1,0 +1,1644 @@
+// Top-level testbench environment
+
+package tb_top_env_pkg;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_fault_pkg::*;
+  import nmb_ref_pkg::ref_memory;
+  import tb_top_model_pkg::*;
+
+  typedef class tb_env;
+
+  // Error count shared by every class
+  int unsigned error_count = 0;
+  int unsigned error_limit = 20;
+  longint unsigned cycle = 0;
+
+  function automatic void tb_error(string text);
+    error_count++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    if (error_count >= error_limit) begin
+      $display("FAIL: %0d errors, stopping", error_count);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic void tb_note(string text);
+    $display("[%0d] %s", cycle, text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+
+  class apb_master;
+    virtual tb_apb_if vif;
+    semaphore         lock;
+    int unsigned      wait_limit = 64;
+    int unsigned      transfers = 0;
+
+    function new(virtual tb_apb_if vif);
+      this.vif = vif;
+      lock     = new(1);
+    endfunction
+
+    function void idle();
+      vif.psel    <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= 1'b0;
+      vif.paddr   <= '0;
+      vif.pwdata  <= '0;
+      vif.pstrb   <= '0;
+      vif.pprot   <= '0;
+    endfunction
+
+    // Run one transfer. With aligned set the setup phase starts right away,
+    // which the caller uses to hit the first cycle after a reset.
+    task automatic transfer(bit write, logic [PADDR_W-1:0] addr, logic [31:0] wdata,
+                            logic [3:0] strb, output logic [31:0] rdata, output bit error,
+                            output bit done, input bit aligned = 0);
+      int unsigned waits = 0;
+      lock.get(1);
+      if (!aligned) @(posedge vif.clk);
+      vif.psel    <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite  <= write;
+      vif.paddr   <= addr;
+      vif.pwdata  <= write ? wdata : 32'h0;
+      vif.pstrb   <= write ? strb : 4'h0;
+      vif.pprot   <= 3'($urandom_range(7));
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      done = 0;
+      rdata = '0;
+      error = 0;
+      while (!done && waits <= wait_limit) begin
+        @(posedge vif.clk);
+        if (vif.pready === 1'b1) begin
+          done  = 1;
+          rdata = vif.prdata;
+          error = (vif.pslverr === 1'b1);
+          if (!write && $isunknown(vif.prdata))
+            tb_error($sformatf("APB read of 0x%03h returned unknown bits", addr));
+          if ($isunknown(vif.pslverr)) tb_error("APB pslverr unknown at completion");
+        end else begin
+          waits++;
+        end
+      end
+      idle();
+      transfers++;
+      lock.put(1);
+    endtask
+
+    task automatic write(logic [PADDR_W-1:0] addr, logic [31:0] data, output bit error,
+                         input logic [3:0] strb = 4'hF);
+      logic [31:0] ignored;
+      bit          done;
+      transfer(1, addr, data, strb, ignored, error, done);
+      if (!done) tb_error($sformatf("APB write of 0x%03h never completed", addr));
+    endtask
+
+    task automatic read(logic [PADDR_W-1:0] addr, output logic [31:0] data, output bit error);
+      bit done;
+      transfer(0, addr, 32'h0, 4'h0, data, error, done);
+      if (!done) tb_error($sformatf("APB read of 0x%03h never completed", addr));
+    endtask
+
+    // Write and expect no error
+    task automatic write_ok(logic [PADDR_W-1:0] addr, logic [31:0] data);
+      bit error;
+      write(addr, data, error);
+      if (error) tb_error($sformatf("APB write of 0x%08h to 0x%03h answered pslverr", data, addr));
+    endtask
+
+    task automatic read_ok(logic [PADDR_W-1:0] addr, output logic [31:0] data);
+      bit error;
+      read(addr, data, error);
+      if (error) tb_error($sformatf("APB read of 0x%03h answered pslverr", addr));
+    endtask
+
+    // Read and compare with an expected value
+    task automatic expect_read(logic [PADDR_W-1:0] addr, logic [31:0] expected,
+                               bit expect_error = 0, logic [31:0] mask = '1);
+      logic [31:0] data;
+      bit          error;
+      read(addr, data, error);
+      if (error != expect_error)
+        tb_error($sformatf("APB read of 0x%03h: pslverr %0d, expected %0d", addr, error,
+                           expect_error));
+      if ((data & mask) !== (expected & mask))
+        tb_error($sformatf("APB read of 0x%03h: 0x%08h, expected 0x%08h (mask 0x%08h)", addr,
+                           data, expected, mask));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // JTAG host
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    TAP_RESET,
+    TAP_IDLE,
+    TAP_SELECT_DR,
+    TAP_CAPTURE_DR,
+    TAP_SHIFT_DR,
+    TAP_EXIT1_DR,
+    TAP_PAUSE_DR,
+    TAP_EXIT2_DR,
+    TAP_UPDATE_DR,
+    TAP_SELECT_IR,
+    TAP_CAPTURE_IR,
+    TAP_SHIFT_IR,
+    TAP_EXIT1_IR,
+    TAP_PAUSE_IR,
+    TAP_EXIT2_IR,
+    TAP_UPDATE_IR
+  } tap_state_e;
+
+  function automatic tap_state_e tap_next(tap_state_e state, bit tms);
+    case (state)
+      TAP_RESET:      return tms ? TAP_RESET : TAP_IDLE;
+      TAP_IDLE:       return tms ? TAP_SELECT_DR : TAP_IDLE;
+      TAP_SELECT_DR:  return tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
+      TAP_CAPTURE_DR: return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_SHIFT_DR:   return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_EXIT1_DR:   return tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+      TAP_PAUSE_DR:   return tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+      TAP_EXIT2_DR:   return tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+      TAP_UPDATE_DR:  return tms ? TAP_SELECT_DR : TAP_IDLE;
+      TAP_SELECT_IR:  return tms ? TAP_RESET : TAP_CAPTURE_IR;
+      TAP_CAPTURE_IR: return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_SHIFT_IR:   return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_EXIT1_IR:   return tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+      TAP_PAUSE_IR:   return tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+      TAP_EXIT2_IR:   return tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+      default:        return tms ? TAP_SELECT_DR : TAP_IDLE;
+    endcase
+  endfunction
+
+  class jtag_host;
+    virtual tb_jtag_if vif;
+    semaphore          lock;
+    realtime           half_period = 10.0;
+    tap_state_e        state;
+    logic [IR_W-1:0]   ir;
+    bit                ir_known;
+    int unsigned       updates = 0;
+
+    function new(virtual tb_jtag_if vif);
+      this.vif = vif;
+      lock     = new(1);
+      state    = TAP_RESET;
+      ir_known = 0;
+    endfunction
+
+    // Set TCK in MHz
+    function void set_mhz(real mhz);
+      half_period = 500.0 / mhz;
+    endfunction
+
+    // One TCK cycle: drive while low, sample TDO before the rising edge
+    task automatic tick(bit tms, bit tdi, output logic tdo);
+      vif.tms = tms;
+      vif.tdi = tdi;
+      #(half_period);
+      tdo = vif.tdo;
+      vif.tck = 1'b1;
+      if (vif.trst_n === 1'b0) begin
+        state    = TAP_RESET;
+        ir       = IR_IDCODE;
+        ir_known = 1;
+      end else begin
+        if (state == TAP_UPDATE_DR) updates++;
+        state = tap_next(state, tms);
+        if (state == TAP_RESET) begin
+          ir       = IR_IDCODE;
+          ir_known = 1;
+        end
+      end
+      #(half_period);
+      vif.tck = 1'b0;
+    endtask
+
+    task automatic step(bit tms);
+      logic tdo;
+      tick(tms, 1'b0, tdo);
+    endtask
+
+    task automatic idle(int unsigned cycles);
+      lock.get(1);
+      repeat (cycles) step(1'b0);
+      lock.put(1);
+    endtask
+
+    // Five TCKs with TMS high, then Run-Test/Idle
+    task automatic tms_reset();
+      lock.get(1);
+      repeat (5) step(1'b1);
+      step(1'b0);
+      if (state != TAP_IDLE) tb_error("JTAG host lost the TAP state");
+      lock.put(1);
+    endtask
+
+    // Hold trst_n low for a few TCKs
+    task automatic trst(int unsigned cycles = 3);
+      lock.get(1);
+      vif.trst_n = 1'b0;
+      repeat (cycles) step(1'b0);
+      vif.trst_n = 1'b1;
+      state    = TAP_RESET;
+      ir       = IR_IDCODE;
+      ir_known = 1;
+      lock.put(1);
+    endtask
+
+    // Shift n bits through the selected register, from Run-Test/Idle to
+    // Run-Test/Idle
+    task automatic shift(bit ir_scan, int unsigned bits, logic [63:0] data_in,
+                         output logic [63:0] data_out);
+      logic tdo;
+      data_out = '0;
+      if (state != TAP_IDLE) begin
+        step(1'b0);
+        if (state != TAP_IDLE) tb_error("JTAG shift started outside Run-Test/Idle");
+      end
+      step(1'b1);
+      if (ir_scan) step(1'b1);
+      step(1'b0);
+      step(1'b0);
+      for (int unsigned i = 0; i < bits; i++) begin
+        tick(i == bits - 1, data_in[i], tdo);
+        data_out[i] = tdo;
+        if ($isunknown(tdo)) tb_error($sformatf("TDO unknown at bit %0d of a scan", i));
+      end
+      step(1'b1);
+      step(1'b0);
+    endtask
+
+    task automatic select(logic [IR_W-1:0] code);
+      logic [63:0] captured;
+      if (ir_known && ir == code) return;
+      shift(1, IR_W, 64'(code), captured);
+      if (captured[IR_W-1:0] !== 4'b0101)
+        tb_error($sformatf("IR capture 0b%04b, expected 0b0101", captured[IR_W-1:0]));
+      ir       = code;
+      ir_known = 1;
+
+      // Give the host two TCKs in Run-Test/Idle to fetch a record for RESULT
+      step(1'b0);
+      step(1'b0);
+    endtask
+
+    task automatic scan(logic [IR_W-1:0] code, int unsigned bits, logic [63:0] data_in,
+                        output logic [63:0] data_out);
+      lock.get(1);
+      select(code);
+      shift(0, bits, data_in, data_out);
+      lock.put(1);
+    endtask
+
+    // Push a command word, returning the flags captured from the previous push
+    task automatic push(logic [63:0] word, output logic [1:0] flags, input int unsigned settle = 8);
+      logic [63:0] captured;
+      scan(IR_CMD, 64, word, captured);
+      flags = captured[1:0];
+      idle(settle);
+    endtask
+
+    task automatic read_result(output logic [63:0] rec);
+      scan(IR_RESULT, 64, 64'h0, rec);
+    endtask
+
+    task automatic read_status(output logic [31:0] status);
+      logic [63:0] captured;
+      scan(IR_STATUS, 64, 64'h0, captured);
+      status = captured[31:0];
+    endtask
+
+    task automatic read_idcode(output logic [31:0] code);
+      logic [63:0] captured;
+      scan(IR_IDCODE, 32, 64'h0, captured);
+      code = captured[31:0];
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // RUN bookkeeping
+  // ---------------------------------------------------------------------------
+
+  class run_rec;
+    int              id;
+    run_args_t       args;
+    program_t        prog;
+    int unsigned     bgs[$];
+    int unsigned     budget;
+    int unsigned     pause;
+    bit              selected[NUM_MEMS];
+    bit              over[NUM_MEMS];
+    bit              refuse_forever[NUM_MEMS];
+    bit              refuse_first[NUM_MEMS];
+    bit              started[NUM_MEMS];
+    bit              finished[NUM_MEMS];
+    bit              complete[NUM_MEMS];
+    bit              failed[NUM_MEMS];
+    int unsigned     order[NUM_GROUPS][$];
+    bit              aborted;
+    bit              done;
+    bit              binds;
+    longint unsigned push_cycle;
+    longint unsigned done_cycle;
+
+    function new(int id);
+      this.id = id;
+      foreach (selected[m]) begin
+        selected[m]       = 0;
+        over[m]           = 0;
+        refuse_forever[m] = 0;
+        refuse_first[m]   = 0;
+        started[m]        = 0;
+        finished[m]       = 0;
+        complete[m]       = 0;
+        failed[m]         = 0;
+      end
+      aborted = 0;
+      done    = 0;
+    endfunction
+  endclass
+
+  // One command waiting for its completion record
+  class cmd_rec;
+    word64_t     word;
+    int unsigned opcode;
+    rcode_e      code;
+    bit          is_abort;
+    bit          must_abort;
+    run_rec      run;
+    int          diag_mem;
+    word64_t     diag_expected[$];
+    bit          diag_started;
+    int unsigned diag_entries;
+    bit          config_apply;
+    int unsigned config_addr;
+    logic [31:0] config_data;
+    bit          seen;
+    longint unsigned push_cycle;
+
+    function new(word64_t word);
+      this.word    = word;
+      opcode       = int'(word[63:60]);
+      code         = RC_OK;
+      is_abort     = 0;
+      must_abort   = 0;
+      run          = null;
+      diag_mem     = -1;
+      diag_started = 0;
+      diag_entries = 0;
+      config_apply = 0;
+      seen         = 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Memory agent: functional master and port monitor of one memory
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    FM_IDLE,
+    FM_RANDOM,
+    FM_HOLD,
+    FM_BUSY_ONLY
+  } func_mode_e;
+
+  typedef struct {
+    longint unsigned due;
+    bit              test;
+    int unsigned     addr;
+    word_t           expected;
+    word_t           model;
+    bit              check_model;
+    word_t           shadow;
+    bit              shadow_known;
+    int unsigned     element;
+    int unsigned     bg;
+  } pending_read_t;
+
+  class mem_agent;
+    tb_env           env;
+    int unsigned     mem;
+    int unsigned     group;
+    int unsigned     collar;
+    int unsigned     words;
+    int unsigned     latency;
+    word_t           mask;
+
+    // Functional master
+    func_mode_e      mode;
+    int unsigned     rate_percent;
+    int unsigned     hot_addrs[$];
+    bit              req;
+    bit              we;
+    int unsigned     addr;
+    word_t           wdata;
+    bit              paused;
+    longint unsigned ops_checked;
+    longint unsigned reads_checked;
+    longint unsigned func_reads;
+    longint unsigned func_writes;
+    longint unsigned held_cycles;
+
+    // Port view, with an independent faulty-memory model that sees every access
+    ref_memory       refmem;
+    word_t           shadow[int unsigned];
+    pending_read_t   pending[$];
+    bit              prev_busy;
+    bit              prev_req;
+    bit              busy;
+
+    // Test job
+    march_iter       iter;
+    run_rec          run;
+    bit              job_failed;
+    int unsigned     job_fails;
+    int unsigned     weight_held;
+    longint unsigned job_start;
+    longint unsigned last_op_cycle;
+    bit              last_op_write;
+    longint unsigned ended_ops;
+    bit              ended_on_read;
+    int unsigned     jobs_done;
+    longint unsigned test_ops;
+
+    // Element cost
+    bit              have_element;
+    longint unsigned element_first;
+    int unsigned     element_ops;
+    int unsigned     element_index;
+    int              worst_overhead;
+    string           worst_text;
+    int unsigned     elements_measured;
+
+    function new(tb_env env, int unsigned mem);
+      this.env     = env;
+      this.mem     = mem;
+      group        = group_of(mem);
+      collar       = collar_of(mem);
+      words        = mem_words(mem);
+      latency      = mem_latency(mem);
+      mask         = mem_mask(mem);
+      mode         = FM_IDLE;
+      rate_percent = 20;
+      req          = 0;
+      we           = 0;
+      addr         = 0;
+      wdata        = '0;
+      paused       = 0;
+      prev_busy    = 0;
+      prev_req     = 0;
+      busy         = 0;
+      iter         = null;
+      run          = null;
+      worst_overhead    = -1000000;
+      elements_measured = 0;
+      func_reads   = 0;
+      ops_checked  = 0;
+      reads_checked = 0;
+      func_writes  = 0;
+      held_cycles  = 0;
+      for (int i = 0; i < 6; i++) hot_addrs.push_back(random_addr(mem));
+      refmem = new(cfg_geom(mem));
+    endfunction
+
+    function bit fault_free();
+      return refmem.fault_count() == 0;
+    endfunction
+
+    // Copy the memory contents into the reference once the power-on reset is over
+    function void sync_reference();
+      if (!sram_registry.exists(mem)) return;
+      for (int unsigned i = 0; i < words; i++) begin
+        int unsigned address = linear_addr(mem, i, 0);
+        refmem.write(address, sram_registry[mem].peek(address));
+      end
+    endfunction
+
+    function void inject(fault_t fault);
+      if (sram_registry.exists(mem)) sram_registry[mem].inject(fault);
+      void'(refmem.inject(fault));
+      forget();
+    endfunction
+
+    function void clear_faults();
+      if (sram_registry.exists(mem)) sram_registry[mem].clear_faults();
+      refmem.clear_faults();
+    endfunction
+
+    // Choose the next functional request after the current one was served
+    function void next_request();
+      int unsigned pick;
+      req = 0;
+      if (paused || mode == FM_IDLE) return;
+      if (mode == FM_HOLD) begin
+        req   = 1;
+        addr  = hot_addrs[0];
+        we    = !shadow.exists(addr);
+        wdata = random_word() & mask;
+        return;
+      end
+      if (mode == FM_BUSY_ONLY && !busy) return;
+      if ($urandom_range(99) >= rate_percent) return;
+      pick  = hot_addrs[$urandom_range(hot_addrs.size() - 1)];
+      req   = 1;
+      addr  = pick;
+      we    = !shadow.exists(pick) || ($urandom_range(2) == 0);
+      wdata = random_word();
+    endfunction
+
+    // The new mode takes effect with the next request
+    function void set_mode(func_mode_e new_mode, int unsigned rate = 20);
+      mode         = new_mode;
+      rate_percent = rate;
+    endfunction
+
+    // Called at every rising edge of clk with the values just before it
+    function void sample(bit rst_n, logic busy_in, logic freq, logic fwe, logic [ADDR_W-1:0] faddr,
+                         word_t fwdata, logic ce, logic mem_we, logic [ADDR_W-1:0] maddr,
+                         word_t mwdata, word_t rdata, word_t func_rdata);
+      bit served;
+
+      // Read data due at this edge
+      while (pending.size() > 0 && pending[0].due <= cycle) begin
+        check_read(pending[0], rdata);
+        void'(pending.pop_front());
+      end
+      if (func_rdata !== rdata)
+        tb_error($sformatf("mem %0d: func_rdata differs from mem_rdata", mem));
+
+      if (!env.armed) begin
+        prev_busy = 0;
+        prev_req  = freq;
+        next_request();
+        return;
+      end
+      if ($isunknown(busy_in)) begin
+        tb_error($sformatf("mem %0d: func_busy unknown", mem));
+        return;
+      end
+      busy = busy_in;
+
+      // Entry and exit of test mode
+      if (busy && !prev_busy) begin
+        if (prev_req)
+          tb_error($sformatf("mem %0d: test mode entered in a cycle with func_req high", mem));
+        if (!rst_n) tb_error($sformatf("mem %0d: test mode entered during rst_n", mem));
+        env.job_started(this);
+      end
+      if (!busy && prev_busy) env.job_ended(this);
+
+      // A request passes while the memory is functional. During rst_n the
+      // memory port shows whether the collar let it through.
+      served = 0;
+      if (!busy) begin
+        if (rst_n || env.check_port_in_reset)
+          check_functional_port(freq, fwe, faddr, fwdata, ce, mem_we, maddr, mwdata);
+        served = freq && (rst_n || ce === 1'b1);
+      end else begin
+        if (freq) held_cycles++;
+        if (ce === 1'b1) test_operation(mem_we, maddr, mwdata);
+        else if (ce !== 1'b0) tb_error($sformatf("mem %0d: mem_ce unknown in test mode", mem));
+      end
+
+      // Functional access completes
+      if (served) begin
+        if (fwe) begin
+          shadow[int'(faddr)] = fwdata & mask;
+          refmem.write(int'(faddr), fwdata);
+          func_writes++;
+        end else begin
+          pending_read_t read;
+          read.due         = cycle + latency;
+          read.test        = 0;
+          read.addr        = int'(faddr);
+          read.expected    = shadow.exists(int'(faddr)) ? shadow[int'(faddr)] : '0;
+          read.model       = refmem.read(int'(faddr));
+          read.check_model = 1;
+          read.shadow_known = shadow.exists(int'(faddr));
+          read.shadow      = read.expected;
+          read.element     = 0;
+          read.bg          = 0;
+          pending.push_back(read);
+          func_reads++;
+        end
+      end
+
+      prev_busy = busy;
+      prev_req  = freq;
+
+      // Choose what to drive next. A request that was not served is held.
+      if (served || !freq) next_request();
+      else if (!busy && !rst_n && mode == FM_IDLE) req = 0;
+    endfunction
+
+    function void check_functional_port(logic freq, logic fwe, logic [ADDR_W-1:0] faddr,
+                                        word_t fwdata, logic ce, logic mem_we,
+                                        logic [ADDR_W-1:0] maddr, word_t mwdata);
+      if (ce !== freq) begin
+        tb_error($sformatf("mem %0d: mem_ce %b while func_req %b outside test mode", mem, ce, freq));
+        return;
+      end
+      if (!freq) return;
+      if (mem_we !== fwe || maddr !== faddr || (fwe && ((mwdata ^ fwdata) & mask) != 0))
+        tb_error($sformatf(
+                 "mem %0d: functional access not passed through (we %b addr 0x%0h, expected we %b addr 0x%0h)",
+                 mem, mem_we, maddr, fwe, faddr));
+    endfunction
+
+    // Compare one test operation with the next expected one
+    function void test_operation(logic mem_we, logic [ADDR_W-1:0] maddr, word_t mwdata);
+      march_op_t op;
+      test_ops++;
+      ops_checked++;
+      if (iter == null) begin
+        tb_error($sformatf("mem %0d: memory operation in test mode with no job", mem));
+        return;
+      end
+      if (!iter.next(op)) begin
+        tb_error($sformatf("mem %0d: memory operation after the last one of the job", mem));
+        return;
+      end
+      if (mem_we !== 1'(op.write) || maddr !== ADDR_W'(op.addr)) begin
+        tb_error($sformatf(
+                 "mem %0d: operation %0d is %s 0x%0h, expected %s 0x%0h (element %0d bg %0d op %0d)",
+                 mem, iter.issued - 1, mem_we ? "write" : "read", maddr,
+                 op.write ? "write" : "read", op.addr, op.element, op.bg, op.op_index));
+        iter = null;
+        return;
+      end
+      if (op.first) measure_element(op);
+      if (op.after_pause && cycle - last_op_cycle < longint'(run.pause))
+        tb_error($sformatf("mem %0d: pause before element %0d lasted %0d cycles, expected %0d",
+                           mem, op.element, cycle - last_op_cycle, run.pause));
+      last_op_cycle = cycle;
+      last_op_write = op.write;
+      if (op.write) begin
+        if (mwdata !== op.data)
+          tb_error($sformatf("mem %0d: write data 0x%0h at 0x%0h, expected 0x%0h (element %0d bg %0d)",
+                             mem, mwdata, op.addr, op.data, op.element, op.bg));
+        shadow[op.addr] = mwdata & mask;
+        refmem.write(op.addr, mwdata);
+      end else begin
+        pending_read_t read;
+        read.due         = cycle + latency;
+        read.test        = 1;
+        read.addr        = op.addr;
+        read.expected    = op.data;
+        read.model       = refmem.read(op.addr);
+        read.check_model = 1;
+        read.shadow_known = shadow.exists(op.addr);
+        read.shadow      = read.shadow_known ? shadow[op.addr] : '0;
+        read.element     = op.element;
+        read.bg          = op.bg;
+        pending.push_back(read);
+      end
+    endfunction
+
+    function void measure_element(march_op_t op);
+      if (have_element && !op.after_pause) begin
+        longint cost;
+        int     overhead;
+        cost     = longint'(cycle - element_first);
+        overhead = int'(cost) - int'(element_ops * words);
+        elements_measured++;
+        if (overhead > worst_overhead) begin
+          worst_overhead = overhead;
+          worst_text = $sformatf("mem %0d (%0d words) element %0d of %0d ops: %0d cycles",
+                                 mem, words, element_index, element_ops, cost);
+        end
+      end
+      have_element  = 1;
+      element_first = cycle;
+      element_ops   = op.ops;
+      element_index = op.element;
+    endfunction
+
+    function void check_read(pending_read_t read, word_t rdata);
+      word_t seen;
+      word_t map;
+      seen = rdata & mask;
+      reads_checked++;
+      if (read.check_model && seen !== read.model) begin
+        tb_error($sformatf("mem %0d: read of 0x%0h returned 0x%0h at latency %0d, the reference memory predicts 0x%0h",
+                           mem, read.addr, seen, latency, read.model));
+        return;
+      end
+      if (!read.test) begin
+        if (read.shadow_known && fault_free() && seen !== read.expected)
+          tb_error($sformatf("mem %0d: functional read of 0x%0h returned 0x%0h, last written 0x%0h",
+                             mem, read.addr, seen, read.expected));
+        return;
+      end
+      if (read.shadow_known && fault_free() && seen !== read.shadow)
+        tb_error($sformatf("mem %0d: fault-free memory read 0x%0h at 0x%0h, last written 0x%0h",
+                           mem, seen, read.addr, read.shadow));
+      map = (read.expected ^ seen) & mask;
+      if (map != 0) begin
+        job_failed = 1;
+        job_fails++;
+        env.add_fail(this, read.addr, map, read.element, read.bg);
+      end
+    endfunction
+
+    function void start_job(run_rec run, int unsigned weight);
+      this.run    = run;
+      iter        = new(mem, run.prog, run.bgs);
+      job_failed  = 0;
+      job_fails   = 0;
+      job_start   = cycle;
+      test_ops    = 0;
+      weight_held = weight;
+      have_element = 0;
+    endfunction
+
+    // Forget the contents after a power-up of the memory or a test that did
+    // not follow the expected stream
+    function void forget();
+      shadow.delete();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Environment and scoreboard
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    READ_APB,
+    READ_JTAG
+  } reader_e;
+
+  class tb_env;
+    apb_master       apb;
+    jtag_host        jtag;
+    mem_agent        agents[NUM_MEMS];
+    group_log        logs[NUM_GROUPS];
+
+    bit              armed;
+    bit              check_port_in_reset;
+    bit              allow_unreachable;
+
+    // Register shadows
+    int unsigned     weights[NUM_MEMS];
+    int unsigned     budget_reg;
+    int unsigned     pause_reg;
+    logic [17:0]     ucode[UCODE_DEPTH];
+    bit              ucode_written[UCODE_DEPTH];
+    int unsigned     result_outcome[NUM_MEMS];
+    int unsigned     result_fails[NUM_MEMS];
+    bit              result_overflow[NUM_MEMS];
+    bit              result_known[NUM_MEMS];
+    bit              result_full[NUM_MEMS];
+
+    // Commands and records
+    cmd_rec          cmd_q[$];
+    run_rec          runs[$];
+    int              next_run_id;
+    int unsigned     status_pending;
+    word64_t         status_records[$];
+    bit              collector_on;
+    reader_e         reader;
+    int unsigned     poll_gap;
+    longint unsigned records;
+    longint unsigned last_record_cycle;
+    longint unsigned last_completion_cycle;
+    longint unsigned abort_cycle;
+    int unsigned     abort_grace;
+    int unsigned     aborts_pending;
+    bit              check_order;
+    diag_point_t     diag_points[NUM_MEMS][$];
+    int unsigned     started_order[NUM_GROUPS][$];
+
+    // Power
+    int unsigned     drawn;
+    int unsigned     drawn_peak;
+    bit              measuring;
+    longint unsigned measure_cycles;
+    longint unsigned measure_sum;
+    int unsigned     measure_budget;
+
+    function new(virtual tb_apb_if apb_vif, virtual tb_jtag_if jtag_vif);
+      apb  = new(apb_vif);
+      jtag = new(jtag_vif);
+      foreach (agents[m]) agents[m] = new(this, m);
+      foreach (logs[g]) logs[g] = new();
+      armed               = 0;
+      check_port_in_reset = 0;
+      allow_unreachable   = 0;
+      next_run_id         = 0;
+      status_pending      = 0;
+      collector_on        = 0;
+      reader              = READ_APB;
+      poll_gap            = 4;
+      records             = 0;
+      abort_grace         = 64;
+      aborts_pending      = 0;
+      check_order         = 1;
+      measuring           = 0;
+      drawn_peak          = 0;
+      reset_shadows();
+    endfunction
+
+    // Register values at the end of rst_n
+    function void reset_shadows();
+      foreach (weights[m]) weights[m] = mem_default_weight(m);
+      budget_reg = DEFAULT_BUDGET;
+      pause_reg  = DEFAULT_PAUSE;
+      foreach (ucode[e]) begin
+        ucode[e]         = '0;
+        ucode_written[e] = 0;
+      end
+      foreach (result_outcome[m]) begin
+        result_outcome[m]  = MO_NONE;
+        result_fails[m]    = 0;
+        result_overflow[m] = 0;
+        result_known[m]    = 1;
+        result_full[m]     = 1;
+      end
+      foreach (logs[g]) begin
+        logs[g].clear();
+        logs[g].run_id = -1;
+      end
+    endfunction
+
+    // Everything in flight is lost at rst_n
+    function void lose_commands();
+      cmd_q.delete();
+      foreach (runs[i]) begin
+        runs[i].aborted = 1;
+        runs[i].done    = 1;
+      end
+      runs.delete();
+      status_pending = 0;
+      aborts_pending = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Command validity, written from the INVALID rules
+    // -------------------------------------------------------------------------
+
+    function rcode_e classify(word64_t word);
+      int unsigned op = int'(word[63:60]);
+      bit by_mem;
+      int unsigned alg;
+      int unsigned start;
+      if (!(op inside {[1 : 10]})) return RC_INVALID;
+      by_mem = (op == OP_RUN) && word[CF_BY_MEM];
+      if ((word & ~field_mask(opcode_e'(op), by_mem)) != 0) return RC_INVALID;
+      alg   = int'(word[CF_ALG_LSB+:2]);
+      start = int'(word[CF_START_LSB+:5]);
+      case (op)
+        OP_RUN: begin
+          if (by_mem) begin
+            if (word[CF_MEM_LSB+:7] >= NUM_MEMS) return RC_INVALID;
+          end else if (!groups_valid(int'(word[CF_GROUPS_LSB+:8]))) return RC_INVALID;
+          if (!word[CF_BG_ALL] && word[CF_BG_LSB+:9] == 0) return RC_INVALID;
+          if ((word[CF_BG_LSB+:9] >> NUM_BG) != 0) return RC_INVALID;
+          if (!algorithm_valid(alg, start)) return RC_INVALID;
+          if (alg == ALG_TRANSPARENT) return RC_NOT_AVAILABLE;
+          return RC_OK;
+        end
+        OP_DIAG: begin
+          if (word[CF_MEM_LSB+:7] >= NUM_MEMS) return RC_INVALID;
+          return RC_OK;
+        end
+        OP_ANALYZE: begin
+          if (!groups_valid(int'(word[CF_GROUPS_LSB+:8]))) return RC_INVALID;
+          return RC_NOT_AVAILABLE;
+        end
+        OP_INFIELD: begin
+          if (!algorithm_valid(alg, start)) return RC_INVALID;
+          return RC_NOT_AVAILABLE;
+        end
+        OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: return RC_NOT_AVAILABLE;
+        OP_CONFIG: begin
+          if (!config_writable(int'(word[CF_REG_LSB+:12]), word[31:0])) return RC_INVALID;
+          return RC_OK;
+        end
+        default: return RC_OK;
+      endcase
+    endfunction
+
+    function bit groups_valid(int unsigned groups);
+      if (groups == 0) return 0;
+      if (groups == 8'hFF) return 1;
+      return (groups >> NUM_GROUPS) == 0;
+    endfunction
+
+    function bit algorithm_valid(int unsigned alg, int unsigned start);
+      if (alg != ALG_USER) return start == 0;
+      for (int unsigned e = start; e < UCODE_DEPTH; e++) begin
+        if (!ucode_written[e]) return 0;
+        if (ucode[e][17]) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit config_writable(int unsigned addr, logic [31:0] data);
+      if (addr[1:0] != 0) return 0;
+      if (addr inside {REG_BUDGET, REG_PAUSE, REG_WATCHDOG, REG_FUSE_PROG, REG_FUSE_SENSE,
+                       REG_FUSE_RETRY, REG_FAULT})
+        return 1;
+      if (addr >= REG_WEIGHT_BASE && addr < REG_WEIGHT_BASE + 4 * (NUM_MEMS / 8)) begin
+        for (int j = 0; j < 8; j++) if (data[4*j+:4] == 0) return 0;
+        return 1;
+      end
+      if (addr >= REG_UCODE_BASE && addr < REG_UCODE_BASE + 4 * UCODE_DEPTH) return 1;
+      return 0;
+    endfunction
+
+    // Apply a configuration write to the shadows
+    function void apply_config(int unsigned addr, logic [31:0] data);
+      if (addr == REG_BUDGET) budget_reg = data[7:0];
+      else if (addr == REG_PAUSE) pause_reg = data[23:0];
+      else if (addr >= REG_WEIGHT_BASE && addr < REG_WEIGHT_BASE + 4 * (NUM_MEMS / 8)) begin
+        int unsigned w = (addr - REG_WEIGHT_BASE) / 4;
+        for (int j = 0; j < 8; j++) weights[8*w+j] = data[4*j+:4];
+      end else if (addr >= REG_UCODE_BASE && addr < REG_UCODE_BASE + 4 * UCODE_DEPTH) begin
+        int unsigned e = (addr - REG_UCODE_BASE) / 4;
+        ucode[e]         = data[17:0];
+        ucode_written[e] = 1;
+      end
+    endfunction
+
+    function program_t user_program(int unsigned start);
+      program_t prog;
+      for (int unsigned e = start; e < UCODE_DEPTH; e++) begin
+        prog.push_back(instr_t'(ucode[e]));
+        if (ucode[e][17]) break;
+      end
+      return prog;
+    endfunction
+
+    function logic [31:0] weight_word(int unsigned index);
+      logic [31:0] word = '0;
+      for (int j = 0; j < 8; j++) word[4*j+:4] = 4'(weights[8*index+j]);
+      return word;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Issuing commands
+    // -------------------------------------------------------------------------
+
+    task automatic push_apb(word64_t word, output bit error);
+      bit error_lo;
+      apb.write(REG_CMD_LO, word[31:0], error_lo);
+      if (error_lo) tb_error("APB write of CMD_LO answered pslverr");
+      apb.write(REG_CMD_HI, word[63:32], error);
+    endtask
+
+    task automatic push_jtag(word64_t word, output logic [1:0] flags);
+      jtag.push(word, flags);
+    endtask
+
+    // Register the expectation of a command just pushed
+    function cmd_rec expect_command(word64_t word, longint unsigned abort_delay = 0);
+      cmd_rec cmd = new(word);
+      rcode_e kind;
+      cmd.push_cycle = cycle;
+      kind = classify(word);
+      if (cmd.opcode == OP_STATUS && kind == RC_OK) begin
+        status_pending++;
+        return cmd;
+      end
+      if (cmd.opcode == OP_ABORT && kind == RC_OK) begin
+        cmd.is_abort = 1;
+        abort_cycle  = cycle + abort_delay;
+        aborts_pending++;
+        foreach (runs[i]) if (!runs[i].done) runs[i].aborted = 1;
+        cmd_q.push_back(cmd);
+        return cmd;
+      end
+      cmd.code = kind;
+      if (kind == RC_OK && cmd.opcode == OP_RUN) cmd.run = new_run(word);
+      if (kind == RC_OK && cmd.opcode == OP_DIAG) cmd.diag_mem = int'(word[CF_MEM_LSB+:7]);
+      if (kind == RC_OK && cmd.opcode == OP_CONFIG) begin
+        cmd.config_apply = 1;
+        cmd.config_addr  = int'(word[CF_REG_LSB+:12]);
+        cmd.config_data  = word[31:0];
+      end
+      cmd_q.push_back(cmd);
+      return cmd;
+    endfunction
+
+    function run_rec new_run(word64_t word);
+      run_rec run = new(next_run_id++);
+      run.args.by_mem  = word[CF_BY_MEM];
+      run.args.alg     = int'(word[CF_ALG_LSB+:2]);
+      run.args.start   = int'(word[CF_START_LSB+:5]);
+      run.args.bg_all  = word[CF_BG_ALL];
+      run.args.bg_mask = int'(word[CF_BG_LSB+:9]);
+      run.args.groups  = int'(word[CF_GROUPS_LSB+:8]);
+      run.args.mem     = int'(word[CF_MEM_LSB+:7]);
+      run.args.budget  = int'(word[CF_BUDGET_LSB+:8]);
+      run.args.pause   = int'(word[CF_PAUSE_LSB+:24]);
+      run.push_cycle   = cycle;
+      run.budget       = (run.args.budget != 0) ? run.args.budget : budget_reg;
+      run.pause        = (run.args.pause != 0) ? run.args.pause : pause_reg;
+      run.prog = (run.args.alg == ALG_USER) ? user_program(run.args.start) :
+          rom_program(run.args.alg);
+      for (int unsigned b = 0; b < NUM_BG; b++)
+        if (run.args.bg_all || run.args.bg_mask[b]) run.bgs.push_back(b);
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        if (run.args.by_mem) run.selected[m] = (m == run.args.mem);
+        else run.selected[m] = (run.args.groups == 8'hFF) || run.args.groups[group_of(m)];
+        if (run.selected[m]) begin
+          run.over[m] = weights[m] > run.budget;
+          if (agents[m].mode == FM_HOLD) run.refuse_forever[m] = 1;
+        end
+      end
+      plan_order(run);
+      run.binds = budget_binds(run);
+      runs.push_back(run);
+      return run;
+    endfunction
+
+    // Expected start order of each group when the budget never binds
+    function void plan_order(run_rec run);
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        int unsigned list[$];
+        int unsigned late[$];
+        for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
+          int unsigned m = g * COLLARS_PER_GROUP + c;
+          if (run.selected[m] && !run.over[m] && !run.refuse_forever[m]) list.push_back(m);
+        end
+        list.sort() with (int'(mem_words(item)) * -1024 + int'(item % COLLARS_PER_GROUP));
+        foreach (list[i]) begin
+          if (run.refuse_first[list[i]]) late.push_back(list[i]);
+          else run.order[g].push_back(list[i]);
+        end
+        foreach (late[i]) run.order[g].push_back(late[i]);
+      end
+    endfunction
+
+    function bit budget_binds(run_rec run);
+      int unsigned total = 0;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        int unsigned peak = 0;
+        for (int i = 0; i < run.order[g].size(); i++)
+          if (weights[run.order[g][i]] > peak) peak = weights[run.order[g][i]];
+        total += peak;
+      end
+      return total > run.budget;
+    endfunction
+
+    // Mark a memory of the latest RUN as refused on its first attempt only
+    function void plan_refuse_first(int unsigned mem);
+      run_rec run = runs[$];
+      run.refuse_first[mem]   = 1;
+      run.refuse_forever[mem] = 0;
+      foreach (run.order[g]) run.order[g].delete();
+      plan_order(run);
+    endfunction
+
+    // Push through APB and record the expectation
+    task automatic issue(word64_t word, output cmd_rec cmd, input bit via_jtag = 0);
+      bit         error;
+      logic [1:0] flags;
+      if (via_jtag) begin
+        // Expect the command before the scan, because its record can come
+        // back within a few TCKs of the Update-DR
+        cmd = expect_command(word, 4000);
+        jtag.push(word, flags, 0);
+        if (cmd.is_abort) abort_cycle = cycle;
+        jtag.idle(8);
+      end else begin
+        bit error_lo;
+        apb.write(REG_CMD_LO, word[31:0], error_lo);
+        apb.write(REG_CMD_HI, word[63:32], error);
+        if (error) tb_error($sformatf("push of 0x%016h refused", word));
+        cmd = expect_command(word);
+      end
+    endtask
+
+    task automatic issue_run(run_args_t args, output cmd_rec cmd, input bit via_jtag = 0);
+      issue(run_word(args), cmd, via_jtag);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Job tracking
+    // -------------------------------------------------------------------------
+
+    function void job_started(mem_agent agent);
+      run_rec      run = null;
+      int unsigned m = agent.mem;
+      int unsigned g = agent.group;
+      foreach (runs[i]) begin
+        if (!runs[i].done && runs[i].selected[m] && !runs[i].started[m]) begin
+          run = runs[i];
+          break;
+        end
+      end
+      if (run == null) begin
+        tb_error($sformatf("mem %0d entered test mode with no RUN waiting for it", m));
+        agent.iter = null;
+        return;
+      end
+      if (run.aborted && cycle > abort_cycle + abort_grace)
+        tb_error($sformatf("mem %0d entered test mode %0d cycles after ABORT", m,
+                           cycle - abort_cycle));
+      if (run.over[m]) tb_error($sformatf("mem %0d tested although its weight exceeds the budget", m));
+      if (run.refuse_forever[m])
+        tb_error($sformatf("mem %0d entered test mode while its functional master held a request", m));
+      run.started[m] = 1;
+      started_order[g].push_back(m);
+      if (check_order && !run.aborted && !run.binds) begin
+        if (run.order[g].size() == 0) tb_error($sformatf("mem %0d started out of plan", m));
+        else begin
+          int unsigned expected = run.order[g].pop_front();
+          if (expected != m)
+            tb_error($sformatf("group %0d started mem %0d, expected mem %0d by size order", g, m,
+                               expected));
+        end
+      end
+      if (logs[g].run_id != run.id) begin
+        logs[g].clear();
+        logs[g].run_id = run.id;
+      end
+      agent.start_job(run, weights[m]);
+    endfunction
+
+    function void job_ended(mem_agent agent);
+      int unsigned m = agent.mem;
+      run_rec run = agent.run;
+      if (run == null) return;
+      run.finished[m] = 1;
+      run.complete[m] = (agent.iter != null) && agent.iter.done();
+      run.failed[m]   = agent.job_failed;
+      agent.ended_ops     = (agent.iter != null) ? agent.iter.issued : 0;
+      agent.ended_on_read = (agent.iter != null) && !agent.last_op_write;
+      agent.jobs_done++;
+      if (!run.complete[m] && !run.aborted && agent.iter != null)
+        tb_error($sformatf("mem %0d left test mode after %0d of %0d operations", m,
+                           agent.iter.issued, agent.iter.total_ops()));
+      if (agent.pending.size() > 0 && agent.pending[$].test && agent.pending[$].due > cycle + 1 &&
+          !run.aborted)
+        tb_error($sformatf("mem %0d left test mode before its last read data arrived", m));
+      agent.iter = null;
+    endfunction
+
+    function void add_fail(mem_agent agent, int unsigned addr, word_t map, int unsigned element,
+                           int unsigned bg);
+      logs[agent.group].add(agent.collar, addr, map, element, bg);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Power monitor
+    // -------------------------------------------------------------------------
+
+    function int unsigned budget_limit();
+      int unsigned limit = 0;
+      foreach (runs[i]) if (!runs[i].done && runs[i].budget > limit) limit = runs[i].budget;
+      foreach (agents[m])
+        if (agents[m].busy && agents[m].run != null && agents[m].run.budget > limit)
+          limit = agents[m].run.budget;
+      return limit;
+    endfunction
+
+    function void power_tick();
+      int unsigned sum = 0;
+      int unsigned limit;
+      if (!armed) return;
+      foreach (agents[m]) if (agents[m].busy && agents[m].run != null) sum += agents[m].weight_held;
+      drawn = sum;
+      if (sum > drawn_peak) drawn_peak = sum;
+      limit = budget_limit();
+      if (sum > 0 && sum > limit)
+        tb_error($sformatf("drawn power %0d exceeds the budget %0d", sum, limit));
+      if (measuring) begin
+        measure_cycles++;
+        measure_sum += sum;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Records
+    // -------------------------------------------------------------------------
+
+    // Fetch one record through the chosen reader, EMPTY when none
+    task automatic fetch(output word64_t rec);
+      rec = '0;
+      if (reader == READ_JTAG) begin
+        jtag.read_result(rec);
+        return;
+      end else begin
+        logic [31:0] irq_status;
+        logic [31:0] low;
+        logic [31:0] high;
+        bit          error;
+        apb.read_ok(REG_IRQ_STATUS, irq_status);
+        if (!irq_status[0]) return;
+        apb.read(REG_RES_LO, low, error);
+        if (error) begin
+          tb_error("RES_LO read answered pslverr while a result was available");
+          return;
+        end
+        apb.read(REG_RES_HI, high, error);
+        if (error) begin
+          tb_error("RES_HI read answered pslverr while a result was available");
+          return;
+        end
+        rec = {high, low};
+        if (rec_kind(rec) == REC_EMPTY) tb_error("APB returned an EMPTY record as a result");
+      end
+    endtask
+
+    // Switch the result reader. A record held for JTAG goes back to the FIFO
+    // only when the instruction register leaves RESULT.
+    task automatic use_reader(reader_e next);
+      if (reader == READ_JTAG && next == READ_APB) begin
+        jtag.lock.get(1);
+        jtag.select(IR_IDCODE);
+        jtag.lock.put(1);
+      end
+      reader = next;
+    endtask
+
+    // Background reader
+    task automatic collector();
+      word64_t rec;
+      forever begin
+        if (!collector_on) begin
+          @(posedge apb.vif.clk);
+          continue;
+        end
+        fetch(rec);
+        if (rec_kind(rec) == REC_EMPTY) begin
+          if (reader == READ_JTAG) jtag.idle(2);
+          else repeat (poll_gap) @(posedge apb.vif.clk);
+          continue;
+        end
+        consume(rec);
+      end
+    endtask
+
+    function void consume(word64_t rec);
+      records++;
+      last_record_cycle = cycle;
+      case (rec_kind(rec))
+        REC_COMPLETION: completion_record(rec);
+        REC_DIAG_ENTRY, REC_DIAG_MAP: diag_record(rec);
+        default: tb_error($sformatf("unexpected record %s", rec_text(rec)));
+      endcase
+    endfunction
+
+    function void completion_record(word64_t rec);
+      cmd_rec cmd;
+      last_completion_cycle = cycle;
+      if (rec_opcode(rec) == OP_STATUS && rec_code(rec) == RC_OK && status_pending > 0) begin
+        status_pending--;
+        status_records.push_back(rec);
+        check_status_word(rec[51:20], "STATUS record");
+        if (rec[19:0] != 0) tb_error($sformatf("STATUS record with payload bits 19:0 set: %s", rec_text(rec)));
+        return;
+      end
+      if (cmd_q.size() == 0) begin
+        tb_error($sformatf("completion with no command outstanding: %s", rec_text(rec)));
+        return;
+      end
+
+      // ABORT completes after the running command and ahead of the queued ones
+      if (rec_opcode(rec) == OP_ABORT && aborts_pending > 0) begin
+        int index = -1;
+        foreach (cmd_q[i]) if (cmd_q[i].is_abort) begin
+          index = i;
+          break;
+        end
+        if (rec != completion(OP_ABORT, RC_OK))
+          tb_error($sformatf("ABORT completed as %s", rec_text(rec)));
+        for (int i = 0; i < index; i++) cmd_q[i].must_abort = 1;
+        cmd_q.delete(index);
+        aborts_pending--;
+        return;
+      end
+      cmd = cmd_q[0];
+      if (cmd.is_abort) begin
+        tb_error($sformatf("%s arrived ahead of the ABORT completion", rec_text(rec)));
+        return;
+      end
+      void'(cmd_q.pop_front());
+      if (rec_opcode(rec) != cmd.opcode) begin
+        tb_error($sformatf("completion %s, expected opcode 0x%0h (command 0x%016h)", rec_text(rec),
+                           cmd.opcode, cmd.word));
+        return;
+      end
+      if (rec_code(rec) == RC_ABORTED && (cmd_has_abort_after(cmd) || cmd.must_abort)) begin
+        if (rec[51:0] != 0 && cmd.opcode != OP_RUN && cmd.opcode != OP_DIAG)
+          tb_error($sformatf("aborted command with a payload: %s", rec_text(rec)));
+        if (cmd.run != null) finish_run(cmd.run, 1);
+        return;
+      end
+      if (cmd.must_abort) begin
+        tb_error($sformatf("command 0x%016h queued before ABORT completed as %s", cmd.word,
+                           rec_text(rec)));
+        return;
+      end
+      if (cmd.run != null) begin
+        check_run(cmd.run, rec);
+        return;
+      end
+      if (cmd.diag_mem >= 0) begin
+        check_diag_completion(cmd, rec);
+        return;
+      end
+      if (rec != completion(cmd.opcode, cmd.code))
+        tb_error($sformatf("command 0x%016h completed as %s, expected %s", cmd.word, rec_text(rec),
+                           code_name(cmd.code)));
+      if (cmd.config_apply) apply_config(cmd.config_addr, cmd.config_data);
+    endfunction
+
+    function bit cmd_has_abort_after(cmd_rec cmd);
+      foreach (cmd_q[i]) if (cmd_q[i].is_abort) return 1;
+      return 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // RUN results
+    // -------------------------------------------------------------------------
+
+    function void finish_run(run_rec run, bit aborted);
+      run.done       = 1;
+      run.done_cycle = cycle;
+      if (aborted) begin
+        foreach (run.selected[m]) if (run.selected[m]) result_known[m] = 0;
+        foreach (runs[i]) if (runs[i] == run) begin
+          runs.delete(i);
+          break;
+        end
+        return;
+      end
+      foreach (runs[i]) if (runs[i] == run) begin
+        runs.delete(i);
+        break;
+      end
+    endfunction
+
+    function void check_run(run_rec run, word64_t rec);
+      int unsigned tested = 0;
+      int unsigned failed = 0;
+      int unsigned not_tested = 0;
+      bit any_over = 0;
+      bit any_refused = 0;
+      rcode_e code;
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        int unsigned g = group_of(m);
+        if (!run.selected[m]) continue;
+        if (run.over[m]) begin
+          any_over = 1;
+          not_tested++;
+          if (run.started[m]) tb_error($sformatf("RUN %0d: mem %0d over budget was tested", run.id, m));
+          result_outcome[m] = MO_OVER_BUDGET;
+        end else if (run.refuse_forever[m]) begin
+          any_refused = 1;
+          not_tested++;
+          result_outcome[m] = MO_NOT_TESTED;
+        end else begin
+          tested++;
+          if (!run.started[m] || !run.finished[m])
+            tb_error($sformatf("RUN %0d: mem %0d was never tested", run.id, m));
+          else if (!run.complete[m])
+            tb_error($sformatf("RUN %0d: mem %0d ran an incomplete job", run.id, m));
+          if (run.failed[m]) failed++;
+          result_outcome[m] = run.failed[m] ? MO_FAIL : MO_PASS;
+          if (logs[g].run_id != run.id) begin
+            logs[g].clear();
+            logs[g].run_id = run.id;
+          end
+        end
+        result_fails[m]    = logs[g].fails[collar_of(m)];
+        result_overflow[m] = logs[g].overflow[collar_of(m)];
+        result_known[m]    = 1;
+        result_full[m]     = !(run.over[m] || run.refuse_forever[m]);
+      end
+      if (any_over) code = RC_OVER_BUDGET;
+      else if (any_refused) code = RC_NOT_TESTED;
+      else if (failed > 0) code = RC_FAIL;
+      else code = RC_OK;
+      if (rec != completion(OP_RUN, code, run_payload(tested, failed, not_tested)))
+        tb_error($sformatf("RUN %0d completed as %s, expected %s tested %0d failed %0d not tested %0d",
+                           run.id, rec_text(rec), code_name(code), tested, failed, not_tested));
+      else
+        tb_note($sformatf("RUN %0d completed: %s, %0d tested, %0d failed, %0d not tested", run.id,
+                          code_name(code), tested, failed, not_tested));
+      finish_run(run, 0);
+    endfunction
+
+    // Compare the RESULT registers with the model
+    task automatic check_results();
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        logic [31:0] expected;
+        logic [31:0] mask;
+        if (!result_known[m]) continue;
+        expected = {16'(result_fails[m]), 11'h0, result_overflow[m], 4'(result_outcome[m])};
+        mask     = result_full[m] ? 32'hFFFF_001F : 32'h0000_000F;
+        apb.expect_read(REG_RESULT_BASE + 12'(4 * m), expected, 0, mask);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // DIAG
+    // -------------------------------------------------------------------------
+
+    function void prepare_diag(cmd_rec cmd);
+      log_item_t   found[$];
+      int unsigned index[$];
+      int unsigned mem = cmd.diag_mem;
+      if (cmd.diag_started) return;
+      cmd.diag_started = 1;
+      logs[group_of(mem)].entries_of(collar_of(mem), found, index);
+      foreach (found[i]) begin
+        cmd.diag_expected.push_back(diag_entry_record(mem, found[i], index[i]));
+        for (int unsigned c = 0; c < MAP_CHUNKS; c++)
+          cmd.diag_expected.push_back(diag_map_record(mem, found[i].map, c));
+      end
+      cmd.diag_entries = found.size();
+    endfunction
+
+    // Keep what DIAG reported, for the fault locator
+    function void capture_diag(word64_t rec);
+      int unsigned mem = int'(rec[59:53]);
+      if (mem >= NUM_MEMS) return;
+      if (rec_kind(rec) == REC_DIAG_ENTRY) begin
+        diag_point_t point;
+        point.address = pack_addr(mem, int'(rec[52:51]), int'(rec[50:39]), int'(rec[38:35]));
+        point.map     = '0;
+        diag_points[mem].push_back(point);
+      end else if (diag_points[mem].size() > 0) begin
+        logic [143:0] wide = 144'(diag_points[mem][$].map);
+        wide[int'(rec[52:51])*MAP_CHUNK_W+:MAP_CHUNK_W] = rec[47:0];
+        diag_points[mem][$].map = wide[MAX_WIDTH-1:0];
+      end
+    endfunction
+
+    function void diag_record(word64_t rec);
+      cmd_rec cmd = null;
+      capture_diag(rec);
+      foreach (cmd_q[i]) begin
+        if (!cmd_q[i].is_abort) begin
+          cmd = cmd_q[i];
+          break;
+        end
+      end
+      if (cmd == null || cmd.diag_mem < 0) begin
+        tb_error($sformatf("DIAG record with no DIAG running: %s", rec_text(rec)));
+        return;
+      end
+      prepare_diag(cmd);
+      if (cmd.diag_expected.size() == 0) begin
+        tb_error($sformatf("DIAG of mem %0d: extra record %s", cmd.diag_mem, rec_text(rec)));
+        return;
+      end
+      if (rec != cmd.diag_expected[0])
+        tb_error($sformatf("DIAG of mem %0d: record %s, expected %s", cmd.diag_mem, rec_text(rec),
+                           rec_text(cmd.diag_expected[0])));
+      void'(cmd.diag_expected.pop_front());
+    endfunction
+
+    function void check_diag_completion(cmd_rec cmd, word64_t rec);
+      int unsigned mem = cmd.diag_mem;
+      int unsigned g = group_of(mem);
+      int unsigned c = collar_of(mem);
+      word64_t expected;
+      prepare_diag(cmd);
+      if (cmd.diag_expected.size() != 0)
+        tb_error($sformatf("DIAG of mem %0d completed with %0d records missing, next %s", mem,
+                           cmd.diag_expected.size(), rec_text(cmd.diag_expected[0])));
+      expected = completion(OP_DIAG, RC_OK,
+                            diag_payload(cmd.diag_entries, logs[g].overflow[c], logs[g].fails[c],
+                                         result_known[mem] ? result_outcome[mem] : 0));
+      if (!result_known[mem]) begin
+        expected[26:23] = rec[26:23];
+      end
+      if (rec != expected)
+        tb_error($sformatf("DIAG of mem %0d completed as %s, expected %s", mem, rec_text(rec),
+                           rec_text(expected)));
+      else
+        tb_note($sformatf("DIAG of mem %0d: %0d entries, %0d fails, overflow %0d", mem,
+                          cmd.diag_entries, logs[g].fails[c], logs[g].overflow[c]));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Status
+    // -------------------------------------------------------------------------
+
+    function void check_status_word(logic [31:0] bits, string where);
+      status_word_t status = status_of(bits);
+      if (status.repair_ready !== 1'b1) tb_error($sformatf("%s: repair_ready clear", where));
+      if (status.repair_error !== 1'b0) tb_error($sformatf("%s: repair_error set", where));
+      if (status.fault !== 1'b0) tb_error($sformatf("%s: fault set", where));
+      if (status.res_level > RES_DEPTH) tb_error($sformatf("%s: res_level %0d", where, status.res_level));
+      if (status.cmd_level > CMD_DEPTH) tb_error($sformatf("%s: cmd_level %0d", where, status.cmd_level));
+      if (status.infield !== 1'b0) tb_error($sformatf("%s: infield set", where));
+      if (!status.busy && status.opcode != 0)
+        tb_error($sformatf("%s: opcode %0d while not busy", where, status.opcode));
+      if (status.busy && !(status.opcode inside {[1 : 10]}))
+        tb_error($sformatf("%s: busy with opcode %0d", where, status.opcode));
+      if (status.unreachable != 0 && !allow_unreachable)
+        tb_error($sformatf("%s: groups 0x%02h unreachable", where, status.unreachable));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Waiting
+    // -------------------------------------------------------------------------
+
+    // Wait until every outstanding command has completed
+    task automatic drain(longint unsigned limit_cycles, string what = "commands");
+      longint unsigned start = cycle;
+      bit was_on = collector_on;
+      collector_on = 1;
+      while (cmd_q.size() > 0 || status_pending > 0) begin
+        @(posedge apb.vif.clk);
+        if (cycle - start > limit_cycles) begin
+          tb_error($sformatf("%s not complete after %0d cycles: %0d commands, %0d STATUS outstanding",
+                             what, limit_cycles, cmd_q.size(), status_pending));
+          if (cmd_q.size() > 0) tb_error($sformatf("oldest outstanding command 0x%016h", cmd_q[0].word));
+          cmd_q.delete();
+          status_pending = 0;
+          break;
+        end
+      end
+      collector_on = was_on;
+    endtask
+
+    // Wait for a quiet result FIFO and check that nothing else arrives
+    task automatic expect_quiet(int unsigned cycles);
+      word64_t rec;
+      bit was_on = collector_on;
+      collector_on = 0;
+      repeat (cycles) @(posedge apb.vif.clk);
+      fetch(rec);
+      if (rec_kind(rec) != REC_EMPTY) tb_error($sformatf("unexpected record %s", rec_text(rec)));
+      collector_on = was_on;
+    endtask
+
+    // Issue, wait for the completion and check the result table
+    task automatic run_and_check(run_args_t args, longint unsigned limit_cycles = 2_000_000,
+                                 bit via_jtag = 0);
+      cmd_rec cmd;
+      issue_run(args, cmd, via_jtag);
+      drain(limit_cycles, "RUN");
+      check_results();
+    endtask
+
+    task automatic diag_and_check(int unsigned mem, longint unsigned limit_cycles = 50_000);
+      cmd_rec cmd;
+      issue(diag_word(mem), cmd);
+      drain(limit_cycles, "DIAG");
+    endtask
+
+    // Write microcode entries through APB and keep the shadow
+    task automatic load_program(int unsigned start, program_t prog);
+      foreach (prog[i]) begin
+        logic [17:0] entry = prog[i];
+        if (i == prog.size() - 1) entry[17] = 1'b1;
+        apb.write_ok(REG_UCODE_BASE + 12'(4 * (start + i)), {14'h0, entry});
+        ucode[start+i]         = entry;
+        ucode_written[start+i] = 1;
+      end
+    endtask
+
+    task automatic set_weight(int unsigned mem, int unsigned weight);
+      weights[mem] = weight;
+      apb.write_ok(REG_WEIGHT_BASE + 12'(4 * (mem / 8)), weight_word(mem / 8));
+    endtask
+
+    task automatic set_budget(int unsigned budget);
+      budget_reg = budget;
+      apb.write_ok(REG_BUDGET, 32'(budget));
+    endtask
+
+    // Forget every shadow word of the memories, for example after faults
+    function void forget_all();
+      foreach (agents[m]) agents[m].forget();
+    endfunction
+
+    function int worst_element_overhead(output string text);
+      int worst = -1000000;
+      text = "no element measured";
+      foreach (agents[m]) begin
+        if (agents[m].elements_measured > 0 && agents[m].worst_overhead > worst) begin
+          worst = agents[m].worst_overhead;
+          text  = agents[m].worst_text;
+        end
+      end
+      return worst;
+    endfunction
+  endclass
+
+  // Print a target line
+  function automatic void report_target(string name, string value, string limit, bit pass);
+    $display("TARGET %s: %s (limit %s) %s", name, value, limit, pass ? "PASS" : "FAIL");
+    if (!pass) error_count++;
+  endfunction
+
+endpackage
