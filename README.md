@@ -75,7 +75,7 @@ KNOWN
 
 The checks that CI runs on every change:
 
-    make lint test elab mutants
+    make -k -j$(nproc) lint test elab mutants
 
 `make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
 in `lint/waivers.vlt`. `make test` runs every unit and top-level test in the
