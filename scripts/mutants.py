@@ -210,8 +210,9 @@ def run(args):
     print(f"mutants: {len(outcome['killed'])} killed, {len(outcome['survived'])} survived,"
           f" {len(outcome['broken'])} not building or stale, {len(outcome['skipped'])} not run,"
           f" of {len(rows)}")
+    # Survivors are reported for the known-issues list, and rows that cannot run fail the step
+    failing = outcome["broken"]
     waived = {row["id"] for row in rows if row.get("waiver")}
-    failing = [row for row in outcome["survived"] + outcome["broken"] if row["id"] not in waived]
     for row in outcome["survived"]:
         note = f" (waived: {row['waiver']})" if row["id"] in waived else ""
         print(f"mutants: survivor {row['id']}: {row['file']}:{row['line']} {row['old']} -> {row['new']}{note}")

@@ -61,15 +61,84 @@ The interface is specified in [doc/interface.rst](doc/interface.rst).
 
 ## Measured results
 
-MEASURED
+All figures come from `make test` unless noted, each printed by its test as
+a `TARGET` line.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Element cost at the engine's forward bus, 50 geometries of both builds | at most N x k + 8 cycles | N x k + 0 | `make test-march` |
+| Element cost at the memory port, group 0 of the small build, latencies 1 to 3, non-power-of-two rows | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
+| Element cost at the top level | at most N x k + 8 cycles | N x k + 0 | `make test-top_element_cost` |
+| Fault location, 2,000 single faults (stuck-at, transition, coupling within and between words, address decoder), March C with all backgrounds, campaign build of small geometries in four processes | at least 98% located to exact address and bit | 100.00% (2,000 of 2,000) | `make test-top_campaign_0 test-top_campaign_32 test-top_campaign_63 test-top_campaign_94` |
+| Key-on schedule, large build, budget 24 | at least 85% of the budget in use, never exceeded | not measured in this version | `make test-top_keyon` (outside `make test`) |
+| BIRA verdicts against exhaustive search | at least 98% of 5,000 fail maps | not measured, analysis not built | |
+
+Synthesis of both builds and of every unit at the slow corner is described in
+[syn/README.rst](syn/README.rst), with its caveat on the memory limit.
 
 ## Not yet built
 
-NOTBUILT
+- Redundancy analysis (`nmb_bira`): ANALYZE completes with NOT_AVAILABLE.
+- Repair unit and eFuse controller (`nmb_repair`): REPAIR SOFT, FUSE PROGRAM
+  and FUSE LOAD complete with NOT_AVAILABLE. The repair chain through the
+  collars is built and held idle, the fuse outputs are held low, and
+  `repair_ready` rises in the first cycle after reset.
+- In-field test: INFIELD and RUN with algorithm 2 complete with
+  NOT_AVAILABLE. The collar's save register, dirty flag and write-back are
+  built.
+- Safety unit (`nmb_safe`): no lockstep engine or scheduler copies, no
+  watchdog, `fault` and `fault_code` are held low. The engine already checks
+  the collar's comparator with a forced mismatch at every job start.
+- RAM wrapper bodies that map arrays over 4,096 bits to the PDK's register
+  files, so `make synth` stops at the memory limit on the fail log's array.
+- The coverage, formal and pnr targets.
 
 ## Known issues
 
-KNOWN
+- `top_reset_clk` (seed 1): after `rst_n` in mid-traffic the host's bound
+  checker fires `a_release_after_request` (clk side releases an answer while
+  the request is still high).
+- `top_link_errors`: the test cannot inject ring errors yet, so it fails by
+  design until it forces the ring hop signals `ring_hop[g]` of `nmb_top`.
+- `top_keyon` is not run by `make test` because it takes over 20 minutes in
+  the simulator, so the key-on schedule target is not measured.
+- `review_por_startup` and `review_por_midjob`: with `por_n` low alone at the
+  group's own ports, a job waits forever for the enter answer, or passes
+  untested because a collar outside test mode answers reads clean. `nmb_top`
+  resets the whole clk domain on `por_n`, so the top never drives this case,
+  but the engine has no bound on its answer waits.
+- An unreachable group stays stopped until the next ABORT, instead of being
+  tried again at the next command.
+- The link's slot parity misses an even number of wrong bits in one bit
+  position. The in-field event store (one pending event per memory, always
+  acknowledged) is not built. The Murphi model leaves out slot timing and
+  fairness, and checks sequence-number wrap only with one group.
+- JTAG: a RESULT capture up to three TCK cycles after `rst_n` falls can return
+  the record held before it. A push within about eight TCK cycles of the
+  previous one is dropped and reads as not accepted. The crossing needs `clk`
+  at least eight times faster than `tck`. A TAP that powers up in Update-DR
+  with CMD selected pushes its random register at the first `tck` edge, so
+  `trst_n` must reset the TAP first. APB sees no results while RESULT is
+  selected in the TAP.
+- A trailing pause of 0 or 1 cycles lasts one cycle. The microcode entries are
+  cleared by `rst_n`. The engine's 2-bit epoch relies on the collars' bounded
+  latency.
+- A collar discards an operation sent while its enter answer is still
+  undecided (a protocol violation that its checker flags), and a save read
+  clears the dirty flag even if another word is still inverted.
+- A log read-out has no bound on its wait under a read-heavy algorithm that
+  fails in every cycle. The log's per-memory fail counters have no reader yet.
+- Timing paths with little margin in the ideal-clock estimate of the large
+  build: the scheduler's dropped-memory count and result-group update, the
+  log's read-out search, the group's result valid into the link node, the
+  host's `prdata` and the link centre's round robin. Synthesis timed no hold
+  and no fast corner, and no layout was run. Five array reads can pass the
+  end of their array (scheduler `map_chunks` and `weight`, link `request` and
+  `up_msg`), which simulation shows as X.
+- The reference model does not predict aborts, refusals, unreachable groups
+  or the order of STATUS records. In Verilator, read data outside its cycle is
+  random rather than X.
+- The campaign and key-on runs use the simulator alone, not Verilator.
 
 ## Testing
 
