@@ -73,6 +73,13 @@ a `TARGET` line.
 | Key-on schedule, large build, budget 24 | at least 85% of the budget in use, never exceeded | not measured in this version | `make test-top_keyon` (outside `make test`) |
 | BIRA verdicts against exhaustive search | at least 98% of 5,000 fail maps | not measured, analysis not built | |
 
+Mutants (`make mutants`, the 30 rows of `dv/mutants/table.tsv`): in one run of
+this version, 18 of the first 25 rows finished were killed by their unit's own
+test, and 7 survived: rows 7 and 8 (return-bus merge elaboration bounds), 13,
+14 and 15 (link centre output load, node slot ownership, node command buffer
+flag), and 21 and 25 (scheduler dispatch search). The other five rows had not
+finished in that run.
+
 Synthesis of both builds and of every unit at the slow corner is described in
 [syn/README.rst](syn/README.rst), with its caveat on the memory limit.
 
@@ -139,6 +146,9 @@ Synthesis of both builds and of every unit at the slow corner is described in
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
 - The campaign and key-on runs use the simulator alone, not Verilator.
+- Seven mutants survive their unit's own test (rows 7, 8, 13, 14, 15, 21 and
+  25 of `dv/mutants/table.tsv`). Each needs a new test or a proof that it is
+  equivalent.
 
 ## Testing
 
