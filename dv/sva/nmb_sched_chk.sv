@@ -20,6 +20,7 @@ module nmb_sched_chk
     input logic     [      DN_W-1:0] dn_payload,
     input logic     [NUM_GROUPS-1:0] dn_ready,
     input logic                      abort,
+    input logic     [NUM_GROUPS-1:0] lost_edge,
 
     // Dispatch
     input logic                                               act_dispatch,
@@ -46,16 +47,17 @@ module nmb_sched_chk
       res
   ));
 
-  // Keep a message until the link takes it, except a job or DIAG request that ABORT withdraws
+  // Keep a message until the link takes it. ABORT withdraws a job or DIAG request, and the loss
+  // of its group any message.
   a_message_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dn_valid && !dn_ready[dn_group] && !abort |=> dn_valid && $stable(
+      dn_valid && !dn_ready[dn_group] && !abort && !lost_edge[dn_group] |=> dn_valid && $stable(
       {dn_group, dn_kind, dn_payload}
   ));
 
-  a_ucode_not_withdrawn :
+  a_ucode_kept_at_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dn_valid && !dn_ready[dn_group] && dn_kind == DN_UCODE |=> dn_valid);
+      dn_valid && !dn_ready[dn_group] && dn_kind == DN_UCODE && !lost_edge[dn_group] |=> dn_valid);
 
   // Reserve the weight within the budget, one job per group, only pending memories
   a_budget_kept :
@@ -110,6 +112,7 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .dn_payload     (ring.dn_payload),
     .dn_ready       (ring.dn_ready),
     .abort          (cmd.abort),
+    .lost_edge      (u_dispatch.lost_edge),
     .act_dispatch   (u_dispatch.act_dispatch),
     .dispatch_group (u_dispatch.dispatch_sel.group),
     .dispatch_collar(u_dispatch.dispatch_sel.collar),

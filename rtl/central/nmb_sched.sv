@@ -91,6 +91,8 @@ module nmb_sched
   outcome_e tc_outcome;
   logic [MEM_W-1:0] diag_mem;
   result_t diag_result;
+  logic diag_logged;
+  logic log_clear;
 
   // Records and status
   logic rec_valid;
@@ -135,6 +137,7 @@ module nmb_sched
       .lost_edge  (lost_edge),
       .diag_mem   (diag_mem),
       .diag_result(diag_result),
+      .diag_logged(diag_logged),
       .rec_valid  (rec_valid),
       .rec        (rec),
       .rec_ready  (rec_ready),
@@ -222,25 +225,29 @@ module nmb_sched
       .clr_en         (tc_en),
       .clr_group      (tc_group),
       .clr_mask       (tc_mask),
-      .clr_outcome    (tc_outcome)
+      .clr_outcome    (tc_outcome),
+      .log_clear      (log_clear)
   );
 
   nmb_sched_result u_result (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (tw_en),
-      .wr_mem     (tw_mem),
-      .wr_outcome (tw_outcome),
-      .wr_overflow(tw_overflow),
-      .wr_fails   (tw_fails),
-      .clr_en     (tc_en),
-      .clr_group  (tc_group),
-      .clr_mask   (tc_mask),
-      .clr_outcome(tc_outcome),
-      .rd_a_mem   (regs_result_mem),
-      .rd_a       (regs_result),
-      .rd_b_mem   (diag_mem),
-      .rd_b       (diag_result)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_en          (tw_en),
+      .wr_mem         (tw_mem),
+      .wr_outcome     (tw_outcome),
+      .wr_overflow    (tw_overflow),
+      .wr_fails       (tw_fails),
+      .clr_en         (tc_en),
+      .clr_group      (tc_group),
+      .clr_mask       (tc_mask),
+      .clr_outcome    (tc_outcome),
+      .log_clear      (log_clear),
+      .log_clear_group(job_group),
+      .rd_a_mem       (regs_result_mem),
+      .rd_a           (regs_result),
+      .rd_b_mem       (diag_mem),
+      .rd_b           (diag_result),
+      .rd_b_logged    (diag_logged)
   );
 
   // Try an unreachable group again at the next command that needs the ring. The link keeps such
@@ -263,6 +270,7 @@ module nmb_sched
       .stop           (ring.stop),
       .abort          (cmd.abort),
       .stop_request   (stop_request),
+      .lost_edge      (lost_edge),
       .job_valid      (job_valid),
       .job_group      (job_group),
       .job            (job),

@@ -51,6 +51,7 @@ module nmb_sched_ctrl
     input  logic      [NUM_GROUPS-1:0] lost_edge,
     output logic      [     MEM_W-1:0] diag_mem,
     input  result_t                    diag_result,
+    input  logic                       diag_logged,
 
     // Records
     output logic        rec_valid,
@@ -97,6 +98,8 @@ module nmb_sched_ctrl
   logic [LOG_AW-1:0] index_q;
   logic [CHUNK_W-1:0] chunk_q;
   result_t result_q;
+  logic logged_q;
+  logic diag_lost;
   logic diag_last;
 
   assign abort_seen = abort || (abort_pending != '0);
@@ -125,7 +128,7 @@ module nmb_sched_ctrl
     run_job.pause = (dcmd.pause != '0) ? dcmd.pause : pause;
   end
 
-  assign diag_valid = (state == ST_DIAG_REQ) && !abort_seen;
+  assign diag_valid = (state == ST_DIAG_REQ) && !abort_seen && !diag_lost && !lost_edge[group_q];
   assign diag_group = group_q;
   assign diag_req.collar = collar_q;
   assign diag_req.from = from_q;
@@ -178,7 +181,7 @@ module nmb_sched_ctrl
     endcase
   end
 
-  // RUN completion code and payload
+  // Work out the RUN code and the payloads
   rcode_e run_code;
   logic [51:0] run_payload;
   logic [51:0] diag_payload;
@@ -195,8 +198,8 @@ module nmb_sched_ctrl
     run_payload[35:28] = tally.not_tested;
     diag_payload = '0;
     diag_payload[51:44] = entries_q;
-    diag_payload[43] = result_q.overflow;
-    diag_payload[42:27] = result_q.fails;
+    diag_payload[43] = logged_q && result_q.overflow;
+    diag_payload[42:27] = logged_q ? result_q.fails : '0;
     diag_payload[26:23] = result_q.outcome;
   end
 
@@ -220,10 +223,16 @@ module nmb_sched_ctrl
       index_q <= '0;
       chunk_q <= '0;
       result_q <= '0;
+      logged_q <= 1'b0;
+      diag_lost <= 1'b0;
       abort_pending <= '0;
     end else begin
       abort_pending <= abort_pending + PENDING_W'(abort) -
           PENDING_W'((state == ST_ABORT_ACK) && rec_ready);
+
+      // Remember a loss of the group that DIAG reads, whatever step it is in
+      if (state == ST_EXEC) diag_lost <= 1'b0;
+      else if (lost_edge[group_q]) diag_lost <= 1'b1;
 
       unique case (state)
         ST_IDLE: begin
@@ -270,12 +279,17 @@ module nmb_sched_ctrl
           from_q <= '0;
           entries_q <= '0;
           result_q <= diag_result;
+          logged_q <= diag_logged;
           state <= ST_DIAG_REQ;
         end
 
         ST_DIAG_REQ: begin
           if (abort_seen) begin
             finish_code <= RC_ABORTED;
+            finish_payload <= diag_payload;
+            state <= ST_FINISH;
+          end else if (diag_lost) begin
+            finish_code <= RC_NOT_TESTED;
             finish_payload <= diag_payload;
             state <= ST_FINISH;
           end else if (diag_ready) begin
@@ -288,7 +302,7 @@ module nmb_sched_ctrl
             finish_code <= RC_ABORTED;
             finish_payload <= diag_payload;
             state <= ST_FINISH;
-          end else if (lost_edge[group_q]) begin
+          end else if (diag_lost || lost_edge[group_q]) begin
             finish_code <= RC_NOT_TESTED;
             finish_payload <= diag_payload;
             state <= ST_FINISH;

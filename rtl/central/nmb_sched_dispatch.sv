@@ -57,7 +57,8 @@ module nmb_sched_dispatch
     output logic                             clr_en,
     output logic     [          GROUP_W-1:0] clr_group,
     output logic     [COLLARS_PER_GROUP-1:0] clr_mask,
-    output outcome_e                         clr_outcome
+    output outcome_e                         clr_outcome,
+    output logic                             log_clear
 );
 
   localparam int unsigned CPG = COLLARS_PER_GROUP;
@@ -462,6 +463,7 @@ module nmb_sched_dispatch
   assign clr_group = drop_group;
   assign clr_mask = drop_pending;
   assign clr_outcome = sweeping ? MO_ABORTED : MO_NOT_TESTED;
+  assign log_clear = act_dispatch && job.clear_log;
 
   // Hold the weight of a stopped job
   logic [NUM_GROUPS-1:0] hold_start;

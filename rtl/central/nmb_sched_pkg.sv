@@ -8,7 +8,7 @@ package nmb_sched_pkg;
 
   // Count words per memory and per group
   // verilator lint_off UNUSEDSIGNAL
-  // Elaboration-time index, only the low bits select a memory
+  // The index is an elaboration-time integer, of which only the low bits select a memory.
   function automatic int unsigned mem_words(int unsigned mem);
     return geom_words(GEOM[mem]);
   endfunction
@@ -82,7 +82,7 @@ package nmb_sched_pkg;
     return order;
   endfunction
 
-  // Registers held by the scheduler
+  // Decode the addresses of the scheduler's registers
   typedef enum logic [3:0] {
     CR_NONE,
     CR_BUDGET,
@@ -122,7 +122,7 @@ package nmb_sched_pkg;
     return CR_NONE;
   endfunction
 
-  // A WEIGHT word with a zero field is refused
+  // Refuse a WEIGHT word with a zero field
   function automatic logic weights_nonzero(logic [31:0] data);
     logic ok;
     ok = 1'b1;

@@ -23,6 +23,7 @@ module nmb_sched_ring
 
     input logic                  abort,
     input logic [NUM_GROUPS-1:0] stop_request,
+    input logic [NUM_GROUPS-1:0] lost_edge,
 
     // Jobs
     input  logic               job_valid,
@@ -144,8 +145,11 @@ module nmb_sched_ring
   assign diag_ready = dn_free && !ucode_valid && !job_valid && !abort;
   assign diag_load = diag_valid && diag_ready;
 
-  // A job or DIAG request that has not left yet is withdrawn, so it never runs after the stop
-  assign withdraw = abort && dn_valid && !dn_fire && (dn_kind != DN_UCODE);
+  // Withdraw a job or DIAG request that has not left at ABORT, so that it never runs after the
+  // stop. Withdraw any message to a group just lost, as the link takes nothing for it until
+  // the next command tries it again, and a message held here would block every other group.
+  assign withdraw = dn_valid && !dn_fire &&
+      ((abort && (dn_kind != DN_UCODE)) || lost_edge[dn_group]);
   assign job_withdrawn = withdraw && (dn_kind == DN_JOB);
   assign withdrawn_group = dn_group;
 
@@ -177,13 +181,20 @@ module nmb_sched_ring
     end
   end
 
-  // Mark every copy on a write, clear one as it is loaded
+  // Mark every copy on a write, clear one as it is loaded, mark it again if it is withdrawn
+  logic [UCODE_AW-1:0] withdrawn_entry;
+
+  assign withdrawn_entry = dn_payload[$bits(instr_t)+:UCODE_AW];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty  <= '0;
       sent_q <= '0;
     end else begin
       sent_q <= '0;
+      if (withdraw && (dn_kind == DN_UCODE)) begin
+        dirty[dn_group][withdrawn_entry] <= 1'b1;
+      end
       if (ucode_load) begin
         dirty[ucode_group][dirty_first_q[ucode_group]] <= 1'b0;
         sent_q[ucode_group] <= 1'b1;

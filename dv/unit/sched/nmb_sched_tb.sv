@@ -20,9 +20,7 @@ module nmb_sched_tb;
   always #1 clk = ~clk;
   always @(posedge clk) now <= now + 1;
 
-  // ---------------------------------------------------------------------------
   // Device under test
-  // ---------------------------------------------------------------------------
 
   nmb_cmd_if cmd ();
   nmb_reg_if regs ();
@@ -55,14 +53,20 @@ module nmb_sched_tb;
       .fuse_retry  (fuse_retry)
   );
 
+  // Stop at the first error unless +keep_going asks for more, so that a broken design fails
+  // quickly instead of running into one time-out after another
+  bit keep_going = $test$plusargs("keep_going");
+
   function automatic void error(string msg);
     errors++;
     $display("ERROR %0d: %s", now, msg);
+    if (!keep_going) begin
+      $display("FAIL: scheduler testbench, stopped at the first error");
+      $fatal(1, "scheduler testbench failed");
+    end
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Host stand-in: command queue and result FIFO
-  // ---------------------------------------------------------------------------
 
   typedef struct {
     logic [63:0] word;
@@ -119,9 +123,7 @@ module nmb_sched_tb;
   assign cmd.res_level = res_level_drive;
   assign cmd.jtag_overflow = jtag_overflow_drive;
 
-  // ---------------------------------------------------------------------------
   // Register port
-  // ---------------------------------------------------------------------------
 
   initial begin
     regs.wr_valid = 1'b0;
@@ -153,9 +155,7 @@ module nmb_sched_tb;
     err  = regs.rd_error;
   endtask
 
-  // ---------------------------------------------------------------------------
   // Link and group stand-ins
-  // ---------------------------------------------------------------------------
 
   typedef struct {
     jres_code_e code;
@@ -313,14 +313,19 @@ module nmb_sched_tb;
     up_queue.push_back(msg);
   endfunction
 
-  // A stop aborts the job; the collars are functional after the idle delay
+  // Abort the job on a stop. The collars are functional after the idle delay.
   function automatic void take_stop(int g);
     if (job_mem[g] != -1) begin
       stopped[g] = 1;
       stop_at[g] = now;
       job_mem[g] = -1;
     end
-    for (int i = up_queue.size() - 1; i >= ((up_offered) ? 1 : 0); i--) begin
+    // The link withdraws the group's message from the up port too
+    if (up_offered && up_queue[0].group == g) begin
+      up_offered = 0;
+      ring.up_valid <= 1'b0;
+    end
+    for (int i = up_queue.size() - 1; i >= 0; i--) begin
       if (up_queue[i].group == g) up_queue.delete(i);
     end
   endfunction
@@ -351,6 +356,7 @@ module nmb_sched_tb;
           DN_JOB:  take_job(g, job_t'(ring.dn_payload[$bits(job_t)-1:0]));
           DN_DIAG_REQ: begin
             diag_requests++;
+            if (verbose) $display("%0d: DIAG request to group %0d, %h", now, g, ring.dn_payload);
             if (!broken[g])
               take_diag_request(g, diag_req_t'(ring.dn_payload[$bits(diag_req_t)-1:0]));
           end
@@ -370,13 +376,14 @@ module nmb_sched_tb;
         automatic up_msg_t msg = up_queue.pop_front();
         up_offered = 0;
         last_up = now;
+        if (verbose) $display("%0d: message up from group %0d kind %0d", now, msg.group, msg.kind);
         if (msg.is_result) begin
           automatic jres_t r = jres_t'(msg.payload[$bits(jres_t)-1:0]);
           model.result(msg.group, r.code, int'(r.fails), r.overflow);
         end
       end
 
-      // Groups lost on the link; the link raises their stop lines itself
+      // Lose groups on the link, which raises their stop lines itself
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (give_up_at[g] >= 0 && now >= give_up_at[g]) begin
           give_up_at[g] = -1;
@@ -384,6 +391,7 @@ module nmb_sched_tb;
         end
         if (lose_req[g]) begin
           lose_req[g] = 0;
+          if (verbose) $display("%0d: group %0d lost", now, g);
           quiet_until[g] = now + QUIET;
           broken[g] = 1;
           unreachable_drive[g] <= 1'b1;
@@ -463,9 +471,7 @@ module nmb_sched_tb;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Record checks
-  // ---------------------------------------------------------------------------
 
   task automatic next_record(output logic [63:0] rec);
     int waited = 0;
@@ -518,9 +524,7 @@ module nmb_sched_tb;
     wait_cycles(4);
   endtask
 
-  // ---------------------------------------------------------------------------
   // Command words
-  // ---------------------------------------------------------------------------
 
   function automatic logic [63:0] run_word(bit by_mem, int mem, logic [7:0] groups, int alg,
                                            int start, bit bg_all, int bg, int budget, int pause);
@@ -581,9 +585,7 @@ module nmb_sched_tb;
     model.active = 0;
   endtask
 
-  // ---------------------------------------------------------------------------
   // Checks of the result table
-  // ---------------------------------------------------------------------------
 
   task automatic check_results(string what);
     logic [31:0] data;
@@ -605,9 +607,7 @@ module nmb_sched_tb;
 
   `include "nmb_sched_tb_tests.svh"
 
-  // ---------------------------------------------------------------------------
   // Main sequence
-  // ---------------------------------------------------------------------------
 
   initial begin
     string only;
@@ -622,6 +622,7 @@ module nmb_sched_tb;
     if (only == "" || only == "order") test_order();
     if (only == "" || only == "refusal") test_refusal();
     if (only == "" || only == "budget") test_budget();
+    if (only == "" || only == "retire") test_retire();
     if (only == "" || only == "ucode") test_ucode();
     if (only == "" || only == "diag") test_diag();
     if (only == "" || only == "status") test_status();

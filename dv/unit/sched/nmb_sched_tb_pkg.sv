@@ -128,9 +128,7 @@ package nmb_sched_tb_pkg;
     endcase
   endfunction
 
-  // ---------------------------------------------------------------------------
   // RUN model: selection, budget, most-work group, largest fitting memory
-  // ---------------------------------------------------------------------------
 
   class run_model;
     int budget;
@@ -153,6 +151,8 @@ package nmb_sched_tb_pkg;
     outcome_e outcome[NUM_MEMS];
     int fails[NUM_MEMS];
     bit overflow[NUM_MEMS];
+    // Whether the group's log still holds the count and flag of the memory's last job
+    bit logged[NUM_MEMS];
 
     function new();
       for (int m = 0; m < NUM_MEMS; m++) begin
@@ -253,7 +253,8 @@ package nmb_sched_tb_pkg;
       int g = m / CPG;
       bit first = first_job[g];
       first_job[g] = 0;
-      pending[m]   = 0;
+      if (first) for (int c = 0; c < CPG; c++) logged[g*CPG+c] = 0;
+      pending[m] = 0;
       if (queued[m]) begin
         queued[m] = 0;
         void'(fifo[g].pop_front());
@@ -272,11 +273,13 @@ package nmb_sched_tb_pkg;
         JR_PASS: begin
           tested++;
           set_outcome(m, MO_PASS, f, ovf);
+          logged[m] = 1;
         end
         JR_FAIL: begin
           tested++;
           failed++;
           set_outcome(m, MO_FAIL, f, ovf);
+          logged[m] = 1;
         end
         JR_REFUSED: begin
           refusals[m]++;
@@ -353,6 +356,15 @@ package nmb_sched_tb_pkg;
       if (not_tested != 0) return RC_NOT_TESTED;
       if (failed != 0) return RC_FAIL;
       return RC_OK;
+    endfunction
+
+    // DIAG completion payload without the entry count
+    function logic [51:0] diag_payload(int m);
+      logic [51:0] p = '0;
+      p[43] = logged[m] && overflow[m];
+      p[42:27] = logged[m] ? 16'(fails[m]) : 16'd0;
+      p[26:23] = outcome[m];
+      return p;
     endfunction
 
     function logic [51:0] payload();

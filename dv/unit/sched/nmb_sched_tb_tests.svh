@@ -1,8 +1,6 @@
 // Scheduler testbench scenarios
 
-// ---------------------------------------------------------------------------
 // Shared steps
-// ---------------------------------------------------------------------------
 
 task automatic wait_records(int count);
   int waited = 0;
@@ -82,9 +80,7 @@ task automatic run_and_check(logic [63:0] w, string what);
   wait_idle();
 endtask
 
-// ---------------------------------------------------------------------------
 // Registers
-// ---------------------------------------------------------------------------
 
 task automatic test_registers();
   logic [31:0] data;
@@ -183,9 +179,7 @@ task automatic test_registers();
   wait_idle();
 endtask
 
-// ---------------------------------------------------------------------------
 // Validation
-// ---------------------------------------------------------------------------
 
 function automatic logic [63:0] random_word();
   logic [63:0] w = {$urandom, $urandom};
@@ -257,12 +251,8 @@ task automatic check_word(logic [63:0] w, string what);
     end
     EXP_DIAG: begin
       int m = int'(w[40:34]);
-      logic [51:0] payload = '0;
-      payload[43] = model.overflow[m];
-      payload[42:27] = 16'(model.fails[m]);
-      payload[26:23] = model.outcome[m];
       push(w);
-      expect_completion(OP_DIAG, RC_OK, payload, what);
+      expect_completion(OP_DIAG, RC_OK, model.diag_payload(m), what);
     end
     EXP_CONFIG: begin
       int addr = int'(w[59:48]);
@@ -346,9 +336,7 @@ task automatic test_validation();
   wait_idle();
 endtask
 
-// ---------------------------------------------------------------------------
 // Dispatch order, one event at a time
-// ---------------------------------------------------------------------------
 
 task automatic test_order();
   int budgets[3];
@@ -415,9 +403,7 @@ task automatic test_order();
   check_order = 0;
 endtask
 
-// ---------------------------------------------------------------------------
 // Busy refusals
-// ---------------------------------------------------------------------------
 
 task automatic test_refusal();
   answer_t refuse;
@@ -453,9 +439,7 @@ task automatic test_refusal();
   check_order = 0;
 endtask
 
-// ---------------------------------------------------------------------------
 // Budget under random timing
-// ---------------------------------------------------------------------------
 
 task automatic test_budget();
   int runs = 6;
@@ -480,9 +464,62 @@ task automatic test_budget();
   ready_percent = 100;
 endtask
 
-// ---------------------------------------------------------------------------
+// Retirement order
+
+// Poll the RESULT entries of two memories until both show OVER_BUDGET, and check that the first
+// shows it no later than the second
+task automatic retire_order(int first, int second, int budget, string what);
+  int seen_first = -1;
+  int seen_second = -1;
+  int polls = 0;
+  logic [63:0] w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, budget, 0);
+  logic [31:0] data;
+  bit err;
+  begin_run(w);
+  push(w);
+  while ((seen_first < 0 || seen_second < 0) && polls < 200) begin
+    reg_read('h200 + 4 * first, data, err);
+    if (seen_first < 0 && data[3:0] == MO_OVER_BUDGET) seen_first = polls;
+    reg_read('h200 + 4 * second, data, err);
+    if (seen_second < 0 && data[3:0] == MO_OVER_BUDGET) seen_second = polls;
+    polls++;
+  end
+  if (seen_first < 0 || seen_second < 0 || seen_first > seen_second)
+    error($sformatf(
+          "%s: memory %0d retired at poll %0d, memory %0d at poll %0d",
+          what,
+          first,
+          seen_first,
+          second,
+          seen_second
+          ));
+  finish_run(what);
+  wait_idle();
+endtask
+
+task automatic test_retire();
+  $display("retire: over-budget memories leave lowest group and collar first");
+  ready_percent = 100;
+  job_min = 200;
+  job_max = 300;
+  clear_scripts();
+
+  // Clear the entries, then make memories 1, 3 and CPG+2 too heavy for a budget of 5
+  for (int m = 0; m < NUM_MEMS; m++) model.weight[m] = 1;
+  for (int word = 0; word < NUM_MEMS / 8; word++) write_ok('h100 + 4 * word, weight_word(word));
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN that passes every memory");
+  model.weight[1] = 9;
+  model.weight[3] = 9;
+  model.weight[CPG+2] = 9;
+  write_ok('h100, weight_word(0));
+  write_ok('h100 + 4 * ((CPG + 2) / 8), weight_word((CPG + 2) / 8));
+  retire_order(1, 3, 5, "lower collar first");
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN that passes every memory again");
+  retire_order(1, CPG + 2, 5, "lower group first");
+  default_weights();
+endtask
+
 // Microcode
-// ---------------------------------------------------------------------------
 
 function automatic logic [17:0] element(bit last, int ops);
   logic [17:0] e = '0;
@@ -497,7 +534,7 @@ task automatic test_ucode();
   bit err;
   logic [63:0] w;
   int starts[6] = '{0, 3, 13, 20, 21, 31};
-  int count_before;
+  int dispatched;
   $display("ucode: shadow, written flags, copies to every group, user algorithm checks");
   ready_random = 40;
   job_min = 100;
@@ -523,7 +560,7 @@ task automatic test_ucode();
     write_ok('h400 + 4 * e, 32'(ucode.entry[e]));
   end
 
-  // Every group gets every entry count_before its next job
+  // Every group gets every entry before its next job
   run_and_check(run_word(0, 0, 8'hFF, 3, 4, 1, 0, 0, 0), "user algorithm from entry 4");
   run_and_check(run_word(1, 1, 0, 3, 11, 0, 9'h3, 0, 0), "user algorithm from entry 11");
   for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -545,10 +582,10 @@ task automatic test_ucode();
   job_min = 2000;
   job_max = 3000;
   w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0);
-  count_before = dispatches;
+  dispatched = dispatches;
   begin_run(w);
   push(w);
-  while (dispatches == count_before) @(posedge clk);
+  while (dispatches == dispatched) @(posedge clk);
   wait_cycles(10);
   reg_write('h400 + 4 * 30, 32'h1_0000, err);
   if (!err) error("microcode write accepted while a command runs");
@@ -556,7 +593,7 @@ task automatic test_ucode();
   finish_run("RUN during a refused microcode write");
   wait_idle();
 
-  // A write right count_before a RUN reaches the groups first
+  // A write right before a RUN reaches the groups first
   ucode.write(9, element(1, 4));
   write_ok('h400 + 4 * 9, 32'(ucode.entry[9]));
   job_min = 20;
@@ -565,9 +602,7 @@ task automatic test_ucode();
   ready_random = 0;
 endtask
 
-// ---------------------------------------------------------------------------
 // DIAG
-// ---------------------------------------------------------------------------
 
 function automatic log_entry_t random_entry(int m);
   log_entry_t e = '0;
@@ -605,10 +640,8 @@ task automatic expect_diag(int m, rcode_e code, string what);
         error($sformatf("%s: map record %h chunk %0d of index %0d", what, rec, c, i));
     end
   end
+  payload = model.diag_payload(m);
   payload[51:44] = 8'(entries);
-  payload[43] = model.overflow[m];
-  payload[42:27] = 16'(model.fails[m]);
-  payload[26:23] = model.outcome[m];
   expect_completion(OP_DIAG, code, payload, what);
 endtask
 
@@ -644,22 +677,51 @@ task automatic test_diag();
   broken[0] = 1;
   push(diag_word(3));
   begin
-    logic [51:0] payload = '0;
-    payload[43] = model.overflow[3];
-    payload[42:27] = 16'(model.fails[3]);
-    payload[26:23] = model.outcome[3];
-    expect_completion(OP_DIAG, RC_NOT_TESTED, payload, "DIAG of an unreachable group");
+    expect_completion(OP_DIAG, RC_NOT_TESTED, model.diag_payload(3),
+                      "DIAG of an unreachable group");
   end
   broken[0] = 0;
   push(diag_word(6));
   expect_diag(6, RC_OK, "DIAG after the group returns");
+
+  // A group lost while the records of an entry wait for room
+  ready_percent = 5;
+  push(diag_word(1));
+  wait_records(2);
+  lose_req[0] = 1;
+  begin
+    logic [63:0] rec;
+    int streamed = 0;
+    do begin
+      next_record(rec);
+      if (rec[63:60] == REC_DIAG_ENTRY) streamed++;
+    end while (rec[63:60] != REC_COMPLETION && rec != '0);
+    if (rec[59:52] != {OP_DIAG, RC_NOT_TESTED} || int'(rec[51:44]) != streamed)
+      error($sformatf("DIAG of a group lost during its records: %h after %0d entries", rec, streamed
+            ));
+  end
+  ready_percent = 100;
+  broken[0] = 0;
+  push(diag_word(1));
+  expect_diag(1, RC_OK, "DIAG after the second loss");
+
+  // The fail count and overflow flag are the log's, gone once a later RUN clears it
+  logs[0].delete();
+  script[1] = '{'{code: JR_FAIL, fails: 77, overflow: 1}};
+  run_and_check(run_word(1, 1, 0, 0, 0, 1, 0, 0, 0), "RUN that fails memory 1");
+  push(diag_word(1));
+  expect_diag(1, RC_OK, "DIAG right after the RUN");
+  if (model.diag_payload(1) [43:27] != {1'b1, 16'd77}) error("model lost the log's count");
+  run_and_check(run_word(1, 2, 0, 0, 0, 1, 0, 0, 0), "RUN of another memory of the group");
+  push(diag_word(1));
+  expect_diag(1, RC_OK, "DIAG after the log was cleared");
+  if (model.diag_payload(1) [43:27] != 0) error("model kept a cleared log's count");
+  read_expect('h204, {16'd77, 11'd0, 1'b1, 4'(MO_FAIL)});
   if (unreachable_drive[0]) error("link stand-in kept the group unreachable");
   wait_idle();
 endtask
 
-// ---------------------------------------------------------------------------
 // STATUS
-// ---------------------------------------------------------------------------
 
 function automatic logic [51:0] status_payload(int cmd_level, bit busy, int opcode);
   status_word_t s = '0;
@@ -679,7 +741,7 @@ function automatic logic [51:0] status_payload(int cmd_level, bit busy, int opco
 endfunction
 
 task automatic test_status();
-  int count_before;
+  int first;
   logic [63:0] rec;
   int position;
   $display("status: record contents and bypass of a stalled command");
@@ -709,39 +771,37 @@ task automatic test_status();
   push(diag_word(1));
   while (!cmd.status.busy) @(posedge clk);
   wait_cycles(100);
-  count_before = records.size();
+  first = records.size();
   status_count = 3;
   wait_cycles(50);
   ready_percent = 100;
   wait_cycles(50);
   position = -1;
-  for (int i = count_before; i < records.size(); i++) begin
+  for (int i = first; i < records.size(); i++) begin
     if (records[i][63:56] == {REC_COMPLETION, OP_STATUS}) begin
-      position = i - count_before;
+      position = i - first;
       break;
     end
   end
   if (position < 0 || position > 1) error($sformatf("STATUS record at position %0d", position));
   for (int k = 0; k < 3; k++) begin
-    rec = records[count_before+position+k];
+    rec = records[first+position+k];
     if (rec != {REC_COMPLETION, OP_STATUS, RC_OK, status_payload(0, 1, OP_DIAG)})
       error($sformatf("STATUS record %0d behind DIAG: %h", k, rec));
   end
-  for (int k = 0; k < 3; k++) records.delete(count_before + position);
+  for (int k = 0; k < 3; k++) records.delete(first + position);
   expect_diag(1, RC_OK, "DIAG around STATUS");
   res_level_drive = 6'd0;
   wait_idle();
 endtask
 
-// ---------------------------------------------------------------------------
 // ABORT
-// ---------------------------------------------------------------------------
 
 task automatic test_abort();
   logic [63:0] w;
   logic [63:0] queued_words[$];
   int stops_before[NUM_GROUPS];
-  int count_before;
+  int dispatched;
   $display("abort: running command, killed queue words, held weight, repeated aborts");
   ready_percent = 70;
 
@@ -761,10 +821,10 @@ task automatic test_abort();
   ready_random = 90;
   foreach (idle_delay[g]) idle_delay[g] = 900;
   w = run_word(0, 0, 8'h01, 0, 0, 1, 0, 24, 0);
-  count_before = dispatches;
+  dispatched = dispatches;
   begin_run(w);
   push(w);
-  while (dispatches == count_before) @(posedge clk);
+  while (dispatches == dispatched) @(posedge clk);
   wait_cycles(200);
   queued_words = '{diag_word(0), config_word('h024, 99), run_word(1, 2, 0, 0, 0, 1, 0, 0, 0)};
   foreach (queued_words[i]) push(queued_words[i]);
@@ -809,10 +869,10 @@ task automatic test_abort();
   job_min = 3000;
   job_max = 5000;
   w = run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0);
-  count_before = dispatches;
+  dispatched = dispatches;
   begin_run(w);
   push(w);
-  while (dispatches == count_before) @(posedge clk);
+  while (dispatches == dispatched) @(posedge clk);
   wait_cycles(50);
   abort_count = 2;
   finish_run("RUN stopped by two ABORTs");
@@ -835,7 +895,7 @@ task automatic test_abort();
     do begin
       next_record(rec);
       if (rec[63:60] == REC_DIAG_ENTRY) streamed++;
-    end while (rec[63:60] != REC_COMPLETION);
+    end while (rec[63:60] != REC_COMPLETION && rec != '0);
     if (rec[59:52] != {OP_DIAG, RC_ABORTED} || int'(rec[51:44]) != streamed)
       error($sformatf("DIAG stopped by ABORT: %h after %0d entries", rec, streamed));
   end
@@ -852,9 +912,7 @@ task automatic test_abort();
   run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after the ABORTs");
 endtask
 
-// ---------------------------------------------------------------------------
 // Unreachable groups
-// ---------------------------------------------------------------------------
 
 task automatic lose_group(int g);
   lose_req[g] = 1;
@@ -864,7 +922,7 @@ endtask
 task automatic test_unreachable();
   logic [63:0] w;
   int lost_at;
-  int count_before;
+  int dispatched;
   $display("unreachable: weight held until idle or the bound, memories not tested");
   ready_percent = 100;
   serial = 0;
@@ -906,8 +964,8 @@ task automatic test_unreachable();
   wait_cycles(10);
   lost_at = now;
   lose_group(1 % NUM_GROUPS);
-  count_before = dispatches;
-  while (dispatches == count_before) @(posedge clk);
+  dispatched = dispatches;
+  while (dispatches == dispatched) @(posedge clk);
   if (now - lost_at < STOP_BOUND || now - lost_at > STOP_BOUND + 32)
     error($sformatf("held weight released %0d cycles after the stop", now - lost_at));
   finish_run("RUN with a group lost and never idle");

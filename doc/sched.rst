@@ -1,0 +1,217 @@
+Scheduler
+=========
+
+The scheduler, ``nmb_sched``, runs the commands. It takes them one at a time
+from the host's command queue, checks each word, carries out RUN, DIAG and
+CONFIG, and writes exactly one completion record per command into the host's
+result FIFO. For RUN it sends one job at a time to each group over the link,
+under the power budget, and keeps the per-memory result table. It also holds
+the configuration registers from ``0x024`` up and a shadow of the user
+microcode, which it copies to every group. STATUS and ABORT reach it as pulses
+beside the queue.
+
+The unit is split into a sequencer (``nmb_sched_ctrl``), the command decoder
+(``nmb_sched_decode``), the RUN dispatcher (``nmb_sched_dispatch``), the
+result table (``nmb_sched_result``), the registers (``nmb_sched_regs``), the
+ring side (``nmb_sched_ring``) and the record writer
+(``nmb_sched_records``). ``nmb_sched_pkg`` holds their shared types and the
+constant tables computed from the build configuration. Every output of
+``nmb_sched`` is a function of its inputs and its own registers, so the
+lockstep copy of the safety unit can be added beside it unchanged.
+
+Ports
+-----
+
+================= ====================== =====================================
+Port              Type                   Description
+================= ====================== =====================================
+``clk``           in                     Clock
+``rst_n``         in                     Synchronous active-low reset
+``cmd``           ``nmb_cmd_if.sched``   Command queue head, ABORT and STATUS
+                                         pulses, result FIFO, status
+``regs``          ``nmb_reg_if.sched``   Register accesses from ``0x024`` up
+``ring``          ``nmb_ring_if.sched``  Messages to and from the groups, stop,
+                                         idle and unreachable lines
+``fault``         in                     Latched fault, for ``FAULT`` and the
+                                         status word
+``fault_code``    in                     Its code
+``fault_clear``   out                    Pulse: 1 written to bit 0 of ``FAULT``
+``repair_ready``  in                     For the status word
+``repair_error``  in                     For the status word
+``watchdog``      out                    ``WATCHDOG`` register
+``fuse_prog``     out                    ``FUSE_PROG`` register
+``fuse_sense``    out                    ``FUSE_SENSE`` register
+``fuse_retry``    out                    ``FUSE_RETRY`` register
+================= ====================== =====================================
+
+Command sequence
+----------------
+
+The sequencer pops the head of the queue when it is idle and no ABORT is
+pending. The word is decoded in the next cycle and acted on in the cycle after.
+A word that is invalid, not yet available or killed by ABORT goes straight to
+its completion record. CONFIG writes its register in the action cycle. RUN
+starts the dispatcher and waits for it to finish. DIAG reads the log of one
+memory entry by entry.
+
+The decoder also checks a user algorithm from the ``start`` entry. The register
+block keeps, for every microcode entry, whether a complete algorithm starts
+there (every entry up to the first last flag written). It updates this in the
+cycle after a write, by a five-level prefix network, so a RUN decoded at
+least two cycles after a microcode write sees it.
+
+Records leave through one output register. A pending STATUS goes into it
+before any other record, so a STATUS record is preceded by at most the one
+record that was already waiting for the FIFO. The status word is taken when
+the record is written. The sequencer stays in a record's state until the
+register takes it, so a full FIFO stalls the command and nothing is lost.
+
+RUN dispatch
+------------
+
+At the start of a RUN every selected memory is marked pending, and every group
+gets its remaining work counter, the sum of the word counts of its pending
+memories, from a constant table. The counters change only when a memory is
+dispatched, retired or given back after a refusal. The size order of each
+group's memories is a constant, computed at elaboration from the geometry
+table, with ties to the lower collar.
+
+The choice of the next job runs through a pipeline of five registered stages,
+so that neither the search over the collars nor the comparison across the
+groups is one long path.
+
+====== ============================================================
+Stage  Result
+====== ============================================================
+0      For every memory, whether its weight fits the free budget and
+       whether it exceeds the RUN budget
+1      For every group, the largest fitting fresh memory (or the head
+       of its refusal queue), and a memory to retire for the budget
+2      Most remaining work among pairs of groups
+3      Most remaining work among pairs of pairs
+4      Most remaining work of all, with the lowest group to retire
+====== ============================================================
+
+The proposal at stage 4 is acted on only if nothing that the pipeline reads
+changed while it was on its way: no dispatch, retirement, job result, held
+weight released, weight written, group lost or microcode copy sent. Every such
+change invalidates the stages, so each dispatch follows exactly the rule of the
+specification for the state in which it is made. A dispatch therefore comes at
+the earliest seven cycles after the last change, and jobs leave at most one
+every seven cycles. Retiring a memory whose weight exceeds the RUN budget also
+takes one pass, and writes ``OVER_BUDGET`` in the result table. Retirements
+go before dispatches, from the lowest group and collar up, so at the start of a
+RUN the ``RESULT`` entries of over-budget memories change in that order.
+
+A group is free when it has no job, no held weight and no microcode copy still
+to send. The link's readiness is not part of the pass, because it changes with
+every message and would keep invalidating it. If the chosen group's link is
+not ready, the proposal waits for it.
+
+The weight of a dispatched job is reserved until its result is taken. A refused
+job puts its memory at the end of its group's refusal queue, which is served
+only after every fresh memory of the group. The third refusal makes the memory
+not tested. The first job of a RUN in each group carries ``clear_log``.
+
+Stops and held weight
+---------------------
+
+ABORT raises every stop line for one cycle, starting in the cycle after the
+pulse. A job or DIAG request that is still waiting for the link is withdrawn,
+and a withdrawn job counts as never started. Every group with a job holds its
+weight from that cycle. The dispatcher then sweeps the groups, one per cycle.
+Open jobs become ``ABORTED``, and waiting memories become ``ABORTED`` and count
+as not tested.
+The RUN then completes with ``ABORTED``, followed by the completion of each
+ABORT and then of each killed queue word.
+
+A group whose ``unreachable`` line rises during a RUN is dropped for the rest
+of the RUN. Its open job and its waiting memories are not tested, and the
+weight of its open job is held. The link stops such a group itself and keeps it
+stopped. A message to it that the link has not taken yet is withdrawn, so that
+it cannot block the messages to other groups, and a DIAG of the group completes
+with ``NOT_TESTED``. At the start of each later RUN and DIAG the scheduler stops every
+unreachable group once more, which tells the link to try it again.
+
+A held weight is released when the group's ``idle`` line is high at least 16
+cycles after the stop, or 1024 cycles (``STOP_BOUND``) after it. The 16 cycles
+cover the time that the link takes to see the stop and lower ``idle``.
+
+Microcode copies
+----------------
+
+Every microcode write, by APB or CONFIG, marks the entry for every group. The
+ring side sends the marked entries of a ready group, lowest first, with the
+value the shadow holds when the message is loaded. A group gets no job while it
+has a marked entry, so its jobs always find the user algorithm of the RUN.
+Microcode writes by APB are refused while a command runs, so no entry is
+marked during a RUN.
+
+Timing
+------
+
+The scheduler was synthesized alone for the large build at the slow corner,
+from the file list of the build:
+
+.. code-block:: sh
+
+   make synth-unit UNIT=nmb_sched
+   make synth-unit UNIT=nmb_sched SYNTH_FREE_PERIOD=1
+
+=================== ============
+Figure              Large build
+=================== ============
+Cells               35,168
+Registers           7,497
+Area (um2)          4,899
+Shortest period     892 ps
+=================== ============
+
+The first three figures are those of the run at the 1,876 ps clock, which
+meets it. The shortest period comes from the second run, by the layout
+estimate. Its latest path runs from the incoming message register through the
+refusal bookkeeping to a remaining work counter.
+
+Tests
+-----
+
+The unit testbench (``dv/unit/sched``) connects ``nmb_sched`` to stand-ins of
+the host, the link and the groups, and checks it against a model written from
+the specification. Run it with ``make test-sched`` (small build, seeds 1 to 3)
+and ``make test-sched_large`` (large build, seeds 4 and 5). ``+test=NAME``
+runs one scenario, and ``+verbose`` prints every record and link message.
+
+=============== ==============================================================
+Scenario        Checks
+=============== ==============================================================
+``registers``   Reset values, read-back, refused accesses, fault clear, CONFIG
+                against APB in one cycle
+``validation``  Directed and random command words against the model's reading
+                of the validation rules, with every valid RUN, DIAG and CONFIG
+                carried out
+``order``       With results given one at a time, every dispatch is the
+                model's pick (most work, largest fitting memory), clear_log,
+                job fields, a weight change during a RUN
+``refusal``     Refused memories taken after the rest of their group, at most
+                twice
+``budget``      Random weights, budgets, answers and link readiness, the drawn
+                weight against the budget at every dispatch
+``retire``      Over-budget memories retired lowest group and collar first
+``ucode``       Shadow and written flags, copies to every group ahead of jobs,
+                user algorithm checks, writes refused while busy
+``diag``        Entries in index order, a full log, backpressure, a group lost
+                while waiting and while writing, the log's count and flag
+``status``      Status word contents, STATUS behind a stalled DIAG
+``abort``       Running command, ABORT and killed words in order, a job
+                withdrawn, held weight in the next RUN, two ABORTs, ABORT in
+                DIAG
+``unreachable`` Weight held until idle or for ``STOP_BOUND``, memories not
+                tested, the group tried again at the next RUN
+=============== ==============================================================
+
+The checker ``dv/sva/nmb_sched_chk.sv`` is bound to every ``nmb_sched``. It
+checks that records and messages are held until taken, that every dispatch
+fits the budget, goes to a free group, takes a pending memory and follows its
+group's microcode copies, that no memory is retried more than twice, that a
+held weight is released within the bound, and that the STATUS and ABORT
+counters never reach their limit.
