@@ -142,7 +142,8 @@ address and bit, misses printed by class           top_campaign_32,
                                                    top_campaign_63,
                                                    top_campaign_94
 Key-on schedule on the large build, 85% of budget  top_keyon
-24 in use and never exceeded
+24 in use and never exceeded, in light mode (test
+mode and drawn power only)
 ================================================== ============================
 
 The campaign runs on its own build configuration in ``dv/top/campaign``. It

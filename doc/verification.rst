@@ -296,6 +296,8 @@ Plusarg                      Meaning
 ``+first_run=<n>``           Campaign: first RUN number
 ``+runs=<n>``                Campaign: number of RUNs
 ``+campaign_seed=<n>``       Campaign: seed of the fault generator, 1 by default
+``+light``                   Key-on: follow test mode and the drawn power only,
+                             without checking each memory operation
 ============================ ==================================================
 
 The testbench starts the design from random register values where the simulator

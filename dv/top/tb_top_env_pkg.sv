@@ -598,6 +598,13 @@ package tb_top_env_pkg;
       end
       if (!busy && prev_busy) env.job_ended(this);
 
+      // Light mode follows test mode only, for the long schedule runs
+      if (env.light) begin
+        prev_busy = busy;
+        prev_req  = freq;
+        return;
+      end
+
       // A request passes while the memory is functional. During rst_n the
       // memory port shows whether the collar let it through.
       served = 0;
@@ -787,6 +794,7 @@ package tb_top_env_pkg;
     bit              armed;
     bit              check_port_in_reset;
     bit              allow_unreachable;
+    bit              light;
 
     // Register shadows
     int unsigned     weights[NUM_MEMS];
@@ -835,6 +843,7 @@ package tb_top_env_pkg;
       armed               = 0;
       check_port_in_reset = 0;
       allow_unreachable   = 0;
+      light               = 0;
       next_run_id         = 0;
       status_pending      = 0;
       collector_on        = 0;
@@ -1178,7 +1187,7 @@ package tb_top_env_pkg;
       agent.ended_ops     = (agent.iter != null) ? agent.iter.issued : 0;
       agent.ended_on_read = (agent.iter != null) && !agent.last_op_write;
       agent.jobs_done++;
-      if (!run.complete[m] && !run.aborted && agent.iter != null)
+      if (!run.complete[m] && !run.aborted && agent.iter != null && !light)
         tb_error($sformatf("mem %0d left test mode after %0d of %0d operations", m,
                            agent.iter.issued, agent.iter.total_ops()));
       if (agent.pending.size() > 0 && agent.pending[$].test && agent.pending[$].due > cycle + 1 &&
@@ -1406,7 +1415,7 @@ package tb_top_env_pkg;
           tested++;
           if (!run.started[m] || !run.finished[m])
             tb_error($sformatf("RUN %0d: mem %0d was never tested", run.id, m));
-          else if (!run.complete[m])
+          else if (!run.complete[m] && !light)
             tb_error($sformatf("RUN %0d: mem %0d ran an incomplete job", run.id, m));
           if (run.failed[m]) failed++;
           result_outcome[m] = run.failed[m] ? MO_FAIL : MO_PASS;

@@ -84,6 +84,10 @@ task automatic test_keyon();
   longint unsigned stop;
   int unsigned permille;
   env.collector_on = 0;
+  if ($test$plusargs("light")) begin
+    tb_note("keyon: light mode, memory operations are not checked");
+    env.light = 1;
+  end
   env.apb.write_ok(REG_IRQ_ENABLE, 32'h2);
   tb_note("keyon: RUN groups=0xFF alg=0 bg=ALL budget=24");
   env.measure_sum    = 0;
