@@ -86,7 +86,8 @@ Port           Dir   Description
 ``fuse_rdata`` in    Sensed word, valid at the end of the sense time
 ============== ===== ================================================
 
-The fuse controller is not yet built. The fuse outputs are held low.
+The fuse array's timing and contents are given under Redundancy analysis and
+repair.
 
 Per memory
 ~~~~~~~~~~
@@ -206,8 +207,7 @@ arbitrary state.
 
 After ``rst_n`` with ``por_n`` high, the repair already in the collars is
 kept. After ``por_n``, the repair is loaded from the fuses (``FUSE LOAD``)
-before any queued command runs. Neither is built yet. ``repair_ready`` is
-asserted in the first cycle after reset, and ``repair_error`` is low.
+before any queued command runs. Both are described under FUSE LOAD.
 
 
 Commands
@@ -438,6 +438,241 @@ entry gives one DIAG_ENTRY record followed by ``MAP_CHUNKS`` DIAG_MAP records
 follows.
 
 
+Redundancy analysis and repair
+------------------------------
+
+Spares and the repair image
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A memory has ``SPARE_ROWS`` spare rows and ``SPARE_COLS`` spare columns. A
+spare row replaces one row line ``{bank, row}``. A spare column replaces one
+data bit in every word of the memory. A fail point is a pair (row line, data
+bit): a failing read at ``{bank, row, column}`` with fail map bit ``b`` set
+gives the point (``{bank, row}``, ``b``), so reads of one row line at different
+columns that fail in one bit give one point. A point is covered by a spare row
+on its row line or by a spare column on its bit.
+
+The repair unit keeps a repair image with one entry per memory. For every spare
+the entry holds its line and six flags:
+
+=================== ==========================================================
+Flag                Meaning
+=================== ==========================================================
+``used``            The spare is allocated to its line
+``defective``       The spare was found defective and is never enabled again
+``chain_used``      The collar's repair register enables the spare
+``chain_defective`` The collar's repair register marks the spare defective
+``repair_burned``   A committed fuse segment holds the spare's repair
+``retire_burned``   A committed fuse segment retires the spare
+=================== ==========================================================
+
+The entry also holds the memory's verdict, whether the memory was tested since
+its last confirmed repair, whether ANALYZE has reported it, and the settings of
+every RUN that found a fail in it since its last confirmed repair: the set of
+algorithms, the union of their background masks, and the ``start`` and pause
+length of the last such RUN. The ``used`` and ``defective`` flags are the
+allocation. A RUN starts each memory's analysis from it, so a fault that a
+later, weaker RUN misses is still repaired.
+
+Analysis during RUN
+~~~~~~~~~~~~~~~~~~~
+
+Every job of a RUN analyses the fails of its memory as they occur. At the
+start of the job the analysis reads the collar's repair register, and takes the
+memory's allocation from the image. Each spare then starts in one of four
+states:
+
+=============== ==============================================================
+State           Condition at job start
+=============== ==============================================================
+Defective       Marked defective in the collar or in the image
+Loaded          Enabled in the collar, so its line is replaced in the memory
+Kept            Allocated in the image but not yet enabled in the collar
+Free            None of the above
+=============== ==============================================================
+
+A fail point on the line of a kept spare, or of a spare allocated during the
+job, is covered and takes no further part. A fail point on the line of a loaded
+spare is an ordinary point, because the spare's own cells fail there. It can be
+covered by a crossing spare, or by a free spare on the same line, and in that
+case the loaded spare is marked defective in the new allocation. A loaded spare
+is marked defective only when no solution covers its fails otherwise.
+
+The job's verdict is one of:
+
+=========== =================== ==============================================
+Code        Verdict             Meaning
+=========== =================== ==============================================
+0           clean               No read of the job failed
+1           repairable          The kept spares and the free spares cover
+                                every fail point of the job
+2           spares exhausted    They do not, but the memory's whole spare set,
+                                with every spare free, would
+3           unrepairable        No allocation of the whole spare set covers
+                                the fail points
+=========== =================== ==============================================
+
+A row line with more distinct uncovered fail points than free spare columns
+must take a spare row, and a bit with more distinct uncovered failing row lines
+than free spare rows must take a spare column. The remaining points, at most
+``2 x SPARE_ROWS x SPARE_COLS``, are solved over the free spares when the job
+ends. More remaining points than that give unrepairable. With a verdict of
+repairable the new allocation is the old one plus the spares chosen for the
+job, with every loaded spare that had to be replaced marked defective. With any
+other verdict the allocation is unchanged.
+
+When a RUN's job on a memory passes or fails, the image entry of the memory
+takes the new allocation, and its verdict becomes the worse of its old verdict
+and the job's, in the order clean, repairable, spares exhausted, unrepairable.
+A failing job adds its settings to the entry. A job that is aborted, refused or
+not tested leaves the entry as it was. The job of a memory that is not tested
+by a RUN has no verdict.
+
+ANALYZE
+~~~~~~~
+
+ANALYZE groups=mask reports the analysis of every memory of the selected
+groups, in memory order. For each memory it writes one VERDICT record, followed
+by one SPARE record for each spare that is used or defective, and marks the
+memory as analysed. Its completion payload counts the memories by verdict.
+ANALYZE does not test anything, and a memory that no RUN has tested since its
+last confirmed repair is reported clean with the tested flag clear.
+
+REPAIR SOFT
+~~~~~~~~~~~
+
+REPAIR SOFT applies the allocation of every analysed memory whose verdict is
+repairable and confirms it by a re-test:
+
+1. The repair unit shifts the image into the repair chain. Every collar of an
+   analysed memory with verdict repairable takes the memory's allocation, and
+   every other collar takes its own repair register back unchanged. The bits
+   that the chain returns are compared with the ``chain_used`` and
+   ``chain_defective`` flags and lines of the image. A mismatch ends the
+   command with ``CHAIN_ERROR``.
+2. Every memory whose repair changed in the shift is tested again, once for
+   each algorithm in its failing settings, with the union of the failing
+   backgrounds, the memory's last failing ``start`` and pause length, and the
+   budget of the ``BUDGET`` register.
+3. A memory whose re-tests all pass is repaired. Its verdict becomes clean and
+   its failing settings and analysed flag are cleared. A memory whose re-test
+   fails takes the new verdict and allocation of that job (they are not merged
+   with the old verdict). If the new verdict is repairable, steps 1 to 3 are
+   repeated for it, for at most ``REPAIR_ROUNDS`` (3) rounds in all.
+
+A memory is never reported repaired unless it passed every re-test of the
+last round. After the command, one VERDICT record is written for every memory
+that took part, with the repaired flag, ahead of the completion record.
+Memories with verdict unrepairable or spares exhausted take no part and keep
+their verdicts.
+
+Fuse array and segments
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The fuse array has 256 words of 16 bits. An unprogrammed bit reads 0, and
+programming sets it to 1 for good. To program bit ``b`` of word ``a``, the
+controller drives ``fuse_addr = a`` and ``fuse_bit = b``, raises ``fuse_prog``
+for exactly ``FUSE_PROG`` cycles with both held stable, then lowers it for at
+least one cycle. To read word ``a``, it drives ``fuse_addr = a``, raises
+``fuse_sense`` for ``FUSE_SENSE`` cycles with the address held stable, and
+samples ``fuse_rdata`` in the last cycle of the pulse. ``fuse_prog`` and
+``fuse_sense`` are never high together. Every programmed bit is sensed again
+to verify it.
+
+The array holds a list of segments from word 0. A segment of R records starting
+at word A takes ``2R + 3`` words:
+
+=============== ==============================================================
+Word            Contents
+=============== ==============================================================
+A               Header: bit 15 set, bits 6:0 the record count R
+A+1 to A+2R     Records, two words each, the upper half first
+A+2R+1          CRC-16 (polynomial 0x1021, initial value 0xFFFF, bits in from
+                the most significant) over the header and record words
+A+2R+2          Commit mark in bits 2:0
+=============== ==============================================================
+
+======= ========= ============================================================
+Bits    Field     Record
+======= ========= ============================================================
+31:30   kind      1 repair (the spare replaces ``line``), 2 retire (the spare
+                  is defective)
+29      column    0 spare row, 1 spare column
+28      spare     Spare index
+27:21   mem       Memory number
+13:0    line      Row line ``{bank, row}`` of a spare row, or the data bit of a
+                  spare column
+======= ========= ============================================================
+
+Bits 20:14 are zero. The list ends at the first header position that reads
+all zero. A header position that reads nonzero without bit 15 is a header whose
+programming was cut short, and the next header position is the word after it.
+A commit mark of ``000`` means the segment is not committed. Any other value
+means it is, and its CRC is checked.
+
+FUSE PROGRAM
+~~~~~~~~~~~~
+
+FUSE PROGRAM appends one segment after the last segment of the array,
+committed or not. It holds, in memory order and spare rows before spare
+columns, a repair record for every spare with ``chain_used`` set and
+``repair_burned`` clear, and a retire record for every spare with
+``defective`` set and ``retire_burned`` clear. When there is nothing to burn,
+nothing is programmed and the command completes with ``OK``. When the segment
+does not fit in the array, nothing is programmed and the command completes
+with ``FUSE_ERROR``.
+
+The header is programmed first, its record count bits before bit 15, then the
+records, then the CRC. Only programmed bits (ones) are pulsed, each verified by
+a sense, and a bit that reads 0 is pulsed again up to ``FUSE_RETRY`` times in
+all. The whole segment is then read back and its CRC checked, and only then
+are the three commit bits programmed. A bit that never verifies, or a CRC that
+does not read back, ends the command with ``FUSE_ERROR`` and leaves the segment
+uncommitted. ABORT lets the current pulse end, completes the header word if it
+was started, and leaves the segment uncommitted. On success the burned flags of
+the segment's spares are set in the image. The completion payload gives the
+records burned and the first free word.
+
+FUSE LOAD
+~~~~~~~~~
+
+FUSE LOAD clears the repair image, walks the segment list and applies the
+records of every committed segment in list order. A repair record sets
+``used`` and ``repair_burned`` and the line of its spare. A retire record sets
+``defective`` and ``retire_burned``. Every word is sensed twice, and a word
+whose two reads differ is read in pairs again, at most ``FUSE_READ_TRIES`` (4)
+pairs, and then counts as a CRC failure. A CRC failure, or a header that points
+past the array, clears the image and starts the load again, up to
+the number of loads in ``FUSE_RETRY`` bits 7:4 (3 by default). After the last failed load the image stays clear
+and the load fails. The image is then shifted into the chain, with every used
+spare that is not defective enabled and every defective spare marked, and the
+verdicts, analysed flags and failing settings are cleared. The completion
+payload gives the committed segments applied, the uncommitted segments
+skipped, the loads made and the first free word. A failed load completes with
+``FUSE_ERROR``.
+
+The same load runs by itself at the end of ``por_n``. Commands queued
+meanwhile wait. ``repair_ready`` rises when the load and its shift are done,
+with ``repair_error`` high if the load failed. A FUSE LOAD command lowers
+``repair_ready`` while it runs and sets ``repair_error`` from its own result.
+The ``FUSE_STATUS`` register shows the outcome of the last load and program.
+
+After ``rst_n`` alone, the repair unit reads the collars' repair registers
+back through the chain, without changing them, and rebuilds the allocation and
+chain flags of the image from them, keeping the burned flags. It runs no FUSE
+LOAD. Verdicts, analysed flags and failing settings are cleared. ``repair_ready``
+rises when this is done.
+
+Repair chain
+~~~~~~~~~~~~
+
+The chain runs from the repair unit through the collars of memories 0 to
+``NUM_MEMS - 1`` and back. Each collar's segment has ``REPAIR_W`` bits, laid
+out as ``repair_t``, and shifts towards bit 0. Each spare of a collar is
+enabled at the repair port only while its ``used`` bit is set and its
+``defective`` bit is clear.
+
+
 Result records
 --------------
 
@@ -451,8 +686,9 @@ Kind Record        Contents
 0x1  COMPLETION    One per command
 0x2  DIAG_ENTRY    A log entry
 0x3  DIAG_MAP      48 bits of a log entry's fail map
-0x4  VERDICT       Redundancy verdict of one memory (ANALYZE, not yet built)
-0x5  EVENT         In-field fail event (not yet built)
+0x4  VERDICT       Redundancy verdict of one memory (ANALYZE, REPAIR SOFT)
+0x5  EVENT         In-field fail event
+0x6  SPARE         One spare of a memory (ANALYZE)
 ==== ============= ===========================================================
 
 Completion record
@@ -480,6 +716,7 @@ Code Name             Meaning
 0x6  ABORTED          Stopped by ABORT, or removed from the queue by ABORT
 0x7  NOT_AVAILABLE    The command's unit is not built
 0x8  FUSE_ERROR       The fuse program or load failed
+0x9  CHAIN_ERROR      The repair chain read back other bits than the image
 ==== ================ ========================================================
 
 A RUN gives the first code that applies in the order ``ABORTED``,
@@ -511,6 +748,35 @@ Bits    Field
 
 STATUS payload: the status word in bits 51:20.
 
+ANALYZE payload (code ``OK``, or ``FAIL`` when a memory is unrepairable or
+has its spares exhausted):
+
+======= =============================================
+Bits    Field
+======= =============================================
+51:44   Memories clean
+43:36   Memories repairable
+35:28   Memories with spares exhausted
+27:20   Memories unrepairable
+======= =============================================
+
+REPAIR SOFT payload. The code is the first that applies in the order
+``ABORTED``, ``CHAIN_ERROR``, ``NOT_TESTED``, ``FAIL`` (a memory was not
+repaired), ``OK``:
+
+======= =============================================
+Bits    Field
+======= =============================================
+51:44   Memories repaired
+43:36   Memories not repaired
+35:28   Memories whose re-test was not run
+======= =============================================
+
+FUSE PROGRAM payload: records burned in bits 51:44, first free word in bits
+43:35. FUSE LOAD payload: committed segments applied in bits 51:44,
+uncommitted segments skipped in bits 43:36, loads made in bits 35:34, first
+free word in bits 33:25.
+
 CONFIG, ABORT and the commands not yet built have no payload.
 
 DIAG records
@@ -538,6 +804,46 @@ Bits    Field       DIAG_MAP
 52:51   chunk       Chunk c holds fail map bits 48c+47 to 48c
 47:0    map         Fail map bits, zero above the width
 ======= =========== ============================================
+
+VERDICT and SPARE records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======= =========== ==========================================================
+Bits    Field       VERDICT
+======= =========== ==========================================================
+63:60   kind        0x4
+59:53   mem         Memory number
+52:51   verdict     0 clean, 1 repairable, 2 spares exhausted, 3 unrepairable
+50      tested      A RUN tested the memory since its last confirmed repair
+49      analysed    ANALYZE reported the memory since then
+48      repaired    REPAIR SOFT: the memory passed every re-test
+47:44   algs        Algorithms of the failing settings, bit a for alg a
+43:35   bg          Union of the failing background masks, zero above
+                    ``NUM_BG``
+======= =========== ==========================================================
+
+======= ================= ====================================================
+Bits    Field             SPARE
+======= ================= ====================================================
+63:60   kind              0x6
+59:53   mem               Memory number
+52      column            0 spare row, 1 spare column
+51      spare             Spare index
+50      used              As the image flags
+49      defective
+48      chain_used
+47      chain_defective
+46      repair_burned
+45      retire_burned
+13:0    line              Row line ``{bank, row}`` or data bit
+======= ================= ====================================================
+
+EVENT record
+~~~~~~~~~~~~
+
+An EVENT record reports an in-field fail. Its fields are those of DIAG_ENTRY in
+bits 63:18 (kind 0x5), where count is the number of fails merged into the
+event, saturating at 255.
 
 Status word
 ~~~~~~~~~~~
@@ -587,8 +893,13 @@ Address Name           Type  Reset        Description
 0x02C   WATCHDOG       RW    65535        23:0 engine progress limit in cycles
 0x030   FUSE_PROG      RW    2665         15:0 program pulse in cycles
 0x034   FUSE_SENSE     RW    54           15:0 sense time in cycles
-0x038   FUSE_RETRY     RW    3            3:0 program retries per bit
+0x038   FUSE_RETRY     RW    0x33         3:0 program pulses per bit, 7:4
+                                          loads after a CRC failure
 0x03C   FAULT          W1C   0            0 fault latched, 7:4 fault code
+0x040   FUSE_STATUS    RO    0            7:0 segments applied, 15:8
+                                          segments skipped, 17:16 loads, 18
+                                          load failed, 19 last program failed,
+                                          28:20 first free word
 0x100   WEIGHT[w]      RW    table        Memory 8w+j in bits 4j+3:4j
 0x200   RESULT[m]      RO    0            3:0 outcome, 4 overflow,
                                           31:16 fail count
@@ -692,29 +1003,12 @@ Group unreachable                               Its memories not tested, its
 =============================================== ==============================
 
 
-Rules for units not yet built
------------------------------
+In-field events
+---------------
 
-These rules are fixed now and apply when the units are built.
-
-- Repair across resets. The collars' repair update registers are reset only by
-  ``por_n``. After ``rst_n`` alone, the repair unit rebuilds its repair image
-  by reading the chain back and does not run FUSE LOAD, so soft repairs that
-  are not yet burned survive a functional reset.
-- Redundancy state across RUNs. Each memory keeps its analysis state and the
-  settings (algorithm, backgrounds, pause) of every RUN that found a fail until
-  it is repaired. A later RUN starts its analysis from that state, and REPAIR
-  SOFT repeats every setting that found a fail.
-- Fails on a replaced line. A fail on a line that a spare loaded at job start
-  replaces is an ordinary fail point that a crossing spare can cover. The
-  loaded spare is marked defective only if the solution must replace that line
-  again.
-- Commit mark. A fuse segment's commit mark is three bits. Only all three clear
-  means uncommitted. Any other value makes FUSE LOAD check the segment's CRC,
-  with the usual reloads and error.
-- In-field events. The centre always acknowledges an event frame. It keeps one
-  pending event per memory, merges repeats into it, and writes the EVENT record
-  when the result FIFO has room.
+The centre always acknowledges an in-field event frame. It keeps one pending
+event per memory, merges repeats into it, and writes the EVENT record when the
+result FIFO has room.
 
 
 Host implementation notes
@@ -796,3 +1090,76 @@ next TCK cycle, which may still give it back. ``rst_n`` clears the held record
 with the FIFO. The TAP learns of ``rst_n`` through its synchronizer, so a
 Capture-DR up to three TCK cycles after ``rst_n`` falls can still return the
 record held before it.
+
+Scheduler implementation notes
+------------------------------
+
+These are the scheduler's choices where the rules above leave room.
+
+RUN
+~~~
+
+- A memory is over budget when its weight, as it stands when the memory would
+  be picked, exceeds the RUN's budget. A dispatch decided in the cycle of a
+  weight write uses the old weight.
+- A refused memory is taken only after every memory of its group that was
+  never refused, and refused memories are taken in the order of their
+  refusals. The first of them is offered only when it fits the free budget.
+- A group is free when it has no job, no held weight and no microcode copy
+  still to send. When the chosen group's link is not ready, the scheduler waits
+  for it.
+- A job that its group reports as aborted gives the outcome aborted and makes
+  the RUN complete with ``ABORTED``. A failed comparator check, or a job that
+  the group rejects, gives not tested.
+- Memories tested counts the jobs that passed or failed. A job stopped by
+  ABORT counts in no field of the payload, and its outcome is aborted.
+  Memories still waiting at ABORT, including a job that had not yet left for
+  its group, count as not tested, with the outcome aborted.
+- INFIELD is checked only for bits outside its fields and for ``start`` and
+  the user algorithm. Its group mask, period and window are not checked while
+  the in-field unit is not built.
+
+Unreachable groups and stops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The scheduler acts when ``unreachable`` of a group rises. During a RUN it
+  drops the group for the rest of the RUN, reports its open job and its
+  waiting memories as not tested, and holds the weight of the open job. During
+  a DIAG of the group, DIAG completes with ``NOT_TESTED`` and the entries
+  streamed so far.
+- At the start of every RUN and DIAG, the scheduler stops every group that is
+  still unreachable, so that the link tries it again.
+- ABORT raises every stop line for one cycle.
+- A held weight is released when the group's ``idle`` is high 16 or more
+  cycles after the stop, and at the latest ``STOP_BOUND`` cycles after it.
+
+ABORT, STATUS and records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A STATUS record goes ahead of every record not yet written, the completions
+  of an earlier ABORT and of its killed words included. Only a record that is
+  already waiting for room in the FIFO goes first. The status word is taken
+  when the record is written, so ``res_level`` does not count it.
+- ABORT in a DIAG drops the records not yet written. The entry count of the
+  completion counts the DIAG_ENTRY records written, and the last of them may
+  lack some of its DIAG_MAP records.
+- A command that is complete, with its record waiting for room, keeps its own
+  code when ABORT comes.
+- Up to 254 STATUS and 254 ABORT pulses can wait for room in the FIFO.
+- ``busy`` and ``opcode`` show a command from its pop until its completion
+  record is written, and ABORT while its own completion waits.
+
+DIAG payload
+~~~~~~~~~~~~
+
+The overflow flag and the fail count are those of the memory's last job that
+passed or failed, as long as its group's log has not been cleared since, and
+zero otherwise. These equal the log's own values, except after a job that
+ABORT stopped, whose fails the log may still hold.
+
+Microcode copies
+~~~~~~~~~~~~~~~~
+
+Every microcode write is copied to every group, lowest entry first, with the
+value that the entry holds when the copy leaves. A group gets no job until it
+holds every copy.

@@ -46,6 +46,25 @@ interface nmb_fail_if;
 
   modport engine(output valid, fail, clear);
   modport log(input valid, fail, clear);
+  modport analysis(input valid, fail);
+endinterface
+
+// Engine to redundancy analysis, one analysis per job
+interface nmb_bira_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic                start;
+  logic [COLLAR_W-1:0] collar;
+  repair_t             loaded;
+  repair_t             kept;
+  logic                finish;
+  logic                done;
+  verdict_e            verdict;
+  repair_t             alloc;
+
+  modport engine(output start, collar, loaded, kept, finish, input done, verdict, alloc);
+  modport bira(input start, collar, loaded, kept, finish, output done, verdict, alloc);
 endinterface
 
 // Fail log read-out
@@ -184,5 +203,43 @@ interface nmb_reg_if;
 
   modport host(output wr_valid, wr_addr, wr_data, rd_valid, rd_addr, input wr_error, rd_data, rd_error);
   modport sched(input wr_valid, wr_addr, wr_data, rd_valid, rd_addr, output wr_error, rd_data, rd_error);
+endinterface
+// Scheduler to the repair unit: image port and operations
+interface nmb_repair_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic             rd_valid;
+  logic [MEM_W-1:0] rd_mem;
+  logic             rd_ready;
+  logic             rd_data_valid;
+  image_t           rd_data;
+
+  logic             wr_valid;
+  logic [MEM_W-1:0] wr_mem;
+  image_t           wr_data;
+  logic             wr_ready;
+
+  logic             op_valid;
+  repair_op_e       op;
+  logic             op_ready;
+  logic             abort;
+  logic             done;
+  rcode_e           done_code;
+  logic [31:0]      done_info;
+
+  logic             ready;
+  logic             error;
+
+  modport sched(
+      output rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort,
+      input rd_ready, rd_data_valid, rd_data, wr_ready, op_ready, done, done_code, done_info, ready,
+      error
+  );
+  modport repair(
+      input rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort,
+      output rd_ready, rd_data_valid, rd_data, wr_ready, op_ready, done, done_code, done_info, ready,
+      error
+  );
 endinterface
 // verilator lint_on DECLFILENAME

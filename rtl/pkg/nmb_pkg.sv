@@ -156,6 +156,17 @@ package nmb_pkg;
 
   localparam int unsigned REPAIR_W = $bits(repair_t);
 
+  // Redundancy verdict, ordered from best to worst
+  typedef enum logic [1:0] {
+    VD_CLEAN        = 2'd0,
+    VD_REPAIRABLE   = 2'd1,
+    VD_EXHAUSTED    = 2'd2,
+    VD_UNREPAIRABLE = 2'd3
+  } verdict_e;
+
+  // Fail points that one analysis can hold
+  localparam int unsigned CAM_DEPTH = 2 * SPARE_ROWS * SPARE_COLS;
+
   // ---------------------------------------------------------------------------
   // Fail stream and log
   // ---------------------------------------------------------------------------
@@ -181,6 +192,7 @@ package nmb_pkg;
   // Jobs between the centre and a group
   // ---------------------------------------------------------------------------
 
+  // kept: the memory's allocation from the repair image, the analysis starts from it
   typedef struct packed {
     logic [COLLAR_W-1:0] collar;
     alg_e                alg;
@@ -188,6 +200,7 @@ package nmb_pkg;
     logic [NUM_BG-1:0]   bg_mask;
     logic [PAUSE_W-1:0]  pause;
     logic                clear_log;
+    repair_t             kept;
   } job_t;
 
   typedef enum logic [2:0] {
@@ -199,11 +212,13 @@ package nmb_pkg;
     JR_INVALID     = 3'd5
   } jres_code_e;
 
+  // repair: the allocation after the job's analysis, valid with JR_PASS and JR_FAIL
   typedef struct packed {
     logic [COLLAR_W-1:0]    collar;
     jres_code_e             code;
     logic [JOB_FAILS_W-1:0] fails;
     logic                   overflow;
+    verdict_e               verdict;
     repair_t                repair;
   } jres_t;
 
@@ -212,10 +227,13 @@ package nmb_pkg;
     logic [LOG_AW-1:0]   from;
   } diag_req_t;
 
+  // overflow, fails: the log's own flag and count of the requested memory
   typedef struct packed {
-    logic              found;
-    logic [LOG_AW-1:0] index;
-    log_entry_t        entry;
+    logic                   found;
+    logic [LOG_AW-1:0]      index;
+    log_entry_t             entry;
+    logic                   overflow;
+    logic [JOB_FAILS_W-1:0] fails;
   } diag_rsp_t;
 
   typedef struct packed {
@@ -285,7 +303,8 @@ package nmb_pkg;
     RC_NOT_TESTED    = 4'h5,
     RC_ABORTED       = 4'h6,
     RC_NOT_AVAILABLE = 4'h7,
-    RC_FUSE_ERROR    = 4'h8
+    RC_FUSE_ERROR    = 4'h8,
+    RC_CHAIN_ERROR   = 4'h9
   } rcode_e;
 
   // Result record kinds in bits 63:60
@@ -295,7 +314,8 @@ package nmb_pkg;
     REC_DIAG_ENTRY = 4'h2,
     REC_DIAG_MAP   = 4'h3,
     REC_VERDICT    = 4'h4,
-    REC_EVENT      = 4'h5
+    REC_EVENT      = 4'h5,
+    REC_SPARE      = 4'h6
   } rec_kind_e;
 
   localparam int unsigned MAP_CHUNK_W = 48;
@@ -323,6 +343,7 @@ package nmb_pkg;
   localparam logic [PADDR_W-1:0] REG_FUSE_SENSE  = 12'h034;
   localparam logic [PADDR_W-1:0] REG_FUSE_RETRY  = 12'h038;
   localparam logic [PADDR_W-1:0] REG_FAULT       = 12'h03C;
+  localparam logic [PADDR_W-1:0] REG_FUSE_STATUS = 12'h040;
   localparam logic [PADDR_W-1:0] REG_WEIGHT_BASE = 12'h100;
   localparam logic [PADDR_W-1:0] REG_RESULT_BASE = 12'h200;
   localparam logic [PADDR_W-1:0] REG_UCODE_BASE  = 12'h400;
@@ -354,6 +375,9 @@ package nmb_pkg;
     MO_OVER_BUDGET = 4'h4,
     MO_ABORTED     = 4'h5
   } outcome_e;
+
+  // REPAIR SOFT rounds: the first shift and re-test, then at most two more
+  localparam int unsigned REPAIR_ROUNDS = 3;
 
   // Refused jobs are dispatched again at most this often
   localparam int unsigned BUSY_RETRIES = 2;
@@ -402,5 +426,84 @@ package nmb_pkg;
 
   localparam int unsigned FUSE_AW = 8;
   localparam int unsigned FUSE_DW = 16;
+  localparam int unsigned FUSE_WORDS = 1 << FUSE_AW;
+
+  // Segment layout: header, two words per record, CRC, commit mark
+  localparam logic [FUSE_DW-1:0] FUSE_HEADER_MARK = 16'h8000;
+  localparam int unsigned FUSE_RECORDS_W = 7;
+  localparam logic [15:0] FUSE_CRC_POLY = 16'h1021;
+  localparam logic [15:0] FUSE_CRC_INIT = 16'hFFFF;
+  localparam int unsigned DEFAULT_FUSE_LOADS = 3;
+  localparam int unsigned FUSE_READ_TRIES = 4;
+
+  typedef enum logic [1:0] {
+    FR_REPAIR = 2'b01,
+    FR_RETIRE = 2'b10
+  } fuse_rec_e;
+
+  // One record, high word first
+  typedef struct packed {
+    fuse_rec_e  kind;
+    logic       column;
+    logic       spare;
+    logic [6:0] mem;
+    logic [6:0] reserved;
+    logic [13:0] line;
+  } fuse_record_t;
+
+  // Default timing for 533 MHz: 5 us pulse, 100 ns sense
+  localparam int unsigned DEFAULT_FUSE_PROG  = 2665;
+  localparam int unsigned DEFAULT_FUSE_SENSE = 54;
+  localparam int unsigned DEFAULT_FUSE_RETRY = 3;
+
+  // ---------------------------------------------------------------------------
+  // Repair image, one entry per memory
+  // ---------------------------------------------------------------------------
+
+  // used, defective: the allocation. chain_*: as held by the collar's update register
+  typedef struct packed {
+    logic used;
+    logic defective;
+    logic chain_used;
+    logic chain_defective;
+    logic repair_burned;
+    logic retire_burned;
+  } spare_state_t;
+
+  typedef struct packed {
+    spare_state_t       state;
+    logic [RADDR_W-1:0] row;
+  } image_row_t;
+
+  typedef struct packed {
+    spare_state_t     state;
+    logic [BIT_W-1:0] bit_index;
+  } image_col_t;
+
+  // Settings of every RUN that found a fail since the last confirmed repair
+  typedef struct packed {
+    logic [3:0]          algs;
+    logic [NUM_BG-1:0]   bg_mask;
+    logic [UCODE_AW-1:0] start;
+    logic [PAUSE_W-1:0]  pause;
+  } settings_t;
+
+  typedef struct packed {
+    image_row_t [SPARE_ROWS-1:0] rows;
+    image_col_t [SPARE_COLS-1:0] cols;
+    logic                        tested;
+    verdict_e                    verdict;
+    logic                        analysed;
+    settings_t                   failing;
+  } image_t;
+
+  localparam int unsigned IMAGE_W = $bits(image_t);
+
+  // Operations of the repair unit
+  typedef enum logic [1:0] {
+    RO_SHIFT        = 2'd0,
+    RO_FUSE_PROGRAM = 2'd1,
+    RO_FUSE_LOAD    = 2'd2
+  } repair_op_e;
 
 endpackage
