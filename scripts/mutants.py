@@ -222,6 +222,42 @@ def run(args):
     return 1 if failing else 0
 
 
+def relocate(args):
+    # Follow lines that moved since the draw; a row whose text is gone leaves the table
+    with open(args.table) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    kept = []
+    for row in rows:
+        path = os.path.join(args.root, row["file"])
+        lines = []
+        if os.path.exists(path):
+            with open(path) as handle:
+                lines = [text.split("//")[0].strip() for text in handle]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            kept.append(row)
+            continue
+        matches = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+        if matches:
+            best = min(matches, key=lambda m: abs(m - number))
+            print(f"mutants: row {row['id']} moved from line {number} to {best}")
+            row["line"] = str(best)
+            kept.append(row)
+            continue
+        moved = [c for c in candidates(args.root) if c[3] == row["unit"] and c[4].strip() == row["old"]]
+        if moved:
+            row["file"], row["line"] = moved[0][0], str(moved[0][1])
+            print(f"mutants: row {row['id']} moved to {row['file']}:{row['line']}")
+            kept.append(row)
+        else:
+            print(f"mutants: row {row['id']} left the table, its line is gone: {row['old']}")
+    with open(args.table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(kept)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -237,7 +273,12 @@ def main():
     p_run.add_argument("--timeout", type=int, default=300)
     p_run.add_argument("--seed", type=int, default=1)
     p_run.add_argument("--root", default=".")
+    p_relocate = sub.add_parser("relocate")
+    p_relocate.add_argument("--table", required=True)
+    p_relocate.add_argument("--root", default=".")
     args = parser.parse_args()
+    if args.command == "relocate":
+        return relocate(args)
     return draw(args) if args.command == "draw" else run(args)
 
 
