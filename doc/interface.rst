@@ -438,6 +438,79 @@ entry gives one DIAG_ENTRY record followed by ``MAP_CHUNKS`` DIAG_MAP records
 follows.
 
 
+In-field test
+-------------
+
+Transparent test
+~~~~~~~~~~~~~~~~
+
+A transparent test leaves every word as it found it. It runs word by word: for
+each address, the first operation is a save read, which loads the word into the
+collar's save register, and the engine waits for the saved word before the
+first write. Every later operation of the algorithm is applied to the same
+word, with data equal to the saved word XOR the operation's polarity, and every
+read is compared with that value. The elements' address order and mode and the
+backgrounds do not apply. Algorithm 2 on one word is r0, w1, r1, w0, r0, w1,
+r1, w0, r0 (9 operations). A fail is logged like any other, with the element
+and background fields of the operation that failed (background 0).
+
+An algorithm can run transparently only if its first operation is a read, it
+has no pause element, and its last write has polarity 0. Algorithm 2 meets
+this. A user algorithm is checked when the command is decoded.
+
+RUN with alg 2 tests each selected memory with one transparent pass over all
+of its words, in increasing linear address order, as one job. The ``bg`` fields
+are ignored and ``bg_all`` must be set. It is scheduled, reserved and reported
+like any other RUN.
+
+INFIELD
+~~~~~~~
+
+INFIELD alg=A start=S window=W groups=mask period=P starts a background mode
+that runs until ABORT. The command writes its completion record with ``OK``
+as soon as the mode has started, and the ``infield`` status bit stays high
+until ABORT ends the mode. While it runs, RUN, ANALYZE, REPAIR SOFT, FUSE
+PROGRAM and FUSE LOAD complete with ``BUSY``. STATUS, ABORT, DIAG and CONFIG
+work as usual.
+
+Every selected group opens a window every P cycles. Group g opens its windows
+``g x (P >> log2(NUM_GROUPS))`` cycles after the first, so windows of different
+groups never overlap. A window takes the next memory of its group, round robin
+over the group's memories, through the collar's enter handshake. A refusal
+ends the window with nothing tested, and the next window takes the next
+memory. In a granted window the engine tests as many whole words as fit in W
+operations, starting where the memory's last window stopped, then the collar
+writes back any word left inverted and returns to functional mode. After the
+memory's last word the next window starts again at its word 0. A memory's
+weight is not reserved for in-field windows.
+
+INFIELD completes with ``INVALID`` when:
+
+- A is not 2 or 3, or A is 3 and the user algorithm cannot run transparently,
+- W is smaller than the operations of one word,
+- ``P >> log2(NUM_GROUPS)`` is smaller than the window bound
+  ``W + ((W >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD`` cycles, with
+  ``SAVE_WAIT_LOG2`` = 3 and ``WINDOW_OVERHEAD`` = 64,
+- the group mask selects no group or a group at or above the group count.
+
+A window never lasts longer than the window bound.
+
+Events
+~~~~~~
+
+A fail during INFIELD is logged, and the group reports an in-field event to the
+centre. The centre always acknowledges an event frame. It keeps one pending
+event per memory, merges repeats into it (the count adds up), and writes the
+EVENT record when the result FIFO has room, so a full FIFO never stalls the
+ring or makes a group unreachable. An in-field fail also raises ``fault`` with
+the memory-fail code. It is a fault of the memory, not of the subsystem, so
+INFIELD goes on and nothing is aborted.
+
+ABORT ends INFIELD. A window in progress stops, its collar writes back a word
+left inverted, then returns to functional mode. ABORT between the read and the
+write of one operation issues no write.
+
+
 Redundancy analysis and repair
 ------------------------------
 
@@ -1001,14 +1074,6 @@ Group unreachable                               Its memories not tested, its
                                                 are functional or for at most
                                                 ``STOP_BOUND`` (1024) cycles
 =============================================== ==============================
-
-
-In-field events
----------------
-
-The centre always acknowledges an in-field event frame. It keeps one pending
-event per memory, merges repeats into it, and writes the EVENT record when the
-result FIFO has room.
 
 
 Host implementation notes

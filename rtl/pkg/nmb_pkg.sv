@@ -40,6 +40,10 @@ package nmb_pkg;
   // Collar enter wait before a refusal, in cycles
   localparam int unsigned ENTER_WAIT = 16;
 
+  // In-field window bound: W + ((W >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD cycles
+  localparam int unsigned SAVE_WAIT_LOG2  = 3;
+  localparam int unsigned WINDOW_OVERHEAD = 64;
+
   // Data words and addresses
   typedef logic [MAX_WIDTH-1:0] word_t;
 
