@@ -1,0 +1,153 @@
+RAM wrappers
+============
+
+Every RAM of the design is placed behind one of two wrappers.
+``nmb_ram_1r1w`` has one read port and one write port, and ``nmb_ram_1rw`` has
+one port that reads or writes. Both read synchronously, with the word on
+``rd_data`` one cycle after the read. An array of up to 4,096 bits is built
+from flops. A larger array is tiled from the register files and single-port
+RAMs of the ASAP7 platform, because synthesis refuses a memory over 4,096 bits.
+The wrappers behave the same at their ports with either body.
+
+Ports
+-----
+
+Both wrappers take the parameters ``DEPTH`` (words), ``WIDTH`` (bits) and
+``ADDR_W``, which defaults to ``$clog2(DEPTH)``.
+
+================ ====================== ===========================================
+Port             Wrapper                Description
+================ ====================== ===========================================
+``clk``          both                   Clock, rising edge
+``wr_en``        ``nmb_ram_1r1w``       Write ``wr_data`` to ``wr_addr``
+``wr_addr``      ``nmb_ram_1r1w``       Write address
+``rd_en``        ``nmb_ram_1r1w``       Read ``rd_addr``
+``rd_addr``      ``nmb_ram_1r1w``       Read address
+``en``           ``nmb_ram_1rw``        Access ``addr``
+``we``           ``nmb_ram_1rw``        With ``en``, write ``wr_data``, else read
+``addr``         ``nmb_ram_1rw``        Address
+``wr_data``      both                   Write data
+``rd_data``      both                   Read data
+================ ====================== ===========================================
+
+Behavior
+--------
+
+======================================== =====================================
+Case at a rising edge                    ``rd_data`` after the edge
+======================================== =====================================
+Read                                     The word at the read address
+No read, or a write of ``nmb_ram_1rw``   Unchanged
+Read and write of one address            The old word. A caller that needs the
+(``nmb_ram_1r1w``)                       new one must forward it.
+Read of a word never written             Undefined
+======================================== =====================================
+
+``rd_data`` is undefined until the first read. Addresses at or above ``DEPTH``
+are not supported. The wrappers have no reset. They hold data only, and the
+read flag of the macro body is loaded again at every edge.
+
+Macro mapping
+-------------
+
+When ``DEPTH`` x ``WIDTH`` is over 4,096 bits, the wrapper tiles one kind of
+macro in depth and in width. It picks the kind whose tiles take the least
+area, counting each macro's LEF outline grown by a 2 um placement halo on every
+side, so that one large macro is preferred to several small ones of the same
+capacity. The choice is made at elaboration.
+
+========================== ======= ===== ============================
+Macro                      Words   Bits  Wrapper
+========================== ======= ===== ============================
+``fakeregfile_64x64``      64      64    ``nmb_ram_1r1w``
+``fakeregfile_128x64``     128     64    ``nmb_ram_1r1w``
+``fakeregfile_32x46``      32      46    ``nmb_ram_1r1w``
+``fakeram_512x8``          512     8     ``nmb_ram_1rw``
+``fakeram7_256x32``        256     32    ``nmb_ram_1rw``
+``fakeram7_128x64``        128     64    ``nmb_ram_1rw``
+``fakeram_256x64``         256     64    ``nmb_ram_1rw``
+``fakeram_256x128``        256     128   ``nmb_ram_1rw``
+``fakeram7_256x256``       256     256   ``nmb_ram_1rw``
+``fakeram7_64x256``        64      256   ``nmb_ram_1rw``
+``fakeram7_2048x39``       2048    39    ``nmb_ram_1rw``
+========================== ======= ===== ============================
+
+The single-port list holds the platform's general sizes. Its other single-port
+RAMs, whose widths of 20 to 46 bits suit particular designs, are left out. The upper address bits
+select a row of macros and the lower bits the word inside them. The last column
+of macros is padded with zeros when ``WIDTH`` is not a multiple of the macro
+width, and a write mask, where the macro has one, is driven to all ones.
+
+The read data leave the macro from a register, so the wrapper registers the row
+that was read and a flag that a read took place, and selects the row one cycle
+later. The Liberty gives the macro output no value after an edge without a
+read, so the wrapper keeps its own copy of the last word read (``WIDTH`` flops)
+and drives it when there was no read. A read and a write of one address at the
+same edge return the old word, as the flop body does.
+
+The current instances map as follows.
+
+=============================== ============== =====================================
+Array                           Size           Body
+=============================== ============== =====================================
+Fail log record, small build    64 x 89        2 x ``fakeregfile_64x64``
+Fail log record, large build    64 x 161       3 x ``fakeregfile_64x64``
+=============================== ============== =====================================
+
+Choosing the body
+-----------------
+
+The macro body is the default, in synthesis and in simulation. Define
+``NMB_RAM_BEHAVIORAL`` to build every array from flops, for example to simulate
+without the macro models. Synthesis must not define it, or it refuses the large
+arrays.
+
+Synthesis reads only the build's file list (``rtl/small.f`` or ``rtl/large.f``)
+and takes the macros from the platform's Liberty and LEF files. A simulation
+or a lint run of the macro body needs the simulation models as well, so you
+add ``rtl/asap7_models.f`` after the build's file list:
+
+.. code-block:: sh
+
+   verilator --lint-only -Wall lint/waivers.vlt -f rtl/small.f -f rtl/asap7_models.f --top-module nmb_top
+
+The elaboration check reads the models as trusted library cells, which it does
+not judge.
+
+Simulation models
+-----------------
+
+``rtl/lib/asap7/`` holds one simulation model for every macro in the tables
+above, written from the pin lists and timing arcs of the platform's Liberty and
+LEF files. They are for simulation only and never reach synthesis.
+
+- A write takes place at the rising edge of the write clock (``wclk`` or
+  ``clk``) when the write enable is high. The register files write the bits
+  whose ``wmask_in`` bit is 1. The Liberty does not give the mask polarity.
+- The read data are registered at the rising edge of the read clock, which
+  matches the Liberty's ``rising_edge`` arc from the clock to the read data.
+  Its 218 ps clock-to-output delay is not modelled.
+- After an edge without a read, including a write of a single-port RAM, the
+  read data are X.
+- A read and a write of one word at the same edge of a register file return the
+  old word. The Liberty does not describe this case.
+- An X on an enable is taken as low, as in the flop body.
+
+Verification
+------------
+
+The ``ram`` test (``dv/unit/ram/``) runs 19 wrapper instances side by side,
+each against its own reference array. Eight are two-port and eleven are
+single-port. They cover both fail log sizes, the flop body at and below 4,096
+bits, and every macro of the tables in depth, width and both together,
+including depths and widths that do not fill the last row or column of macros.
+Each instance first checks that the wrapper chose the macro that the test
+expects from its own area calculation. It then writes every word and runs 3,000
+random cycles, with a quarter of the addresses at the first word, the last word
+and either side of a macro row boundary, and finally reads every word. The
+two-port instances read and write one address at the same edge in about one
+cycle in eight, and both kinds read the last written word and leave the read
+data idle for whole cycles, so that the hold of ``rd_data`` is checked.
+
+Every other test that contains the fail log runs its macro body through the
+models.
