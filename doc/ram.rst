@@ -4,10 +4,12 @@ RAM wrappers
 Every RAM of the design is placed behind one of two wrappers.
 ``nmb_ram_1r1w`` has one read port and one write port, and ``nmb_ram_1rw`` has
 one port that reads or writes. Both read synchronously, with the word on
-``rd_data`` one cycle after the read. An array of up to 4,096 bits is built
-from flops. A larger array is tiled from the register files and single-port
-RAMs of the ASAP7 platform, because synthesis refuses a memory over 4,096 bits.
-The wrappers behave the same at their ports with either body.
+``rd_data`` one cycle after the read. Each wrapper has two bodies. The flop
+body builds every array from flops and serves simulation. The macro body, which
+synthesis uses, builds an array of up to 4,096 bits from flops and tiles a
+larger one from the register files and single-port RAMs of the ASAP7 platform,
+because synthesis refuses a memory over 4,096 bits. The wrappers behave the
+same at their ports with either body.
 
 Ports
 -----
@@ -73,8 +75,8 @@ Macro                      Words   Bits  Wrapper
 ========================== ======= ===== ============================
 
 The single-port list holds the platform's general sizes. Its other single-port
-RAMs, whose widths of 20 to 46 bits suit particular designs, are left out. The upper address bits
-select a row of macros and the lower bits the word inside them. The last column
+RAMs, whose widths of 20 to 46 bits suit particular designs, are left out. The
+upper address bits select a row of macros and the lower bits the word inside them. The last column
 of macros is padded with zeros when ``WIDTH`` is not a multiple of the macro
 width, and a write mask, where the macro has one, is driven to all ones.
 
@@ -85,48 +87,60 @@ read, so the wrapper keeps its own copy of the last word read (``WIDTH`` flops)
 and drives it when there was no read. A read and a write of one address at the
 same edge return the old word, as the flop body does.
 
-The current instances map as follows.
+Macros by build
+---------------
 
-=============================== ============== =====================================
-Array                           Size           Body
-=============================== ============== =====================================
-Fail log record, small build    64 x 89        2 x ``fakeregfile_64x64``
-Fail log record, large build    64 x 161       3 x ``fakeregfile_64x64``
-=============================== ============== =====================================
+The table lists every array of the design that the macro body maps, with the
+macros that synthesis places for it.
+
+=============================== ============== ================================
+Array                           Size           Macros
+=============================== ============== ================================
+Fail log record, small build    64 x 89        2 x ``fakeregfile_64x64``, twice
+                                               per group
+Fail log record, large build    64 x 161       3 x ``fakeregfile_64x64``, twice
+                                               per group
+Repair image, large build       128 x 114      2 x ``fakeregfile_128x64``
+Repair image, small build       16 x 76        none (1,216 bits of flops)
+=============================== ============== ================================
+
+The fail log keeps two copies of its record RAM, one read by the fail pipeline
+and one by the read-out (see ``doc/diag.rst``). The small build therefore
+places 8 ``fakeregfile_64x64`` in all (two groups), and the large build places
+48 ``fakeregfile_64x64`` (eight groups) and, once the repair unit is in the
+build, 2 ``fakeregfile_128x64``. No single-port RAM of the design is over
+4,096 bits, so no ``fakeram`` macro is placed in either build.
 
 Choosing the body
 -----------------
 
-The macro body is the default, in synthesis and in simulation. Define
-``NMB_RAM_BEHAVIORAL`` to build every array from flops, for example to simulate
-without the macro models. Synthesis must not define it, or it refuses the large
-arrays.
-
-Synthesis reads only the build's file list (``rtl/small.f`` or ``rtl/large.f``)
-and takes the macros from the platform's Liberty and LEF files. A simulation
-or a lint run of the macro body needs the simulation models as well, so you
-add ``rtl/asap7_models.f`` after the build's file list:
+The flop body is the default. The macro body is selected by the macro
+``NMB_RAM_MACROS``. Synthesis always defines it and takes the macros from the
+platform's Liberty and LEF files, which are never copied into the repository.
+A simulation or lint run of the macro body adds ``rtl/asap7_models.f`` after
+the build's file list. That list defines ``NMB_RAM_MACROS`` and names the
+simulation models:
 
 .. code-block:: sh
 
    verilator --lint-only -Wall lint/waivers.vlt -f rtl/small.f -f rtl/asap7_models.f --top-module nmb_top
 
-The elaboration check reads the models as trusted library cells, which it does
-not judge.
+``make lint`` checks both bodies of both builds in this way.
 
 Simulation models
 -----------------
 
-``rtl/lib/asap7/`` holds one simulation model for every macro in the tables
-above, written from the pin lists and timing arcs of the platform's Liberty and
-LEF files. They are for simulation only and never reach synthesis.
+``dv/models/asap7/`` holds one simulation model for every macro in the first
+table, written from the pin lists of the platform's LEF files and the timing
+arcs of its Liberty files. They are used in simulation only.
 
 - A write takes place at the rising edge of the write clock (``wclk`` or
   ``clk``) when the write enable is high. The register files write the bits
-  whose ``wmask_in`` bit is 1. The Liberty does not give the mask polarity.
+  whose ``wmask_in`` bit is 1. The Liberty does not give the mask polarity, and
+  the wrapper drives all ones.
 - The read data are registered at the rising edge of the read clock, which
   matches the Liberty's ``rising_edge`` arc from the clock to the read data.
-  Its 218 ps clock-to-output delay is not modelled.
+  Its 218 ps clock-to-output delay and 50 ps setup time are left to synthesis.
 - After an edge without a read, including a write of a single-port RAM, the
   read data are X.
 - A read and a write of one word at the same edge of a register file return the
@@ -136,18 +150,19 @@ LEF files. They are for simulation only and never reach synthesis.
 Verification
 ------------
 
-The ``ram`` test (``dv/unit/ram/``) runs 19 wrapper instances side by side,
-each against its own reference array. Eight are two-port and eleven are
-single-port. They cover both fail log sizes, the flop body at and below 4,096
-bits, and every macro of the tables in depth, width and both together,
+The ``ram`` and ``ram_macro`` tests (``dv/unit/ram/``) run 21 wrapper
+instances side by side, each against its own reference array, with the flop
+body and with the macro body. Ten are two-port and eleven are single-port. They
+cover both fail log sizes, both repair image sizes, arrays at and below 4,096
+bits, and every macro of the first table in depth, width and both together,
 including depths and widths that do not fill the last row or column of macros.
-Each instance first checks that the wrapper chose the macro that the test
-expects from its own area calculation. It then writes every word and runs 3,000
+Each instance first checks that the wrapper chose the body, and with the macro
+body the macro, that the test expects from its own area calculation. It then writes every word and runs 3,000
 random cycles, with a quarter of the addresses at the first word, the last word
 and either side of a macro row boundary, and finally reads every word. The
 two-port instances read and write one address at the same edge in about one
 cycle in eight, and both kinds read the last written word and leave the read
 data idle for whole cycles, so that the hold of ``rd_data`` is checked.
 
-Every other test that contains the fail log runs its macro body through the
-models.
+Every other test runs the flop body. The fail log's own tests can run the macro
+body through the models with ``diag_macro.f`` (see ``doc/diag.rst``).

@@ -1,11 +1,12 @@
-rtl/lib/asap7/fakeregfile_32x46.sv
-rtl/lib/asap7/fakeregfile_64x64.sv
-rtl/lib/asap7/fakeregfile_128x64.sv
-rtl/lib/asap7/fakeram_512x8.sv
-rtl/lib/asap7/fakeram7_256x32.sv
-rtl/lib/asap7/fakeram7_128x64.sv
-rtl/lib/asap7/fakeram_256x64.sv
-rtl/lib/asap7/fakeram_256x128.sv
-rtl/lib/asap7/fakeram7_256x256.sv
-rtl/lib/asap7/fakeram7_64x256.sv
-rtl/lib/asap7/fakeram7_2048x39.sv
++define+NMB_RAM_MACROS
+dv/models/asap7/fakeregfile_32x46.sv
+dv/models/asap7/fakeregfile_64x64.sv
+dv/models/asap7/fakeregfile_128x64.sv
+dv/models/asap7/fakeram_512x8.sv
+dv/models/asap7/fakeram7_256x32.sv
+dv/models/asap7/fakeram7_128x64.sv
+dv/models/asap7/fakeram_256x64.sv
+dv/models/asap7/fakeram_256x128.sv
+dv/models/asap7/fakeram7_256x256.sv
+dv/models/asap7/fakeram7_64x256.sv
+dv/models/asap7/fakeram7_2048x39.sv

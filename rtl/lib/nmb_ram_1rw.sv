@@ -93,11 +93,11 @@ module nmb_ram_1rw #(
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
 
-  // Map large arrays to macros unless the behavioral body is asked for
-`ifdef NMB_RAM_BEHAVIORAL
-  localparam bit MACROS_ALLOWED = 1'b0;
-`else
+  // Select the macro body for synthesis and macro simulation
+`ifdef NMB_RAM_MACROS
   localparam bit MACROS_ALLOWED = 1'b1;
+`else
+  localparam bit MACROS_ALLOWED = 1'b0;
 `endif
   localparam bit USE_MACROS = MACROS_ALLOWED && (DEPTH * WIDTH > FLOP_MAX_BITS);
 

@@ -7,9 +7,11 @@ module tb_ram;
 
   localparam int unsigned TIMEOUT_CYCLES = 100_000;
 
-  // Fail log record widths of the small and the large build
+  // Fail log record and repair image widths of the small and the large build
   localparam int unsigned SMALL_RECORD_W = 89;
   localparam int unsigned LARGE_RECORD_W = 161;
+  localparam int unsigned SMALL_IMAGE_W = 76;
+  localparam int unsigned LARGE_IMAGE_W = 114;
 
   typedef struct packed {
     bit single_port;
@@ -19,9 +21,9 @@ module tb_ram;
     int unsigned macro_width;
   } lane_t;
 
-  // Lanes: port kind, depth, width and the macro the wrapper should choose,
-  // 0 x 0 for the flop array
-  localparam int unsigned LANES = 19;
+  // Lanes: port kind, depth, width and the macro the wrapper should choose with
+  // the macro body, 0 x 0 for the flop array
+  localparam int unsigned LANES = 21;
 
   function automatic lane_t lane_config(int unsigned lane);
     case (lane)
@@ -43,7 +45,9 @@ module tb_ram;
       15: return '{1'b1, 64, 256, 64, 256};
       16: return '{1'b1, 300, 30, 256, 32};
       17: return '{1'b1, 200, 128, 256, 128};
-      default: return '{1'b1, 128, 48, 128, 64};
+      18: return '{1'b1, 128, 48, 128, 64};
+      19: return '{1'b0, 16, SMALL_IMAGE_W, 0, 0};
+      default: return '{1'b0, 128, LARGE_IMAGE_W, 128, 64};
     endcase
   endfunction
 
@@ -86,12 +90,21 @@ module tb_ram;
     start = 1'b0;
     repeat (2) @(posedge clk);
 
-    // Make sure the lanes still cover this build's fail log record
+    // Make sure the lanes still cover this build's fail log record and image
     record_w = MAX_WIDTH + LOG_COUNT_W + ELEM_W + BG_W;
     $display("fail log record of this build: 64 x %0d", record_w);
     if (record_w != SMALL_RECORD_W && record_w != LARGE_RECORD_W) begin
       $fatal(1, "FAIL tb_ram: no lane has the fail log record width %0d", record_w);
     end
+    $display("repair image of this build: %0d x %0d", NUM_MEMS, IMAGE_W);
+    if (IMAGE_W != SMALL_IMAGE_W && IMAGE_W != LARGE_IMAGE_W) begin
+      $fatal(1, "FAIL tb_ram: no lane has the repair image width %0d", IMAGE_W);
+    end
+`ifdef NMB_RAM_MACROS
+    $display("body: macros where an array is over 4096 bits");
+`else
+    $display("body: flops");
+`endif
 
     $display("starting %0d lanes", LANES);
     start = 1'b1;

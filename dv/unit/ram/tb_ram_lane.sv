@@ -15,7 +15,12 @@ module tb_ram_lane #(
 );
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam bit MAPPED = EXPECT_MACRO_DEPTH > 0;
+`ifdef NMB_RAM_MACROS
+  localparam bit MACRO_BODY = 1'b1;
+`else
+  localparam bit MACRO_BODY = 1'b0;
+`endif
+  localparam bit MAPPED = MACRO_BODY && (EXPECT_MACRO_DEPTH > 0);
   localparam int unsigned HOT_ADDRESSES = 4;
 
   logic                     wr_en;
@@ -209,8 +214,10 @@ module tb_ram_lane #(
     wr_data = '0;
     hot[0] = 0;
     hot[1] = DEPTH - 1;
-    hot[2] = (MAPPED && EXPECT_MACRO_DEPTH < DEPTH) ? EXPECT_MACRO_DEPTH - 1 : DEPTH / 2;
-    hot[3] = (MAPPED && EXPECT_MACRO_DEPTH < DEPTH) ? EXPECT_MACRO_DEPTH : DEPTH / 2 + 1;
+    hot[2] = (EXPECT_MACRO_DEPTH > 0 && EXPECT_MACRO_DEPTH < DEPTH) ? EXPECT_MACRO_DEPTH - 1 :
+        DEPTH / 2;
+    hot[3] = (EXPECT_MACRO_DEPTH > 0 && EXPECT_MACRO_DEPTH < DEPTH) ? EXPECT_MACRO_DEPTH :
+        DEPTH / 2 + 1;
     wait (start);
 
     // Check which body the wrapper took

@@ -1,15 +1,15 @@
-// Simulation model of the ASAP7 fakeram_256x64 macro
+// ASAP7 fakeram7_128x64 model
 
-module fakeram_256x64 (
+module fakeram7_128x64 (
     input logic clk,
     input logic ce_in,
     input logic we_in,
-    input logic [7:0] addr_in,
+    input logic [6:0] addr_in,
     input logic [63:0] wd_in,
     output logic [63:0] rd_out
 );
 
-  logic [63:0] array[256];
+  logic [63:0] array[128];
 
   // Write the word
   always_ff @(posedge clk) begin
@@ -18,9 +18,8 @@ module fakeram_256x64 (
     end
   end
 
-  // Register the read word at the rising edge, as the Liberty times rd_out.
-  // The Liberty gives rd_out no value after a write or an idle edge, so the
-  // model drives X there and the RAM wrapper keeps its own copy of the word.
+  // Read at the clock edge. The Liberty gives rd_out no value after a write or
+  // an idle edge, so X is driven there.
   always_ff @(posedge clk) begin
     if (ce_in && !we_in) begin
       rd_out <= array[addr_in];

@@ -1,4 +1,4 @@
-// Simulation model of the ASAP7 fakeregfile_128x64 macro
+// ASAP7 fakeregfile_128x64 model
 
 module fakeregfile_128x64 (
     input logic wclk,
@@ -14,19 +14,17 @@ module fakeregfile_128x64 (
 
   logic [63:0] array[128];
 
-  // Write the bits whose mask bit is 1. The Liberty gives no mask polarity, and
-  // the RAM wrapper assumes this one when it drives all ones.
+  // Write the bits whose mask bit is set. The Liberty gives no mask polarity,
+  // and the RAM wrapper drives all ones.
   always_ff @(posedge wclk) begin
     if (wen_in) begin
       array[waddr_in] <= (array[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
-  // Register the read word at the rising edge of rclk, as the Liberty times
-  // rdata_out. A read and a write of one word at the same edge return the old
-  // word, which the Liberty does not state. It gives rdata_out no value after an
-  // edge without a read, so the model drives X there and the RAM wrapper keeps
-  // its own copy.
+  // Read at the clock edge. The Liberty gives rdata_out no value after an edge
+  // without a read, so X is driven there. A read and a write of one word at one
+  // edge return the old word, a case the Liberty leaves open.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= array[raddr_in];

@@ -1,4 +1,4 @@
-// Simulation model of the ASAP7 fakeram_512x8 macro
+// ASAP7 fakeram_512x8 model
 
 module fakeram_512x8 (
     input logic clk,
@@ -18,9 +18,8 @@ module fakeram_512x8 (
     end
   end
 
-  // Register the read word at the rising edge, as the Liberty times rd_out.
-  // The Liberty gives rd_out no value after a write or an idle edge, so the
-  // model drives X there and the RAM wrapper keeps its own copy of the word.
+  // Read at the clock edge. The Liberty gives rd_out no value after a write or
+  // an idle edge, so X is driven there.
   always_ff @(posedge clk) begin
     if (ce_in && !we_in) begin
       rd_out <= array[addr_in];
