@@ -16,7 +16,7 @@ TESTS :=
 include $(sort $(wildcard dv/*/*/test.mk dv/*/test.mk))
 -include model/model.mk
 
-# Lint each build with Verilator and slang
+# Lint each build with Verilator and slang, with the flop and the macro RAM body
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%: rtl/%.f
@@ -24,6 +24,10 @@ $(addprefix lint-,$(BUILDS)): lint-%: rtl/%.f
 	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f --top-module nmb_top
 	@echo "lint: $* build, slang"
 	slang --quiet -Werror $(SLANG_WAIVERS) -f rtl/$*.f --top nmb_top
+	@echo "lint: $* build with RAM macros, Verilator"
+	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f -f rtl/asap7_models.f --top-module nmb_top
+	@echo "lint: $* build with RAM macros, slang"
+	slang --quiet -Werror $(SLANG_WAIVERS) -f rtl/$*.f -f rtl/asap7_models.f --top nmb_top
 
 # Elaborate each build in synthesis, refusing latches, loops and bad nets
 elab: $(addprefix elab-,$(BUILDS))
