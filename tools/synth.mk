@@ -3,25 +3,25 @@
 # Use the ASAP7 slow corner, RVT, with the platform's dont-use list
 SYNTH_PLATFORM     ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_LIB_DIR      := $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_MACROS       := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+                      fakeram_512x8 fakeram7_256x32 fakeram7_128x64 fakeram_256x64 \
+                      fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
 SYNTH_LIBS         := $(addprefix $(SYNTH_LIB_DIR)/, \
                         asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                         asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                         asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                         asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                         asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-                        fakeregfile_32x46.lib \
-                        fakeregfile_64x64.lib \
-                        fakeregfile_128x64.lib)
+                        $(addsuffix .lib,$(SYNTH_MACROS)))
 SYNTH_LEFS         := $(addprefix $(SYNTH_PLATFORM)/lef/, \
                         asap7_tech_1x_201209.lef \
                         asap7sc7p5t_28_R_1x_220121a.lef \
-                        fakeregfile_32x46.lef \
-                        fakeregfile_64x64.lef \
-                        fakeregfile_128x64.lef)
+                        $(addsuffix .lef,$(SYNTH_MACROS)))
 SYNTH_DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Set the run defaults
+# Set the run defaults, with the RAM wrappers' macro body
 SYNTH_SDC          ?= syn/nmb_top.sdc
+SYNTH_DEFINES      ?= NMB_RAM_MACROS
 SYNTH_THREADS      ?= $(shell nproc)
 SYNTH_MEM_MAX_BITS ?= 4096
 SYNTH_FREE_PERIOD  ?= 0
@@ -39,7 +39,8 @@ SYNTH_UNIT_NAME  = $(UNIT)$(subst $(synth_space),,$(foreach p,$(PARAMS),_$(subst
 SYNTH_CMD = gatesyn tools/synth.tcl top=$(1) filelist=$(2) sdc=$(SYNTH_SDC) out=$(3) \
   threads=$(SYNTH_THREADS) mem_max_bits=$(SYNTH_MEM_MAX_BITS) free_period=$(SYNTH_FREE_PERIOD) \
   $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix lef=,$(SYNTH_LEFS)) \
-  $(foreach p,$(SYNTH_DONT_USE),'dont_use=$(p)') $(addprefix param=,$(4))
+  $(foreach p,$(SYNTH_DONT_USE),'dont_use=$(p)') $(addprefix define=,$(SYNTH_DEFINES)) \
+  $(addprefix param=,$(4))
 
 # $(1) top, $(2) file list, $(3) output folder, $(4) parameters
 define SYNTH_RUN

@@ -2,9 +2,9 @@
 
 set options [dict create top "" filelist "" sdc "" out "" threads 1 paths 20 \
   mem_max_bits 4096 free_period 0 netlist 1]
-set repeated [dict create lib {} lef {} param {} dont_use {}]
+set repeated [dict create lib {} lef {} param {} dont_use {} define {}]
 
-# Read the words, of which lib, lef, param and dont_use may repeat
+# Read the words, of which lib, lef, param, dont_use and define may repeat
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -74,7 +74,7 @@ proc read_file_list {path sources_name includes_name defines_name} {
 
 set sources {}
 set includes {}
-set defines {}
+set defines [dict get $repeated define]
 read_file_list [dict get $options filelist] sources includes defines
 puts "synth: $top, [llength $sources] files from [dict get $options filelist]"
 
@@ -126,7 +126,7 @@ report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count [dict get $options paths] > $out/paths.txt
-report_checks -path_count 500 -format end > $out/endpoints.txt
+report_checks -path_count 5000 -format end > $out/endpoints.txt
 if {[dict get $options netlist]} {
   write_netlist $out/$top.v
 }
@@ -173,6 +173,48 @@ set channel [open $out/summary.txt w]
 puts $channel $summary
 close $channel
 puts "synth: $summary"
+
+# Find the worst endpoint of every unit, named by its instance path
+proc unit_of {pin} {
+  set cell [lindex [split $pin /] 0]
+  regsub -all {\[[0-9]+\]} $cell {} cell
+  set instances {}
+  foreach part [lrange [split $cell .] 0 end-1] {
+    if {[string match u_* $part]} {
+      lappend instances $part
+    }
+  }
+  if {[llength $instances] == 0} {
+    return top
+  }
+  return [join $instances .]
+}
+
+set channel [open $out/endpoints.txt r]
+set endpoints [read $channel]
+close $channel
+set unit_worst [dict create]
+foreach line [split $endpoints "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> pin slack]} {
+    continue
+  }
+  set unit [unit_of $pin]
+  if {![dict exists $unit_worst $unit] || $slack < [lindex [dict get $unit_worst $unit] 0]} {
+    dict set unit_worst $unit [list $slack $pin]
+  }
+}
+set rows {}
+dict for {unit entry} $unit_worst {
+  lappend rows [list $unit {*}$entry]
+}
+set channel [open $out/units.txt w]
+foreach row [lsort -real -index 1 $rows] {
+  lassign $row unit slack pin
+  set text [format "unit %-28s ideal_slack %9.1f at %s" $unit $slack $pin]
+  puts $channel $text
+  puts "synth: $text"
+}
+close $channel
 
 # Fail on a missed clock, so that the path is mended in the RTL
 if {![dict get $options free_period] && $worst ne "none" && $worst < 0} {
