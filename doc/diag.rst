@@ -50,13 +50,16 @@ Field       Width         Meaning
 Entries are allocated in the order of their first fail, from index 0 up, and
 stay where they are until the log is cleared. The key ``{collar, addr}`` of an
 entry and its valid bit are held in flops. The map, count, element and
-background are held in a 64-word RAM behind ``nmb_ram_1r1w``, 89 bits wide in
-the small build and 161 bits wide in the large build.
+background are held in a 64-word record RAM behind ``nmb_ram_1r1w``, 89 bits
+wide in the small build and 161 bits wide in the large build. The record RAM
+has two copies, written together. The fail pipeline reads one and the
+read-out reads the other, so neither waits for the other.
 
 Besides the entries, the log keeps for every collar of the group a fail count
 of 16 bits, which counts every fail of that collar and saturates at 65535, and
-an overflow flag. Both are read directly on ``diag.fails`` and
-``diag.overflow``.
+an overflow flag. Both can be read directly on ``diag.fails`` and
+``diag.overflow``, and every read-out answer carries those of the requested
+collar.
 
 Pipeline
 --------
@@ -127,7 +130,7 @@ A fail and a clear in the same cycle               The log is emptied and the
                                                    the new log
 Fails in stages one to three when a clear arrives  Dropped, neither stored nor
                                                    counted
-Clear while a read-out waits for its answer        The answer has ``found`` = 0
+Clear while a read-out waits for its answer        The answer is all zeros
 Clear in the cycle where the answer is valid       The answer carries the entry
                                                    as it was before the clear
 ``rst_n`` low                                      As a clear, and an open
@@ -139,30 +142,47 @@ Read-out
 --------
 
 A read-out request ``{collar, from}`` asks for the entry of that collar with
-the lowest index at or above ``from``. The answer carries ``found``, the index
-and the entry, or ``found`` = 0 when there is none. To walk the entries of one
-memory, start with ``from`` = 0 and ask again from the returned index plus one
-until ``found`` is 0 or index 63 has been returned.
+the lowest index at or above ``from``. To walk the entries of one memory, you
+start with ``from`` = 0 and ask again from the returned index plus one until
+``found`` is 0 or index 63 has been returned.
+
+========================= =====================================================
+Answer field              Value
+========================= =====================================================
+``found``                 An entry of the collar is at or above ``from``
+``index``                 Index of that entry, 0 when none is found
+``entry``                 The entry, all zeros when none is found
+``fails``                 Fail count of the requested collar
+``overflow``              Overflow flag of the requested collar
+========================= =====================================================
 
 The request is taken in a cycle where ``req_valid`` and ``req_ready`` are both
-high, and ``req_ready`` is high only while no read-out is open. The entry is
-found by a priority encoder over the valid bits whose collar matches, so the
-search takes one cycle whatever the log holds. Its map, count, element and
-background are then read from the RAM. The answer is valid for exactly one
-cycle, four cycles after the request was taken when the RAM is free, or two
-cycles after it when nothing is found. The reader must take it in that cycle,
-and there is no ``rsp_ready``.
+high, and ``req_ready`` is high only while no read-out is open. The answer is
+valid for exactly one cycle, four cycles after the request was taken, whether
+an entry is found or not and whatever the fail stream does. The reader must
+take it in that cycle, and there is no ``rsp_ready``.
 
-The RAM has one read port, which the fail pipeline needs in stage two for a
-fail at an existing entry that is not forwarded. The pipeline keeps the port in
-that case, and the read-out issues its read in the next cycle where stage two
-does not need it. Fails are therefore never delayed, and a read-out waits only
-while fails at stored entries arrive in every cycle.
+============= ===============================================================
+Cycle         Action
+============= ===============================================================
+0             The request is taken, and the collar's fail count and overflow
+              flag are sampled
+1             Every valid entry is compared with the collar and ``from``
+2             The first match is chosen and its record is read from the
+              read-out copy of the RAM. When an entry is found, the fail count
+              and overflow flag are sampled again
+3             The answer is built, with the record forwarded from a write in
+              cycle 2 to the same entry
+4             ``rsp_valid`` is high
+============= ===============================================================
 
-A read-out during a job returns the log as it stands at its RAM read. Entries
-allocated after the search have higher indices than the one found, so the
-answer is the first matching entry at that time, with every fail merged into
-it up to that cycle.
+A read-out during a job returns the log as it stands at one point of the fail
+stream. An entry found carries every fail merged into it up to its RAM read
+in cycle 2, and ``fails`` and ``overflow`` count exactly those fails. An
+answer with ``found`` = 0 shows the log as it stood when the request was
+taken, with the fail count of that point. Entries allocated after the
+comparison have higher indices than any entry found, so the answer is the
+first matching entry at that point.
 
 In the group controller
 -----------------------
@@ -202,3 +222,25 @@ until the node takes it with ``drsp_ready``. The group takes a new request
 only after the node has taken the answer of the previous one, and never in a
 cycle with ``stop`` high. A stop drops a held answer, and the answer of a
 read-out still inside the log is dropped when it arrives.
+
+Verification
+------------
+
+The ``diag`` and ``diag_large`` tests (``dv/unit/diag/``) drive the log alone
+against a reference model of its entries, fail counts and overflow flags. They
+cover repeats at distances of one to three cycles, March C and ``up(r0,r0)``
+with a stuck bit at address 0 and at the last address, a full log with
+overflow, clears beside fails, saturation of both counts, reset under traffic
+and random streams with read-outs running beside them. Every answer, with
+``found`` set or not, must equal the model's answer at a point of the fail
+stream near its request, and must come exactly four cycles after its request.
+One directed case takes 24 read-outs while a read-heavy element fails at a
+stored word in every cycle, so that the fail pipeline reads its RAM copy in
+every cycle.
+
+The tests use the flop body of the RAM wrapper. To run them on the macro body
+through the macro models, add ``RAM_MACROS=1``:
+
+.. code-block:: sh
+
+   make test-diag test-diag_large RAM_MACROS=1 BUILD_DIR=build/macro

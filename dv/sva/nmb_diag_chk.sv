@@ -27,9 +27,7 @@ module nmb_diag_chk
     input logic                            ram_wr_en,
     input logic                            s3_new,
     input logic [   LOG_AW-1:0]            s3_index,
-    input logic [    KEY_W-1:0]            new_key,
-    input logic                            s2_reads_ram,
-    input logic                            ro_issue
+    input logic [    KEY_W-1:0]            new_key
 );
 
   logic outstanding;
@@ -94,9 +92,14 @@ module nmb_diag_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ram_wr_en && s3_new |-> !entry_valid[s3_index]);
 
-  // The fail pipeline and the read-out never share a RAM read
-  a_read_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s2_reads_ram && ro_issue));
+  // Every answer comes four cycles after its request, whatever the fail stream
+  a_rsp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_ready |-> ##4 rsp_valid);
+
+  // A found entry was counted in its collar's fail count
+  a_rsp_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && rsp.found |-> rsp.fails >= JOB_FAILS_W'(rsp.entry.count));
 
   // Clear empties everything in one cycle
   a_clear :
@@ -130,24 +133,22 @@ module nmb_diag_chk
 endmodule
 
 bind nmb_diag nmb_diag_chk u_diag_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fail_clear  (fail_in.clear),
-    .req_valid   (diag.req_valid),
-    .req         (diag.req),
-    .req_ready   (diag.req_ready),
-    .rsp_valid   (diag.rsp_valid),
-    .rsp         (diag.rsp),
-    .overflow    (overflow),
-    .fails       (fails),
-    .entry_valid (entry_valid),
-    .entry_key   (entry_key),
-    .next_free   (next_free),
-    .log_full    (log_full),
-    .ram_wr_en   (ram_wr_en),
-    .s3_new      (s3_new),
-    .s3_index    (s3_index),
-    .new_key     (s3_key),
-    .s2_reads_ram(s2_reads_ram),
-    .ro_issue    (ro_issue)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fail_clear (fail_in.clear),
+    .req_valid  (diag.req_valid),
+    .req        (diag.req),
+    .req_ready  (diag.req_ready),
+    .rsp_valid  (diag.rsp_valid),
+    .rsp        (diag.rsp),
+    .overflow   (overflow),
+    .fails      (fails),
+    .entry_valid(entry_valid),
+    .entry_key  (entry_key),
+    .next_free  (next_free),
+    .log_full   (log_full),
+    .ram_wr_en  (ram_wr_en),
+    .s3_new     (s3_new),
+    .s3_index   (s3_index),
+    .new_key    (s3_key)
 );

@@ -30,9 +30,13 @@ module nmb_diag
   localparam logic [LOG_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [JOB_FAILS_W-1:0] FAILS_MAX = '1;
 
+  localparam int unsigned GROUP_SIZE = 8;
+  localparam int unsigned GROUPS = LOG_DEPTH / GROUP_SIZE;
+  localparam int unsigned GROUP_AW = $clog2(GROUP_SIZE);
+
   typedef enum logic [2:0] {
     RO_IDLE,
-    RO_SEARCH,
+    RO_MATCH,
     RO_READ,
     RO_DATA,
     RO_REPLY
@@ -84,19 +88,26 @@ module nmb_diag
 
   // RAM ports
   logic ram_wr_en;
-  logic ram_rd_en;
-  logic [LOG_AW-1:0] ram_rd_addr;
   logic [RECORD_W-1:0] ram_rd_data;
   record_t read_record;
+  logic [RECORD_W-1:0] ro_ram_data;
 
   // Read-out
   readout_e ro_state;
   diag_req_t ro_req;
   logic [LOG_DEPTH-1:0] ro_match;
-  logic ro_search_found;
-  logic [LOG_AW-1:0] ro_search_index;
+  logic [LOG_DEPTH-1:0] ro_match_q;
+  logic [GROUPS-1:0] ro_group_any;
+  logic [GROUPS-1:0][GROUP_AW-1:0] ro_group_first;
+  logic ro_found;
+  logic [LOG_AW-1:0] ro_first;
+  logic ro_found_q;
   logic [LOG_AW-1:0] ro_index;
   logic ro_issue;
+  logic ro_clear;
+  logic ro_cleared;
+  logic ro_overflow;
+  logic [JOB_FAILS_W-1:0] ro_fails;
   record_t ro_record;
   diag_rsp_t ro_rsp;
 
@@ -281,11 +292,7 @@ module nmb_diag
     end
   end
 
-  // Fail maps, counts, elements and backgrounds
-  assign ro_issue = (ro_state == RO_READ) && !s2_reads_ram;
-  assign ram_rd_en = s2_reads_ram || ro_issue;
-  assign ram_rd_addr = s2_reads_ram ? s2_final_index : ro_index;
-
+  // Fail maps, counts, elements and backgrounds, for the fail pipeline
   nmb_ram_1r1w #(
       .DEPTH(LOG_DEPTH),
       .WIDTH(RECORD_W)
@@ -294,12 +301,27 @@ module nmb_diag
       .wr_en  (ram_wr_en),
       .wr_addr(s3_index),
       .wr_data(s3_record),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
+      .rd_en  (s2_reads_ram),
+      .rd_addr(s2_final_index),
       .rd_data(ram_rd_data)
   );
 
-  // Find the first entry of the collar at or above the start index
+  // Copy of the records for the read-out. It is written with the first copy, so
+  // a read-out never waits for the fail pipeline's read port.
+  nmb_ram_1r1w #(
+      .DEPTH(LOG_DEPTH),
+      .WIDTH(RECORD_W)
+  ) u_readout_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(s3_index),
+      .wr_data(s3_record),
+      .rd_en  (ro_issue),
+      .rd_addr(ro_first),
+      .rd_data(ro_ram_data)
+  );
+
+  // Match the entries of the collar at or above the start index
   always_comb begin
     for (int i = 0; i < LOG_DEPTH; i++) begin
       ro_match[i] = entry_valid[i] && (entry_key[i].collar == ro_req.collar) &&
@@ -307,19 +329,38 @@ module nmb_diag
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (ro_state == RO_MATCH) begin
+      ro_match_q <= ro_match;
+    end
+  end
+
+  // Find the first match in groups of eight, then the first group
   always_comb begin
-    ro_search_found = 1'b0;
-    ro_search_index = '0;
-    for (int i = LOG_DEPTH - 1; i >= 0; i--) begin
-      if (ro_match[i]) begin
-        ro_search_found = 1'b1;
-        ro_search_index = LOG_AW'(i);
+    for (int g = 0; g < GROUPS; g++) begin
+      ro_group_any[g]   = |ro_match_q[g*GROUP_SIZE+:GROUP_SIZE];
+      ro_group_first[g] = '0;
+      for (int b = GROUP_SIZE - 1; b >= 0; b--) begin
+        if (ro_match_q[g*GROUP_SIZE+b]) begin
+          ro_group_first[g] = GROUP_AW'(b);
+        end
       end
     end
   end
 
-  // Sequence the read-out. The fail pipeline keeps the RAM read port when both
-  // want it.
+  always_comb begin
+    ro_found = |ro_group_any;
+    ro_first = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (ro_group_any[g]) begin
+        ro_first = {(LOG_AW - GROUP_AW)'(g), ro_group_first[g]};
+      end
+    end
+  end
+
+  assign ro_issue = (ro_state == RO_READ) && ro_found;
+
+  // Sequence the read-out, four cycles from request to answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ro_state <= RO_IDLE;
@@ -327,25 +368,13 @@ module nmb_diag
       case (ro_state)
         RO_IDLE: begin
           if (diag.req_valid) begin
-            ro_state <= RO_SEARCH;
+            ro_state <= RO_MATCH;
           end
         end
-        RO_SEARCH: begin
-          ro_state <= (ro_search_found && !fail_in.clear) ? RO_READ : RO_REPLY;
-        end
-        RO_READ: begin
-          if (fail_in.clear) begin
-            ro_state <= RO_REPLY;
-          end else if (ro_issue) begin
-            ro_state <= RO_DATA;
-          end
-        end
-        RO_DATA: begin
-          ro_state <= RO_REPLY;
-        end
-        default: begin
-          ro_state <= RO_IDLE;
-        end
+        RO_MATCH: ro_state <= RO_READ;
+        RO_READ:  ro_state <= RO_DATA;
+        RO_DATA:  ro_state <= RO_REPLY;
+        default:  ro_state <= RO_IDLE;
       endcase
     end
   end
@@ -357,35 +386,64 @@ module nmb_diag
   end
 
   always_ff @(posedge clk) begin
-    if (ro_state == RO_SEARCH) begin
-      ro_index <= ro_search_index;
+    if (ro_state == RO_READ) begin
+      ro_found_q <= ro_found;
+      ro_index   <= ro_first;
+    end
+  end
+
+  // Take the collar's fail count and overflow flag at the point of the fail
+  // stream that the entries show. A search that finds nothing sees the entries
+  // as they stood when the request was taken, and an entry found is read two
+  // cycles later, so the count is taken again then.
+  always_ff @(posedge clk) begin
+    if (ro_state == RO_IDLE && diag.req_valid) begin
+      ro_overflow <= overflow[diag.req.collar] && !fail_in.clear;
+      ro_fails    <= fail_in.clear ? '0 : fails[diag.req.collar];
+    end else if (ro_state == RO_READ && ro_found) begin
+      ro_overflow <= overflow[ro_req.collar];
+      ro_fails    <= fails[ro_req.collar];
     end
   end
 
   always_comb begin
-    ro_record = read_record;
+    ro_record = record_t'(ro_ram_data);
     if (last_valid && (last_index == ro_index)) begin
       ro_record = last_record;
     end
   end
 
-  // Build the answer, emptied by a clear that comes before it is presented
+  // Note a clear that comes before the answer is presented
+  assign ro_clear = (ro_state != RO_IDLE) && (ro_state != RO_REPLY) && fail_in.clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ro_state == RO_IDLE) begin
+      ro_cleared <= 1'b0;
+    end else if (ro_clear) begin
+      ro_cleared <= 1'b1;
+    end
+  end
+
+  // Build the answer, empty after a clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ro_rsp <= '0;
-    end else if (ro_state != RO_IDLE && ro_state != RO_REPLY && fail_in.clear) begin
-      ro_rsp <= '0;
-    end else if (ro_state == RO_SEARCH && !ro_search_found) begin
+    end else if (ro_clear || ro_cleared) begin
       ro_rsp <= '0;
     end else if (ro_state == RO_DATA) begin
-      ro_rsp.found         <= 1'b1;
-      ro_rsp.index         <= ro_index;
-      ro_rsp.entry.collar  <= entry_key[ro_index].collar;
-      ro_rsp.entry.addr    <= entry_key[ro_index].addr;
-      ro_rsp.entry.map     <= ro_record.map;
-      ro_rsp.entry.count   <= ro_record.count;
-      ro_rsp.entry.element <= ro_record.element;
-      ro_rsp.entry.bg      <= ro_record.bg;
+      ro_rsp          <= '0;
+      ro_rsp.overflow <= ro_overflow;
+      ro_rsp.fails    <= ro_fails;
+      if (ro_found_q) begin
+        ro_rsp.found         <= 1'b1;
+        ro_rsp.index         <= ro_index;
+        ro_rsp.entry.collar  <= entry_key[ro_index].collar;
+        ro_rsp.entry.addr    <= entry_key[ro_index].addr;
+        ro_rsp.entry.map     <= ro_record.map;
+        ro_rsp.entry.count   <= ro_record.count;
+        ro_rsp.entry.element <= ro_record.element;
+        ro_rsp.entry.bg      <= ro_record.bg;
+      end
     end
   end
 

@@ -57,9 +57,11 @@ package nmb_log_model_pkg;
       end
     endfunction
 
-    // Answer a read-out request
+    // Answer a read-out request, with the collar's count and flag in every answer
     function diag_rsp_t lookup(diag_req_t req);
       diag_rsp_t rsp = '0;
+      rsp.overflow = overflow[req.collar];
+      rsp.fails = JOB_FAILS_W'(fails[req.collar]);
       for (int i = int'(req.from); i < entries.size(); i++) begin
         if (entries[i].collar == req.collar) begin
           rsp.found = 1'b1;

@@ -7,7 +7,8 @@ module tb_diag;
   import nmb_log_model_pkg::*;
 
   localparam int unsigned TIMEOUT_CYCLES = 400_000;
-  localparam int unsigned HISTORY_KEEP = 256;
+  localparam int unsigned HISTORY_KEEP = 1024;
+  localparam int unsigned READOUT_CYCLES = 4;
 
   logic clk;
   logic rst_n;
@@ -26,12 +27,15 @@ module tb_diag;
 
   log_model model;
   log_model history[longint];
+  log_model cleared[longint];
   longint edges;
   longint cycle;
   longint last_clear;
   int unsigned errors;
   int unsigned readouts;
   int unsigned window_checks;
+  int unsigned off_time;
+  longint worst_readout;
   bit reader_on;
   bit reader_done;
 
@@ -57,9 +61,12 @@ module tb_diag;
     forever begin
       @(posedge clk);
       cycle = edges + 1;
+      // A fail that comes with a clear is the first of the new log, so the empty
+      // log in between is a state that a read-out may see as well
       if (!rst_n || fail_if.clear) begin
         model.clear();
         last_clear = cycle;
+        cleared[cycle] = model.copy();
       end
       if (rst_n && fail_if.valid) begin
         model.apply(fail_if.fail);
@@ -70,6 +77,7 @@ module tb_diag;
         history[cycle] = history[cycle-1];
       end
       if (history.exists(cycle - HISTORY_KEEP)) history.delete(cycle - HISTORY_KEEP);
+      if (cleared.exists(cycle - HISTORY_KEEP)) cleared.delete(cycle - HISTORY_KEEP);
     end
   end
 
@@ -80,7 +88,7 @@ module tb_diag;
 
   function automatic string show(diag_rsp_t rsp);
     return $sformatf(
-        "found %0d index %0d collar %0d addr %0h map %0h count %0d element %0d bg %0d",
+        "found %0d index %0d collar %0d addr %0h map %0h count %0d element %0d bg %0d fails %0d overflow %0d",
         rsp.found,
         rsp.index,
         rsp.entry.collar,
@@ -88,7 +96,9 @@ module tb_diag;
         rsp.entry.map,
         rsp.entry.count,
         rsp.entry.element,
-        rsp.entry.bg
+        rsp.entry.bg,
+        rsp.fails,
+        rsp.overflow
     );
   endfunction
 
@@ -156,8 +166,9 @@ module tb_diag;
     drive(1'b0, '0, 1'b0);
   endtask
 
-  // One read-out, checked against the snapshots it may have seen
-  task automatic readout(diag_req_t req, output diag_rsp_t rsp, input bit quiet_log = 0);
+  // One read-out, checked against the snapshots it may have seen. The answer
+  // must come READOUT_CYCLES after the request, whatever the fail stream does.
+  task automatic readout(diag_req_t req, output diag_rsp_t rsp);
     longint accepted;
     longint answered;
     bit matched;
@@ -171,8 +182,16 @@ module tb_diag;
     answered = edges + 1;
     @(negedge clk);
     readouts++;
-    if (quiet_log && answered - accepted != (rsp.found ? 4 : 2)) begin
-      error($sformatf("read-out answered after %0d cycles on a quiet log", answered - accepted));
+    if (answered - accepted > worst_readout) worst_readout = answered - accepted;
+    if (answered - accepted != READOUT_CYCLES) begin
+      off_time++;
+      error($sformatf(
+            "read-out of collar %0d from %0d answered after %0d cycles, expected %0d",
+            req.collar,
+            req.from,
+            answered - accepted,
+            READOUT_CYCLES
+            ));
     end
     if (last_clear >= accepted && last_clear < answered) begin
       if (rsp.found) error($sformatf("read-out across a clear returned %s", show(rsp)));
@@ -181,6 +200,7 @@ module tb_diag;
     matched = 0;
     for (longint k = accepted - 6; k < answered; k++) begin
       if (history.exists(k) && history[k].lookup(req) == rsp) matched = 1;
+      if (cleared.exists(k) && cleared[k].lookup(req) == rsp) matched = 1;
     end
     window_checks++;
     if (!matched) begin
@@ -239,7 +259,7 @@ module tb_diag;
       req.from = '0;
       forever begin
         diag_rsp_t expected = model.lookup(req);
-        readout(req, rsp, 1);
+        readout(req, rsp);
         if (rsp != expected) begin
           error($sformatf(
                 "%s: collar %0d from %0d gave %s, model %s",
@@ -480,6 +500,50 @@ module tb_diag;
     check_log("fail count saturation");
   endtask
 
+  // Read-outs while a read-heavy element fails at a stored word in every cycle,
+  // so that the fail pipeline reads its RAM in every cycle
+  task automatic directed_busy_readout();
+    localparam int unsigned WORDS = 32;
+    localparam int unsigned STREAM_CYCLES = 600;
+    fail_t stored[WORDS];
+    diag_rsp_t rsp;
+    diag_req_t req;
+    int unsigned off_before = off_time;
+    int unsigned found = 0;
+    drive(1'b0, '0, 1'b1);
+    for (int unsigned word = 0; word < WORDS; word++) begin
+      stored[word] = random_fail(64);
+      stored[word].collar = 3;
+      stored[word].addr = maddr_t'(word);
+      drive(1'b1, stored[word], 1'b0);
+    end
+    idle(4);
+    fork
+      begin
+        for (int unsigned c = 0; c < STREAM_CYCLES; c++) begin
+          drive(1'b1, repeat_fail(stored[c%WORDS], 64), 1'b0);
+        end
+        drive(1'b0, '0, 1'b0);
+      end
+      begin
+        repeat (8) @(posedge clk);
+        for (int unsigned k = 0; k < 24; k++) begin
+          req.collar = (k % 3 == 2) ? COLLAR_W'(5) : COLLAR_W'(3);
+          req.from   = LOG_AW'(k);
+          readout(req, rsp);
+          if (rsp.found) found++;
+          if (req.collar == 3 && rsp.fails == '0) begin
+            error($sformatf("read-out %0d of collar 3 carries no fail count", k));
+          end
+        end
+      end
+    join
+    check_log("read-out under a fail in every cycle");
+    if (found != 16) error($sformatf("%0d of 16 read-outs of collar 3 found an entry", found));
+    $display("[%0d] read-outs under a fail in every cycle: %0d answered off time", cycle,
+             off_time - off_before);
+  endtask
+
   // Reset under traffic, then a fail and a read-out in the first cycle after it
   task automatic directed_reset();
     diag_rsp_t rsp;
@@ -506,6 +570,8 @@ module tb_diag;
     errors = 0;
     readouts = 0;
     window_checks = 0;
+    off_time = 0;
+    worst_readout = 0;
     reader_on = 0;
     rst_n = 1'b0;
     fail_if.valid = 1'b0;
@@ -529,6 +595,7 @@ module tb_diag;
     directed_spacing();
     directed_clear();
     directed_full();
+    directed_busy_readout();
     directed_reset();
 
     $display("[%0d] random streams with read-outs", cycle);
@@ -542,8 +609,9 @@ module tb_diag;
 
     directed_saturation();
 
-    $display("[%0d] %0d read-outs, %0d checked inside a fail stream", cycle, readouts,
-             window_checks);
+    $display(
+        "[%0d] %0d read-outs, %0d checked inside a fail stream, slowest answer after %0d cycles",
+        cycle, readouts, window_checks, worst_readout);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_diag: %0d errors", errors);
     end
