@@ -114,8 +114,8 @@ build, 2 ``fakeregfile_128x64``. No single-port RAM of the design is over
 Choosing the body
 -----------------
 
-The flop body is the default. The macro body is selected by the macro
-``NMB_RAM_MACROS``. Synthesis always defines it and takes the macros from the
+The flop body is the default. The macro body is selected by the define
+``NMB_RAM_MACROS``. Synthesis always sets it and takes the macros from the
 platform's Liberty and LEF files, which are never copied into the repository.
 A simulation or lint run of the macro body adds ``rtl/asap7_models.f`` after
 the build's file list. That list defines ``NMB_RAM_MACROS`` and names the
@@ -157,9 +157,10 @@ cover both fail log sizes, both repair image sizes, arrays at and below 4,096
 bits, and every macro of the first table in depth, width and both together,
 including depths and widths that do not fill the last row or column of macros.
 Each instance first checks that the wrapper chose the body, and with the macro
-body the macro, that the test expects from its own area calculation. It then writes every word and runs 3,000
-random cycles, with a quarter of the addresses at the first word, the last word
-and either side of a macro row boundary, and finally reads every word. The
+body the macro, that the test expects from its own area calculation. It then
+writes every word and runs 3,000 random cycles, with a quarter of the
+addresses at the first word, the last word and either side of a macro row
+boundary, and finally reads every word. The
 two-port instances read and write one address at the same edge in about one
 cycle in eight, and both kinds read the last written word and leave the read
 data idle for whole cycles, so that the hold of ``rd_data`` is checked.
