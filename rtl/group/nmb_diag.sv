@@ -30,9 +30,9 @@ module nmb_diag
   localparam logic [LOG_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [JOB_FAILS_W-1:0] FAILS_MAX = '1;
 
-  localparam int unsigned GROUP_SIZE = 8;
-  localparam int unsigned GROUPS = LOG_DEPTH / GROUP_SIZE;
-  localparam int unsigned GROUP_AW = $clog2(GROUP_SIZE);
+  localparam int unsigned SLICE_SIZE = 8;
+  localparam int unsigned SLICES = LOG_DEPTH / SLICE_SIZE;
+  localparam int unsigned SLICE_AW = $clog2(SLICE_SIZE);
 
   typedef enum logic [2:0] {
     RO_IDLE,
@@ -97,8 +97,8 @@ module nmb_diag
   diag_req_t ro_req;
   logic [LOG_DEPTH-1:0] ro_match;
   logic [LOG_DEPTH-1:0] ro_match_q;
-  logic [GROUPS-1:0] ro_group_any;
-  logic [GROUPS-1:0][GROUP_AW-1:0] ro_group_first;
+  logic [SLICES-1:0] ro_slice_any;
+  logic [SLICES-1:0][SLICE_AW-1:0] ro_slice_first;
   logic ro_found;
   logic [LOG_AW-1:0] ro_first;
   logic ro_found_q;
@@ -335,25 +335,25 @@ module nmb_diag
     end
   end
 
-  // Find the first match in groups of eight, then the first group
+  // Find the first match in slices of eight, then the first slice
   always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      ro_group_any[g]   = |ro_match_q[g*GROUP_SIZE+:GROUP_SIZE];
-      ro_group_first[g] = '0;
-      for (int b = GROUP_SIZE - 1; b >= 0; b--) begin
-        if (ro_match_q[g*GROUP_SIZE+b]) begin
-          ro_group_first[g] = GROUP_AW'(b);
+    for (int g = 0; g < SLICES; g++) begin
+      ro_slice_any[g]   = |ro_match_q[g*SLICE_SIZE+:SLICE_SIZE];
+      ro_slice_first[g] = '0;
+      for (int b = SLICE_SIZE - 1; b >= 0; b--) begin
+        if (ro_match_q[g*SLICE_SIZE+b]) begin
+          ro_slice_first[g] = SLICE_AW'(b);
         end
       end
     end
   end
 
   always_comb begin
-    ro_found = |ro_group_any;
+    ro_found = |ro_slice_any;
     ro_first = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (ro_group_any[g]) begin
-        ro_first = {(LOG_AW - GROUP_AW)'(g), ro_group_first[g]};
+    for (int g = SLICES - 1; g >= 0; g--) begin
+      if (ro_slice_any[g]) begin
+        ro_first = {(LOG_AW - SLICE_AW)'(g), ro_slice_first[g]};
       end
     end
   end
