@@ -597,7 +597,8 @@ other verdict the allocation is unchanged.
 When a RUN's job on a memory passes or fails, the image entry of the memory
 takes the new allocation, and its verdict becomes the worse of its old verdict
 and the job's, in the order clean, repairable, spares exhausted, unrepairable.
-A failing job adds its settings to the entry. A job that is aborted, refused or
+The job clears the memory's analysed flag, so REPAIR SOFT applies a new
+allocation only after ANALYZE has reported it. A failing job adds its settings to the entry. A job that is aborted, refused or
 not tested leaves the entry as it was. The job of a memory that is not tested
 by a RUN has no verdict.
 
@@ -888,7 +889,7 @@ Bits    Field       VERDICT
 59:53   mem         Memory number
 52:51   verdict     0 clean, 1 repairable, 2 spares exhausted, 3 unrepairable
 50      tested      A RUN tested the memory since its last confirmed repair
-49      analysed    ANALYZE reported the memory since then
+49      analysed    ANALYZE reported the memory since its last RUN job
 48      repaired    REPAIR SOFT: the memory passed every re-test
 47:44   algs        Algorithms of the failing settings, bit a for alg a
 43:35   bg          Union of the failing background masks, zero above
