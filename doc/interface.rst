@@ -598,9 +598,9 @@ When a RUN's job on a memory passes or fails, the image entry of the memory
 takes the new allocation, and its verdict becomes the worse of its old verdict
 and the job's, in the order clean, repairable, spares exhausted, unrepairable.
 The job clears the memory's analysed flag, so REPAIR SOFT applies a new
-allocation only after ANALYZE has reported it. A failing job adds its settings to the entry. A job that is aborted, refused or
-not tested leaves the entry as it was. The job of a memory that is not tested
-by a RUN has no verdict.
+allocation only after ANALYZE has reported it. A failing job adds its settings
+to the entry. A job that is aborted, refused or not tested leaves the entry as
+it was. The job of a memory that is not tested by a RUN has no verdict.
 
 ANALYZE
 ~~~~~~~
