@@ -29,6 +29,7 @@ rtl/central/nmb_sched_decode.sv
 rtl/central/nmb_sched_regs.sv
 rtl/central/nmb_sched_result.sv
 rtl/central/nmb_sched_records.sv
+rtl/central/nmb_sched_pick.sv
 rtl/central/nmb_sched_dispatch.sv
 rtl/central/nmb_sched_ring.sv
 rtl/central/nmb_sched_ctrl.sv

@@ -62,7 +62,6 @@ module nmb_sched_dispatch
 );
 
   localparam int unsigned CPG = COLLARS_PER_GROUP;
-  localparam int unsigned LEAVES = 8;
   localparam int unsigned FIFO_PTR_W = COLLAR_W;
   localparam int unsigned HOLD_W = $clog2(STOP_BOUND);
 
@@ -70,23 +69,6 @@ module nmb_sched_dispatch
   // after the stop reaches it, and a job that had not started yet shows an idle group till then.
   localparam int unsigned IDLE_SETTLE = 16;
 
-  typedef struct packed {
-    logic                valid;
-    logic [GROUP_W-1:0]  group;
-    logic [COLLAR_W-1:0] collar;
-    logic                from_fifo;
-    logic [WORK_W-1:0]   work;
-    logic [WORDS_W-1:0]  words;
-    logic [WEIGHT_W-1:0] weight;
-  } pick_t;
-
-  typedef struct packed {
-    logic                valid;
-    logic [GROUP_W-1:0]  group;
-    logic [COLLAR_W-1:0] collar;
-    logic                from_fifo;
-    logic [WORDS_W-1:0]  words;
-  } retire_t;
 
   // Keep the RUN state
   logic active;
@@ -169,182 +151,45 @@ module nmb_sched_dispatch
     else reserved <= reserved_sum;
   end
 
-  // Clamp the free budget to the weight range
-  logic [  BUDGET_W:0] free_wide;
-  logic [WEIGHT_W-1:0] free_cap;
-
-  assign free_wide = {1'b0, budget} - {1'b0, reserved};
-  assign free_cap = free_wide[BUDGET_W] ? '0 :
-      (free_wide[BUDGET_W-1:WEIGHT_W] != '0) ? '1 : free_wide[WEIGHT_W-1:0];
-
-  // Stage 0: check each memory against the free budget
-  logic [4:0] pass_valid;
-  logic [NUM_GROUPS-1:0][CPG-1:0] fits_q;
-  logic [NUM_GROUPS-1:0][CPG-1:0] over_q;
-  logic budget_wide;
-
-  assign budget_wide = (budget[BUDGET_W-1:WEIGHT_W] != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fits_q <= '0;
-      over_q <= '0;
-    end else begin
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        for (int unsigned c = 0; c < CPG; c++) begin
-          fits_q[g][c] <= weight_grid[g][c] <= free_cap;
-          over_q[g][c] <= !budget_wide && (weight_grid[g][c] > budget[WEIGHT_W-1:0]);
-        end
-      end
-    end
-  end
-
-  // Stage 1: pick per group the largest fitting memory and any memory to retire
-  pick_t   [LEAVES-1:0] leaf_q;
-  retire_t [LEAVES-1:0] retire_q;
-
-  for (genvar g = 0; g < LEAVES; g++) begin : g_leaf
-    if (g < NUM_GROUPS) begin : g_real
-      localparam order_t ORDER = size_order(g);
-      localparam word_list_t WORDS = group_word_list(g);
-
-      logic [CPG-1:0] fresh;
-      logic [CPG-1:0] fresh_fit;
-      logic [CPG-1:0] fresh_over;
-      logic [CPG-1:0] ranked;
-      logic [COLLAR_W-1:0] head;
-      logic head_valid;
-      logic free;
-      pick_t pick;
-      retire_t retire;
-
-      assign fresh = pending[g] & ~queued[g];
-      assign fresh_fit = fresh & fits_q[g] & ~over_q[g];
-      assign fresh_over = fresh & over_q[g];
-      assign head = fifo[g][fifo_head[g]];
-      assign head_valid = (fifo_count[g] != '0);
-      assign free = !busy[g] && !hold[g] && !lost[g] && !ucode_pending_q[g];
-
-      for (genvar r = 0; r < CPG; r++) begin : g_rank
-        assign ranked[r] = fresh_fit[ORDER[r]];
-      end
-
-      // Take the first fitting rank, else the queue head once no fresh memory is left
-      always_comb begin
-        logic seen;
-        pick = '0;
-        pick.group = GROUP_W'(g);
-        pick.work = work[g];
-        seen = 1'b0;
-        for (int unsigned r = 0; r < CPG; r++) begin
-          if (ranked[r] && !seen) begin
-            pick.valid  = 1'b1;
-            pick.collar = ORDER[r];
-            pick.words  = WORDS[ORDER[r]];
-          end
-          seen = seen || ranked[r];
-        end
-        if ((fresh & ~over_q[g]) == '0 && head_valid && fits_q[g][head] && !over_q[g][head]) begin
-          pick.valid = 1'b1;
-          pick.collar = head;
-          pick.from_fifo = 1'b1;
-          pick.words = WORDS[head];
-        end
-        pick.weight = weight_grid[g][pick.collar];
-        pick.valid  = pick.valid && free;
-      end
-
-      // Retire the lowest fresh memory over the budget, else an over-budget queue head
-      always_comb begin
-        logic seen;
-        retire = '0;
-        retire.group = GROUP_W'(g);
-        seen = 1'b0;
-        for (int unsigned c = 0; c < CPG; c++) begin
-          if (fresh_over[c] && !seen) begin
-            retire.valid  = 1'b1;
-            retire.collar = COLLAR_W'(c);
-            retire.words  = WORDS[c];
-          end
-          seen = seen || fresh_over[c];
-        end
-        if (!seen && head_valid && over_q[g][head]) begin
-          retire.valid = 1'b1;
-          retire.collar = head;
-          retire.from_fifo = 1'b1;
-          retire.words = WORDS[head];
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          leaf_q[g]   <= '0;
-          retire_q[g] <= '0;
-        end else begin
-          leaf_q[g]   <= pick;
-          retire_q[g] <= retire;
-        end
-      end
-    end else begin : g_pad
-      assign leaf_q[g]   = '0;
-      assign retire_q[g] = '0;
-    end
-  end
-
-  // Stages 2 to 4: find the most remaining work, one comparison level per stage
-  function automatic pick_t most_work(pick_t low, pick_t high);
-    if (low.valid && (!high.valid || low.work >= high.work)) return low;
-    return high;
-  endfunction
-
-  pick_t [3:0] level1_q;
-  pick_t [1:0] level2_q;
-  pick_t level3_q;
-  retire_t [2:0] retire_pipe_q;
-  retire_t retire_first;
-
-  always_comb begin
-    logic seen;
-    retire_first = '0;
-    seen = 1'b0;
-    for (int unsigned g = 0; g < LEAVES; g++) begin
-      if (retire_q[g].valid && !seen) retire_first = retire_q[g];
-      seen = seen || retire_q[g].valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level1_q <= '0;
-      level2_q <= '0;
-      level3_q <= '0;
-      retire_pipe_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < 4; i++) level1_q[i] <= most_work(leaf_q[2*i], leaf_q[2*i+1]);
-      for (int unsigned i = 0; i < 2; i++) level2_q[i] <= most_work(level1_q[2*i], level1_q[2*i+1]);
-      level3_q <= most_work(level2_q[0], level2_q[1]);
-      retire_pipe_q <= {retire_pipe_q[1:0], retire_first};
-    end
-  end
-
-  // A pass is good only if nothing it read changed on its way down
-  always_ff @(posedge clk) begin
-    if (!rst_n) pass_valid <= '0;
-    else if (stale) pass_valid <= '0;
-    else pass_valid <= {pass_valid[3:0], active && !sweeping};
-  end
-
-  // Retire one memory or dispatch one job
+  // Pick the next job
+  logic pass_ok;
   retire_t retire_sel;
   // verilator lint_off UNUSEDSIGNAL
   // The work field has done its job once the last level is decided
   pick_t dispatch_sel;
   // verilator lint_on UNUSEDSIGNAL
   logic act_ok;
+  logic [NUM_GROUPS-1:0][COLLAR_W-1:0] fifo_head_collar;
+  logic [NUM_GROUPS-1:0] fifo_nonempty;
+  logic [NUM_GROUPS-1:0] group_free;
 
-  assign retire_sel = retire_pipe_q[2];
-  assign dispatch_sel = level3_q;
-  assign act_ok = pass_valid[4] && !change;
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_free
+    assign fifo_head_collar[g] = fifo[g][fifo_head[g]];
+    assign fifo_nonempty[g] = (fifo_count[g] != '0);
+    assign group_free[g] = !busy[g] && !hold[g] && !lost[g] && !ucode_pending_q[g];
+  end
+
+  nmb_sched_pick u_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (active),
+      .sweeping        (sweeping),
+      .stale           (stale),
+      .budget          (budget),
+      .reserved        (reserved),
+      .weight_grid     (weight_grid),
+      .pending         (pending),
+      .queued          (queued),
+      .work            (work),
+      .fifo_head_collar(fifo_head_collar),
+      .fifo_nonempty   (fifo_nonempty),
+      .group_free      (group_free),
+      .pass_ok         (pass_ok),
+      .retire_sel      (retire_sel),
+      .dispatch_sel    (dispatch_sel)
+  );
+
+  assign act_ok = pass_ok && !change;
   assign act_retire = act_ok && retire_sel.valid;
   // The link readiness is not part of the pass, so that a busy link cannot starve it
   assign job_valid = act_ok && !retire_sel.valid && dispatch_sel.valid &&

@@ -162,6 +162,25 @@ package nmb_sched_pkg;
     outcome_e               outcome;
   } result_t;
 
+  // Proposals of the pick pipeline
+  typedef struct packed {
+    logic                valid;
+    logic [GROUP_W-1:0]  group;
+    logic [COLLAR_W-1:0] collar;
+    logic                from_fifo;
+    logic [WORK_W-1:0]   work;
+    logic [WORDS_W-1:0]  words;
+    logic [WEIGHT_W-1:0] weight;
+  } pick_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [GROUP_W-1:0]  group;
+    logic [COLLAR_W-1:0] collar;
+    logic                from_fifo;
+    logic [WORDS_W-1:0]  words;
+  } retire_t;
+
   // Counts of one RUN
   typedef struct packed {
     logic [COUNT_W-1:0] tested;
