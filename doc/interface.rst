@@ -302,9 +302,8 @@ A command completes with ``INVALID`` and has no other effect when:
 - CONFIG names an address that is not a writable configuration register, or
   writes a zero weight.
 
-A command whose unit is not yet built (ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE
-LOAD, INFIELD, and RUN with alg 2) is checked as above and then completes with
-``NOT_AVAILABLE``.
+A command whose unit is not yet built (INFIELD, and RUN with alg 2) is checked
+as above and then completes with ``NOT_AVAILABLE``.
 
 
 Running tests
@@ -1127,8 +1126,8 @@ Unreachable groups and stops
   waiting memories as not tested, and holds the weight of the open job. During
   a DIAG of the group, DIAG completes with ``NOT_TESTED`` and the entries
   streamed so far.
-- At the start of every RUN and DIAG, the scheduler stops every group that is
-  still unreachable, so that the link tries it again.
+- At the start of every RUN, DIAG, ANALYZE and REPAIR SOFT, the scheduler stops
+  every group that is still unreachable, so that the link tries it again.
 - ABORT raises every stop line for one cycle.
 - A held weight is released when the group's ``idle`` is high 16 or more
   cycles after the stop, and at the latest ``STOP_BOUND`` cycles after it.
@@ -1152,10 +1151,46 @@ ABORT, STATUS and records
 DIAG payload
 ~~~~~~~~~~~~
 
-The overflow flag and the fail count are those of the memory's last job that
-passed or failed, as long as its group's log has not been cleared since, and
-zero otherwise. These equal the log's own values, except after a job that
-ABORT stopped, whose fails the log may still hold.
+The overflow flag and the fail count are those of the log's last answer to the
+DIAG. The log answers at least once, with no entry found when the memory has
+no entry left. A DIAG that ends before the first answer (its group unreachable,
+or ABORT) reports zero for both.
+
+Repair commands
+~~~~~~~~~~~~~~~
+
+- No command is taken from the queue while the repair unit is not ready
+  (after ``por_n`` or ``rst_n``). STATUS and ABORT are served meanwhile.
+- A RUN reads the memory's image entry when the memory's job is picked and
+  sends its allocation with the job. The image entry is updated when the job
+  result arrives, before the RUN completes.
+- ANALYZE reports the memories of the selected groups in memory order. The
+  SPARE records of a memory follow its VERDICT record, spare rows first, each
+  in spare index order. ABORT drops the records not yet written, and the
+  completion counts the memories whose VERDICT record was written.
+- REPAIR SOFT takes part in a round with every analysed memory whose verdict
+  is repairable (in later rounds, every memory whose re-test in the round
+  before gave repairable). The analysis always changes the repair of such a
+  memory, so each of them is re-tested. The re-tests of a round run as one
+  pass per algorithm, in the order 0, 1, 3, each over the memories whose
+  failing settings hold that algorithm. A pass is dispatched like a RUN under
+  the ``BUDGET`` register, updates the ``RESULT`` entries of its memories and
+  clears the fail logs like a RUN. The backgrounds, ``start`` and pause length
+  of each job are those of its memory's failing settings. A memory whose re-test
+  fails takes no further re-test in that round.
+- The three REPAIR SOFT counts do not overlap. A memory counts as not run when
+  one of its re-tests was not tested (over budget, refused three times, its
+  group unreachable), and as not repaired when a re-test failed, also when the
+  last round ends with it repairable. After a shift with ``CHAIN_ERROR`` no
+  re-test of that round runs, and its memories count as not run.
+- ABORT in REPAIR SOFT waits for the step under way (a shift, or the sweep of a
+  re-test pass) and completes with ``ABORTED`` and a zero payload. No VERDICT
+  record is written and no memory is marked repaired, so the results of the
+  re-tests already run stay in the image as they are.
+- The FUSE PROGRAM and FUSE LOAD payloads in bits 51:20 are given by the repair
+  unit. ABORT is passed to the repair unit in FUSE PROGRAM only. In FUSE LOAD
+  the scheduler waits for the load to end. Either command then completes with
+  ``ABORTED``.
 
 Microcode copies
 ~~~~~~~~~~~~~~~~
