@@ -8,22 +8,24 @@ module nmb_sched
     input logic clk,
     input logic rst_n,
 
-    nmb_cmd_if.sched  cmd,
-    nmb_reg_if.sched  regs,
+    nmb_cmd_if.sched cmd,
+    nmb_reg_if.sched regs,
     nmb_ring_if.sched ring,
+    nmb_repair_if.sched repair,
 
     // Safety and repair state
-    input  logic       fault,
-    input  logic [3:0] fault_code,
-    output logic       fault_clear,
-    input  logic       repair_ready,
-    input  logic       repair_error,
+    input  logic        fault,
+    input  logic [ 3:0] fault_code,
+    output logic        fault_clear,
+    input  logic        repair_ready,
+    input  logic        repair_error,
+    input  logic [31:0] fuse_status,
 
     // Settings of other units
     output logic [23:0] watchdog,
     output logic [15:0] fuse_prog,
     output logic [15:0] fuse_sense,
-    output logic [ 3:0] fuse_retry
+    output logic [ 7:0] fuse_retry
 );
 
   // Decoder
@@ -46,7 +48,7 @@ module nmb_sched
   logic [MEM_W-1:0] regs_result_mem;
   result_t regs_result;
 
-  // RUN
+  // RUN and re-test passes
   logic link_retry;
   logic [NUM_GROUPS-1:0] stop_request;
   logic run_start;
@@ -57,6 +59,46 @@ module nmb_sched
   job_t run_job;
   logic run_done;
   tally_t tally;
+  logic pass_start;
+  logic [BUDGET_W-1:0] pass_budget;
+  job_t pass_job;
+  logic rt_start;
+  alg_e rt_alg;
+  logic [NUM_MEMS-1:0] rt_mask;
+  logic [NUM_GROUPS-1:0][WORK_W-1:0] rt_work;
+
+  // Repair image and commands
+  logic image_flush;
+  logic want_valid;
+  logic [MEM_W-1:0] want_mem;
+  logic have;
+  image_t have_entry;
+  logic upd_valid;
+  logic upd_ready;
+  logic [MEM_W-1:0] upd_mem;
+  logic upd_failed;
+  logic upd_retest;
+  verdict_e upd_verdict;
+  repair_t upd_repair;
+  settings_t upd_settings;
+  logic upd_idle;
+  logic seq_rd_valid;
+  logic [MEM_W-1:0] seq_rd_mem;
+  logic seq_rd_ready;
+  logic seq_rd_data_valid;
+  image_t seq_rd_data;
+  logic seq_wr_valid;
+  logic [MEM_W-1:0] seq_wr_mem;
+  image_t seq_wr_data;
+  logic seq_wr_ready;
+  logic rep_start;
+  opcode_e rep_opcode;
+  logic [NUM_GROUPS-1:0] rep_groups;
+  logic rep_done;
+  rcode_e rep_code;
+  logic [51:0] rep_payload;
+  logic rep_rec_valid;
+  logic [63:0] rep_rec;
 
   // Ring traffic
   logic job_valid;
@@ -90,9 +132,7 @@ module nmb_sched
   logic [COLLARS_PER_GROUP-1:0] tc_mask;
   outcome_e tc_outcome;
   logic [MEM_W-1:0] diag_mem;
-  result_t diag_result;
-  logic diag_logged;
-  logic log_clear;
+  outcome_e diag_outcome;
 
   // Records and status
   logic rec_valid;
@@ -103,46 +143,54 @@ module nmb_sched
   status_word_t status_word;
 
   nmb_sched_ctrl u_ctrl (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cmd_valid  (cmd.cmd_valid),
-      .cmd        (cmd.cmd),
-      .cmd_killed (cmd.cmd_killed),
-      .cmd_ready  (cmd.cmd_ready),
-      .abort      (cmd.abort),
-      .word       (word),
-      .killed     (killed),
-      .dcmd       (dcmd),
-      .budget     (budget),
-      .pause      (pause),
-      .cfg_valid  (cfg_valid),
-      .cfg_addr   (cfg_addr),
-      .cfg_data   (cfg_data),
-      .link_retry (link_retry),
-      .run_start  (run_start),
-      .run_groups (run_groups),
-      .run_by_mem (run_by_mem),
-      .run_mem    (run_mem),
-      .run_budget (run_budget),
-      .run_job    (run_job),
-      .run_done   (run_done),
-      .tally      (tally),
-      .diag_valid (diag_valid),
-      .diag_group (diag_group),
-      .diag_req   (diag_req),
-      .diag_ready (diag_ready),
-      .drsp_valid (drsp_valid),
-      .drsp_group (drsp_group),
-      .drsp       (drsp),
-      .lost_edge  (lost_edge),
-      .diag_mem   (diag_mem),
-      .diag_result(diag_result),
-      .diag_logged(diag_logged),
-      .rec_valid  (rec_valid),
-      .rec        (rec),
-      .rec_ready  (rec_ready),
-      .busy       (busy),
-      .opcode     (opcode)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_valid    (cmd.cmd_valid),
+      .cmd          (cmd.cmd),
+      .cmd_killed   (cmd.cmd_killed),
+      .cmd_ready    (cmd.cmd_ready),
+      .abort        (cmd.abort),
+      .word         (word),
+      .killed       (killed),
+      .dcmd         (dcmd),
+      .budget       (budget),
+      .pause        (pause),
+      .cfg_valid    (cfg_valid),
+      .cfg_addr     (cfg_addr),
+      .cfg_data     (cfg_data),
+      .link_retry   (link_retry),
+      .run_start    (run_start),
+      .run_groups   (run_groups),
+      .run_by_mem   (run_by_mem),
+      .run_mem      (run_mem),
+      .run_budget   (run_budget),
+      .run_job      (run_job),
+      .run_done     (run_done),
+      .tally        (tally),
+      .diag_valid   (diag_valid),
+      .diag_group   (diag_group),
+      .diag_req     (diag_req),
+      .diag_ready   (diag_ready),
+      .drsp_valid   (drsp_valid),
+      .drsp_group   (drsp_group),
+      .drsp         (drsp),
+      .lost_edge    (lost_edge),
+      .diag_mem     (diag_mem),
+      .diag_outcome (diag_outcome),
+      .repair_ready (repair.ready),
+      .rep_start    (rep_start),
+      .rep_opcode   (rep_opcode),
+      .rep_groups   (rep_groups),
+      .rep_done     (rep_done),
+      .rep_code     (rep_code),
+      .rep_payload  (rep_payload),
+      .rep_rec_valid(rep_rec_valid),
+      .rep_rec      (rep_rec),
+      .rec_valid    (rec_valid),
+      .rec          (rec),
+      .rec_ready    (rec_ready),
+      .busy         (busy),
+      .opcode       (opcode)
   );
 
   nmb_sched_decode u_decode (
@@ -175,6 +223,7 @@ module nmb_sched
       .fuse_prog     (fuse_prog),
       .fuse_sense    (fuse_sense),
       .fuse_retry    (fuse_retry),
+      .fuse_status   (fuse_status),
       .weight        (weight),
       .weight_written(weight_written),
       .ucode         (ucode),
@@ -188,15 +237,30 @@ module nmb_sched
       .result        (regs_result)
   );
 
+  // Start a RUN, or a re-test pass of REPAIR SOFT under the default budget
+  assign pass_start  = run_start || rt_start;
+  assign pass_budget = rt_start ? budget : run_budget;
+
+  always_comb begin
+    pass_job = run_job;
+    if (rt_start) begin
+      pass_job = '0;
+      pass_job.alg = rt_alg;
+    end
+  end
+
   nmb_sched_dispatch u_dispatch (
       .clk            (clk),
       .rst_n          (rst_n),
-      .run_start      (run_start),
+      .run_start      (pass_start),
       .run_groups     (run_groups),
       .run_by_mem     (run_by_mem),
       .run_mem        (run_mem),
-      .run_budget     (run_budget),
-      .run_job        (run_job),
+      .run_budget     (pass_budget),
+      .run_job        (pass_job),
+      .run_retest     (rt_start),
+      .run_mask       (rt_mask),
+      .run_work       (rt_work),
       .abort          (cmd.abort),
       .run_done       (run_done),
       .tally          (tally),
@@ -217,6 +281,20 @@ module nmb_sched
       .res_group      (res_group),
       .res            (res),
       .res_ready      (res_ready),
+      .image_flush    (image_flush),
+      .want_valid     (want_valid),
+      .want_mem       (want_mem),
+      .have           (have),
+      .have_entry     (have_entry),
+      .upd_valid      (upd_valid),
+      .upd_ready      (upd_ready),
+      .upd_mem        (upd_mem),
+      .upd_failed     (upd_failed),
+      .upd_retest     (upd_retest),
+      .upd_verdict    (upd_verdict),
+      .upd_repair     (upd_repair),
+      .upd_settings   (upd_settings),
+      .upd_idle       (upd_idle),
       .wr_en          (tw_en),
       .wr_mem         (tw_mem),
       .wr_outcome     (tw_outcome),
@@ -225,29 +303,105 @@ module nmb_sched
       .clr_en         (tc_en),
       .clr_group      (tc_group),
       .clr_mask       (tc_mask),
-      .clr_outcome    (tc_outcome),
-      .log_clear      (log_clear)
+      .clr_outcome    (tc_outcome)
   );
 
   nmb_sched_result u_result (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wr_en          (tw_en),
-      .wr_mem         (tw_mem),
-      .wr_outcome     (tw_outcome),
-      .wr_overflow    (tw_overflow),
-      .wr_fails       (tw_fails),
-      .clr_en         (tc_en),
-      .clr_group      (tc_group),
-      .clr_mask       (tc_mask),
-      .clr_outcome    (tc_outcome),
-      .log_clear      (log_clear),
-      .log_clear_group(job_group),
-      .rd_a_mem       (regs_result_mem),
-      .rd_a           (regs_result),
-      .rd_b_mem       (diag_mem),
-      .rd_b           (diag_result),
-      .rd_b_logged    (diag_logged)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_en       (tw_en),
+      .wr_mem      (tw_mem),
+      .wr_outcome  (tw_outcome),
+      .wr_overflow (tw_overflow),
+      .wr_fails    (tw_fails),
+      .clr_en      (tc_en),
+      .clr_group   (tc_group),
+      .clr_mask    (tc_mask),
+      .clr_outcome (tc_outcome),
+      .rd_a_mem    (regs_result_mem),
+      .rd_a        (regs_result),
+      .rd_b_mem    (diag_mem),
+      .rd_b_outcome(diag_outcome)
+  );
+
+  nmb_sched_image u_image (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_valid         (repair.rd_valid),
+      .rd_mem           (repair.rd_mem),
+      .rd_ready         (repair.rd_ready),
+      .rd_data_valid    (repair.rd_data_valid),
+      .rd_data          (repair.rd_data),
+      .wr_valid         (repair.wr_valid),
+      .wr_mem           (repair.wr_mem),
+      .wr_data          (repair.wr_data),
+      .wr_ready         (repair.wr_ready),
+      .flush            (image_flush),
+      .want_valid       (want_valid),
+      .want_mem         (want_mem),
+      .have             (have),
+      .have_entry       (have_entry),
+      .upd_valid        (upd_valid),
+      .upd_ready        (upd_ready),
+      .upd_mem          (upd_mem),
+      .upd_failed       (upd_failed),
+      .upd_retest       (upd_retest),
+      .upd_verdict      (upd_verdict),
+      .upd_repair       (upd_repair),
+      .upd_settings     (upd_settings),
+      .upd_idle         (upd_idle),
+      .seq_rd_valid     (seq_rd_valid),
+      .seq_rd_mem       (seq_rd_mem),
+      .seq_rd_ready     (seq_rd_ready),
+      .seq_rd_data_valid(seq_rd_data_valid),
+      .seq_rd_data      (seq_rd_data),
+      .seq_wr_valid     (seq_wr_valid),
+      .seq_wr_mem       (seq_wr_mem),
+      .seq_wr_data      (seq_wr_data),
+      .seq_wr_ready     (seq_wr_ready)
+  );
+
+  nmb_sched_repair u_repair (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (rep_start),
+      .opcode       (rep_opcode),
+      .groups       (rep_groups),
+      .abort        (cmd.abort),
+      .done         (rep_done),
+      .code         (rep_code),
+      .payload      (rep_payload),
+      .rec_valid    (rep_rec_valid),
+      .rec          (rep_rec),
+      .rec_ready    (rec_ready),
+      .rd_valid     (seq_rd_valid),
+      .rd_mem       (seq_rd_mem),
+      .rd_ready     (seq_rd_ready),
+      .rd_data_valid(seq_rd_data_valid),
+      .rd_data      (seq_rd_data),
+      .wr_valid     (seq_wr_valid),
+      .wr_mem       (seq_wr_mem),
+      .wr_data      (seq_wr_data),
+      .wr_ready     (seq_wr_ready),
+      .op_valid     (repair.op_valid),
+      .op           (repair.op),
+      .op_ready     (repair.op_ready),
+      .op_abort     (repair.abort),
+      .op_done      (repair.done),
+      .op_code      (repair.done_code),
+      .op_info      (repair.done_info),
+      .rt_start     (rt_start),
+      .rt_alg       (rt_alg),
+      .rt_mask      (rt_mask),
+      .rt_work      (rt_work),
+      .rt_done      (run_done),
+      .tw_en        (tw_en),
+      .tw_mem       (tw_mem),
+      .tw_outcome   (tw_outcome),
+      .tc_en        (tc_en),
+      .tc_group     (tc_group),
+      .tc_mask      (tc_mask),
+      .tc_outcome   (tc_outcome)
   );
 
   // Try an unreachable group again at the next command that needs the ring. The link keeps such

@@ -50,8 +50,18 @@ module nmb_sched_ctrl
     input  diag_rsp_t                  drsp,
     input  logic      [NUM_GROUPS-1:0] lost_edge,
     output logic      [     MEM_W-1:0] diag_mem,
-    input  result_t                    diag_result,
-    input  logic                       diag_logged,
+    input  outcome_e                   diag_outcome,
+
+    // Repair commands
+    input  logic                     repair_ready,
+    output logic                     rep_start,
+    output opcode_e                  rep_opcode,
+    output logic    [NUM_GROUPS-1:0] rep_groups,
+    input  logic                     rep_done,
+    input  rcode_e                   rep_code,
+    input  logic    [          51:0] rep_payload,
+    input  logic                     rep_rec_valid,
+    input  logic    [          63:0] rep_rec,
 
     // Records
     output logic        rec_valid,
@@ -73,6 +83,7 @@ module nmb_sched_ctrl
     ST_DIAG_WAIT,
     ST_DIAG_ENTRY,
     ST_DIAG_MAP,
+    ST_REPAIR,
     ST_FINISH,
     ST_ABORT_ACK
   } state_e;
@@ -97,15 +108,16 @@ module nmb_sched_ctrl
   logic [BG_W-1:0] entry_bg_q;
   logic [LOG_AW-1:0] index_q;
   logic [CHUNK_W-1:0] chunk_q;
-  result_t result_q;
-  logic logged_q;
+  outcome_e outcome_q;
+  logic overflow_q;
+  logic [JOB_FAILS_W-1:0] fails_q;
   logic diag_lost;
   logic diag_last;
 
   assign abort_seen = abort || (abort_pending != '0);
   assign busy = (state != ST_IDLE);
   assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? word[63:60] : 4'd0;
-  assign cmd_ready = (state == ST_IDLE) && !abort_seen;
+  assign cmd_ready = (state == ST_IDLE) && !abort_seen && repair_ready;
 
   // Feed the registers and the dispatcher from the decoded word
   assign cfg_valid = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_CONFIG);
@@ -114,8 +126,13 @@ module nmb_sched_ctrl
 
   assign run_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_RUN);
   assign link_retry = (state == ST_EXEC) && !abort_seen &&
-      ((dcmd.action == ACT_RUN) || (dcmd.action == ACT_DIAG));
+      ((dcmd.action == ACT_RUN) || (dcmd.action == ACT_DIAG) ||
+       ((dcmd.action == ACT_REPAIR) && (word[63:60] == OP_ANALYZE || word[63:60] == OP_REPAIR_SOFT)));
   assign run_groups = dcmd.groups;
+
+  assign rep_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_REPAIR);
+  assign rep_opcode = opcode_e'(word[63:60]);
+  assign rep_groups = dcmd.groups;
   assign run_by_mem = dcmd.by_mem;
   assign run_mem = dcmd.mem;
   assign run_budget = (dcmd.budget != '0) ? dcmd.budget : budget;
@@ -164,6 +181,10 @@ module nmb_sched_ctrl
         rec[52:51] = 2'(chunk_q);
         rec[MAP_CHUNK_W-1:0] = map_chunks[chunk_q];
       end
+      ST_REPAIR: begin
+        rec_valid = rep_rec_valid;
+        rec = rep_rec;
+      end
       ST_FINISH: begin
         rec_valid  = 1'b1;
         rec[63:60] = REC_COMPLETION;
@@ -198,9 +219,9 @@ module nmb_sched_ctrl
     run_payload[35:28] = tally.not_tested;
     diag_payload = '0;
     diag_payload[51:44] = entries_q;
-    diag_payload[43] = logged_q && result_q.overflow;
-    diag_payload[42:27] = logged_q ? result_q.fails : '0;
-    diag_payload[26:23] = result_q.outcome;
+    diag_payload[43] = overflow_q;
+    diag_payload[42:27] = fails_q;
+    diag_payload[26:23] = outcome_q;
   end
 
   // Sequence the commands
@@ -222,8 +243,9 @@ module nmb_sched_ctrl
       entry_bg_q <= '0;
       index_q <= '0;
       chunk_q <= '0;
-      result_q <= '0;
-      logged_q <= 1'b0;
+      outcome_q <= MO_NONE;
+      overflow_q <= 1'b0;
+      fails_q <= '0;
       diag_lost <= 1'b0;
       abort_pending <= '0;
     end else begin
@@ -238,7 +260,7 @@ module nmb_sched_ctrl
         ST_IDLE: begin
           if (abort_seen) begin
             state <= ST_ABORT_ACK;
-          end else if (cmd_valid) begin
+          end else if (cmd_valid && repair_ready) begin
             word   <= cmd;
             killed <= cmd_killed;
             state  <= ST_DECODE;
@@ -262,6 +284,7 @@ module nmb_sched_ctrl
                 state <= ST_DIAG_START;
               end
               ACT_CONFIG: finish_code <= RC_OK;
+              ACT_REPAIR: state <= ST_REPAIR;
               default: ;
             endcase
           end
@@ -275,11 +298,20 @@ module nmb_sched_ctrl
           end
         end
 
+        ST_REPAIR: begin
+          if (rep_done) begin
+            finish_code <= rep_code;
+            finish_payload <= rep_payload;
+            state <= ST_FINISH;
+          end
+        end
+
         ST_DIAG_START: begin
           from_q <= '0;
           entries_q <= '0;
-          result_q <= diag_result;
-          logged_q <= diag_logged;
+          outcome_q <= diag_outcome;
+          overflow_q <= 1'b0;
+          fails_q <= '0;
           state <= ST_DIAG_REQ;
         end
 
@@ -307,6 +339,8 @@ module nmb_sched_ctrl
             finish_payload <= diag_payload;
             state <= ST_FINISH;
           end else if (drsp_valid && (drsp_group == group_q)) begin
+            overflow_q <= drsp.overflow;
+            fails_q <= drsp.fails;
             if (drsp.found) begin
               entry_addr_q <= drsp.entry.addr;
               entry_map_q <= drsp.entry.map;
@@ -318,6 +352,8 @@ module nmb_sched_ctrl
             end else begin
               finish_code <= RC_OK;
               finish_payload <= diag_payload;
+              finish_payload[43] <= drsp.overflow;
+              finish_payload[42:27] <= drsp.fails;
               state <= ST_FINISH;
             end
           end

@@ -78,7 +78,7 @@ module nmb_sched_decode
   assign bg_bad = (!bg_all && (bg == 9'd0)) || ((bg & ~BUILD_BGS) != 9'd0);
   assign alg_bad = (alg == ALG_USER) ? !ucode_ok[start] : (start != '0);
   assign target = cfg_reg(reg_addr);
-  assign config_bad = (target == CR_NONE) || (target == CR_RESULT) ||
+  assign config_bad = (target == CR_NONE) || (target == CR_RESULT) || (target == CR_FUSE_STATUS) ||
       ((target == CR_WEIGHT) && !weights_nonzero(
       word[31:0]
   ));
@@ -114,9 +114,9 @@ module nmb_sched_decode
           if (!mem_bad) next.action = ACT_DIAG;
         end
         OP_ANALYZE: begin
-          if (!groups_bad) next.code = RC_NOT_AVAILABLE;
+          if (!groups_bad) next.action = ACT_REPAIR;
         end
-        OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: next.code = RC_NOT_AVAILABLE;
+        OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: next.action = ACT_REPAIR;
         OP_INFIELD: begin
           if (!alg_bad) next.code = RC_NOT_AVAILABLE;
         end

@@ -10,15 +10,18 @@ module nmb_sched_dispatch
     input logic rst_n,
 
     // RUN control
-    input  logic                    run_start,
-    input  logic   [NUM_GROUPS-1:0] run_groups,
-    input  logic                    run_by_mem,
-    input  logic   [     MEM_W-1:0] run_mem,
-    input  logic   [  BUDGET_W-1:0] run_budget,
-    input  job_t                    run_job,
-    input  logic                    abort,
-    output logic                    run_done,
-    output tally_t                  tally,
+    input  logic                                run_start,
+    input  logic   [NUM_GROUPS-1:0]             run_groups,
+    input  logic                                run_by_mem,
+    input  logic   [     MEM_W-1:0]             run_mem,
+    input  logic   [  BUDGET_W-1:0]             run_budget,
+    input  job_t                                run_job,
+    input  logic                                run_retest,
+    input  logic   [  NUM_MEMS-1:0]             run_mask,
+    input  logic   [NUM_GROUPS-1:0][WORK_W-1:0] run_work,
+    input  logic                                abort,
+    output logic                                run_done,
+    output tally_t                              tally,
 
     // Weights
     input logic [NUM_MEMS-1:0][WEIGHT_W-1:0] weight,
@@ -42,11 +45,27 @@ module nmb_sched_dispatch
     // Job results in
     input  logic                res_valid,
     input  logic  [GROUP_W-1:0] res_group,
-    // verilator lint_off UNUSEDSIGNAL
-    // The repair state in a result belongs to the analysis, which does not use this path yet
     input  jres_t               res,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                res_ready,
+
+    // Repair image
+    output logic                  image_flush,
+    output logic                  want_valid,
+    output logic      [MEM_W-1:0] want_mem,
+    input  logic                  have,
+    // verilator lint_off UNUSEDSIGNAL
+    // A job takes the allocation and failing settings of its entry, not the verdict flags
+    input  image_t                have_entry,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                  upd_valid,
+    input  logic                  upd_ready,
+    output logic      [MEM_W-1:0] upd_mem,
+    output logic                  upd_failed,
+    output logic                  upd_retest,
+    output verdict_e              upd_verdict,
+    output repair_t               upd_repair,
+    output settings_t             upd_settings,
+    input  logic                  upd_idle,
 
     // Result table
     output logic                             wr_en,
@@ -57,8 +76,7 @@ module nmb_sched_dispatch
     output logic                             clr_en,
     output logic     [          GROUP_W-1:0] clr_group,
     output logic     [COLLARS_PER_GROUP-1:0] clr_mask,
-    output outcome_e                         clr_outcome,
-    output logic                             log_clear
+    output outcome_e                         clr_outcome
 );
 
   localparam int unsigned CPG = COLLARS_PER_GROUP;
@@ -77,6 +95,8 @@ module nmb_sched_dispatch
   logic sweeping;
   logic [GROUP_W-1:0] sweep_group;
   job_t job_q;
+  logic retest;
+  logic ending;
 
   logic [NUM_GROUPS-1:0][CPG-1:0] pending;
   logic [NUM_GROUPS-1:0][CPG-1:0] queued;
@@ -193,13 +213,34 @@ module nmb_sched_dispatch
   assign act_retire = act_ok && retire_sel.valid;
   // The link readiness is not part of the pass, so that a busy link cannot starve it
   assign job_valid = act_ok && !retire_sel.valid && dispatch_sel.valid &&
-      link_ready[dispatch_sel.group];
+      link_ready[dispatch_sel.group] && have;
   assign act_dispatch = job_valid && job_ready;
 
+  // Fetch the image entry of the proposed memory while the proposal waits
+  assign image_flush = run_start;
+  assign want_valid = active && !sweeping && dispatch_sel.valid;
+  assign want_mem = {dispatch_sel.group, dispatch_sel.collar};
+
+  // Start from the kept allocation, and re-test with the memory's failing settings
   always_comb begin
     job = job_q;
     job.collar = dispatch_sel.collar;
     job.clear_log = !started[dispatch_sel.group];
+    for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+      job.kept.rows[i].used = have_entry.rows[i].state.used;
+      job.kept.rows[i].defective = have_entry.rows[i].state.defective;
+      job.kept.rows[i].row = have_entry.rows[i].row;
+    end
+    for (int unsigned i = 0; i < SPARE_COLS; i++) begin
+      job.kept.cols[i].used = have_entry.cols[i].state.used;
+      job.kept.cols[i].defective = have_entry.cols[i].state.defective;
+      job.kept.cols[i].bit_index = have_entry.cols[i].bit_index;
+    end
+    if (retest) begin
+      job.bg_mask = have_entry.failing.bg_mask;
+      job.start   = have_entry.failing.start;
+      job.pause   = have_entry.failing.pause;
+    end
   end
   assign job_group = dispatch_sel.group;
 
@@ -208,10 +249,26 @@ module nmb_sched_dispatch
   logic [WORDS_W-1:0] res_words;
   logic res_requeue;
 
-  assign res_ready = !sweeping && (lost_req == '0);
+  assign res_ready = !sweeping && (lost_req == '0) && upd_ready;
   assign res_take = res_valid && res_ready;
   assign res_hit = res_take && busy[res_group] && (busy_collar[res_group] == res.collar);
   assign res_mem = {res_group, res.collar};
+
+  // Write a tested memory's result into the image. A re-test that passes leaves it alone until
+  // the whole REPAIR SOFT round is known.
+  assign upd_valid = res_hit && ((res.code == JR_FAIL) || ((res.code == JR_PASS) && !retest));
+  assign upd_mem = res_mem;
+  assign upd_failed = (res.code == JR_FAIL);
+  assign upd_retest = retest;
+  assign upd_verdict = res.verdict;
+  assign upd_repair = res.repair;
+  always_comb begin
+    upd_settings = '0;
+    upd_settings.algs[job_q.alg] = 1'b1;
+    upd_settings.bg_mask = job_q.bg_mask;
+    upd_settings.start = job_q.start;
+    upd_settings.pause = job_q.pause;
+  end
   assign res_requeue = (res.code == JR_REFUSED) &&
       (refusals[res_group][res.collar] < 2'(BUSY_RETRIES));
 
@@ -308,7 +365,6 @@ module nmb_sched_dispatch
   assign clr_group = drop_group;
   assign clr_mask = drop_pending;
   assign clr_outcome = sweeping ? MO_ABORTED : MO_NOT_TESTED;
-  assign log_clear = act_dispatch && job.clear_log;
 
   // Hold the weight of a stopped job
   logic [NUM_GROUPS-1:0] hold_start;
@@ -337,6 +393,8 @@ module nmb_sched_dispatch
       sweeping <= 1'b0;
       sweep_group <= '0;
       job_q <= '0;
+      retest <= 1'b0;
+      ending <= 1'b0;
       budget <= '0;
       pending <= '0;
       queued <= '0;
@@ -360,10 +418,17 @@ module nmb_sched_dispatch
     end else begin
       run_done <= 1'b0;
 
+      // Complete once the last result is in the image
+      if (ending && upd_idle) begin
+        ending   <= 1'b0;
+        run_done <= 1'b1;
+      end
+
       // Start a RUN
       if (run_start) begin
         active <= 1'b1;
         job_q <= run_job;
+        retest <= run_retest;
         budget <= run_budget;
         queued <= '0;
         refusals <= '0;
@@ -375,9 +440,10 @@ module nmb_sched_dispatch
         lost_req <= '0;
         tally <= '0;
         for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-          work[g] <= start_work(g, run_groups, run_by_mem, run_mem);
+          work[g] <= run_retest ? run_work[g] : start_work(g, run_groups, run_by_mem, run_mem);
           for (int unsigned c = 0; c < CPG; c++) begin
-            pending[g][c] <= run_by_mem ? (run_mem == MEM_W'(g * CPG + c)) : run_groups[g];
+            if (run_retest) pending[g][c] <= run_mask[g*CPG+c];
+            else pending[g][c] <= run_by_mem ? (run_mem == MEM_W'(g * CPG + c)) : run_groups[g];
           end
         end
       end
@@ -470,7 +536,7 @@ module nmb_sched_dispatch
             sweeping <= 1'b0;
             active   <= 1'b0;
             lost_req <= '0;
-            run_done <= 1'b1;
+            ending   <= 1'b1;
           end else begin
             sweep_group <= sweep_group + 1'b1;
           end
@@ -495,8 +561,8 @@ module nmb_sched_dispatch
 
       // Finish when nothing is pending or running
       if (finish) begin
-        active   <= 1'b0;
-        run_done <= 1'b1;
+        active <= 1'b0;
+        ending <= 1'b1;
       end
     end
   end

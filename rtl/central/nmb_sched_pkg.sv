@@ -92,6 +92,7 @@ package nmb_sched_pkg;
     CR_FUSE_SENSE,
     CR_FUSE_RETRY,
     CR_FAULT,
+    CR_FUSE_STATUS,
     CR_WEIGHT,
     CR_RESULT,
     CR_UCODE
@@ -110,6 +111,7 @@ package nmb_sched_pkg;
     if (addr == REG_FUSE_SENSE) return CR_FUSE_SENSE;
     if (addr == REG_FUSE_RETRY) return CR_FUSE_RETRY;
     if (addr == REG_FAULT) return CR_FAULT;
+    if (addr == REG_FUSE_STATUS) return CR_FUSE_STATUS;
     if (word >= REG_WEIGHT_BASE[PADDR_W-1:2] &&
         word < REG_WEIGHT_BASE[PADDR_W-1:2] + (PADDR_W - 2)'(WEIGHT_WORDS))
       return CR_WEIGHT;
@@ -137,7 +139,8 @@ package nmb_sched_pkg;
     ACT_FINISH,
     ACT_RUN,
     ACT_DIAG,
-    ACT_CONFIG
+    ACT_CONFIG,
+    ACT_REPAIR
   } action_e;
 
   typedef struct packed {

@@ -32,7 +32,8 @@ module nmb_sched_regs
     output logic   [           23:0]               watchdog,
     output logic   [           15:0]               fuse_prog,
     output logic   [           15:0]               fuse_sense,
-    output logic   [            3:0]               fuse_retry,
+    output logic   [            7:0]               fuse_retry,
+    input  logic   [           31:0]               fuse_status,
     output logic   [   NUM_MEMS-1:0][WEIGHT_W-1:0] weight,
     output logic                                   weight_written,
     output instr_t [UCODE_DEPTH-1:0]               ucode,
@@ -53,7 +54,7 @@ module nmb_sched_regs
   localparam logic [23:0] WATCHDOG_RESET = 24'd65535;
   localparam logic [15:0] FUSE_PROG_RESET = 16'd2665;
   localparam logic [15:0] FUSE_SENSE_RESET = 16'd54;
-  localparam logic [3:0] FUSE_RETRY_RESET = 4'd3;
+  localparam logic [7:0] FUSE_RETRY_RESET = 8'h33;
   localparam int unsigned WEIGHT_INDEX_W = (WEIGHT_WORDS > 1) ? $clog2(WEIGHT_WORDS) : 1;
 
   // Pick the write of this cycle, CONFIG over APB
@@ -66,7 +67,7 @@ module nmb_sched_regs
 
   always_comb begin
     unique case (wr_target)
-      CR_NONE, CR_RESULT: wr_error = 1'b1;
+      CR_NONE, CR_RESULT, CR_FUSE_STATUS: wr_error = 1'b1;
       CR_WEIGHT: wr_error = !weights_nonzero(wr_data);
       CR_UCODE: wr_error = busy;
       default: wr_error = 1'b0;
@@ -103,7 +104,7 @@ module nmb_sched_regs
           CR_WATCHDOG: watchdog <= wr_data[23:0];
           CR_FUSE_PROG: fuse_prog <= wr_data[15:0];
           CR_FUSE_SENSE: fuse_sense <= wr_data[15:0];
-          CR_FUSE_RETRY: fuse_retry <= wr_data[3:0];
+          CR_FUSE_RETRY: fuse_retry <= wr_data[7:0];
           default: ;
         endcase
       end
@@ -114,7 +115,7 @@ module nmb_sched_regs
           CR_WATCHDOG: watchdog <= cfg_data[23:0];
           CR_FUSE_PROG: fuse_prog <= cfg_data[15:0];
           CR_FUSE_SENSE: fuse_sense <= cfg_data[15:0];
-          CR_FUSE_RETRY: fuse_retry <= cfg_data[3:0];
+          CR_FUSE_RETRY: fuse_retry <= cfg_data[7:0];
           default: ;
         endcase
       end
@@ -217,6 +218,7 @@ module nmb_sched_regs
       CR_FUSE_SENSE: rd_value = 32'(fuse_sense);
       CR_FUSE_RETRY: rd_value = 32'(fuse_retry);
       CR_FAULT: rd_value = {24'd0, fault_code, 3'd0, fault};
+      CR_FUSE_STATUS: rd_value = fuse_status;
       CR_WEIGHT: rd_value = weight[8*rd_weight_word+:8];
       CR_RESULT: rd_value = {result.fails, 11'd0, result.overflow, result.outcome};
       CR_UCODE: begin

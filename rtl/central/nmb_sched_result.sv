@@ -21,23 +21,14 @@ module nmb_sched_result
     input logic     [COLLARS_PER_GROUP-1:0] clr_mask,
     input outcome_e                         clr_outcome,
 
-    // A group's fail log cleared
-    input logic               log_clear,
-    input logic [GROUP_W-1:0] log_clear_group,
-
     // Reads
-    input  logic    [MEM_W-1:0] rd_a_mem,
-    output result_t             rd_a,
-    input  logic    [MEM_W-1:0] rd_b_mem,
-    output result_t             rd_b,
-    output logic                rd_b_logged
+    input  logic     [MEM_W-1:0] rd_a_mem,
+    output result_t              rd_a,
+    input  logic     [MEM_W-1:0] rd_b_mem,
+    output outcome_e             rd_b_outcome
 );
 
   result_t table_q[NUM_MEMS];
-
-  // Mark the entries whose fail count and overflow flag still equal their log's. A job that
-  // passes or fails sets the mark, and the next clear of the group's log takes it away.
-  logic [NUM_MEMS-1:0] logged;
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned GROUP = m / COLLARS_PER_GROUP;
@@ -45,11 +36,9 @@ module nmb_sched_result
 
     logic single;
     logic cleared;
-    logic log_cleared;
 
-    assign single = wr_en && (wr_mem == MEM_W'(m));
+    assign single  = wr_en && (wr_mem == MEM_W'(m));
     assign cleared = clr_en && (clr_group == GROUP_W'(GROUP)) && clr_mask[COLLAR];
-    assign log_cleared = log_clear && (log_clear_group == GROUP_W'(GROUP));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -60,16 +49,9 @@ module nmb_sched_result
         table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: clr_outcome};
       end
     end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) logged[m] <= 1'b0;
-      else if (single && (wr_outcome == MO_PASS || wr_outcome == MO_FAIL)) logged[m] <= 1'b1;
-      else if (log_cleared) logged[m] <= 1'b0;
-    end
   end
 
   assign rd_a = table_q[rd_a_mem];
-  assign rd_b = table_q[rd_b_mem];
-  assign rd_b_logged = logged[rd_b_mem];
+  assign rd_b_outcome = table_q[rd_b_mem].outcome;
 
 endmodule

@@ -4,65 +4,65 @@ module nmb_top
   import nmb_pkg::*;
   import nmb_cfg::*;
 (
-  // Clock and resets
-  input  logic                                         clk,
-  input  logic                                         rst_n,
-  input  logic                                         por_n,
+    // Clock and resets
+    input logic clk,
+    input logic rst_n,
+    input logic por_n,
 
-  // APB4 slave
-  input  logic                                         psel,
-  input  logic                                         penable,
-  input  logic                                         pwrite,
-  input  logic [PADDR_W-1:0]                           paddr,
-  input  logic [31:0]                                  pwdata,
-  input  logic [3:0]                                   pstrb,
-  input  logic [2:0]                                   pprot,
-  output logic [31:0]                                  prdata,
-  output logic                                         pready,
-  output logic                                         pslverr,
+    // APB4 slave
+    input  logic               psel,
+    input  logic               penable,
+    input  logic               pwrite,
+    input  logic [PADDR_W-1:0] paddr,
+    input  logic [       31:0] pwdata,
+    input  logic [        3:0] pstrb,
+    input  logic [        2:0] pprot,
+    output logic [       31:0] prdata,
+    output logic               pready,
+    output logic               pslverr,
 
-  // JTAG
-  input  logic                                         tck,
-  input  logic                                         trst_n,
-  input  logic                                         tms,
-  input  logic                                         tdi,
-  output logic                                         tdo,
-  output logic                                         tdo_en,
+    // JTAG
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
 
-  // SoC signals
-  output logic                                         irq,
-  output logic                                         fault,
-  output logic [3:0]                                   fault_code,
-  output logic                                         repair_ready,
-  output logic                                         repair_error,
+    // SoC signals
+    output logic       irq,
+    output logic       fault,
+    output logic [3:0] fault_code,
+    output logic       repair_ready,
+    output logic       repair_error,
 
-  // eFuse array
-  output logic [FUSE_AW-1:0]                           fuse_addr,
-  output logic [$clog2(FUSE_DW)-1:0]                   fuse_bit,
-  output logic                                         fuse_prog,
-  output logic                                         fuse_sense,
-  input  logic [FUSE_DW-1:0]                           fuse_rdata,
+    // eFuse array
+    output logic [        FUSE_AW-1:0] fuse_addr,
+    output logic [$clog2(FUSE_DW)-1:0] fuse_bit,
+    output logic                       fuse_prog,
+    output logic                       fuse_sense,
+    input  logic [        FUSE_DW-1:0] fuse_rdata,
 
-  // Functional ports
-  input  logic [NUM_MEMS-1:0]                          func_req,
-  input  logic [NUM_MEMS-1:0]                          func_we,
-  input  logic [NUM_MEMS-1:0][ADDR_W-1:0]              func_addr,
-  input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           func_wdata,
-  output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           func_rdata,
-  output logic [NUM_MEMS-1:0]                          func_busy,
+    // Functional ports
+    input  logic [NUM_MEMS-1:0]                func_req,
+    input  logic [NUM_MEMS-1:0]                func_we,
+    input  logic [NUM_MEMS-1:0][   ADDR_W-1:0] func_addr,
+    input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] func_wdata,
+    output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] func_rdata,
+    output logic [NUM_MEMS-1:0]                func_busy,
 
-  // Memory ports
-  output logic [NUM_MEMS-1:0]                          mem_ce,
-  output logic [NUM_MEMS-1:0]                          mem_we,
-  output logic [NUM_MEMS-1:0][ADDR_W-1:0]              mem_addr,
-  output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           mem_wdata,
-  input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           mem_rdata,
+    // Memory ports
+    output logic [NUM_MEMS-1:0]                mem_ce,
+    output logic [NUM_MEMS-1:0]                mem_we,
+    output logic [NUM_MEMS-1:0][   ADDR_W-1:0] mem_addr,
+    output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] mem_wdata,
+    input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] mem_rdata,
 
-  // Repair ports
-  output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0]          rep_row_en,
-  output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr,
-  output logic [NUM_MEMS-1:0][SPARE_COLS-1:0]          rep_col_en,
-  output logic [NUM_MEMS-1:0][SPARE_COLS-1:0][BIT_W-1:0]   rep_col_bit
+    // Repair ports
+    output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0]              rep_row_en,
+    output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr,
+    output logic [NUM_MEMS-1:0][SPARE_COLS-1:0]              rep_col_en,
+    output logic [NUM_MEMS-1:0][SPARE_COLS-1:0][  BIT_W-1:0] rep_col_bit
 );
 
   // Power-on reset also resets the whole clk domain
@@ -71,15 +71,17 @@ module nmb_top
   assign clk_rst_n = rst_n && por_n;
 
   // Central units
-  nmb_cmd_if  cmd_bus ();
-  nmb_reg_if  reg_bus ();
+  nmb_cmd_if cmd_bus ();
+  nmb_reg_if reg_bus ();
   nmb_ring_if ring_bus ();
+  nmb_repair_if repair_bus ();
 
   logic fault_clear;
   logic [23:0] watchdog_limit;
   logic [15:0] fuse_prog_time;
   logic [15:0] fuse_sense_time;
-  logic [3:0] fuse_retry_limit;
+  logic [7:0] fuse_retry_limit;
+  logic [31:0] fuse_status;
   logic central_protocol_error;
 
   // Drive the outputs of units not yet built to their idle values
@@ -99,6 +101,46 @@ module nmb_top
       repair_ready <= 1'b1;
     end
   end
+
+  // Answer the scheduler's image port with empty entries and finish every operation at once
+  logic image_read_q;
+  logic repair_op_q;
+
+  always_ff @(posedge clk) begin
+    if (!clk_rst_n) begin
+      image_read_q <= 1'b0;
+      repair_op_q  <= 1'b0;
+    end else begin
+      image_read_q <= repair_bus.rd_valid;
+      repair_op_q  <= repair_bus.op_valid && !repair_op_q;
+    end
+  end
+
+  assign repair_bus.ready = repair_ready;
+  assign repair_bus.error = repair_error;
+  assign repair_bus.rd_ready = 1'b1;
+  assign repair_bus.rd_data_valid = image_read_q;
+  assign repair_bus.rd_data = '0;
+  assign repair_bus.wr_ready = 1'b1;
+  assign repair_bus.op_ready = !repair_op_q;
+  assign repair_bus.done = repair_op_q;
+  assign repair_bus.done_code = RC_OK;
+  assign repair_bus.done_info = '0;
+  assign fuse_status = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The stand-in ignores what the scheduler asks beyond the handshakes
+  logic repair_unused;
+  assign repair_unused = ^{
+      repair_bus.rd_mem,
+      repair_bus.wr_valid,
+      repair_bus.wr_mem,
+      repair_bus.wr_data,
+      repair_bus.op,
+      repair_bus.abort,
+      repair_bus.error
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
   nmb_host u_host (
       .clk         (clk),
@@ -133,11 +175,13 @@ module nmb_top
       .cmd         (cmd_bus.sched),
       .regs        (reg_bus.sched),
       .ring        (ring_bus.sched),
+      .repair      (repair_bus.sched),
       .fault       (fault),
       .fault_code  (fault_code),
       .fault_clear (fault_clear),
       .repair_ready(repair_ready),
       .repair_error(repair_error),
+      .fuse_status (fuse_status),
       .watchdog    (watchdog_limit),
       .fuse_prog   (fuse_prog_time),
       .fuse_sense  (fuse_sense_time),
@@ -145,9 +189,9 @@ module nmb_top
   );
 
   // Ring hops: ring_hop[g] enters node g, ring_hop[NUM_GROUPS] returns to the centre
-  nmb_link_pkg::lane_t ring_hop [NUM_GROUPS+1];
-  logic [NUM_GROUPS-1:0] stop_hop [NUM_GROUPS+1];
-  logic [NUM_GROUPS-1:0] idle_hop [NUM_GROUPS+1];
+  nmb_link_pkg::lane_t ring_hop[NUM_GROUPS+1];
+  logic [NUM_GROUPS-1:0] stop_hop[NUM_GROUPS+1];
+  logic [NUM_GROUPS-1:0] idle_hop[NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] fault_hop[NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] node_protocol_error;
 
@@ -173,7 +217,7 @@ module nmb_top
 
   // Groups and their collars
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    nmb_job_if  job_bus ();
+    nmb_job_if job_bus ();
     nmb_tbus_if tbus ();
     nmb_rbus_if rbus[COLLARS_PER_GROUP] ();
 

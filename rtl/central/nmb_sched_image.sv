@@ -1,0 +1,234 @@
+// Repair image access
+
+module nmb_sched_image
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Repair unit's image port
+    output logic               rd_valid,
+    output logic   [MEM_W-1:0] rd_mem,
+    input  logic               rd_ready,
+    input  logic               rd_data_valid,
+    input  image_t             rd_data,
+    output logic               wr_valid,
+    output logic   [MEM_W-1:0] wr_mem,
+    output image_t             wr_data,
+    input  logic               wr_ready,
+
+    // Entry of the memory the dispatcher is about to send
+    input  logic               flush,
+    input  logic               want_valid,
+    input  logic   [MEM_W-1:0] want_mem,
+    output logic               have,
+    output image_t             have_entry,
+
+    // Job results
+    input  logic                  upd_valid,
+    output logic                  upd_ready,
+    input  logic      [MEM_W-1:0] upd_mem,
+    input  logic                  upd_failed,
+    input  logic                  upd_retest,
+    input  verdict_e              upd_verdict,
+    input  repair_t               upd_repair,
+    input  settings_t             upd_settings,
+    output logic                  upd_idle,
+
+    // Command sequences
+    input  logic               seq_rd_valid,
+    input  logic   [MEM_W-1:0] seq_rd_mem,
+    output logic               seq_rd_ready,
+    output logic               seq_rd_data_valid,
+    output image_t             seq_rd_data,
+    input  logic               seq_wr_valid,
+    input  logic   [MEM_W-1:0] seq_wr_mem,
+    input  image_t             seq_wr_data,
+    output logic               seq_wr_ready
+);
+
+  typedef enum logic [1:0] {
+    OWN_NONE,
+    OWN_UPDATE,
+    OWN_SEQUENCE,
+    OWN_PREFETCH
+  } owner_e;
+
+  typedef enum logic [1:0] {
+    UP_IDLE,
+    UP_READ,
+    UP_WAIT,
+    UP_WRITE
+  } update_state_e;
+
+  // One read in flight at a time
+  owner_e owner;
+  logic [MEM_W-1:0] owner_mem;
+  logic owner_stale;
+  logic read_free;
+
+  assign read_free = (owner == OWN_NONE);
+
+  // Hold the job result being written back
+  update_state_e up_state;
+  logic [MEM_W-1:0] up_mem;
+  logic up_failed;
+  logic up_retest;
+  verdict_e up_verdict;
+  repair_t up_repair;
+  settings_t up_settings;
+  image_t up_entry;
+
+  assign upd_ready = (up_state == UP_IDLE);
+  assign upd_idle  = (up_state == UP_IDLE);
+
+  // Keep one prefetched entry
+  logic buf_valid;
+  logic [MEM_W-1:0] buf_mem;
+  image_t buf_entry;
+
+
+  assign have = buf_valid && (buf_mem == want_mem);
+  assign have_entry = buf_entry;
+
+
+  // Grant the read port, job results first
+  logic rd_update;
+  logic rd_sequence;
+  logic rd_prefetch;
+
+  always_comb begin
+    rd_update   = 1'b0;
+    rd_sequence = 1'b0;
+    rd_prefetch = 1'b0;
+    if (read_free) begin
+      if (up_state == UP_READ) rd_update = 1'b1;
+      else if (seq_rd_valid) rd_sequence = 1'b1;
+      else if (want_valid && !have && !flush) rd_prefetch = 1'b1;
+    end
+  end
+
+  assign rd_valid = rd_update || rd_sequence || rd_prefetch;
+  assign rd_mem = rd_update ? up_mem : rd_sequence ? seq_rd_mem : want_mem;
+  assign seq_rd_ready = rd_sequence && rd_ready;
+  assign seq_rd_data_valid = rd_data_valid && (owner == OWN_SEQUENCE);
+  assign seq_rd_data = rd_data;
+
+  // Grant the write port, job results first
+  logic wr_update;
+
+  assign wr_update = (up_state == UP_WRITE);
+  assign wr_valid = wr_update || seq_wr_valid;
+  assign wr_mem = wr_update ? up_mem : seq_wr_mem;
+  assign wr_data = wr_update ? up_entry : seq_wr_data;
+  assign seq_wr_ready = !wr_update && wr_ready;
+
+  logic wr_fire;
+
+  assign wr_fire = wr_valid && wr_ready;
+
+  // Merge a job result into the entry
+  function automatic image_t merged(image_t old, logic failed, logic retest, verdict_e verdict,
+                                    repair_t repair, settings_t settings);
+    image_t entry;
+    entry = old;
+    for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+      entry.rows[i].state.used = repair.rows[i].used;
+      entry.rows[i].state.defective = repair.rows[i].defective;
+      if (repair.rows[i].used && !old.rows[i].state.used) entry.rows[i].row = repair.rows[i].row;
+    end
+    for (int unsigned i = 0; i < SPARE_COLS; i++) begin
+      entry.cols[i].state.used = repair.cols[i].used;
+      entry.cols[i].state.defective = repair.cols[i].defective;
+      if (repair.cols[i].used && !old.cols[i].state.used) begin
+        entry.cols[i].bit_index = repair.cols[i].bit_index;
+      end
+    end
+    if (retest) begin
+      entry.verdict = verdict;
+    end else begin
+      if (verdict > old.verdict) entry.verdict = verdict;
+      entry.tested   = 1'b1;
+      entry.analysed = 1'b0;
+      if (failed) begin
+        entry.failing.algs = old.failing.algs | settings.algs;
+        entry.failing.bg_mask = old.failing.bg_mask | settings.bg_mask;
+        entry.failing.start = settings.start;
+        entry.failing.pause = settings.pause;
+      end
+    end
+    return entry;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner <= OWN_NONE;
+      owner_mem <= '0;
+      owner_stale <= 1'b0;
+      buf_valid <= 1'b0;
+      buf_mem <= '0;
+      buf_entry <= '0;
+      up_state <= UP_IDLE;
+      up_mem <= '0;
+      up_failed <= 1'b0;
+      up_retest <= 1'b0;
+      up_verdict <= VD_CLEAN;
+      up_repair <= '0;
+      up_settings <= '0;
+      up_entry <= '0;
+    end else begin
+      // Track the read in flight
+      if (rd_valid && rd_ready) begin
+        owner <= rd_update ? OWN_UPDATE : rd_sequence ? OWN_SEQUENCE : OWN_PREFETCH;
+        owner_mem <= rd_mem;
+        owner_stale <= 1'b0;
+      end else if (rd_data_valid) begin
+        owner <= OWN_NONE;
+      end
+
+      // Drop a prefetch that a write or a new command has overtaken
+      if ((wr_fire && (wr_mem == owner_mem)) || flush) owner_stale <= 1'b1;
+
+      // Fill and invalidate the prefetch buffer
+      if (rd_data_valid && (owner == OWN_PREFETCH) && !owner_stale && !flush &&
+          !(wr_fire && (wr_mem == owner_mem))) begin
+        buf_valid <= 1'b1;
+        buf_mem   <= owner_mem;
+        buf_entry <= rd_data;
+      end else if (flush || (wr_fire && (wr_mem == buf_mem))) begin
+        buf_valid <= 1'b0;
+      end
+
+      // Write back a job result
+      unique case (up_state)
+        UP_IDLE: begin
+          if (upd_valid) begin
+            up_mem <= upd_mem;
+            up_failed <= upd_failed;
+            up_retest <= upd_retest;
+            up_verdict <= upd_verdict;
+            up_repair <= upd_repair;
+            up_settings <= upd_settings;
+            up_state <= UP_READ;
+          end
+        end
+        UP_READ: begin
+          if (rd_update && rd_ready) up_state <= UP_WAIT;
+        end
+        UP_WAIT: begin
+          if (rd_data_valid) begin
+            up_entry <= merged(rd_data, up_failed, up_retest, up_verdict, up_repair, up_settings);
+            up_state <= UP_WRITE;
+          end
+        end
+        UP_WRITE: begin
+          if (wr_ready) up_state <= UP_IDLE;
+        end
+        default: up_state <= UP_IDLE;
+      endcase
+    end
+  end
+
+endmodule

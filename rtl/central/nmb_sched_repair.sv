@@ -1,0 +1,549 @@
+// ANALYZE, REPAIR SOFT and fuse commands
+
+module nmb_sched_repair
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Command
+    input  logic                     start,
+    input  opcode_e                  opcode,
+    input  logic    [NUM_GROUPS-1:0] groups,
+    input  logic                     abort,
+    output logic                     done,
+    output rcode_e                   code,
+    output logic    [          51:0] payload,
+
+    // Records
+    output logic        rec_valid,
+    output logic [63:0] rec,
+    input  logic        rec_ready,
+
+    // Image
+    output logic               rd_valid,
+    output logic   [MEM_W-1:0] rd_mem,
+    input  logic               rd_ready,
+    input  logic               rd_data_valid,
+    input  image_t             rd_data,
+    output logic               wr_valid,
+    output logic   [MEM_W-1:0] wr_mem,
+    output image_t             wr_data,
+    input  logic               wr_ready,
+
+    // Repair unit operations
+    output logic              op_valid,
+    output repair_op_e        op,
+    input  logic              op_ready,
+    output logic              op_abort,
+    input  logic              op_done,
+    input  rcode_e            op_code,
+    input  logic       [31:0] op_info,
+
+    // Re-test passes through the dispatcher
+    output logic                              rt_start,
+    output alg_e                              rt_alg,
+    output logic [  NUM_MEMS-1:0]             rt_mask,
+    output logic [NUM_GROUPS-1:0][WORK_W-1:0] rt_work,
+    input  logic                              rt_done,
+
+    // Outcomes the dispatcher writes to the result table
+    input logic                             tw_en,
+    input logic     [            MEM_W-1:0] tw_mem,
+    input outcome_e                         tw_outcome,
+    input logic                             tc_en,
+    input logic     [          GROUP_W-1:0] tc_group,
+    input logic     [COLLARS_PER_GROUP-1:0] tc_mask,
+    input outcome_e                         tc_outcome
+);
+
+  localparam int unsigned CPG = COLLARS_PER_GROUP;
+  localparam int unsigned SPARES = SPARE_ROWS + SPARE_COLS;
+  localparam int unsigned SPARE_W = $clog2(SPARES + 1);
+  localparam int unsigned ROUND_W = $clog2(REPAIR_ROUNDS + 1);
+
+  // Algorithms that a re-test can run. A memory failing only others is never called repaired.
+  localparam logic [3:0] RETEST_ALGS = 4'b1011;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_OP,
+    S_OP_WAIT,
+    S_SCAN,
+    S_READ,
+    S_WAIT,
+    S_VERDICT,
+    S_SPARE,
+    S_WRITE,
+    S_PASS,
+    S_PASS_WAIT,
+    S_DONE
+  } state_e;
+
+  typedef enum logic [1:0] {
+    SC_ANALYZE,
+    SC_ROUND,
+    SC_PASS,
+    SC_FINAL
+  } scan_e;
+
+  // Word count of every memory
+  function automatic logic [NUM_MEMS-1:0][WORDS_W-1:0] word_table();
+    logic [NUM_MEMS-1:0][WORDS_W-1:0] table_value;
+    for (int unsigned m = 0; m < NUM_MEMS; m++) table_value[m] = WORDS_W'(mem_words(m));
+    return table_value;
+  endfunction
+
+  localparam logic [NUM_MEMS-1:0][WORDS_W-1:0] MEM_WORDS = word_table();
+
+  state_e state;
+  scan_e scan;
+  opcode_e opcode_q;
+  logic aborting;
+  logic abort_sent;
+  logic [MEM_W:0] index;
+  logic [NUM_MEMS-1:0] scan_set;
+  image_t entry;
+  logic [SPARE_W-1:0] spare;
+  logic [ROUND_W-1:0] round;
+  logic chain_error;
+  rcode_e op_code_q;
+  logic [31:0] op_info_q;
+
+  // Memory flags of REPAIR SOFT
+  logic [NUM_MEMS-1:0] took;
+  logic [NUM_MEMS-1:0] part;
+  logic [NUM_MEMS-1:0] failed;
+  logic [NUM_MEMS-1:0] not_run;
+  logic [NUM_MEMS-1:0] passed;
+
+  // Counts in payload order: ANALYZE by verdict, REPAIR SOFT by result
+  localparam int unsigned CNT_UNREPAIRABLE = 0;
+  localparam int unsigned CNT_EXHAUSTED = 1;
+  localparam int unsigned CNT_NOT_RUN = 0;
+  localparam int unsigned CNT_NOT_REPAIRED = 1;
+  localparam int unsigned CNT_REPAIRED = 2;
+
+  logic [3:0][COUNT_W-1:0] counts;
+  logic [1:0] verdict_slot;
+
+  assign verdict_slot = 2'd3 - (rd_data.tested ? rd_data.verdict : VD_CLEAN);
+
+  logic [MEM_W-1:0] mem;
+  logic [GROUP_W-1:0] mem_group;
+  logic scan_end;
+  logic [NUM_MEMS-1:0] all_groups;
+
+  assign mem = index[MEM_W-1:0];
+  assign mem_group = mem[MEM_W-1:COLLAR_W];
+  assign scan_end = index[MEM_W];
+
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_groups
+    assign all_groups[m] = groups[m/CPG];
+  end
+
+  // Drive the image and the repair unit
+  assign rd_valid = (state == S_READ);
+  assign rd_mem   = mem;
+  assign wr_valid = (state == S_WRITE);
+  assign wr_mem   = mem;
+  assign wr_data  = entry;
+  assign op_valid = (state == S_OP);
+  assign rt_start = (state == S_PASS) && !aborting && !abort;
+
+  always_comb begin
+    unique case (opcode_q)
+      OP_FUSE_PROGRAM: op = RO_FUSE_PROGRAM;
+      OP_FUSE_LOAD: op = RO_FUSE_LOAD;
+      default: op = RO_SHIFT;
+    endcase
+  end
+
+  // Pass ABORT to a fuse program only, as a cut shift or load would leave the chain unknown
+  assign op_abort = (state == S_OP_WAIT) && (opcode_q == OP_FUSE_PROGRAM) &&
+      (abort || aborting) && !abort_sent;
+
+  // Pick the spare a SPARE record reports
+  logic spare_is_col;
+  spare_state_t spare_state;
+  logic [13:0] spare_line;
+  logic spare_shown;
+  logic spare_number;
+
+  always_comb begin
+    spare_is_col = (spare >= SPARE_W'(SPARE_ROWS));
+    spare_state  = '0;
+    spare_line   = '0;
+    spare_number = 1'b0;
+    for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+      if (spare == SPARE_W'(i)) begin
+        spare_state  = entry.rows[i].state;
+        spare_line   = 14'(entry.rows[i].row);
+        spare_number = 1'(i);
+      end
+    end
+    for (int unsigned i = 0; i < SPARE_COLS; i++) begin
+      if (spare == SPARE_W'(SPARE_ROWS + i)) begin
+        spare_state  = entry.cols[i].state;
+        spare_line   = 14'(entry.cols[i].bit_index);
+        spare_number = 1'(i);
+      end
+    end
+    spare_shown = spare_state.used || spare_state.defective;
+  end
+
+  // Build the records
+  verdict_e shown_verdict;
+
+
+  assign shown_verdict = entry.tested ? entry.verdict : VD_CLEAN;
+
+
+  always_comb begin
+    rec = '0;
+    rec_valid = 1'b0;
+    if (state == S_VERDICT) begin
+      rec_valid = !abort && !aborting;
+      rec[63:60] = REC_VERDICT;
+      rec[59:53] = 7'(mem);
+      rec[52:51] = shown_verdict;
+      rec[50] = entry.tested;
+      rec[49] = entry.analysed;
+      rec[48] = (scan == SC_FINAL) && passed[mem];
+      rec[47:44] = entry.failing.algs;
+      rec[43:35] = 9'(entry.failing.bg_mask);
+    end else if (state == S_SPARE) begin
+      rec_valid = !abort && !aborting && spare_shown;
+      rec[63:60] = REC_SPARE;
+      rec[59:53] = 7'(mem);
+      rec[52] = spare_is_col;
+      rec[51] = spare_number;
+      rec[50:45] = spare_state;
+      rec[13:0] = spare_line;
+    end
+  end
+
+  // Work out the completion
+  rcode_e analyze_code;
+  rcode_e repair_code;
+
+  always_comb begin
+    analyze_code = ((counts[CNT_EXHAUSTED] != '0) || (counts[CNT_UNREPAIRABLE] != '0)) ? RC_FAIL :
+        RC_OK;
+    if (chain_error) repair_code = RC_CHAIN_ERROR;
+    else if (counts[CNT_NOT_RUN] != '0) repair_code = RC_NOT_TESTED;
+    else if (counts[CNT_NOT_REPAIRED] != '0) repair_code = RC_FAIL;
+    else repair_code = RC_OK;
+  end
+
+  always_comb begin
+    code = RC_OK;
+    payload = '0;
+    unique case (opcode_q)
+      OP_ANALYZE: begin
+        code = analyze_code;
+        payload[51:20] = counts;
+      end
+      OP_REPAIR_SOFT: begin
+        code = repair_code;
+        payload[51:28] = counts[2:0];
+      end
+      default: begin
+        code = op_code_q;
+        payload[51:20] = op_info_q;
+      end
+    endcase
+    if (aborting) begin
+      code = RC_ABORTED;
+      if (opcode_q == OP_REPAIR_SOFT) payload = '0;
+    end
+  end
+
+  assign done = (state == S_DONE);
+
+  // Select the memories of the next re-test pass
+  logic [NUM_MEMS-1:0] pass_set;
+  logic [NUM_MEMS-1:0] round_end_passed;
+  logic more_rounds;
+
+  assign pass_set = part & ~failed & ~not_run;
+  assign round_end_passed = passed | (part & ~failed & ~not_run);
+  assign more_rounds = (round < ROUND_W'(REPAIR_ROUNDS)) && ((part & failed) != '0);
+
+  // Note the outcome of each re-test as the dispatcher writes it
+  logic [NUM_MEMS-1:0] outcome_fail;
+  logic [NUM_MEMS-1:0] outcome_missed;
+
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_outcome
+    logic single;
+    logic cleared;
+
+    assign single = tw_en && (tw_mem == MEM_W'(m));
+    assign cleared = tc_en && (tc_group == GROUP_W'(m / CPG)) && tc_mask[m%CPG];
+    assign outcome_fail[m] = single && (tw_outcome == MO_FAIL);
+    assign outcome_missed[m] = (single && (tw_outcome != MO_FAIL) && (tw_outcome != MO_PASS)) ||
+        (cleared && (tc_outcome != MO_PASS) && (tc_outcome != MO_FAIL));
+  end
+
+  // Step to the algorithm after alg, or to the end of the round
+  function automatic logic last_alg(alg_e alg);
+    return alg == ALG_USER;
+  endfunction
+
+  function automatic alg_e next_alg(alg_e alg);
+    return (alg == ALG_MARCH_C) ? ALG_MARCH_9N : ALG_USER;
+  endfunction
+
+  // Sequence the commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      scan <= SC_ANALYZE;
+      opcode_q <= OP_ANALYZE;
+      aborting <= 1'b0;
+      abort_sent <= 1'b0;
+      index <= '0;
+      scan_set <= '0;
+      entry <= '0;
+      spare <= '0;
+      round <= '0;
+      chain_error <= 1'b0;
+      op_code_q <= RC_OK;
+      op_info_q <= '0;
+      took <= '0;
+      part <= '0;
+      failed <= '0;
+      not_run <= '0;
+      passed <= '0;
+      counts <= '0;
+      rt_alg <= ALG_MARCH_C;
+      rt_mask <= '0;
+      rt_work <= '0;
+    end else begin
+      if (abort && (state != S_IDLE)) aborting <= 1'b1;
+      if (op_abort) abort_sent <= 1'b1;
+
+      if (state == S_PASS_WAIT) begin
+        failed  <= failed | outcome_fail;
+        not_run <= not_run | outcome_missed;
+      end
+
+      unique case (state)
+        S_IDLE: begin
+          if (start) begin
+            opcode_q <= opcode;
+            aborting <= 1'b0;
+            abort_sent <= 1'b0;
+            counts <= '0;
+            chain_error <= 1'b0;
+            index <= '0;
+            unique case (opcode)
+              OP_ANALYZE: begin
+                scan <= SC_ANALYZE;
+                scan_set <= all_groups;
+                state <= S_SCAN;
+              end
+              OP_REPAIR_SOFT: begin
+                scan <= SC_ROUND;
+                scan_set <= '1;
+                round <= ROUND_W'(1);
+                took <= '0;
+                part <= '0;
+                failed <= '0;
+                not_run <= '0;
+                passed <= '0;
+                state <= S_SCAN;
+              end
+              default: state <= S_OP;
+            endcase
+          end
+        end
+
+        // Repair unit operation
+        S_OP: begin
+          if (op_ready) state <= S_OP_WAIT;
+        end
+
+        S_OP_WAIT: begin
+          if (op_done) begin
+            op_code_q <= op_code;
+            op_info_q <= op_info;
+            if (opcode_q != OP_REPAIR_SOFT || aborting || abort) begin
+              state <= S_DONE;
+            end else if (op_code != RC_OK) begin
+              chain_error <= 1'b1;
+              not_run <= not_run | part;
+              scan <= SC_FINAL;
+              scan_set <= took;
+              index <= '0;
+              state <= S_SCAN;
+            end else begin
+              rt_alg <= ALG_MARCH_C;
+              scan <= SC_PASS;
+              scan_set <= pass_set;
+              rt_mask <= '0;
+              rt_work <= '0;
+              index <= '0;
+              state <= S_SCAN;
+            end
+          end
+        end
+
+        // Walk the memories of the scan set
+        S_SCAN: begin
+          if (aborting || abort) begin
+            state <= S_DONE;
+          end else if (!scan_end) begin
+            if (scan_set[mem]) state <= S_READ;
+            else index <= index + 1'b1;
+          end else begin
+            unique case (scan)
+              SC_ROUND: begin
+                if (part == '0) begin
+                  scan <= SC_FINAL;
+                  scan_set <= took;
+                  index <= '0;
+                end else begin
+                  state <= S_OP;
+                end
+              end
+              SC_PASS: begin
+                if (rt_mask != '0) begin
+                  state <= S_PASS;
+                end else if (!last_alg(rt_alg)) begin
+                  rt_alg <= next_alg(rt_alg);
+                  scan_set <= pass_set;
+                  index <= '0;
+                end else if (more_rounds) begin
+                  passed <= round_end_passed;
+                  round <= round + 1'b1;
+                  scan <= SC_ROUND;
+                  scan_set <= part & failed;
+                  part <= '0;
+                  failed <= '0;
+                  index <= '0;
+                end else begin
+                  passed <= round_end_passed;
+                  scan <= SC_FINAL;
+                  scan_set <= took;
+                  index <= '0;
+                end
+              end
+              default: state <= S_DONE;
+            endcase
+          end
+        end
+
+        S_READ: begin
+          if (rd_ready) state <= S_WAIT;
+        end
+
+        S_WAIT: begin
+          if (rd_data_valid) begin
+            entry <= rd_data;
+            state <= S_SCAN;
+            index <= index + 1'b1;
+            unique case (scan)
+              SC_ANALYZE: begin
+                counts[verdict_slot] <= counts[verdict_slot] + 1'b1;
+                index <= index;
+                state <= S_VERDICT;
+              end
+              SC_ROUND: begin
+                if ((rd_data.verdict == VD_REPAIRABLE) && (round != ROUND_W'(1) || rd_data.analysed))
+                begin
+                  took[mem] <= 1'b1;
+                  if ((rd_data.failing.algs & RETEST_ALGS) != '0) part[mem] <= 1'b1;
+                  else not_run[mem] <= 1'b1;
+                end
+              end
+              SC_PASS: begin
+                if (rd_data.failing.algs[rt_alg]) begin
+                  rt_mask[mem] <= 1'b1;
+                  rt_work[mem_group] <= rt_work[mem_group] + WORK_W'(MEM_WORDS[mem]);
+                end
+              end
+              default: begin
+                index <= index;
+                state <= S_VERDICT;
+                if (passed[mem]) begin
+                  entry.verdict <= VD_CLEAN;
+                  entry.tested <= 1'b0;
+                  entry.analysed <= 1'b0;
+                  entry.failing <= '0;
+                  counts[CNT_REPAIRED] <= counts[CNT_REPAIRED] + 1'b1;
+                end else if (not_run[mem]) begin
+                  counts[CNT_NOT_RUN] <= counts[CNT_NOT_RUN] + 1'b1;
+                end else begin
+                  counts[CNT_NOT_REPAIRED] <= counts[CNT_NOT_REPAIRED] + 1'b1;
+                end
+              end
+            endcase
+          end
+        end
+
+        // ANALYZE reports the entry as it was read, and both commands then write it back
+        S_VERDICT: begin
+          if (aborting || abort) begin
+            state <= S_DONE;
+          end else if (rec_ready) begin
+            spare <= '0;
+            if (scan == SC_ANALYZE) state <= S_SPARE;
+            else if (passed[mem]) state <= S_WRITE;
+            else begin
+              index <= index + 1'b1;
+              state <= S_SCAN;
+            end
+          end
+        end
+
+        S_SPARE: begin
+          if (aborting || abort) begin
+            state <= S_DONE;
+          end else if (!spare_shown || rec_ready) begin
+            spare <= spare + 1'b1;
+            if (spare == SPARE_W'(SPARES - 1)) begin
+              entry.analysed <= 1'b1;
+              state <= S_WRITE;
+            end
+          end
+        end
+
+        S_WRITE: begin
+          if (wr_ready) begin
+            index <= index + 1'b1;
+            state <= S_SCAN;
+          end
+        end
+
+        // Re-test pass
+        S_PASS: begin
+          state <= (aborting || abort) ? S_DONE : S_PASS_WAIT;
+        end
+
+        S_PASS_WAIT: begin
+          if (rt_done) begin
+            rt_mask <= '0;
+            rt_work <= '0;
+            scan <= SC_PASS;
+            index <= '0;
+            state <= S_SCAN;
+            if (!last_alg(rt_alg)) begin
+              rt_alg   <= next_alg(rt_alg);
+              scan_set <= pass_set & ~outcome_fail & ~outcome_missed;
+            end else begin
+              scan_set <= '0;
+            end
+          end
+        end
+
+        S_DONE: state <= S_IDLE;
+
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+endmodule
