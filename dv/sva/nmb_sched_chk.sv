@@ -38,7 +38,21 @@ module nmb_sched_chk
 
     // Bypass counters
     input logic [PENDING_W-1:0] status_pending,
-    input logic [PENDING_W-1:0] abort_pending
+    input logic [PENDING_W-1:0] abort_pending,
+
+    // Command queue and repair unit
+    input logic       cmd_valid,
+    input logic       cmd_ready,
+    input logic       repair_ready,
+    input logic       rd_valid,
+    input logic       rd_ready,
+    input logic       rd_data_valid,
+    input logic       wr_valid,
+    input logic       op_valid,
+    input repair_op_e op,
+    input logic       op_ready,
+    input logic       op_abort,
+    input logic       op_done
 );
 
   // Keep a record until the FIFO takes it
@@ -98,6 +112,48 @@ module nmb_sched_chk
   a_abort_count :
   assert property (@(posedge clk) disable iff (!rst_n) abort_pending != '1);
 
+  // Take no command while the repair unit is not ready
+  a_pop_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |-> repair_ready);
+
+  // Track the repair unit's operation and the image read in flight
+  logic op_running;
+  repair_op_e op_running_kind;
+  logic read_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_running <= 1'b0;
+      op_running_kind <= RO_SHIFT;
+      read_open <= 1'b0;
+    end else begin
+      if (op_valid && op_ready) begin
+        op_running <= 1'b1;
+        op_running_kind <= op;
+      end else if (op_done) begin
+        op_running <= 1'b0;
+      end
+      if (rd_valid && rd_ready) read_open <= 1'b1;
+      else if (rd_data_valid) read_open <= 1'b0;
+    end
+  end
+
+  a_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && !op_ready |=> op_valid && $stable(
+      op
+  ));
+
+  a_quiet_in_op :
+  assert property (@(posedge clk) disable iff (!rst_n) op_running |-> !rd_valid && !wr_valid && !op_valid);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !read_open);
+
+  a_abort_in_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_abort |-> op_running && (op_running_kind == RO_FUSE_PROGRAM));
+
 endmodule
 
 bind nmb_sched nmb_sched_chk u_sched_chk (
@@ -126,5 +182,17 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .ucode_pending  (u_ring.ucode_pending),
     .hold_timer     (u_dispatch.hold_timer),
     .status_pending (u_records.status_pending),
-    .abort_pending  (u_ctrl.abort_pending)
+    .abort_pending  (u_ctrl.abort_pending),
+    .cmd_valid      (cmd.cmd_valid),
+    .cmd_ready      (cmd.cmd_ready),
+    .repair_ready   (repair.ready),
+    .rd_valid       (repair.rd_valid),
+    .rd_ready       (repair.rd_ready),
+    .rd_data_valid  (repair.rd_data_valid),
+    .wr_valid       (repair.wr_valid),
+    .op_valid       (repair.op_valid),
+    .op             (repair.op),
+    .op_ready       (repair.op_ready),
+    .op_abort       (repair.abort),
+    .op_done        (repair.done)
 );

@@ -25,6 +25,7 @@ module nmb_sched_tb;
   nmb_cmd_if cmd ();
   nmb_reg_if regs ();
   nmb_ring_if ring ();
+  nmb_repair_if repair ();
 
   logic fault = 1'b0;
   logic [3:0] fault_code = 4'd0;
@@ -34,7 +35,8 @@ module nmb_sched_tb;
   logic [23:0] watchdog;
   logic [15:0] fuse_prog;
   logic [15:0] fuse_sense;
-  logic [3:0] fuse_retry;
+  logic [7:0] fuse_retry;
+  logic [31:0] fuse_status = 32'h0123_4567;
 
   nmb_sched dut (
       .clk         (clk),
@@ -42,11 +44,13 @@ module nmb_sched_tb;
       .cmd         (cmd),
       .regs        (regs),
       .ring        (ring),
+      .repair      (repair),
       .fault       (fault),
       .fault_code  (fault_code),
       .fault_clear (fault_clear),
       .repair_ready(repair_ready),
       .repair_error(repair_error),
+      .fuse_status (fuse_status),
       .watchdog    (watchdog),
       .fuse_prog   (fuse_prog),
       .fuse_sense  (fuse_sense),
@@ -157,10 +161,14 @@ module nmb_sched_tb;
 
   // Link and group stand-ins
 
+  // A job's answer. A failing job without its own allocation keeps the one it was sent.
   typedef struct {
     jres_code_e code;
     int fails;
     bit overflow;
+    verdict_e verdict;
+    bit has_repair;
+    repair_t repair;
   } answer_t;
 
   typedef struct {
@@ -169,6 +177,8 @@ module nmb_sched_tb;
     logic [UP_W-1:0] payload;
     int ready_at;
     bit is_result;
+    int mem;
+    job_t job;
   } up_msg_t;
 
   typedef struct {
@@ -218,6 +228,23 @@ module nmb_sched_tb;
   job_t expect_job;
   bit hold_results = 1'b0;
   int budget_reg = DEFAULT_BUDGET;
+
+  // Repair image: the repair unit's RAM, and the model of it
+  image_t ram[NUM_MEMS];
+  image_t img[NUM_MEMS];
+  repair_t job_kept[NUM_GROUPS];
+  job_t job_sent[NUM_GROUPS];
+  bit in_repair = 0;
+  typedef struct {
+    alg_e alg;
+    job_t fields;
+  } retest_t;
+  retest_t retests[NUM_MEMS][$];
+  int retest_jobs = 0;
+
+  // Fail log values of every memory, sent with every DIAG answer
+  int log_fails[NUM_MEMS];
+  bit log_overflow[NUM_MEMS];
   int pause_reg = DEFAULT_PAUSE;
 
   assign ring.dn_ready = dn_ready_drive;
@@ -247,12 +274,17 @@ module nmb_sched_tb;
     return sum;
   endfunction
 
+  function automatic answer_t make_answer(jres_code_e code, int fails = 0, bit overflow = 0,
+                                         verdict_e verdict = VD_CLEAN);
+    answer_t a = '{code: code, fails: fails, overflow: overflow, verdict: verdict, has_repair: 0,
+                   repair: '0};
+    return a;
+  endfunction
+
   function automatic answer_t next_answer(int m);
     answer_t a;
     if (script[m].size() > 0) return script[m].pop_front();
-    a.code = JR_PASS;
-    a.fails = 0;
-    a.overflow = 0;
+    a = '{code: JR_PASS, fails: 0, overflow: 0, verdict: VD_CLEAN, has_repair: 0, repair: '0};
     return a;
   endfunction
 
@@ -270,6 +302,38 @@ module nmb_sched_tb;
     for (int e = 0; e < 32; e++) begin
       if (ucode.written[e] && (!ucode_seen_valid[g][e] || ucode_seen[g][e] != ucode.entry[e]))
         error($sformatf("job for group %0d ahead of microcode entry %0d", g, e));
+    end
+    if (!in_repair) begin
+      if (allocation(img[m]) != job.kept)
+        error($sformatf("memory %0d kept %h, image holds %h", m, job.kept, allocation(img[m])));
+    end else begin
+      retest_t t;
+      retest_jobs++;
+      if (retests[m].size() == 0) begin
+        error($sformatf("re-test of memory %0d that the model does not run", m));
+      end else begin
+        t = retests[m].pop_front();
+        if (job.alg != t.alg || job.bg_mask != t.fields.bg_mask || job.start != t.fields.start ||
+            job.pause != t.fields.pause || job.kept != t.fields.kept)
+          error($sformatf("re-test of memory %0d: job %h, expected alg %0d fields %h", m, job,
+                          t.alg, t.fields));
+      end
+    end
+    job_kept[g] = job.kept;
+    job_sent[g] = job;
+    if (job.clear_log) begin
+      for (int c = 0; c < CPG; c++) begin
+        log_fails[g*CPG+c] = 0;
+        log_overflow[g*CPG+c] = 0;
+      end
+    end
+    if (in_repair) begin
+      draw[g] = model.weight[m];
+      if (drawn() > budget_reg)
+        error($sformatf("drawn %0d above budget %0d at re-test of %0d", drawn(), budget_reg, m));
+      job_mem[g] = m;
+      job_end[g] = now + $urandom_range(job_max, job_min);
+      return;
     end
     if (check_order) begin
       if (!model.pick(expect_group, expect_mem))
@@ -298,6 +362,7 @@ module nmb_sched_tb;
   function automatic void take_diag_request(int g, diag_req_t req);
     up_msg_t   msg;
     diag_rsp_t rsp = '0;
+    int m = g * CPG + int'(req.collar);
     for (int i = 0; i < logs[g].size(); i++) begin
       if (logs[g][i].collar == int'(req.collar) && i >= int'(req.from) && !rsp.found) begin
         rsp.found = 1'b1;
@@ -305,6 +370,8 @@ module nmb_sched_tb;
         rsp.entry = logs[g][i].entry;
       end
     end
+    rsp.overflow = log_overflow[m];
+    rsp.fails = JOB_FAILS_W'(log_fails[m]);
     msg.group = g;
     msg.kind = UP_DIAG;
     msg.payload = UP_W'(rsp);
@@ -380,6 +447,8 @@ module nmb_sched_tb;
         if (msg.is_result) begin
           automatic jres_t r = jres_t'(msg.payload[$bits(jres_t)-1:0]);
           model.result(msg.group, r.code, int'(r.fails), r.overflow);
+          if (!in_repair && (r.code == JR_PASS || r.code == JR_FAIL))
+            img[msg.mem] = run_result(img[msg.mem], r.code == JR_FAIL, r.verdict, r.repair, msg.job);
         end
       end
 
@@ -420,6 +489,14 @@ module nmb_sched_tb;
           r.code = a.code;
           r.fails = JOB_FAILS_W'(a.fails);
           r.overflow = a.overflow;
+          r.verdict = (a.code == JR_PASS) ? VD_CLEAN : a.verdict;
+          r.repair = a.has_repair ? a.repair : job_kept[g];
+          if (a.code == JR_PASS || a.code == JR_FAIL) begin
+            log_fails[job_mem[g]] = a.fails;
+            log_overflow[job_mem[g]] = a.overflow;
+          end
+          msg.mem = job_mem[g];
+          msg.job = job_sent[g];
           msg.group = g;
           msg.kind = UP_RESULT;
           msg.payload = UP_W'(r);
@@ -470,6 +547,132 @@ module nmb_sched_tb;
       end
     end
   end
+
+  // Repair unit stand-in: image RAM with reads two cycles deep, and operations
+
+  bit image_ready = 1'b1;
+  int port_busy_percent = 0;
+  int op_min = 5;
+  int op_max = 40;
+  rcode_e op_code_next = RC_OK;
+  logic [31:0] op_info_next = 32'h0;
+  bit op_busy = 0;
+  repair_op_e op_kind;
+  int op_end;
+  bit op_aborted;
+  int ops_done[4];
+  int aborts_seen = 0;
+  bit read_stage_valid = 0;
+  image_t read_stage;
+
+  initial begin
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      ram[m] = '0;
+      img[m] = '0;
+      log_fails[m] = 0;
+      log_overflow[m] = 0;
+    end
+    repair.rd_ready = 1'b0;
+    repair.rd_data_valid = 1'b0;
+    repair.rd_data = '0;
+    repair.wr_ready = 1'b0;
+    repair.op_ready = 1'b0;
+    repair.done = 1'b0;
+    repair.done_code = RC_OK;
+    repair.done_info = '0;
+    repair.ready = 1'b0;
+    repair.error = 1'b0;
+  end
+
+  // Finish an operation the way the repair unit does, in the RAM and in the model
+  function automatic void finish_op();
+    unique case (op_kind)
+      RO_SHIFT: begin
+        if (op_code_next == RC_OK) begin
+          for (int m = 0; m < NUM_MEMS; m++) begin
+            ram[m] = shifted(ram[m]);
+            if (!in_repair) img[m] = shifted(img[m]);
+          end
+        end
+      end
+      RO_FUSE_LOAD: begin
+        for (int m = 0; m < NUM_MEMS; m++) begin
+          ram[m].tested = 0;
+          ram[m].verdict = VD_CLEAN;
+          ram[m].analysed = 0;
+          ram[m].failing = '0;
+          img[m] = ram[m];
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_busy = 0;
+      read_stage_valid = 0;
+      repair.rd_data_valid <= 1'b0;
+      repair.done <= 1'b0;
+      repair.rd_ready <= 1'b0;
+      repair.wr_ready <= 1'b0;
+      repair.op_ready <= 1'b0;
+      repair.ready <= 1'b0;
+    end else begin
+      // Writes first, so that a read in the same cycle sees them
+      if (repair.wr_valid && repair.wr_ready) begin
+        if (op_busy) error("image write while an operation runs");
+        ram[repair.wr_mem] = repair.wr_data;
+      end
+      repair.rd_data_valid <= read_stage_valid;
+      if (read_stage_valid) repair.rd_data <= read_stage;
+      read_stage_valid = repair.rd_valid && repair.rd_ready;
+      if (read_stage_valid) begin
+        if (op_busy) error("image read while an operation runs");
+        read_stage = ram[repair.rd_mem];
+      end
+
+      // Operations
+      repair.done <= 1'b0;
+      if (repair.abort) begin
+        if (!op_busy || op_kind != RO_FUSE_PROGRAM)
+          error("abort outside a fuse program");
+        aborts_seen++;
+        if (op_busy && !op_aborted) begin
+          op_aborted = 1;
+          op_end = now + 3;
+        end
+      end
+      if (repair.op_valid && repair.op_ready) begin
+        op_busy = 1;
+        op_kind = repair.op;
+        op_aborted = 0;
+        op_end = now + $urandom_range(op_max, op_min);
+        if (verbose) $display("%0d: repair operation %s", now, repair.op.name());
+      end else if (op_busy && now >= op_end) begin
+        op_busy = 0;
+        ops_done[op_kind]++;
+        repair.done <= 1'b1;
+        repair.done_code <= op_aborted ? RC_ABORTED : op_code_next;
+        repair.done_info <= op_info_next;
+        if (!op_aborted) finish_op();
+      end
+      repair.ready <= image_ready;
+      repair.op_ready <= image_ready && !op_busy && !(repair.op_valid && repair.op_ready);
+      repair.rd_ready <= image_ready && !op_busy && !(repair.op_valid && repair.op_ready) &&
+          ($urandom_range(99) >= port_busy_percent);
+      repair.wr_ready <= image_ready && !op_busy && !(repair.op_valid && repair.op_ready) &&
+          ($urandom_range(99) >= port_busy_percent);
+    end
+  end
+
+  // Compare the image with the model
+  task automatic check_image(string what);
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (ram[m] != img[m]) error($sformatf("%s: image of memory %0d %h, expected %h", what, m,
+                                            ram[m], img[m]));
+    end
+  endtask
 
   // Record checks
 
@@ -628,6 +831,10 @@ module nmb_sched_tb;
     if (only == "" || only == "status") test_status();
     if (only == "" || only == "abort") test_abort();
     if (only == "" || only == "unreachable") test_unreachable();
+    if (only == "" || only == "analyze") test_analyze();
+    if (only == "" || only == "repair") test_repair();
+    if (only == "" || only == "fuse") test_fuse();
+    if (only == "" || only == "retry") test_retry();
 
     if (records.size() != 0) error($sformatf("%0d records left over", records.size()));
     if (errors == 0) begin

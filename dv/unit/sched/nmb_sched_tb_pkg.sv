@@ -24,7 +24,10 @@ package nmb_sched_tb_pkg;
     EXP_CODE,
     EXP_RUN,
     EXP_DIAG,
-    EXP_CONFIG
+    EXP_CONFIG,
+    EXP_ANALYZE,
+    EXP_REPAIR,
+    EXP_FUSE
   } expect_e;
 
   class ucode_model;
@@ -100,13 +103,15 @@ package nmb_sched_tb_pkg;
       4'h3: begin
         if ((w[59:0] & ~(60'hFF << 34)) != 0) return EXP_CODE;
         if (!groups_ok(w[41:34])) return EXP_CODE;
-        code = RC_NOT_AVAILABLE;
-        return EXP_CODE;
+        return EXP_ANALYZE;
       end
-      4'h4, 4'h5, 4'h6: begin
+      4'h4: begin
         if (w[59:0] != 0) return EXP_CODE;
-        code = RC_NOT_AVAILABLE;
-        return EXP_CODE;
+        return EXP_REPAIR;
+      end
+      4'h5, 4'h6: begin
+        if (w[59:0] != 0) return EXP_CODE;
+        return EXP_FUSE;
       end
       4'h7: begin
         if (w[59] || w[33:26] != 0 || w[1:0] != 0) return EXP_CODE;
@@ -151,8 +156,6 @@ package nmb_sched_tb_pkg;
     outcome_e outcome[NUM_MEMS];
     int fails[NUM_MEMS];
     bit overflow[NUM_MEMS];
-    // Whether the group's log still holds the count and flag of the memory's last job
-    bit logged[NUM_MEMS];
 
     function new();
       for (int m = 0; m < NUM_MEMS; m++) begin
@@ -253,7 +256,6 @@ package nmb_sched_tb_pkg;
       int g = m / CPG;
       bit first = first_job[g];
       first_job[g] = 0;
-      if (first) for (int c = 0; c < CPG; c++) logged[g*CPG+c] = 0;
       pending[m] = 0;
       if (queued[m]) begin
         queued[m] = 0;
@@ -273,13 +275,11 @@ package nmb_sched_tb_pkg;
         JR_PASS: begin
           tested++;
           set_outcome(m, MO_PASS, f, ovf);
-          logged[m] = 1;
         end
         JR_FAIL: begin
           tested++;
           failed++;
           set_outcome(m, MO_FAIL, f, ovf);
-          logged[m] = 1;
         end
         JR_REFUSED: begin
           refusals[m]++;
@@ -358,15 +358,6 @@ package nmb_sched_tb_pkg;
       return RC_OK;
     endfunction
 
-    // DIAG completion payload without the entry count
-    function logic [51:0] diag_payload(int m);
-      logic [51:0] p = '0;
-      p[43] = logged[m] && overflow[m];
-      p[42:27] = logged[m] ? 16'(fails[m]) : 16'd0;
-      p[26:23] = outcome[m];
-      return p;
-    endfunction
-
     function logic [51:0] payload();
       logic [51:0] p = '0;
       p[51:44] = 8'(tested);
@@ -375,5 +366,136 @@ package nmb_sched_tb_pkg;
       return p;
     endfunction
   endclass
+
+  // Repair image model: what the scheduler writes into the image, from the specification
+
+  // Allocation of an entry, as a job carries it
+  function automatic repair_t allocation(image_t e);
+    repair_t r = '0;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      r.rows[i].used = e.rows[i].state.used;
+      r.rows[i].defective = e.rows[i].state.defective;
+      r.rows[i].row = e.rows[i].row;
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      r.cols[i].used = e.cols[i].state.used;
+      r.cols[i].defective = e.cols[i].state.defective;
+      r.cols[i].bit_index = e.cols[i].bit_index;
+    end
+    return r;
+  endfunction
+
+  // Take a job's allocation: used and defective flags, and the line of a spare newly used
+  function automatic image_t take_allocation(image_t e, repair_t r);
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      if (r.rows[i].used && !e.rows[i].state.used) e.rows[i].row = r.rows[i].row;
+      e.rows[i].state.used = r.rows[i].used;
+      e.rows[i].state.defective = r.rows[i].defective;
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      if (r.cols[i].used && !e.cols[i].state.used) e.cols[i].bit_index = r.cols[i].bit_index;
+      e.cols[i].state.used = r.cols[i].used;
+      e.cols[i].state.defective = r.cols[i].defective;
+    end
+    return e;
+  endfunction
+
+  // A RUN's job that passed or failed
+  function automatic image_t run_result(image_t e, bit failed, verdict_e v, repair_t r, job_t job);
+    e = take_allocation(e, r);
+    if (v > e.verdict) e.verdict = v;
+    e.tested = 1;
+    e.analysed = 0;
+    if (failed) begin
+      e.failing.algs[job.alg] = 1;
+      e.failing.bg_mask |= job.bg_mask;
+      e.failing.start = job.start;
+      e.failing.pause = job.pause;
+    end
+    return e;
+  endfunction
+
+  // The repair unit's shift: analysed repairable memories take their allocation into the chain
+  function automatic image_t shifted(image_t e);
+    if (!(e.analysed && e.verdict == VD_REPAIRABLE)) return e;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      e.rows[i].state.chain_used = e.rows[i].state.used;
+      e.rows[i].state.chain_defective = e.rows[i].state.defective;
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      e.cols[i].state.chain_used = e.cols[i].state.used;
+      e.cols[i].state.chain_defective = e.cols[i].state.defective;
+    end
+    return e;
+  endfunction
+
+  function automatic logic [63:0] verdict_record(int m, image_t e, bit repaired);
+    logic [63:0] r = '0;
+    r[63:60] = REC_VERDICT;
+    r[59:53] = 7'(m);
+    r[52:51] = e.tested ? e.verdict : VD_CLEAN;
+    r[50] = e.tested;
+    r[49] = e.analysed;
+    r[48] = repaired;
+    r[47:44] = e.failing.algs;
+    r[43:35] = 9'(e.failing.bg_mask);
+    return r;
+  endfunction
+
+  function automatic logic [63:0] spare_record(int m, bit column, int index, spare_state_t s,
+                                               int line);
+    logic [63:0] r = '0;
+    r[63:60] = REC_SPARE;
+    r[59:53] = 7'(m);
+    r[52] = column;
+    r[51] = 1'(index);
+    r[50:45] = s;
+    r[13:0] = 14'(line);
+    return r;
+  endfunction
+
+  // Random allocation for a failing job, lines within the memory
+  function automatic repair_t random_repair(int m, repair_t kept);
+    repair_t r = kept;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      if (!r.rows[i].used && $urandom_range(1)) begin
+        r.rows[i].used = 1;
+        r.rows[i].row = RADDR_W'($urandom);
+      end
+      if ($urandom_range(7) == 0) r.rows[i].defective = 1;
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      if (!r.cols[i].used && $urandom_range(1)) begin
+        r.cols[i].used = 1;
+        r.cols[i].bit_index = BIT_W'($urandom_range(GEOM[m].width - 1));
+      end
+      if ($urandom_range(7) == 0) r.cols[i].defective = 1;
+    end
+    return r;
+  endfunction
+
+  // Random image entry, as fuses and earlier commands could leave it
+  function automatic image_t random_entry_image(int m);
+    image_t e = '0;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      e.rows[i].state = 6'($urandom);
+      e.rows[i].row = RADDR_W'($urandom);
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      e.cols[i].state = 6'($urandom);
+      e.cols[i].bit_index = BIT_W'($urandom_range(GEOM[m].width - 1));
+    end
+    e.tested = 1'($urandom);
+    e.verdict = e.tested ? verdict_e'($urandom) : VD_CLEAN;
+    e.analysed = 1'($urandom);
+    if (e.verdict != VD_CLEAN) begin
+      e.failing.algs = 4'($urandom) & 4'b1011;
+      if (e.failing.algs == 0) e.failing.algs = 4'b0001;
+      e.failing.bg_mask = NUM_BG'($urandom);
+      e.failing.start = (e.failing.algs[3]) ? UCODE_AW'(4) : '0;
+      e.failing.pause = PAUSE_W'($urandom_range(1000, 2));
+    end
+    return e;
+  endfunction
 
 endpackage

@@ -51,18 +51,17 @@ task automatic random_script(int fail_percent, int refuse_percent);
   for (int m = 0; m < NUM_MEMS; m++) begin
     script[m].delete();
     for (int k = 0; k < 4; k++) begin
-      answer_t a;
+      answer_t a = make_answer(JR_PASS);
       int roll = $urandom_range(99);
-      a.fails = 0;
-      a.overflow = 0;
       if (roll < refuse_percent) begin
         a.code = JR_REFUSED;
       end else if (roll < refuse_percent + fail_percent) begin
         a.code = JR_FAIL;
         a.fails = $urandom_range(65535, 1);
         a.overflow = $urandom_range(1);
-      end else begin
-        a.code = JR_PASS;
+        a.verdict = verdict_e'($urandom_range(3, 1));
+        a.has_repair = $urandom_range(1);
+        a.repair = random_repair(m, allocation(img[m]));
       end
       script[m].push_back(a);
     end
@@ -80,6 +79,17 @@ task automatic run_and_check(logic [63:0] w, string what);
   wait_idle();
 endtask
 
+// DIAG payload as the log answers it, zero fail fields when no answer came
+function automatic logic [51:0] diag_payload(int m, bit answered);
+  logic [51:0] p = '0;
+  if (answered) begin
+    p[43] = log_overflow[m];
+    p[42:27] = 16'(log_fails[m]);
+  end
+  p[26:23] = model.outcome[m];
+  return p;
+endfunction
+
 // Registers
 
 task automatic test_registers();
@@ -95,12 +105,13 @@ task automatic test_registers();
   read_expect('h02C, 65535);
   read_expect('h030, 2665);
   read_expect('h034, 54);
-  read_expect('h038, 3);
+  read_expect('h038, 32'h33);
+  read_expect('h040, fuse_status);
   read_expect('h03C, 0);
   for (int w = 0; w < NUM_MEMS / 8; w++) read_expect('h100 + 4 * w, weight_word(w));
   for (int e = 0; e < 32; e++) read_expect('h400 + 4 * e, 0);
   check_results("reset");
-  if (watchdog != 65535 || fuse_prog != 2665 || fuse_sense != 54 || fuse_retry != 3)
+  if (watchdog != 65535 || fuse_prog != 2665 || fuse_sense != 54 || fuse_retry != 8'h33)
     error("settings outputs after reset");
 
   // Writes and read-back
@@ -116,13 +127,20 @@ task automatic test_registers();
   read_expect('h030, 32'h2345);
   write_ok('h034, 77);
   write_ok('h038, 32'h1F);
-  read_expect('h038, 32'hF);
+  read_expect('h038, 32'h1F);
+  write_ok('h038, 32'hFFFF_FFA5);
+  read_expect('h038, 32'hA5);
+  fuse_status = 32'hFEDC_BA98;
+  read_expect('h040, fuse_status);
+  reg_write('h040, 32'h0, err);
+  if (!err) error("write to FUSE_STATUS accepted");
+  read_expect('h040, fuse_status);
   wait_cycles(2);
-  if (watchdog != 24'hC0_FFEE || fuse_prog != 16'h2345 || fuse_sense != 77 || fuse_retry != 15)
+  if (watchdog != 24'hC0_FFEE || fuse_prog != 16'h2345 || fuse_sense != 77 || fuse_retry != 8'hA5)
     error("settings outputs after writes");
 
   // Refused accesses
-  bad_addr = '{'h040, 'h0FC, 'h026, 'h101, 'h100 + 4 * (NUM_MEMS / 8), 'h480, 'h7FC, 'hFFC};
+  bad_addr = '{'h044, 'h0FC, 'h026, 'h101, 'h100 + 4 * (NUM_MEMS / 8), 'h480, 'h7FC, 'hFFC};
   if (NUM_MEMS < 128) bad_addr.push_back('h200 + 4 * NUM_MEMS);
   foreach (bad_addr[i]) begin
     reg_write(bad_addr[i], 32'h1111_1111, err);
@@ -176,6 +194,200 @@ task automatic test_registers();
   expect_completion(OP_CONFIG, RC_OK, '0, "CONFIG against APB");
   read_expect('h024, 77);
   write_ok('h024, 24);
+  wait_idle();
+endtask
+
+// Repair commands
+
+function automatic logic [63:0] analyze_word(logic [7:0] groups);
+  logic [63:0] w = '0;
+  w[63:60] = OP_ANALYZE;
+  w[41:34] = groups;
+  return w;
+endfunction
+
+// Check ANALYZE records against the image model, and mark the memories analysed in it
+task automatic expect_analyze(logic [7:0] group_field, string what);
+  logic [NUM_GROUPS-1:0] groups = (group_field == 8'hFF) ? '1 : group_field[NUM_GROUPS-1:0];
+  int counts[4] = '{0, 0, 0, 0};
+  logic [63:0] rec;
+  logic [51:0] payload = '0;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    image_t e = img[m];
+    if (!groups[m/CPG]) continue;
+    next_record(rec);
+    if (rec != verdict_record(m, e, 0))
+      error($sformatf("%s: VERDICT %h, expected %h", what, rec, verdict_record(m, e, 0)));
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      if (!(e.rows[i].state.used || e.rows[i].state.defective)) continue;
+      next_record(rec);
+      if (rec != spare_record(m, 0, i, e.rows[i].state, int'(e.rows[i].row)))
+        error($sformatf("%s: SPARE %h for row %0d of memory %0d", what, rec, i, m));
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      if (!(e.cols[i].state.used || e.cols[i].state.defective)) continue;
+      next_record(rec);
+      if (rec != spare_record(m, 1, i, e.cols[i].state, int'(e.cols[i].bit_index)))
+        error($sformatf("%s: SPARE %h for column %0d of memory %0d", what, rec, i, m));
+    end
+    counts[e.tested ? int'(e.verdict) : 0]++;
+    img[m].analysed = 1;
+  end
+  payload[51:44] = 8'(counts[0]);
+  payload[43:36] = 8'(counts[1]);
+  payload[35:28] = 8'(counts[2]);
+  payload[27:20] = 8'(counts[3]);
+  expect_completion(OP_ANALYZE, (counts[2] + counts[3] > 0) ? RC_FAIL : RC_OK, payload, what);
+  wait_idle();
+  check_image(what);
+endtask
+
+// Expected REPAIR SOFT: the re-test jobs of every memory, the records and the completion,
+// worked out on the image model from the scripted answers
+task automatic plan_repair(bit chain_error, output rcode_e code, output logic [51:0] payload,
+                           output logic [63:0] recs[$]);
+  bit took[NUM_MEMS];
+  bit part[NUM_MEMS];
+  bit failed[NUM_MEMS];
+  bit not_run[NUM_MEMS];
+  bit passed[NUM_MEMS];
+  answer_t plan[NUM_MEMS][$];
+  alg_e algs[3] = '{ALG_MARCH_C, ALG_MARCH_9N, ALG_USER};
+  int round = 1;
+  int repaired = 0;
+  int not_repaired = 0;
+  int missed = 0;
+  recs.delete();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    plan[m] = script[m];
+    retests[m].delete();
+    took[m] = img[m].analysed && img[m].verdict == VD_REPAIRABLE;
+    part[m] = took[m] && (img[m].failing.algs & 4'b1011) != 0;
+    failed[m] = 0;
+    not_run[m] = took[m] && !part[m];
+    passed[m] = 0;
+  end
+  forever begin
+    bit any = 0;
+    bit again = 0;
+    foreach (part[m]) any |= part[m];
+    if (!any) break;
+    if (chain_error) begin
+      foreach (part[m]) if (part[m]) not_run[m] = 1;
+      break;
+    end
+    foreach (img[m]) img[m] = shifted(img[m]);
+    foreach (algs[k]) begin
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        int refusals = 0;
+        bit done = 0;
+        if (!part[m] || failed[m] || not_run[m] || !img[m].failing.algs[algs[k]]) continue;
+        if (model.weight[m] > budget_reg) begin
+          not_run[m] = 1;
+          model.set_outcome(m, MO_OVER_BUDGET);
+          continue;
+        end
+        while (!done) begin
+          retest_t t;
+          answer_t a = (plan[m].size() > 0) ? plan[m].pop_front() : make_answer(JR_PASS);
+          t.alg = algs[k];
+          t.fields = '0;
+          t.fields.bg_mask = img[m].failing.bg_mask;
+          t.fields.start = img[m].failing.start;
+          t.fields.pause = img[m].failing.pause;
+          t.fields.kept = allocation(img[m]);
+          retests[m].push_back(t);
+          done = 1;
+          unique case (a.code)
+            JR_PASS: model.set_outcome(m, MO_PASS, a.fails, a.overflow);
+            JR_FAIL: begin
+              img[m] = take_allocation(img[m], a.has_repair ? a.repair : t.fields.kept);
+              img[m].verdict = a.verdict;
+              failed[m] = 1;
+              model.set_outcome(m, MO_FAIL, a.fails, a.overflow);
+            end
+            JR_REFUSED: begin
+              refusals++;
+              if (refusals <= BUSY_RETRIES) begin
+                done = 0;
+              end else begin
+                not_run[m] = 1;
+                model.set_outcome(m, MO_NOT_TESTED);
+              end
+            end
+            default: begin
+              not_run[m] = 1;
+              model.set_outcome(m, MO_NOT_TESTED);
+            end
+          endcase
+        end
+      end
+    end
+    foreach (part[m]) if (part[m] && !failed[m] && !not_run[m]) passed[m] = 1;
+    foreach (part[m]) again |= part[m] && failed[m];
+    if (round >= REPAIR_ROUNDS || !again) break;
+    foreach (part[m]) begin
+      part[m] = part[m] && failed[m] && img[m].verdict == VD_REPAIRABLE;
+      failed[m] = 0;
+    end
+    round++;
+  end
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (!took[m]) continue;
+    if (passed[m]) begin
+      img[m].verdict = VD_CLEAN;
+      img[m].tested = 0;
+      img[m].analysed = 0;
+      img[m].failing = '0;
+      repaired++;
+    end else if (not_run[m]) begin
+      missed++;
+    end else begin
+      not_repaired++;
+    end
+    recs.push_back(verdict_record(m, img[m], passed[m]));
+  end
+  payload = '0;
+  payload[51:44] = 8'(repaired);
+  payload[43:36] = 8'(not_repaired);
+  payload[35:28] = 8'(missed);
+  if (chain_error) code = RC_CHAIN_ERROR;
+  else if (missed > 0) code = RC_NOT_TESTED;
+  else if (not_repaired > 0) code = RC_FAIL;
+  else code = RC_OK;
+endtask
+
+// Run REPAIR SOFT against the plan
+task automatic repair_and_check(string what);
+  rcode_e code;
+  logic [51:0] payload;
+  logic [63:0] recs[$];
+  logic [63:0] rec;
+  plan_repair(op_code_next == RC_CHAIN_ERROR, code, payload, recs);
+  in_repair = 1;
+  retest_jobs = 0;
+  push({OP_REPAIR_SOFT, 60'h0});
+  foreach (recs[i]) begin
+    next_record(rec);
+    if (rec != recs[i]) error($sformatf("%s: record %h, expected %h", what, rec, recs[i]));
+  end
+  expect_completion(OP_REPAIR_SOFT, code, payload, what);
+  $display("  %s: %s, %0d re-tests, %0d repaired, %0d not repaired, %0d not run", what, code.name(),
+           retest_jobs, payload[51:44], payload[43:36], payload[35:28]);
+  wait_idle();
+  in_repair = 0;
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (retests[m].size() != 0)
+      error($sformatf("%s: %0d re-tests of memory %0d not run", what, retests[m].size(), m));
+    script[m].delete();
+  end
+  check_image(what);
+  check_results(what);
+endtask
+
+task automatic fuse_and_check(opcode_e opcode, string what);
+  push({opcode, 60'h0});
+  expect_completion(opcode, op_code_next, {op_info_next, 20'h0}, what);
   wait_idle();
 endtask
 
@@ -252,7 +464,7 @@ task automatic check_word(logic [63:0] w, string what);
     EXP_DIAG: begin
       int m = int'(w[40:34]);
       push(w);
-      expect_completion(OP_DIAG, RC_OK, model.diag_payload(m), what);
+      expect_completion(OP_DIAG, RC_OK, diag_payload(m, 1), what);
     end
     EXP_CONFIG: begin
       int addr = int'(w[59:48]);
@@ -265,11 +477,37 @@ task automatic check_word(logic [63:0] w, string what);
       if (addr == 'h028) pause_reg = int'(w[23:0]);
       if (addr >= 'h400) ucode.write((addr - 'h400) / 4, w[17:0]);
     end
+    EXP_ANALYZE: begin
+      push(w);
+      expect_analyze(w[41:34], what);
+    end
+    EXP_REPAIR: repair_and_check(what);
+    EXP_FUSE: fuse_and_check(opcode_e'(w[63:60]), what);
     default: begin
       push(w);
       expect_completion(w[63:60], code, '0, what);
     end
   endcase
+endtask
+
+// Carry out every checked command in one process, so that its checks are built once
+logic [63:0] command_word;
+string command_what;
+bit command_request = 0;
+
+initial begin
+  forever begin
+    wait (command_request);
+    check_word(command_word, command_what);
+    command_request = 0;
+  end
+end
+
+task automatic check_command(logic [63:0] w, string what);
+  command_word = w;
+  command_what = what;
+  command_request = 1;
+  wait (!command_request);
 endtask
 
 task automatic test_validation();
@@ -322,11 +560,11 @@ task automatic test_validation();
   cases.push_back(config_word('h100, weight_word(0)));
   cases.push_back(config_word('h100, weight_word(0)) | (64'h1 << 40));
   cases.push_back(config_word('h03C, 0));
-  foreach (cases[i]) check_word(cases[i], $sformatf("directed case %0d", i));
+  foreach (cases[i]) check_command(cases[i], $sformatf("directed case %0d", i));
 
   // Random words
   void'($value$plusargs("fuzz=%d", fuzz));
-  for (int i = 0; i < fuzz; i++) check_word(random_word(), $sformatf("random word %0d", i));
+  for (int i = 0; i < fuzz; i++) check_command(random_word(), $sformatf("random word %0d", i));
   default_weights();
   write_ok('h024, 24);
   budget_reg = 24;
@@ -415,9 +653,9 @@ task automatic test_refusal();
   job_min = 40;
   job_max = 300;
   clear_scripts();
-  refuse = '{code: JR_REFUSED, fails: 0, overflow: 0};
-  pass = '{code: JR_PASS, fails: 0, overflow: 0};
-  failing = '{code: JR_FAIL, fails: 3, overflow: 0};
+  refuse = make_answer(JR_REFUSED);
+  pass = make_answer(JR_PASS);
+  failing = make_answer(JR_FAIL, 3, 0, VD_REPAIRABLE);
 
   // Memory 1 refused once, 2 twice then fails, 3 three times, 4 every time
   script[1] = '{refuse, pass};
@@ -575,7 +813,7 @@ task automatic test_ucode();
   job_max = 60;
   foreach (starts[i]) begin
     w = run_word(0, 0, 8'hFF, 3, starts[i], 1, 0, 0, 0);
-    check_word(w, $sformatf("user algorithm from entry %0d", starts[i]));
+    check_command(w, $sformatf("user algorithm from entry %0d", starts[i]));
   end
 
   // No APB write while a command runs
@@ -640,7 +878,7 @@ task automatic expect_diag(int m, rcode_e code, string what);
         error($sformatf("%s: map record %h chunk %0d of index %0d", what, rec, c, i));
     end
   end
-  payload = model.diag_payload(m);
+  payload = diag_payload(m, 1);
   payload[51:44] = 8'(entries);
   expect_completion(OP_DIAG, code, payload, what);
 endtask
@@ -677,7 +915,7 @@ task automatic test_diag();
   broken[0] = 1;
   push(diag_word(3));
   begin
-    expect_completion(OP_DIAG, RC_NOT_TESTED, model.diag_payload(3),
+    expect_completion(OP_DIAG, RC_NOT_TESTED, diag_payload(3, 0),
                       "DIAG of an unreachable group");
   end
   broken[0] = 0;
@@ -707,16 +945,29 @@ task automatic test_diag();
 
   // The fail count and overflow flag are the log's, gone once a later RUN clears it
   logs[0].delete();
-  script[1] = '{'{code: JR_FAIL, fails: 77, overflow: 1}};
+  script[1] = '{make_answer(JR_FAIL, 77, 1, VD_REPAIRABLE)};
   run_and_check(run_word(1, 1, 0, 0, 0, 1, 0, 0, 0), "RUN that fails memory 1");
   push(diag_word(1));
   expect_diag(1, RC_OK, "DIAG right after the RUN");
-  if (model.diag_payload(1) [43:27] != {1'b1, 16'd77}) error("model lost the log's count");
+  if (diag_payload(1, 1) [43:27] != {1'b1, 16'd77}) error("log stand-in lost the count");
   run_and_check(run_word(1, 2, 0, 0, 0, 1, 0, 0, 0), "RUN of another memory of the group");
   push(diag_word(1));
   expect_diag(1, RC_OK, "DIAG after the log was cleared");
-  if (model.diag_payload(1) [43:27] != 0) error("model kept a cleared log's count");
+  if (diag_payload(1, 1) [43:27] != 0) error("log stand-in kept a cleared count");
   read_expect('h204, {16'd77, 11'd0, 1'b1, 4'(MO_FAIL)});
+
+  // After a job that ABORT stopped the log holds fails that the result table never saw, and
+  // the log's own values are reported, with an entry and without one
+  log_fails[1] = 5;
+  log_overflow[1] = 1;
+  logs[0].push_back('{collar: 1, entry: random_entry(1)});
+  push(diag_word(1));
+  expect_diag(1, RC_OK, "DIAG of the log's own count with an entry");
+  logs[0].delete();
+  log_fails[1] = 1234;
+  log_overflow[1] = 0;
+  push(diag_word(1));
+  expect_diag(1, RC_OK, "DIAG of the log's own count with no entry");
   if (unreachable_drive[0]) error("link stand-in kept the group unreachable");
   wait_idle();
 endtask
@@ -976,4 +1227,297 @@ task automatic test_unreachable();
   default_weights();
   run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after the lost groups");
   check_results("after unreachable groups");
+endtask
+
+// ANALYZE
+
+// Fill the image with random entries, as fuses and earlier commands could leave it
+task automatic random_image();
+  wait_idle();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    ram[m] = random_entry_image(m);
+    img[m] = ram[m];
+  end
+endtask
+
+task automatic test_analyze();
+  logic [63:0] w;
+  int verdicts;
+  $display("analyze: records of every selected memory, analysed flags, RUN updates of the image");
+  ready_percent = 60;
+  port_busy_percent = 30;
+  clear_scripts();
+
+  // Random entries, every group, then one group
+  random_image();
+  check_command(analyze_word(8'hFF), "ANALYZE of every group");
+  random_image();
+  check_command(analyze_word(8'(1 << (NUM_GROUPS - 1))), "ANALYZE of the last group");
+  check_command(analyze_word(8'h01), "ANALYZE of group 0");
+
+  // RUNs take the kept allocation, merge their results into the image and clear analysed
+  job_min = 20;
+  job_max = 200;
+  for (int k = 0; k < 3; k++) begin
+    random_script(40, 10);
+    run_and_check(run_word(0, 0, 8'hFF, (k == 1) ? 1 : 0, 0, 0, 9'h1 << k, 0, 300 + k),
+                  $sformatf("RUN %0d into the image", k));
+    check_image($sformatf("image after RUN %0d", k));
+  end
+  check_command(analyze_word(8'hFF), "ANALYZE after the RUNs");
+  check_results("after the RUNs");
+
+  // ABORT while records wait for room
+  random_image();
+  ready_percent = 3;
+  push(analyze_word(8'hFF));
+  wait_records(3);
+  abort_count = 1;
+  begin
+    logic [63:0] rec;
+    verdicts = 0;
+    do begin
+      next_record(rec);
+      if (rec[63:60] == REC_VERDICT) verdicts++;
+    end while (rec[63:60] != REC_COMPLETION && rec != '0);
+    if (rec[59:52] != {OP_ANALYZE, RC_ABORTED} ||
+        int'(rec[51:44]) + int'(rec[43:36]) + int'(rec[35:28]) + int'(rec[27:20]) != verdicts)
+      error($sformatf("ANALYZE stopped by ABORT: %h after %0d VERDICT records", rec, verdicts));
+  end
+  ready_percent = 100;
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT after ANALYZE");
+  wait_idle();
+  for (int m = 0; m < NUM_MEMS; m++) img[m] = ram[m];
+  port_busy_percent = 0;
+endtask
+
+// REPAIR SOFT
+
+// Make memory m analysed and repairable, failing with the given algorithms
+task automatic make_repairable(int m, logic [3:0] algs);
+  image_t e = random_entry_image(m);
+  e.tested = 1;
+  e.analysed = 1;
+  e.verdict = VD_REPAIRABLE;
+  e.failing.algs = algs;
+  e.failing.start = algs[3] ? UCODE_AW'(4) : '0;
+  ram[m] = e;
+  img[m] = e;
+endtask
+
+// Random image with no memory waiting for REPAIR SOFT
+task automatic quiet_image();
+  random_image();
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (ram[m].verdict == VD_REPAIRABLE) begin
+      ram[m].analysed = 0;
+      img[m].analysed = 0;
+    end
+  end
+endtask
+
+task automatic test_repair();
+  answer_t failing;
+  answer_t pass;
+  int m0 = 1;
+  int m1 = CPG + 2;
+  int m2 = 3;
+  int m3 = NUM_MEMS - 1;
+  $display("repair: shift, re-tests per algorithm, rounds, records and payload");
+  ready_percent = 70;
+  port_busy_percent = 20;
+  job_min = 20;
+  job_max = 200;
+  clear_scripts();
+  default_weights();
+  quiet_image();
+  pass = make_answer(JR_PASS);
+  failing = make_answer(JR_FAIL, 4, 0, VD_REPAIRABLE);
+
+  // Nothing to repair
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT with nothing analysed");
+
+  // One memory passes both re-tests, one fails once then passes, one turns unrepairable,
+  // one fails in every round
+  make_repairable(m0, 4'b0011);
+  make_repairable(m1, 4'b0001);
+  make_repairable(m2, 4'b1001);
+  make_repairable(m3, 4'b0010);
+  make_repairable(m3 - 1, 4'b0100);
+  failing.has_repair = 1;
+  failing.repair = random_repair(m1, allocation(img[m1]));
+  script[m1] = '{failing, pass};
+  script[m2] = '{make_answer(JR_FAIL, 9, 1, VD_UNREPAIRABLE)};
+  script[m3] = '{failing, failing, failing};
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT over three rounds");
+  check_command(analyze_word(8'hFF), "ANALYZE after REPAIR SOFT");
+
+  // Random participants and answers
+  for (int k = 0; k < 2; k++) begin
+    random_image();
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if ($urandom_range(3) == 0) make_repairable(m, 4'($urandom_range(15)) & 4'b1011 | 4'b0001);
+    end
+    random_script(30, 15);
+    check_command({OP_REPAIR_SOFT, 60'h0}, $sformatf("random REPAIR SOFT %0d", k));
+  end
+
+  // A participant whose weight exceeds the budget is not re-tested
+  random_image();
+  make_repairable(m0, 4'b0001);
+  make_repairable(m1, 4'b0001);
+  model.weight[m0] = 15;
+  write_ok('h100 + 4 * (m0 / 8), weight_word(m0 / 8));
+  write_ok('h024, 10);
+  budget_reg = 10;
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT with a memory over budget");
+  write_ok('h024, 24);
+  budget_reg = 24;
+  default_weights();
+
+  // A chain that reads back wrong ends the command before any re-test
+  random_image();
+  make_repairable(m0, 4'b0001);
+  op_code_next = RC_CHAIN_ERROR;
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT with a chain error");
+  op_code_next = RC_OK;
+
+  // ABORT in a re-test pass, and in the shift
+  quiet_image();
+  make_repairable(m0, 4'b0011);
+  make_repairable(m1, 4'b0011);
+  job_min = 2000;
+  job_max = 3000;
+  in_repair = 1;
+  for (int m = 0; m < NUM_MEMS; m++) retests[m].delete();
+  begin
+    int dispatched = dispatches;
+    retest_t t;
+    t.alg = ALG_MARCH_C;
+    t.fields = '0;
+    foreach (retests[m]) begin
+      t.fields.bg_mask = img[m].failing.bg_mask;
+      t.fields.start = img[m].failing.start;
+      t.fields.pause = img[m].failing.pause;
+      t.fields.kept = allocation(img[m]);
+      if (m == m0 || m == m1) retests[m].push_back(t);
+    end
+    push({OP_REPAIR_SOFT, 60'h0});
+    while (dispatches == dispatched) @(posedge clk);
+    wait_cycles(100);
+    abort_count = 1;
+    expect_completion(OP_REPAIR_SOFT, RC_ABORTED, '0, "REPAIR SOFT stopped in a re-test");
+    expect_completion(OP_ABORT, RC_OK, '0, "ABORT in a re-test");
+  end
+  wait_idle();
+  in_repair = 0;
+  foreach (retests[m]) retests[m].delete();
+  model.set_outcome(m0, MO_ABORTED);
+  model.set_outcome(m1, MO_ABORTED);
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    img[m] = shifted(img[m]);
+    model.held[m/CPG] = 0;
+  end
+  check_image("after ABORT in a re-test");
+  wait_cycles(STOP_BOUND + 100);
+  op_min = 400;
+  op_max = 400;
+  push({OP_REPAIR_SOFT, 60'h0});
+  while (!op_busy) @(posedge clk);
+  wait_cycles(50);
+  abort_count = 1;
+  expect_completion(OP_REPAIR_SOFT, RC_ABORTED, '0, "REPAIR SOFT stopped in the shift");
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT in the shift");
+  if (aborts_seen != 0) error("ABORT passed to a shift");
+  wait_idle();
+  op_min = 5;
+  op_max = 40;
+  for (int m = 0; m < NUM_MEMS; m++) img[m] = shifted(img[m]);
+  check_image("after ABORT in the shift");
+  job_min = 20;
+  job_max = 200;
+  port_busy_percent = 0;
+  clear_scripts();
+endtask
+
+// FUSE PROGRAM and FUSE LOAD
+
+task automatic test_fuse();
+  $display("fuse: operations, codes and payloads, ABORT, commands held while the unit is not ready");
+  ready_percent = 100;
+
+  // Codes and payloads as the repair unit gives them
+  op_info_next = 32'hA5C3_0F01;
+  check_command({OP_FUSE_PROGRAM, 60'h0}, "FUSE PROGRAM");
+  op_code_next = RC_FUSE_ERROR;
+  op_info_next = 32'h0000_8000;
+  check_command({OP_FUSE_PROGRAM, 60'h0}, "FUSE PROGRAM that fails");
+  op_code_next = RC_OK;
+  op_info_next = 32'h0302_C1E0;
+  for (int m = 0; m < NUM_MEMS; m++) ram[m] = random_entry_image(m);
+  check_command({OP_FUSE_LOAD, 60'h0}, "FUSE LOAD");
+  check_image("after FUSE LOAD");
+  op_code_next = RC_FUSE_ERROR;
+  check_command({OP_FUSE_LOAD, 60'h0}, "FUSE LOAD that fails");
+  op_code_next = RC_OK;
+
+  // ABORT reaches a fuse program, and a load runs to its end
+  op_min = 300;
+  op_max = 300;
+  aborts_seen = 0;
+  push({OP_FUSE_PROGRAM, 60'h0});
+  while (!op_busy) @(posedge clk);
+  wait_cycles(20);
+  abort_count = 1;
+  expect_completion(OP_FUSE_PROGRAM, RC_ABORTED, {op_info_next, 20'h0}, "FUSE PROGRAM stopped");
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT in FUSE PROGRAM");
+  if (aborts_seen != 1) error($sformatf("%0d aborts passed to the fuse program", aborts_seen));
+  push({OP_FUSE_LOAD, 60'h0});
+  while (!op_busy) @(posedge clk);
+  wait_cycles(20);
+  abort_count = 1;
+  expect_completion(OP_FUSE_LOAD, RC_ABORTED, {op_info_next, 20'h0}, "FUSE LOAD under ABORT");
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT in FUSE LOAD");
+  if (aborts_seen != 1) error("ABORT passed to a fuse load");
+  op_min = 5;
+  op_max = 40;
+  wait_idle();
+
+  // No command leaves the queue while the repair unit is not ready, STATUS and ABORT still work
+  image_ready = 0;
+  push(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0));
+  push(config_word('h02C, 4321));
+  wait_cycles(300);
+  if (queue_words.size() != 2 || cmd.status.busy) error("command taken while the unit is not ready");
+  status_count = 1;
+  expect_completion(OP_STATUS, RC_OK, status_payload(2, 0, 0), "STATUS while not ready");
+  abort_count = 1;
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT while not ready");
+  wait_cycles(100);
+  if (records.size() != 0) error("record of a queued word while the unit is not ready");
+  image_ready = 1;
+  expect_completion(OP_RUN, RC_ABORTED, '0, "RUN killed while not ready");
+  expect_completion(OP_CONFIG, RC_ABORTED, '0, "CONFIG killed while not ready");
+  read_expect('h02C, 1234);
+  wait_idle();
+endtask
+
+// Unreachable groups are tried again at ANALYZE and REPAIR SOFT
+
+task automatic test_retry();
+  logic [63:0] words[2];
+  $display("retry: ANALYZE and REPAIR SOFT stop a group left unreachable");
+  ready_percent = 100;
+  words[0] = analyze_word(8'(1 << (NUM_GROUPS - 1)));
+  words[1] = {OP_REPAIR_SOFT, 60'h0};
+  foreach (words[i]) begin
+    int stops_seen = stop_pulses[0];
+    lose_group(0);
+    wait_cycles(50);
+    if (!unreachable_drive[0]) error("link stand-in did not mark the group");
+    check_command(words[i], "command after a group was lost");
+    if (stop_pulses[0] != stops_seen + 1 || unreachable_drive[0])
+      error($sformatf("%s did not stop the unreachable group", (i == 0) ? "ANALYZE" : "REPAIR SOFT"));
+    broken[0] = 0;
+  end
 endtask
