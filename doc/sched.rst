@@ -2,19 +2,21 @@ Scheduler
 =========
 
 The scheduler, ``nmb_sched``, runs the commands. It takes them one at a time
-from the host's command queue, checks each word, carries out RUN, DIAG and
-CONFIG, and writes exactly one completion record per command into the host's
-result FIFO. For RUN it sends one job at a time to each group over the link,
-under the power budget, and keeps the per-memory result table. It also holds
+from the host's command queue, checks each word, carries out RUN, DIAG,
+ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD and CONFIG, and writes exactly one
+completion record per command into the host's result FIFO. For RUN it sends one
+job at a time to each group over the link, under the power budget, keeps the
+per-memory result table and writes every job result into the repair image. It also holds
 the configuration registers from ``0x024`` up and a shadow of the user
 microcode, which it copies to every group. STATUS and ABORT reach it as pulses
 beside the queue.
 
 The unit is split into a sequencer (``nmb_sched_ctrl``), the command decoder
-(``nmb_sched_decode``), the RUN dispatcher (``nmb_sched_dispatch``), the
-result table (``nmb_sched_result``), the registers (``nmb_sched_regs``), the
-ring side (``nmb_sched_ring``) and the record writer
-(``nmb_sched_records``). ``nmb_sched_pkg`` holds their shared types and the
+(``nmb_sched_decode``), the RUN dispatcher (``nmb_sched_dispatch``) with its
+pick pipeline (``nmb_sched_pick``), the result table (``nmb_sched_result``),
+the registers (``nmb_sched_regs``), the ring side (``nmb_sched_ring``), the
+repair image port (``nmb_sched_image``), the repair command sequencer
+(``nmb_sched_repair``) and the record writer (``nmb_sched_records``). ``nmb_sched_pkg`` holds their shared types and the
 constant tables computed from the build configuration. Every output of
 ``nmb_sched`` is a function of its inputs and its own registers, so the
 lockstep copy of the safety unit can be added beside it unchanged.
@@ -22,37 +24,42 @@ lockstep copy of the safety unit can be added beside it unchanged.
 Ports
 -----
 
-================= ====================== =====================================
-Port              Type                   Description
-================= ====================== =====================================
-``clk``           in                     Clock
-``rst_n``         in                     Synchronous active-low reset
-``cmd``           ``nmb_cmd_if.sched``   Command queue head, ABORT and STATUS
-                                         pulses, result FIFO, status
-``regs``          ``nmb_reg_if.sched``   Register accesses from ``0x024`` up
-``ring``          ``nmb_ring_if.sched``  Messages to and from the groups, stop,
-                                         idle and unreachable lines
-``fault``         in                     Latched fault, for ``FAULT`` and the
-                                         status word
-``fault_code``    in                     Its code
-``fault_clear``   out                    Pulse: 1 written to bit 0 of ``FAULT``
-``repair_ready``  in                     For the status word
-``repair_error``  in                     For the status word
-``watchdog``      out                    ``WATCHDOG`` register
-``fuse_prog``     out                    ``FUSE_PROG`` register
-``fuse_sense``    out                    ``FUSE_SENSE`` register
-``fuse_retry``    out                    ``FUSE_RETRY`` register
-================= ====================== =====================================
+================= ======================== =====================================
+Port              Type                     Description
+================= ======================== =====================================
+``clk``           in                       Clock
+``rst_n``         in                       Synchronous active-low reset
+``cmd``           ``nmb_cmd_if.sched``     Command queue head, ABORT and STATUS
+                                           pulses, result FIFO, status
+``regs``          ``nmb_reg_if.sched``     Register accesses from ``0x024`` up
+``ring``          ``nmb_ring_if.sched``    Messages to and from the groups, stop,
+                                           idle and unreachable lines
+``repair``        ``nmb_repair_if.sched``  Image reads and writes, repair unit
+                                           operations, ready
+``fault``         in                       Latched fault, for ``FAULT`` and the
+                                           status word
+``fault_code``    in                       Its code
+``fault_clear``   out                      Pulse: 1 written to bit 0 of ``FAULT``
+``repair_ready``  in                       For the status word
+``repair_error``  in                       For the status word
+``fuse_status``   in                       ``FUSE_STATUS`` register value
+``watchdog``      out                      ``WATCHDOG`` register
+``fuse_prog``     out                      ``FUSE_PROG`` register
+``fuse_sense``    out                      ``FUSE_SENSE`` register
+``fuse_retry``    out                      ``FUSE_RETRY`` register, 8 bits
+================= ======================== =====================================
 
 Command sequence
 ----------------
 
-The sequencer pops the head of the queue when it is idle and no ABORT is
-pending. The word is decoded in the next cycle and acted on in the cycle after.
+The sequencer pops the head of the queue when it is idle, no ABORT is pending
+and the repair unit's ``ready`` is high. The word is decoded in the next cycle and acted on in the cycle after.
 A word that is invalid, not yet available or killed by ABORT goes straight to
 its completion record. CONFIG writes its register in the action cycle. RUN
 starts the dispatcher and waits for it to finish. DIAG reads the log of one
-memory entry by entry.
+memory entry by entry, and its payload takes the overflow flag and fail count
+of the log's last answer. ANALYZE, REPAIR SOFT and the fuse commands are handed
+to the repair command sequencer, whose records pass through the sequencer.
 
 The decoder also checks a user algorithm from the ``start`` entry. The register
 block keeps, for every microcode entry, whether a complete algorithm starts
@@ -106,7 +113,10 @@ RUN the ``RESULT`` entries of over-budget memories change in that order.
 A group is free when it has no job, no held weight and no microcode copy still
 to send. The link's readiness is not part of the pass, because it changes with
 every message and would keep invalidating it. If the chosen group's link is
-not ready, the proposal waits for it.
+not ready, the proposal waits for it. The proposal also waits for the image
+entry of its memory, which ``nmb_sched_image`` fetches as soon as the memory
+appears at stage 4, so the read overlaps the pass. The job carries the entry's
+allocation as ``kept``.
 
 The weight of a dispatched job is reserved until its result is taken. A refused
 job puts its memory at the end of its group's refusal queue, which is served
@@ -130,12 +140,66 @@ of the RUN. Its open job and its waiting memories are not tested, and the
 weight of its open job is held. The link stops such a group itself and keeps it
 stopped. A message to it that the link has not taken yet is withdrawn, so that
 it cannot block the messages to other groups, and a DIAG of the group completes
-with ``NOT_TESTED``. At the start of each later RUN and DIAG the scheduler stops every
-unreachable group once more, which tells the link to try it again.
+with ``NOT_TESTED``. At the start of each later RUN, DIAG, ANALYZE and REPAIR SOFT the scheduler
+stops every unreachable group once more, which tells the link to try it again.
 
 A held weight is released when the group's ``idle`` line is high at least 16
 cycles after the stop, or 1024 cycles (``STOP_BOUND``) after it. The 16 cycles
 cover the time that the link takes to see the stop and lower ``idle``.
+
+Repair image
+------------
+
+``nmb_sched_image`` owns the scheduler's side of the image port. It keeps one
+read in flight and grants the read port to a job result first, then to the
+repair command sequencer, then to the dispatcher's prefetch. The prefetched
+entry is dropped at the start of every RUN and re-test pass, and whenever the
+entry is written.
+
+A job that passes or fails in a RUN is written back by read, merge and write,
+one result at a time. The dispatcher takes no further job result until the
+write is done, and a RUN completes only once its last result is in the image.
+The merge follows the specification (allocation, worse verdict, tested set,
+analysed cleared, failing settings added). In a re-test pass only a failing job
+is written, and it replaces the verdict and the allocation.
+
+Repair commands
+---------------
+
+``nmb_sched_repair`` carries out ANALYZE, REPAIR SOFT and the fuse commands.
+It walks the memories in order, one image read at a time, and skips a memory
+that is not in the set of the step in one cycle.
+
+ANALYZE reads each memory of the selected groups, writes its VERDICT record and
+a SPARE record for each used or defective spare, and writes the entry back with
+``analysed`` set. The records show the entry as it was read.
+
+REPAIR SOFT keeps five flags per memory: took part, in the current round,
+failed in the round, a re-test not run, and repaired. A round reads every
+candidate, starts ``RO_SHIFT``, then runs one re-test pass for each of the
+algorithms 0, 1 and 3. Before each pass it reads the entries of the memories
+still in the round, marks those whose failing settings hold the algorithm and
+sums their word counts per group. The pass then starts the dispatcher with that
+memory set, the ``BUDGET`` register and the algorithm. Each job takes its
+backgrounds, ``start`` and pause from its entry. The repair sequencer learns the
+outcome of each re-test from the result table writes. After the last round, a
+final walk writes one VERDICT record for every memory that took part, and clears
+the verdict, ``tested``, ``analysed`` and failing settings of the repaired ones.
+
+FUSE PROGRAM and FUSE LOAD start their operation, wait for ``done`` and
+complete with its code and with ``done_info`` in bits 51:20.
+
+============================ ==============================================
+Step at ABORT                Action
+============================ ==============================================
+Image walk                   Stops after the read or write under way
+Record waiting for room      Dropped
+``RO_SHIFT``, FUSE LOAD      The operation runs to its end
+FUSE PROGRAM                 ``abort`` is pulsed once, then ``done`` is awaited
+Re-test pass                 The dispatcher sweeps the groups as in a RUN
+============================ ==============================================
+
+The command then completes with ``ABORTED``.
 
 Microcode copies
 ----------------
@@ -200,14 +264,30 @@ Scenario        Checks
 ``ucode``       Shadow and written flags, copies to every group ahead of jobs,
                 user algorithm checks, writes refused while busy
 ``diag``        Entries in index order, a full log, backpressure, a group lost
-                while waiting and while writing, the log's count and flag
+                while waiting and while writing, the log's own count and flag
+                with an entry and without one
 ``status``      Status word contents, STATUS behind a stalled DIAG
 ``abort``       Running command, ABORT and killed words in order, a job
                 withdrawn, held weight in the next RUN, two ABORTs, ABORT in
                 DIAG
 ``unreachable`` Weight held until idle or for ``STOP_BOUND``, memories not
                 tested, the group tried again at the next RUN
+``analyze``     Records of random image entries, one group and all, the kept
+                allocation of every job and the image after RUNs, ABORT while
+                records wait
+``repair``      Re-test jobs and their fields, three rounds, unrepairable
+                re-tests, random participants and answers, a memory over
+                budget, a chain error, ABORT in a pass and in the shift
+``fuse``        Codes and payloads, ABORT in FUSE PROGRAM and FUSE LOAD, no
+                command taken while the repair unit is not ready
+``retry``       ANALYZE and REPAIR SOFT stop an unreachable group
 =============== ==============================================================
+
+The repair unit's stand-in holds the image in a RAM with reads two cycles
+deep and random backpressure, finishes each operation after a random delay and
+applies the shift and load to the image as the repair unit does. The model of
+the image is written from the specification, and the image is compared with it
+after every command.
 
 The checker ``dv/sva/nmb_sched_chk.sv`` is bound to every ``nmb_sched``. It
 checks that records and messages are held until taken, that every dispatch
