@@ -1166,12 +1166,14 @@ Repair commands
   result arrives, before the RUN completes.
 - ANALYZE reports the memories of the selected groups in memory order. The
   SPARE records of a memory follow its VERDICT record, spare rows first, each
-  in spare index order. ABORT drops the records not yet written, and the
+  in spare index order. The records show the entry as it was before ANALYZE
+  set its ``analysed`` flag. ABORT drops the records not yet written, and the
   completion counts the memories whose VERDICT record was written.
 - REPAIR SOFT takes part in a round with every analysed memory whose verdict
   is repairable (in later rounds, every memory whose re-test in the round
-  before gave repairable). The analysis always changes the repair of such a
-  memory, so each of them is re-tested. The re-tests of a round run as one
+  before gave repairable). Each of them is re-tested, whether or not the shift
+  changed its repair. A memory whose failing settings hold none of the
+  algorithms 0, 1 and 3 takes part without a re-test and counts as not run. The re-tests of a round run as one
   pass per algorithm, in the order 0, 1, 3, each over the memories whose
   failing settings hold that algorithm. A pass is dispatched like a RUN under
   the ``BUDGET`` register, updates the ``RESULT`` entries of its memories and
@@ -1190,7 +1192,7 @@ Repair commands
 - The FUSE PROGRAM and FUSE LOAD payloads in bits 51:20 are given by the repair
   unit. ABORT is passed to the repair unit in FUSE PROGRAM only. In FUSE LOAD
   the scheduler waits for the load to end. Either command then completes with
-  ``ABORTED``.
+  ``ABORTED`` and the payload that the repair unit gives.
 
 Microcode copies
 ~~~~~~~~~~~~~~~~
