@@ -275,9 +275,15 @@ module nmb_sched_tb;
   endfunction
 
   function automatic answer_t make_answer(jres_code_e code, int fails = 0, bit overflow = 0,
-                                         verdict_e verdict = VD_CLEAN);
-    answer_t a = '{code: code, fails: fails, overflow: overflow, verdict: verdict, has_repair: 0,
-                   repair: '0};
+                                          verdict_e verdict = VD_CLEAN);
+    answer_t a = '{
+        code: code,
+        fails: fails,
+        overflow: overflow,
+        verdict: verdict,
+        has_repair: 0,
+        repair: '0
+    };
     return a;
   endfunction
 
@@ -315,8 +321,9 @@ module nmb_sched_tb;
         t = retests[m].pop_front();
         if (job.alg != t.alg || job.bg_mask != t.fields.bg_mask || job.start != t.fields.start ||
             job.pause != t.fields.pause || job.kept != t.fields.kept)
-          error($sformatf("re-test of memory %0d: job %h, expected alg %0d fields %h", m, job,
-                          t.alg, t.fields));
+          error($sformatf(
+                "re-test of memory %0d: job %h, expected alg %0d fields %h", m, job, t.alg, t.fields
+                ));
       end
     end
     job_kept[g] = job.kept;
@@ -360,7 +367,7 @@ module nmb_sched_tb;
 
   // Answer a DIAG request from the group's log
   function automatic void take_diag_request(int g, diag_req_t req);
-    up_msg_t   msg;
+    up_msg_t msg;
     diag_rsp_t rsp = '0;
     int m = g * CPG + int'(req.collar);
     for (int i = 0; i < logs[g].size(); i++) begin
@@ -448,7 +455,9 @@ module nmb_sched_tb;
           automatic jres_t r = jres_t'(msg.payload[$bits(jres_t)-1:0]);
           model.result(msg.group, r.code, int'(r.fails), r.overflow);
           if (!in_repair && (r.code == JR_PASS || r.code == JR_FAIL))
-            img[msg.mem] = run_result(img[msg.mem], r.code == JR_FAIL, r.verdict, r.repair, msg.job);
+            img[msg.mem] = run_result(
+              img[msg.mem], r.code == JR_FAIL, r.verdict, r.repair, msg.job
+            );
         end
       end
 
@@ -635,8 +644,7 @@ module nmb_sched_tb;
       // Operations
       repair.done <= 1'b0;
       if (repair.abort) begin
-        if (!op_busy || op_kind != RO_FUSE_PROGRAM)
-          error("abort outside a fuse program");
+        if (!op_busy || op_kind != RO_FUSE_PROGRAM) error("abort outside a fuse program");
         aborts_seen++;
         if (op_busy && !op_aborted) begin
           op_aborted = 1;
@@ -660,17 +668,21 @@ module nmb_sched_tb;
       repair.ready <= image_ready;
       repair.op_ready <= image_ready && !op_busy && !(repair.op_valid && repair.op_ready);
       repair.rd_ready <= image_ready && !op_busy && !(repair.op_valid && repair.op_ready) &&
-          ($urandom_range(99) >= port_busy_percent);
+          ($urandom_range(
+          99
+      ) >= port_busy_percent);
       repair.wr_ready <= image_ready && !op_busy && !(repair.op_valid && repair.op_ready) &&
-          ($urandom_range(99) >= port_busy_percent);
+          ($urandom_range(
+          99
+      ) >= port_busy_percent);
     end
   end
 
   // Compare the image with the model
   task automatic check_image(string what);
     for (int m = 0; m < NUM_MEMS; m++) begin
-      if (ram[m] != img[m]) error($sformatf("%s: image of memory %0d %h, expected %h", what, m,
-                                            ram[m], img[m]));
+      if (ram[m] != img[m])
+        error($sformatf("%s: image of memory %0d %h, expected %h", what, m, ram[m], img[m]));
     end
   endtask
 

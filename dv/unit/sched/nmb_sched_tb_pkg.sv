@@ -256,7 +256,7 @@ package nmb_sched_tb_pkg;
       int g = m / CPG;
       bit first = first_job[g];
       first_job[g] = 0;
-      pending[m] = 0;
+      pending[m]   = 0;
       if (queued[m]) begin
         queued[m] = 0;
         void'(fifo[g].pop_front());
@@ -404,7 +404,7 @@ package nmb_sched_tb_pkg;
   function automatic image_t run_result(image_t e, bit failed, verdict_e v, repair_t r, job_t job);
     e = take_allocation(e, r);
     if (v > e.verdict) e.verdict = v;
-    e.tested = 1;
+    e.tested   = 1;
     e.analysed = 0;
     if (failed) begin
       e.failing.algs[job.alg] = 1;
@@ -460,7 +460,7 @@ package nmb_sched_tb_pkg;
     for (int i = 0; i < SPARE_ROWS; i++) begin
       if (!r.rows[i].used && $urandom_range(1)) begin
         r.rows[i].used = 1;
-        r.rows[i].row = RADDR_W'($urandom);
+        r.rows[i].row  = RADDR_W'($urandom);
       end
       if ($urandom_range(7) == 0) r.rows[i].defective = 1;
     end
@@ -479,21 +479,21 @@ package nmb_sched_tb_pkg;
     image_t e = '0;
     for (int i = 0; i < SPARE_ROWS; i++) begin
       e.rows[i].state = 6'($urandom);
-      e.rows[i].row = RADDR_W'($urandom);
+      e.rows[i].row   = RADDR_W'($urandom);
     end
     for (int i = 0; i < SPARE_COLS; i++) begin
       e.cols[i].state = 6'($urandom);
       e.cols[i].bit_index = BIT_W'($urandom_range(GEOM[m].width - 1));
     end
-    e.tested = 1'($urandom);
-    e.verdict = e.tested ? verdict_e'($urandom) : VD_CLEAN;
+    e.tested   = 1'($urandom);
+    e.verdict  = e.tested ? verdict_e'($urandom) : VD_CLEAN;
     e.analysed = 1'($urandom);
     if (e.verdict != VD_CLEAN) begin
       e.failing.algs = 4'($urandom) & 4'b1011;
       if (e.failing.algs == 0) e.failing.algs = 4'b0001;
       e.failing.bg_mask = NUM_BG'($urandom);
-      e.failing.start = (e.failing.algs[3]) ? UCODE_AW'(4) : '0;
-      e.failing.pause = PAUSE_W'($urandom_range(1000, 2));
+      e.failing.start   = (e.failing.algs[3]) ? UCODE_AW'(4) : '0;
+      e.failing.pause   = PAUSE_W'($urandom_range(1000, 2));
     end
     return e;
   endfunction

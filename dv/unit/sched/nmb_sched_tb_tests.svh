@@ -230,7 +230,8 @@ task automatic expect_analyze(logic [7:0] group_field, string what);
       if (rec != spare_record(m, 1, i, e.cols[i].state, int'(e.cols[i].bit_index)))
         error($sformatf("%s: SPARE %h for column %0d of memory %0d", what, rec, i, m));
     end
-    counts[e.tested ? int'(e.verdict) : 0]++;
+    if (e.tested) counts[int'(e.verdict)]++;
+    else counts[0]++;
     img[m].analysed = 1;
   end
   payload[51:44] = 8'(counts[0]);
@@ -327,7 +328,7 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
     foreach (part[m]) again |= part[m] && failed[m];
     if (round >= REPAIR_ROUNDS || !again) break;
     foreach (part[m]) begin
-      part[m] = part[m] && failed[m] && img[m].verdict == VD_REPAIRABLE;
+      part[m]   = part[m] && failed[m] && img[m].verdict == VD_REPAIRABLE;
       failed[m] = 0;
     end
     round++;
@@ -335,10 +336,10 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (!took[m]) continue;
     if (passed[m]) begin
-      img[m].verdict = VD_CLEAN;
-      img[m].tested = 0;
+      img[m].verdict  = VD_CLEAN;
+      img[m].tested   = 0;
       img[m].analysed = 0;
-      img[m].failing = '0;
+      img[m].failing  = '0;
       repaired++;
     end else if (not_run[m]) begin
       missed++;
@@ -364,7 +365,7 @@ task automatic repair_and_check(string what);
   logic [63:0] recs[$];
   logic [63:0] rec;
   plan_repair(op_code_next == RC_CHAIN_ERROR, code, payload, recs);
-  in_repair = 1;
+  in_repair   = 1;
   retest_jobs = 0;
   push({OP_REPAIR_SOFT, 60'h0});
   foreach (recs[i]) begin
@@ -372,8 +373,8 @@ task automatic repair_and_check(string what);
     if (rec != recs[i]) error($sformatf("%s: record %h, expected %h", what, rec, recs[i]));
   end
   expect_completion(OP_REPAIR_SOFT, code, payload, what);
-  $display("  %s: %s, %0d re-tests, %0d repaired, %0d not repaired, %0d not run", what, code.name(),
-           retest_jobs, payload[51:44], payload[43:36], payload[35:28]);
+  $display("  %s: %s, %0d re-tests, %0d repaired, %0d not repaired, %0d not run", what,
+           code.name(), retest_jobs, payload[51:44], payload[43:36], payload[35:28]);
   wait_idle();
   in_repair = 0;
   for (int m = 0; m < NUM_MEMS; m++) begin
@@ -482,7 +483,7 @@ task automatic check_word(logic [63:0] w, string what);
       expect_analyze(w[41:34], what);
     end
     EXP_REPAIR: repair_and_check(what);
-    EXP_FUSE: fuse_and_check(opcode_e'(w[63:60]), what);
+    EXP_FUSE:   fuse_and_check(opcode_e'(w[63:60]), what);
     default: begin
       push(w);
       expect_completion(w[63:60], code, '0, what);
@@ -915,8 +916,7 @@ task automatic test_diag();
   broken[0] = 1;
   push(diag_word(3));
   begin
-    expect_completion(OP_DIAG, RC_NOT_TESTED, diag_payload(3, 0),
-                      "DIAG of an unreachable group");
+    expect_completion(OP_DIAG, RC_NOT_TESTED, diag_payload(3, 0), "DIAG of an unreachable group");
   end
   broken[0] = 0;
   push(diag_word(6));
@@ -1260,8 +1260,8 @@ task automatic test_analyze();
   job_max = 200;
   for (int k = 0; k < 3; k++) begin
     random_script(40, 10);
-    run_and_check(run_word(0, 0, 8'hFF, (k == 1) ? 1 : 0, 0, 0, 9'h1 << k, 0, 300 + k),
-                  $sformatf("RUN %0d into the image", k));
+    run_and_check(run_word(0, 0, 8'hFF, (k == 1) ? 1 : 0, 0, 0, 9'h1 << k, 0, 300 + k), $sformatf(
+                  "RUN %0d into the image", k));
     check_image($sformatf("image after RUN %0d", k));
   end
   check_command(analyze_word(8'hFF), "ANALYZE after the RUNs");
@@ -1386,8 +1386,8 @@ task automatic test_repair();
   quiet_image();
   make_repairable(m0, 4'b0011);
   make_repairable(m1, 4'b0011);
-  job_min = 2000;
-  job_max = 3000;
+  job_min   = 2000;
+  job_max   = 3000;
   in_repair = 1;
   for (int m = 0; m < NUM_MEMS; m++) retests[m].delete();
   begin
@@ -1443,11 +1443,12 @@ endtask
 // FUSE PROGRAM and FUSE LOAD
 
 task automatic test_fuse();
-  $display("fuse: operations, codes and payloads, ABORT, commands held while the unit is not ready");
+  $display(
+      "fuse: operations, codes and payloads, ABORT, commands held while the unit is not ready");
   ready_percent = 100;
 
   // Codes and payloads as the repair unit gives them
-  op_info_next = 32'hA5C3_0F01;
+  op_info_next  = 32'hA5C3_0F01;
   check_command({OP_FUSE_PROGRAM, 60'h0}, "FUSE PROGRAM");
   op_code_next = RC_FUSE_ERROR;
   op_info_next = 32'h0000_8000;
@@ -1488,7 +1489,8 @@ task automatic test_fuse();
   push(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0));
   push(config_word('h02C, 4321));
   wait_cycles(300);
-  if (queue_words.size() != 2 || cmd.status.busy) error("command taken while the unit is not ready");
+  if (queue_words.size() != 2 || cmd.status.busy)
+    error("command taken while the unit is not ready");
   status_count = 1;
   expect_completion(OP_STATUS, RC_OK, status_payload(2, 0, 0), "STATUS while not ready");
   abort_count = 1;
@@ -1517,7 +1519,8 @@ task automatic test_retry();
     if (!unreachable_drive[0]) error("link stand-in did not mark the group");
     check_command(words[i], "command after a group was lost");
     if (stop_pulses[0] != stops_seen + 1 || unreachable_drive[0])
-      error($sformatf("%s did not stop the unreachable group", (i == 0) ? "ANALYZE" : "REPAIR SOFT"));
+      error($sformatf("%s did not stop the unreachable group", (i == 0) ? "ANALYZE" : "REPAIR SOFT"
+            ));
     broken[0] = 0;
   end
 endtask
