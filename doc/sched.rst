@@ -220,21 +220,22 @@ from the file list of the build:
 .. code-block:: sh
 
    make synth-unit UNIT=nmb_sched
-   make synth-unit UNIT=nmb_sched SYNTH_FREE_PERIOD=1
 
 =================== ============
 Figure              Large build
 =================== ============
-Cells               35,168
-Registers           7,497
-Area (um2)          4,899
-Shortest period     892 ps
+Cells               42,368
+Registers           8,989
+Area (um2)          5,822
+Slack at 1,876 ps   9 ps
 =================== ============
 
-The first three figures are those of the run at the 1,876 ps clock, which
-meets it. The shortest period comes from the second run, by the layout
-estimate. Its latest path runs from the incoming message register through the
-refusal bookkeeping to a remaining work counter.
+The slack is the layout estimate. Without wire delay every path between
+registers meets the clock, the latest (29 ps of slack) running from a lost
+group's request through the count of its pending memories to the RUN tally.
+The searches of the pick pipeline's stage 1 select the first memory as a
+one-hot vector and OR the chosen fields together, because a chain of
+multiplexers after the search missed the clock.
 
 Tests
 -----

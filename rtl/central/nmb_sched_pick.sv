@@ -96,45 +96,52 @@ module nmb_sched_pick
         assign ranked[r] = fresh_fit[ORDER[r]];
       end
 
-      // Take the first fitting rank, else the queue head once no fresh memory is left
+      // Take the first fitting rank, else the queue head once no fresh memory is left. The
+      // fields are OR-ed over a one-hot choice so that no mux chain follows the search.
       always_comb begin
-        logic seen;
+        logic [CPG-1:0] first;
         pick = '0;
         pick.group = GROUP_W'(g);
         pick.work = work[g];
-        seen = 1'b0;
         for (int unsigned r = 0; r < CPG; r++) begin
-          if (ranked[r] && !seen) begin
-            pick.valid  = 1'b1;
-            pick.collar = ORDER[r];
-            pick.words  = WORDS[ORDER[r]];
-          end
-          seen = seen || ranked[r];
+          first[r] = ranked[r] && ((ranked & ((CPG)'(1) << r) - (CPG)'(1)) == '0);
         end
+        for (int unsigned r = 0; r < CPG; r++) begin
+          if (first[r]) begin
+            pick.collar = pick.collar | ORDER[r];
+            pick.words  = pick.words | WORDS[ORDER[r]];
+            pick.weight = pick.weight | weight_grid[g][ORDER[r]];
+          end
+        end
+        pick.valid = (ranked != '0);
         if ((fresh & ~over_q[g]) == '0 && head_valid && fits_q[g][head] && !over_q[g][head]) begin
           pick.valid = 1'b1;
           pick.collar = head;
           pick.from_fifo = 1'b1;
           pick.words = WORDS[head];
+          pick.weight = weight_grid[g][head];
         end
-        pick.weight = weight_grid[g][pick.collar];
-        pick.valid  = pick.valid && free;
+        pick.valid = pick.valid && free;
       end
 
       // Retire the lowest fresh memory over the budget, else an over-budget queue head
       always_comb begin
         logic seen;
+        logic [CPG-1:0] first;
         retire = '0;
         retire.group = GROUP_W'(g);
         seen = 1'b0;
         for (int unsigned c = 0; c < CPG; c++) begin
-          if (fresh_over[c] && !seen) begin
-            retire.valid  = 1'b1;
-            retire.collar = COLLAR_W'(c);
-            retire.words  = WORDS[c];
-          end
+          first[c] = fresh_over[c] && !seen;
           seen = seen || fresh_over[c];
         end
+        for (int unsigned c = 0; c < CPG; c++) begin
+          if (first[c]) begin
+            retire.collar = retire.collar | COLLAR_W'(c);
+            retire.words  = retire.words | WORDS[c];
+          end
+        end
+        retire.valid = seen;
         if (!seen && head_valid && over_q[g][head]) begin
           retire.valid = 1'b1;
           retire.collar = head;
