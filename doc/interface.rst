@@ -617,7 +617,9 @@ FUSE PROGRAM appends one segment after the last segment of the array,
 committed or not. It holds, in memory order and spare rows before spare
 columns, a repair record for every spare with ``chain_used`` set and
 ``repair_burned`` clear, and a retire record for every spare with
-``defective`` set and ``retire_burned`` clear. When there is nothing to burn,
+``defective`` set and ``retire_burned`` clear. Spares of one kind go in index
+order, a spare's repair record comes before its retire record, and both carry
+the spare's line from the image. When there is nothing to burn,
 nothing is programmed and the command completes with ``OK``. When the segment
 does not fit in the array, nothing is programmed and the command completes
 with ``FUSE_ERROR``.
@@ -629,7 +631,8 @@ all. The whole segment is then read back and its CRC checked, and only then
 are the three commit bits programmed. A bit that never verifies, or a CRC that
 does not read back, ends the command with ``FUSE_ERROR`` and leaves the segment
 uncommitted. ABORT lets the current pulse end, completes the header word if it
-was started, and leaves the segment uncommitted. On success the burned flags of
+was started, and leaves the segment uncommitted. Once the first commit bit has
+been pulsed, the command runs to its end regardless of ABORT. On success the burned flags of
 the segment's spares are set in the image. The completion payload gives the
 records burned and the first free word.
 
@@ -639,11 +642,13 @@ FUSE LOAD
 FUSE LOAD clears the repair image, walks the segment list and applies the
 records of every committed segment in list order. A repair record sets
 ``used`` and ``repair_burned`` and the line of its spare. A retire record sets
-``defective`` and ``retire_burned``. Every word is sensed twice, and a word
+``defective`` and ``retire_burned``. A record whose memory or spare does not
+exist in the build, or whose kind is neither 1 nor 2, is ignored. Every word is sensed twice, and a word
 whose two reads differ is read in pairs again, at most ``FUSE_READ_TRIES`` (4)
 pairs, and then counts as a CRC failure. A CRC failure, or a header that points
 past the array, clears the image and starts the load again, up to
-the number of loads in ``FUSE_RETRY`` bits 7:4 (3 by default). After the last failed load the image stays clear
+the number of loads in ``FUSE_RETRY`` bits 7:4 (3 by default). A field of
+``FUSE_RETRY`` that is 0 counts as 1, and loads made saturate at 3. After the last failed load the image stays clear
 and the load fails. The image is then shifted into the chain, with every used
 spare that is not defective enabled and every defective spare marked, and the
 verdicts, analysed flags and failing settings are cleared. The completion
