@@ -12,14 +12,19 @@ lint_off -rule UNUSEDPARAM -file "*rtl/cfg/*/nmb_cfg.sv"
 // Elaboration-time helpers take integer arguments whose upper bits are never set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_geom_pkg.sv"
 
-// The safety monitor, fuse controller and repair unit are not built yet, so their
-// inputs at the top and the scheduler's settings for them have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fuse_rdata*"
+// The safety monitor is not built yet, so the scheduler's settings for it have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fault_clear*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*watchdog_limit*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fuse_*_time*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fuse_retry_limit*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*protocol_error*"
+
+// The scheduler does not yet read the repair unit's side of the repair port or
+// the FUSE_STATUS value.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*'fuse_status'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'rd_data*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'*_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'done*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'error'*"
 
 // APB protection is ignored, as the specification states.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*pprot*"
