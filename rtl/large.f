@@ -33,4 +33,12 @@ rtl/central/nmb_sched_dispatch.sv
 rtl/central/nmb_sched_ring.sv
 rtl/central/nmb_sched_ctrl.sv
 rtl/central/nmb_sched.sv
+rtl/central/nmb_repair_crc.sv
+rtl/central/nmb_repair_fuse.sv
+rtl/central/nmb_repair_image.sv
+rtl/central/nmb_repair_chain.sv
+rtl/central/nmb_repair_program.sv
+rtl/central/nmb_repair_load.sv
+rtl/central/nmb_repair_stage.sv
+rtl/central/nmb_repair.sv
 rtl/top/nmb_top.sv

@@ -79,26 +79,13 @@ module nmb_top
   logic [23:0] watchdog_limit;
   logic [15:0] fuse_prog_time;
   logic [15:0] fuse_sense_time;
-  logic [3:0] fuse_retry_limit;
+  logic [7:0] fuse_retry_limit;
+  logic [31:0] fuse_status;
   logic central_protocol_error;
 
   // Drive the outputs of units not yet built to their idle values
   assign fault        = 1'b0;
   assign fault_code   = FAULT_NONE;
-  assign repair_error = 1'b0;
-  assign fuse_addr    = '0;
-  assign fuse_bit     = '0;
-  assign fuse_prog    = 1'b0;
-  assign fuse_sense   = 1'b0;
-
-  // Report the repair as loaded once reset ends, as there is no fuse load yet
-  always_ff @(posedge clk) begin
-    if (!clk_rst_n) begin
-      repair_ready <= 1'b0;
-    end else begin
-      repair_ready <= 1'b1;
-    end
-  end
 
   nmb_host u_host (
       .clk         (clk),
@@ -141,8 +128,54 @@ module nmb_top
       .watchdog    (watchdog_limit),
       .fuse_prog   (fuse_prog_time),
       .fuse_sense  (fuse_sense_time),
-      .fuse_retry  (fuse_retry_limit)
+      .fuse_retry  (fuse_retry_limit[3:0])
   );
+
+  // Hold the load limit at its default until the scheduler holds all of FUSE_RETRY
+  assign fuse_retry_limit[7:4] = 4'(DEFAULT_FUSE_LOADS);
+
+  // Repair unit
+  nmb_repair_if repair_bus ();
+
+  logic repair_capture;
+  logic repair_shift;
+  logic repair_update;
+
+  // Chain data: chain[0] leaves the repair unit, chain[NUM_MEMS] returns to it
+  logic [NUM_MEMS:0] chain;
+
+  nmb_repair u_repair (
+      .clk            (clk),
+      .rst_n          (clk_rst_n),
+      .por_n          (por_n),
+      .repair         (repair_bus.repair),
+      .chain_capture  (repair_capture),
+      .chain_shift    (repair_shift),
+      .chain_update   (repair_update),
+      .chain_out      (chain[0]),
+      .chain_in       (chain[NUM_MEMS]),
+      .fuse_addr      (fuse_addr),
+      .fuse_bit       (fuse_bit),
+      .fuse_prog      (fuse_prog),
+      .fuse_sense     (fuse_sense),
+      .fuse_rdata     (fuse_rdata),
+      .fuse_prog_time (fuse_prog_time),
+      .fuse_sense_time(fuse_sense_time),
+      .fuse_retry     (fuse_retry_limit),
+      .fuse_status    (fuse_status),
+      .repair_ready   (repair_ready),
+      .repair_error   (repair_error)
+  );
+
+  // Keep the scheduler side of the repair port idle until the scheduler drives it
+  assign repair_bus.rd_valid = 1'b0;
+  assign repair_bus.rd_mem   = '0;
+  assign repair_bus.wr_valid = 1'b0;
+  assign repair_bus.wr_mem   = '0;
+  assign repair_bus.wr_data  = '0;
+  assign repair_bus.op_valid = 1'b0;
+  assign repair_bus.op       = RO_SHIFT;
+  assign repair_bus.abort    = 1'b0;
 
   // Ring hops: ring_hop[g] enters node g, ring_hop[NUM_GROUPS] returns to the centre
   nmb_link_pkg::lane_t ring_hop [NUM_GROUPS+1];
@@ -166,16 +199,30 @@ module nmb_top
       .protocol_error(central_protocol_error)
   );
 
-  // Repair chain through every collar, idle until the repair unit is built
-  logic [NUM_MEMS:0] chain;
-
-  assign chain[0] = 1'b0;
-
   // Groups and their collars
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     nmb_job_if  job_bus ();
     nmb_tbus_if tbus ();
     nmb_rbus_if rbus[COLLARS_PER_GROUP] ();
+
+    logic stage_capture;
+    logic stage_shift;
+    logic stage_update;
+    logic stage_data;
+
+    // Register the chain commands at the group, with one data flop ahead of its collars
+    nmb_repair_stage u_stage (
+        .clk        (clk),
+        .rst_n      (clk_rst_n),
+        .capture_in (repair_capture),
+        .shift_in   (repair_shift),
+        .update_in  (repair_update),
+        .data_in    (chain[g*COLLARS_PER_GROUP]),
+        .capture_out(stage_capture),
+        .shift_out  (stage_shift),
+        .update_out (stage_update),
+        .data_out   (stage_data)
+    );
 
     nmb_link_node #(
         .GROUP(g)
@@ -230,10 +277,10 @@ module nmb_top
           .rep_row_addr (rep_row_addr[MEM]),
           .rep_col_en   (rep_col_en[MEM]),
           .rep_col_bit  (rep_col_bit[MEM]),
-          .chain_capture(1'b0),
-          .chain_shift  (1'b0),
-          .chain_update (1'b0),
-          .chain_in     (chain[MEM]),
+          .chain_capture(stage_capture),
+          .chain_shift  (stage_shift),
+          .chain_update (stage_update),
+          .chain_in     ((c == 0) ? stage_data : chain[MEM]),
           .chain_out    (chain[MEM+1])
       );
     end
