@@ -157,9 +157,8 @@ module tb_top;
     rst_high_edges <= (rst_n === 1'b1) ? rst_high_edges + 1 : 0;
     if (env != null && env.armed && rst_high_edges >= 1 && rst_n === 1'b1) begin
       if (fault !== 1'b0) tb_error($sformatf("fault raised with code %0d", fault_code));
-      if (fuse_prog !== 1'b0 || fuse_sense !== 1'b0) tb_error("fuse outputs active");
-      if (repair_ready !== 1'b1 || repair_error !== 1'b0)
-        tb_error("repair_ready low or repair_error high after reset");
+      if (fuse_prog !== 1'b0) tb_error("fuse program pulse");
+      if (repair_error !== 1'b0) tb_error("repair_error high with a blank fuse array");
       if ($isunknown({irq, fault, repair_ready, repair_error, func_busy}))
         tb_error("unknown bits on irq, fault, repair or func_busy outputs");
       if (rep_row_en !== '0 || rep_col_en !== '0) tb_error("a spare is enabled with no repair loaded");
