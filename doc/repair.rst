@@ -143,3 +143,175 @@ while the unit loads the fuses (after ``por_n``) or rebuilds the image from the
 chain (after ``rst_n`` alone). ``ready`` then rises and stays high until the
 next reset. ``error`` equals the ``repair_error`` port. Do not start a command
 that uses the image while ``ready`` is low.
+
+
+Repair chain
+------------
+
+The chain leaves the repair unit, passes one stage register per group
+(``nmb_repair_stage``) and then that group's collars in collar order, and
+returns from the last collar of the last group. Each stage registers
+``chain_capture``, ``chain_shift`` and ``chain_update`` once for its group,
+so no command net of the unit fans out to more than ``NUM_GROUPS`` stages, and
+it holds one data flop that shifts with its collars. The collars of every group
+therefore act one cycle after the unit's command, all in the same cycle, and
+the data flops add one bit per group to the chain.
+
+============================== ============ ============
+Chain                          Large build  Small build
+============================== ============ ============
+Collar segment (``REPAIR_W``)  52           23
+Collar bits                    6656         368
+Stage data flops               8            2
+Chain length                   6664         370
+============================== ============ ============
+
+A shift runs as follows:
+
+1. One capture copies every repair register into its segment.
+2. The unit reads every image entry from memory ``NUM_MEMS - 1`` down to 0,
+   one ahead of the stream, and shifts the chain once per bit of its length.
+   The stream carries, for each group from the last, the segment of each of its
+   memories from the highest, least significant bit first, and then one bit for
+   the group's stage flop. The bits that return in the same cycles are the old
+   contents of the same places.
+3. Each returned segment is compared with the entry's ``chain_used`` and
+   ``chain_defective`` flags and lines, with line zero for a spare that has
+   neither flag.
+4. With no mismatch, one update copies every segment into its repair register,
+   and a pass over the image sets the chain flags of every memory that took its
+   allocation.
+
+A mismatch or an abort ends the operation before the update, so the repair
+registers and the image keep their contents. The segments are then left with
+partly shifted contents, which the next capture replaces. A shift takes the
+chain length plus ``NUM_MEMS`` plus about a dozen cycles (6,800 in the large
+build).
+
+After ``rst_n`` alone the unit captures the chain and shifts it once round
+with its own bits, recirculating what returns, so the segments end as they
+began. The chain is one bit longer in this round because the unit's own output
+flop is part of the loop. The repair registers are never updated. Each
+returned segment becomes the memory's allocation and chain flags, the burned
+flags are taken from the entry in the RAM, and the verdict, ``tested``,
+``analysed`` and failing settings are cleared.
+
+
+Fuse controller
+---------------
+
+The fuse port is driven by one sequencer that senses a word or programs a bit
+at a time. Before each pulse the address (and the bit) are driven for one
+cycle. ``fuse_prog`` is then high for ``FUSE_PROG`` cycles and ``fuse_sense``
+for ``FUSE_SENSE`` cycles, and both are low for at least one cycle between
+pulses. A value of zero in either register counts as one.
+
+A word read senses the word twice. When the two reads differ, the pair is
+repeated, up to ``FUSE_READ_TRIES`` (4) pairs, and a word that never gives two
+equal reads is unreadable. A bit program pulses the bit and then senses its
+word. It is done when the bit reads 1. Otherwise it is pulsed again, up to
+``FUSE_RETRY[3:0]`` pulses in all, after which the bit has failed.
+
+FUSE PROGRAM
+~~~~~~~~~~~~
+
+1. The segment list is walked from word 0 to its end with word reads.
+2. The image is read once to count the records. With no record the operation
+   ends with ``RC_OK``. When the segment does not fit, it ends with
+   ``RC_FUSE_ERROR`` before any pulse.
+3. The header, the records and the CRC are programmed one bit at a time, lowest
+   bit first, so the record count of the header is written before its bit 15.
+   The CRC is computed over the words as they are meant to be.
+4. The segment is read back and its CRC recomputed from what was read. A
+   mismatch ends the operation with ``RC_FUSE_ERROR``.
+5. The three commit bits are programmed, and a pass over the image sets the
+   burned flags.
+
+``abort`` stops the sequence at the next bit, after the pulse and sense in
+progress. While the header is being programmed it is held off until the header
+word is complete, and from the first commit bit on it is ignored. A failed or
+aborted program reports no records burned. The first free word it reports is
+the header position when nothing was pulsed, the word after the header when
+the header is incomplete, and the end of the segment once the header is
+complete.
+
+Note that a commit bit that fails after another one verified leaves a segment
+that the load treats as committed, while the image keeps its burned flags
+clear. The next program then writes the same records again, which is harmless
+because records apply in order.
+
+FUSE LOAD
+~~~~~~~~~
+
+The load clears every image entry, then walks the list. For each header it
+reads the commit mark first. An uncommitted segment is skipped by its length.
+A committed one has its records read, applied to the image as they arrive and
+summed into the CRC, and the CRC word is compared at the end. An unreadable
+word, a CRC mismatch or a header that points past the array starts the load
+again from a cleared image. After the last allowed load the image is cleared
+once more and the load has failed. The image is then shifted into the chain
+with every memory taking its allocation and no read-back check, since the
+image no longer describes what the collars held.
+
+The load runs at the end of ``por_n`` and on ``RO_FUSE_LOAD``. A register that
+only ``por_n`` resets records that the RAM holds a complete image. It is
+cleared when a load starts and set when the load's shift ends, so ``rst_n``
+during a load starts the load again rather than rebuilding from a partial
+image.
+
+
+Status and resets
+-----------------
+
+``FUSE_STATUS`` is laid out as the register table of the specification gives
+it. A load sets bits 0 to 18 and 28:20, and a program sets bit 19 and 28:20.
+``repair_ready`` is low from reset until the start-up sequence ends, and while
+a commanded FUSE LOAD runs. ``repair_error`` is set by a failed load and
+cleared by a load that passes. Every register of the unit except the image-valid
+flag is reset by ``rst_n``, so ``FUSE_STATUS`` and ``repair_error`` read zero
+after ``rst_n`` alone.
+
+
+Verification
+------------
+
+The unit testbench (``dv/unit/repair``) runs the repair unit with the design's
+chain stages, collar segments modelled from the collar's document and an eFuse
+array model with program and sense timing checks and weak bits. Its own model
+of the image, the segment format and the load walk gives every expected value.
+``make test-repair`` runs the small build and ``make test-repair_large`` the
+large build. The checker ``dv/sva/nmb_repair_chk.sv`` is bound to the unit in
+every test.
+
+=============================================== ==============================================
+Case                                            Expected result
+=============================================== ==============================================
+Power-up with a blank array                     One load, nothing applied, image and collars
+                                                clear
+Image port                                      Read latency 2, forwarding of a write in the
+                                                read's cycle, back-to-back reads
+Shift with analysed and other memories          Only analysed repairable memories take their
+                                                allocation, chain flags follow
+Corrupted collar                                ``RC_CHAIN_ERROR``, no update, image unchanged
+ABORT in mid-shift                              ``RC_ABORTED``, collars and image unchanged
+Program, then program with nothing new          Segment word by word, burned flags, no pulse
+                                                the second time
+Power cycle                                     Load restores image and collars
+Weak bit needing a second pulse                 ``RC_OK``, two pulses on that bit
+Bit that never verifies                         ``RC_FUSE_ERROR`` after ``FUSE_RETRY[3:0]``
+                                                pulses, segment uncommitted
+Load after it                                   Segment skipped and counted
+ABORT in mid-program, load, program again       Header complete, uncommitted, skipped, next
+                                                segment appended after it (DR-7)
+Cut header                                      Next segment at the following word
+Record read wrong in both reads once            Two loads, ``RC_OK``
+Record always read wrong                        Three loads, ``RC_FUSE_ERROR``, image and
+                                                collars clear, ``repair_error``
+Reads that differ once                          Pair read again, one load
+Weak commit bit                                 Segment still applied (R2-5)
+Burned spare found defective                    Retire record, retired spare never enabled
+                                                after power-up (DR-6)
+``rst_n`` alone, and ``rst_n`` in mid-shift     No fuse access, collars kept, image rebuilt
+                                                with burned flags kept (R2-1)
+Full array                                      ``RC_FUSE_ERROR`` with no pulse
+=============================================== ==============================================
