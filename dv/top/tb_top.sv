@@ -191,8 +191,10 @@ module tb_top;
     rst_n <= 1'b1;
     por_n <= 1'b1;
 
-    // Outputs are checked from the first cycle after the first edge with rst_n high
+    // Outputs are checked from the first cycle after the first edge with rst_n high,
+    // and the tests start once the power-up fuse load is done
     repeat (2) @(posedge clk);
+    while (repair_ready !== 1'b1) @(posedge clk);
     foreach (sram_registry[m]) begin
       sram_registry[m].quiet  = 0;
       sram_registry[m].errors = 0;
