@@ -233,7 +233,8 @@ word is complete, and from the first commit bit on it is ignored. A failed or
 aborted program reports no records burned. The first free word it reports is
 the header position when nothing was pulsed, the word after the header when
 the header is incomplete, and the end of the segment once the header is
-complete.
+complete. A reset in mid-program leaves the segment uncommitted in the same
+way, with the pulse in progress cut short.
 
 Note that a commit bit that fails after another one verified leaves a segment
 that the load treats as committed, while the image keeps its burned flags
@@ -313,5 +314,6 @@ Burned spare found defective                    Retire record, retired spare nev
                                                 after power-up (DR-6)
 ``rst_n`` alone, and ``rst_n`` in mid-shift     No fuse access, collars kept, image rebuilt
                                                 with burned flags kept (R2-1)
+``rst_n`` in mid-program                        Segment uncommitted, skipped by the next load
 Full array                                      ``RC_FUSE_ERROR`` with no pulse
 =============================================== ==============================================

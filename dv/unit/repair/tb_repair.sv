@@ -968,17 +968,45 @@ module tb_repair;
     check_collars("rst_n in mid-shift");
     check_image("rst_n in mid-shift");
 
+    // rst_n in mid-program leaves the segment uncommitted, and the load skips it
+    $display("repair: rst_n in mid-program");
+    allocate(1);
+    shift_and_check("shift before rst_n in mid-program");
+    check_room("shift before rst_n in mid-program");
+    base = list_end();
+    expected_segment(words, count);
+    count = 0;
+    for (int b = 0; b < 16; b++) count += words[0][b];
+    pulses_before = efuse.prog_pulses;
+    @(negedge clk);
+    wait_port();
+    bus.op_valid = 1'b1;
+    bus.op = RO_FUSE_PROGRAM;
+    @(negedge clk);
+    bus.op_valid = 1'b0;
+    while (efuse.prog_pulses < pulses_before + count + 1) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wait_ready("rebuild after rst_n in mid-program");
+    if (efuse.array[base] != words[0]) fail("header not complete after rst_n in mid-program");
+    if (efuse.array[base+words.size()-1] != '0) fail("commit mark programmed before rst_n");
+    model_rebuild();
+    check_collars("rst_n in mid-program");
+    check_image("rst_n in mid-program");
+    load_and_check("load after rst_n in mid-program");
+
     // A full array refuses the segment before any pulse
     $display("repair: full array");
     base = list_end();
-    for (int unsigned w = base; w < FUSE_WORDS - 5; w++) efuse.array[w] = 16'h0001;
+    for (int unsigned w = base; w < FUSE_WORDS - 4; w++) efuse.array[w] = 16'h0001;
     allocate(1);
     shift_and_check("shift before the full array");
     pulses_before = efuse.prog_pulses;
     run_op(RO_FUSE_PROGRAM, code, info);
     expect_code("full array", code, RC_FUSE_ERROR);
     if (efuse.prog_pulses != pulses_before) fail("pulses into a full array");
-    if (info[23:15] != 9'(FUSE_WORDS - 5))
+    if (info[23:15] != 9'(FUSE_WORDS - 4))
       fail($sformatf("full array: first free word %0d", info[23:15]));
     check_image("full array");
     load_and_check("load of a full array");
