@@ -1191,9 +1191,11 @@ Repair commands
   last round ends with it repairable. After a shift with ``CHAIN_ERROR`` no
   re-test of that round runs, and its memories count as not run.
 - ABORT in REPAIR SOFT waits for the step under way (a shift, or the sweep of a
-  re-test pass) and completes with ``ABORTED`` and a zero payload. No VERDICT
-  record is written and no memory is marked repaired, so the results of the
-  re-tests already run stay in the image as they are.
+  re-test pass) and completes with ``ABORTED`` and a zero payload. Before the
+  VERDICT records no memory is marked repaired, and the results of the
+  re-tests already run stay in the image as they are. Once the records have
+  begun, a memory takes its final state together with its VERDICT record, so
+  the memories whose record was not written are left as they were.
 - The FUSE PROGRAM and FUSE LOAD payloads in bits 51:20 are given by the repair
   unit. ABORT is passed to the repair unit in FUSE PROGRAM only. In FUSE LOAD
   the scheduler waits for the load to end. Either command then completes with
