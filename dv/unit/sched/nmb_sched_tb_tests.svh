@@ -1434,6 +1434,41 @@ task automatic test_repair();
   op_max = 40;
   for (int m = 0; m < NUM_MEMS; m++) img[m] = shifted(img[m]);
   check_image("after ABORT in the shift");
+
+  // ABORT while the VERDICT records wait for room: only the memory whose record was written
+  // takes its final state
+  quiet_image();
+  make_repairable(m0, 4'b0001);
+  make_repairable(m1, 4'b0001);
+  make_repairable(m2, 4'b0001);
+  begin
+    image_t image_before[NUM_MEMS];
+    rcode_e code;
+    logic [51:0] payload;
+    logic [63:0] recs[$];
+    logic [63:0] rec;
+    int first;
+    image_before = img;
+    plan_repair(0, code, payload, recs);
+    first = int'(recs[0][59:53]);
+    in_repair = 1;
+    ready_percent = 0;
+    push({OP_REPAIR_SOFT, 60'h0});
+    while (!cmd.res_valid) @(posedge clk);
+    wait_cycles(20);
+    abort_count = 1;
+    wait_cycles(20);
+    ready_percent = 100;
+    next_record(rec);
+    if (rec != recs[0]) error($sformatf("first VERDICT record %h, expected %h", rec, recs[0]));
+    expect_completion(OP_REPAIR_SOFT, RC_ABORTED, '0, "REPAIR SOFT stopped in its records");
+    expect_completion(OP_ABORT, RC_OK, '0, "ABORT in the records");
+    wait_idle();
+    in_repair = 0;
+    for (int m = 0; m < NUM_MEMS; m++) if (m != first) img[m] = shifted(image_before[m]);
+    check_image("after ABORT in the records");
+    check_results("after ABORT in the records");
+  end
   job_min = 20;
   job_max = 200;
   port_busy_percent = 0;
