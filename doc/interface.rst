@@ -302,9 +302,8 @@ A command completes with ``INVALID`` and has no other effect when:
 - CONFIG names an address that is not a writable configuration register, or
   writes a zero weight.
 
-A command whose unit is not yet built (ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE
-LOAD, INFIELD, and RUN with alg 2) is checked as above and then completes with
-``NOT_AVAILABLE``.
+A command whose unit is not yet built (INFIELD, and RUN with alg 2) is checked
+as above and then completes with ``NOT_AVAILABLE``.
 
 
 Running tests
@@ -691,7 +690,9 @@ FUSE PROGRAM appends one segment after the last segment of the array,
 committed or not. It holds, in memory order and spare rows before spare
 columns, a repair record for every spare with ``chain_used`` set and
 ``repair_burned`` clear, and a retire record for every spare with
-``defective`` set and ``retire_burned`` clear. When there is nothing to burn,
+``defective`` set and ``retire_burned`` clear. Spares of one kind go in index
+order, a spare's repair record comes before its retire record, and both carry
+the spare's line from the image. When there is nothing to burn,
 nothing is programmed and the command completes with ``OK``. When the segment
 does not fit in the array, nothing is programmed and the command completes
 with ``FUSE_ERROR``.
@@ -703,7 +704,8 @@ all. The whole segment is then read back and its CRC checked, and only then
 are the three commit bits programmed. A bit that never verifies, or a CRC that
 does not read back, ends the command with ``FUSE_ERROR`` and leaves the segment
 uncommitted. ABORT lets the current pulse end, completes the header word if it
-was started, and leaves the segment uncommitted. On success the burned flags of
+was started, and leaves the segment uncommitted. Once the first commit bit has
+been pulsed, the command runs to its end regardless of ABORT. On success the burned flags of
 the segment's spares are set in the image. The completion payload gives the
 records burned and the first free word.
 
@@ -713,11 +715,13 @@ FUSE LOAD
 FUSE LOAD clears the repair image, walks the segment list and applies the
 records of every committed segment in list order. A repair record sets
 ``used`` and ``repair_burned`` and the line of its spare. A retire record sets
-``defective`` and ``retire_burned``. Every word is sensed twice, and a word
+``defective`` and ``retire_burned``. A record whose memory or spare does not
+exist in the build, or whose kind is neither 1 nor 2, is ignored. Every word is sensed twice, and a word
 whose two reads differ is read in pairs again, at most ``FUSE_READ_TRIES`` (4)
 pairs, and then counts as a CRC failure. A CRC failure, or a header that points
 past the array, clears the image and starts the load again, up to
-the number of loads in ``FUSE_RETRY`` bits 7:4 (3 by default). After the last failed load the image stays clear
+the number of loads in ``FUSE_RETRY`` bits 7:4 (3 by default). A field of
+``FUSE_RETRY`` that is 0 counts as 1, and loads made saturate at 3. After the last failed load the image stays clear
 and the load fails. The image is then shifted into the chain, with every used
 spare that is not defective enabled and every defective spare marked, and the
 verdicts, analysed flags and failing settings are cleared. The completion
@@ -1193,8 +1197,8 @@ Unreachable groups and stops
   waiting memories as not tested, and holds the weight of the open job. During
   a DIAG of the group, DIAG completes with ``NOT_TESTED`` and the entries
   streamed so far.
-- At the start of every RUN and DIAG, the scheduler stops every group that is
-  still unreachable, so that the link tries it again.
+- At the start of every RUN, DIAG, ANALYZE and REPAIR SOFT, the scheduler stops
+  every group that is still unreachable, so that the link tries it again.
 - ABORT raises every stop line for one cycle.
 - A held weight is released when the group's ``idle`` is high 16 or more
   cycles after the stop, and at the latest ``STOP_BOUND`` cycles after it.
@@ -1218,10 +1222,50 @@ ABORT, STATUS and records
 DIAG payload
 ~~~~~~~~~~~~
 
-The overflow flag and the fail count are those of the memory's last job that
-passed or failed, as long as its group's log has not been cleared since, and
-zero otherwise. These equal the log's own values, except after a job that
-ABORT stopped, whose fails the log may still hold.
+The overflow flag and the fail count are those of the log's last answer to the
+DIAG. The log answers at least once, with no entry found when the memory has
+no entry left. A DIAG that ends before the first answer (its group unreachable,
+or ABORT) reports zero for both.
+
+Repair commands
+~~~~~~~~~~~~~~~
+
+- No command is taken from the queue while the repair unit is not ready
+  (after ``por_n`` or ``rst_n``). STATUS and ABORT are served meanwhile.
+- A RUN reads the memory's image entry when the memory's job is picked and
+  sends its allocation with the job. The image entry is updated when the job
+  result arrives, before the RUN completes.
+- ANALYZE reports the memories of the selected groups in memory order. The
+  SPARE records of a memory follow its VERDICT record, spare rows first, each
+  in spare index order. The records show the entry as it was before ANALYZE
+  set its ``analysed`` flag. ABORT drops the records not yet written, and the
+  completion counts the memories whose VERDICT record was written.
+- REPAIR SOFT takes part in a round with every analysed memory whose verdict
+  is repairable (in later rounds, every memory whose re-test in the round
+  before gave repairable). Each of them is re-tested, whether or not the shift
+  changed its repair. A memory whose failing settings hold none of the
+  algorithms 0, 1 and 3 takes part without a re-test and counts as not run. The re-tests of a round run as one
+  pass per algorithm, in the order 0, 1, 3, each over the memories whose
+  failing settings hold that algorithm. A pass is dispatched like a RUN under
+  the ``BUDGET`` register, updates the ``RESULT`` entries of its memories and
+  clears the fail logs like a RUN. The backgrounds, ``start`` and pause length
+  of each job are those of its memory's failing settings. A memory whose re-test
+  fails takes no further re-test in that round.
+- The three REPAIR SOFT counts do not overlap. A memory counts as not run when
+  one of its re-tests was not tested (over budget, refused three times, its
+  group unreachable), and as not repaired when a re-test failed, also when the
+  last round ends with it repairable. After a shift with ``CHAIN_ERROR`` no
+  re-test of that round runs, and its memories count as not run.
+- ABORT in REPAIR SOFT waits for the step under way (a shift, or the sweep of a
+  re-test pass) and completes with ``ABORTED`` and a zero payload. Before the
+  VERDICT records no memory is marked repaired, and the results of the
+  re-tests already run stay in the image as they are. Once the records have
+  begun, a memory takes its final state together with its VERDICT record, so
+  the memories whose record was not written are left as they were.
+- The FUSE PROGRAM and FUSE LOAD payloads in bits 51:20 are given by the repair
+  unit. ABORT is passed to the repair unit in FUSE PROGRAM only. In FUSE LOAD
+  the scheduler waits for the load to end. Either command then completes with
+  ``ABORTED`` and the payload that the repair unit gives.
 
 Microcode copies
 ~~~~~~~~~~~~~~~~

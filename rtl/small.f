@@ -29,8 +29,19 @@ rtl/central/nmb_sched_decode.sv
 rtl/central/nmb_sched_regs.sv
 rtl/central/nmb_sched_result.sv
 rtl/central/nmb_sched_records.sv
+rtl/central/nmb_sched_pick.sv
 rtl/central/nmb_sched_dispatch.sv
 rtl/central/nmb_sched_ring.sv
+rtl/central/nmb_sched_image.sv
+rtl/central/nmb_sched_repair.sv
 rtl/central/nmb_sched_ctrl.sv
 rtl/central/nmb_sched.sv
+rtl/central/nmb_repair_crc.sv
+rtl/central/nmb_repair_fuse.sv
+rtl/central/nmb_repair_image.sv
+rtl/central/nmb_repair_chain.sv
+rtl/central/nmb_repair_program.sv
+rtl/central/nmb_repair_load.sv
+rtl/central/nmb_repair_stage.sv
+rtl/central/nmb_repair.sv
 rtl/top/nmb_top.sv

@@ -4,65 +4,65 @@ module nmb_top
   import nmb_pkg::*;
   import nmb_cfg::*;
 (
-  // Clock and resets
-  input  logic                                         clk,
-  input  logic                                         rst_n,
-  input  logic                                         por_n,
+    // Clock and resets
+    input logic clk,
+    input logic rst_n,
+    input logic por_n,
 
-  // APB4 slave
-  input  logic                                         psel,
-  input  logic                                         penable,
-  input  logic                                         pwrite,
-  input  logic [PADDR_W-1:0]                           paddr,
-  input  logic [31:0]                                  pwdata,
-  input  logic [3:0]                                   pstrb,
-  input  logic [2:0]                                   pprot,
-  output logic [31:0]                                  prdata,
-  output logic                                         pready,
-  output logic                                         pslverr,
+    // APB4 slave
+    input  logic               psel,
+    input  logic               penable,
+    input  logic               pwrite,
+    input  logic [PADDR_W-1:0] paddr,
+    input  logic [       31:0] pwdata,
+    input  logic [        3:0] pstrb,
+    input  logic [        2:0] pprot,
+    output logic [       31:0] prdata,
+    output logic               pready,
+    output logic               pslverr,
 
-  // JTAG
-  input  logic                                         tck,
-  input  logic                                         trst_n,
-  input  logic                                         tms,
-  input  logic                                         tdi,
-  output logic                                         tdo,
-  output logic                                         tdo_en,
+    // JTAG
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
 
-  // SoC signals
-  output logic                                         irq,
-  output logic                                         fault,
-  output logic [3:0]                                   fault_code,
-  output logic                                         repair_ready,
-  output logic                                         repair_error,
+    // SoC signals
+    output logic       irq,
+    output logic       fault,
+    output logic [3:0] fault_code,
+    output logic       repair_ready,
+    output logic       repair_error,
 
-  // eFuse array
-  output logic [FUSE_AW-1:0]                           fuse_addr,
-  output logic [$clog2(FUSE_DW)-1:0]                   fuse_bit,
-  output logic                                         fuse_prog,
-  output logic                                         fuse_sense,
-  input  logic [FUSE_DW-1:0]                           fuse_rdata,
+    // eFuse array
+    output logic [        FUSE_AW-1:0] fuse_addr,
+    output logic [$clog2(FUSE_DW)-1:0] fuse_bit,
+    output logic                       fuse_prog,
+    output logic                       fuse_sense,
+    input  logic [        FUSE_DW-1:0] fuse_rdata,
 
-  // Functional ports
-  input  logic [NUM_MEMS-1:0]                          func_req,
-  input  logic [NUM_MEMS-1:0]                          func_we,
-  input  logic [NUM_MEMS-1:0][ADDR_W-1:0]              func_addr,
-  input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           func_wdata,
-  output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           func_rdata,
-  output logic [NUM_MEMS-1:0]                          func_busy,
+    // Functional ports
+    input  logic [NUM_MEMS-1:0]                func_req,
+    input  logic [NUM_MEMS-1:0]                func_we,
+    input  logic [NUM_MEMS-1:0][   ADDR_W-1:0] func_addr,
+    input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] func_wdata,
+    output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] func_rdata,
+    output logic [NUM_MEMS-1:0]                func_busy,
 
-  // Memory ports
-  output logic [NUM_MEMS-1:0]                          mem_ce,
-  output logic [NUM_MEMS-1:0]                          mem_we,
-  output logic [NUM_MEMS-1:0][ADDR_W-1:0]              mem_addr,
-  output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           mem_wdata,
-  input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0]           mem_rdata,
+    // Memory ports
+    output logic [NUM_MEMS-1:0]                mem_ce,
+    output logic [NUM_MEMS-1:0]                mem_we,
+    output logic [NUM_MEMS-1:0][   ADDR_W-1:0] mem_addr,
+    output logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] mem_wdata,
+    input  logic [NUM_MEMS-1:0][MAX_WIDTH-1:0] mem_rdata,
 
-  // Repair ports
-  output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0]          rep_row_en,
-  output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr,
-  output logic [NUM_MEMS-1:0][SPARE_COLS-1:0]          rep_col_en,
-  output logic [NUM_MEMS-1:0][SPARE_COLS-1:0][BIT_W-1:0]   rep_col_bit
+    // Repair ports
+    output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0]              rep_row_en,
+    output logic [NUM_MEMS-1:0][SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr,
+    output logic [NUM_MEMS-1:0][SPARE_COLS-1:0]              rep_col_en,
+    output logic [NUM_MEMS-1:0][SPARE_COLS-1:0][  BIT_W-1:0] rep_col_bit
 );
 
   // Power-on reset also resets the whole clk domain
@@ -71,34 +71,22 @@ module nmb_top
   assign clk_rst_n = rst_n && por_n;
 
   // Central units
-  nmb_cmd_if  cmd_bus ();
-  nmb_reg_if  reg_bus ();
+  nmb_cmd_if cmd_bus ();
+  nmb_reg_if reg_bus ();
   nmb_ring_if ring_bus ();
+  nmb_repair_if repair_bus ();
 
   logic fault_clear;
   logic [23:0] watchdog_limit;
   logic [15:0] fuse_prog_time;
   logic [15:0] fuse_sense_time;
-  logic [3:0] fuse_retry_limit;
+  logic [7:0] fuse_retry_limit;
+  logic [31:0] fuse_status;
   logic central_protocol_error;
 
   // Drive the outputs of units not yet built to their idle values
   assign fault        = 1'b0;
   assign fault_code   = FAULT_NONE;
-  assign repair_error = 1'b0;
-  assign fuse_addr    = '0;
-  assign fuse_bit     = '0;
-  assign fuse_prog    = 1'b0;
-  assign fuse_sense   = 1'b0;
-
-  // Report the repair as loaded once reset ends, as there is no fuse load yet
-  always_ff @(posedge clk) begin
-    if (!clk_rst_n) begin
-      repair_ready <= 1'b0;
-    end else begin
-      repair_ready <= 1'b1;
-    end
-  end
 
   nmb_host u_host (
       .clk         (clk),
@@ -133,21 +121,55 @@ module nmb_top
       .cmd         (cmd_bus.sched),
       .regs        (reg_bus.sched),
       .ring        (ring_bus.sched),
+      .repair      (repair_bus.sched),
       .fault       (fault),
       .fault_code  (fault_code),
       .fault_clear (fault_clear),
       .repair_ready(repair_ready),
       .repair_error(repair_error),
+      .fuse_status (fuse_status),
       .watchdog    (watchdog_limit),
       .fuse_prog   (fuse_prog_time),
       .fuse_sense  (fuse_sense_time),
       .fuse_retry  (fuse_retry_limit)
   );
 
+  // Repair unit
+
+  logic repair_capture;
+  logic repair_shift;
+  logic repair_update;
+
+  // Chain data: chain[0] leaves the repair unit, chain[NUM_MEMS] returns to it
+  logic [NUM_MEMS:0] chain;
+
+  nmb_repair u_repair (
+      .clk            (clk),
+      .rst_n          (clk_rst_n),
+      .por_n          (por_n),
+      .repair         (repair_bus.repair),
+      .chain_capture  (repair_capture),
+      .chain_shift    (repair_shift),
+      .chain_update   (repair_update),
+      .chain_out      (chain[0]),
+      .chain_in       (chain[NUM_MEMS]),
+      .fuse_addr      (fuse_addr),
+      .fuse_bit       (fuse_bit),
+      .fuse_prog      (fuse_prog),
+      .fuse_sense     (fuse_sense),
+      .fuse_rdata     (fuse_rdata),
+      .fuse_prog_time (fuse_prog_time),
+      .fuse_sense_time(fuse_sense_time),
+      .fuse_retry     (fuse_retry_limit),
+      .fuse_status    (fuse_status),
+      .repair_ready   (repair_ready),
+      .repair_error   (repair_error)
+  );
+
   // Ring hops: ring_hop[g] enters node g, ring_hop[NUM_GROUPS] returns to the centre
-  nmb_link_pkg::lane_t ring_hop [NUM_GROUPS+1];
-  logic [NUM_GROUPS-1:0] stop_hop [NUM_GROUPS+1];
-  logic [NUM_GROUPS-1:0] idle_hop [NUM_GROUPS+1];
+  nmb_link_pkg::lane_t ring_hop[NUM_GROUPS+1];
+  logic [NUM_GROUPS-1:0] stop_hop[NUM_GROUPS+1];
+  logic [NUM_GROUPS-1:0] idle_hop[NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] fault_hop[NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] node_protocol_error;
 
@@ -166,16 +188,30 @@ module nmb_top
       .protocol_error(central_protocol_error)
   );
 
-  // Repair chain through every collar, idle until the repair unit is built
-  logic [NUM_MEMS:0] chain;
-
-  assign chain[0] = 1'b0;
-
   // Groups and their collars
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    nmb_job_if  job_bus ();
+    nmb_job_if job_bus ();
     nmb_tbus_if tbus ();
     nmb_rbus_if rbus[COLLARS_PER_GROUP] ();
+
+    logic stage_capture;
+    logic stage_shift;
+    logic stage_update;
+    logic stage_data;
+
+    // Register the chain commands at the group, with one data flop ahead of its collars
+    nmb_repair_stage u_stage (
+        .clk        (clk),
+        .rst_n      (clk_rst_n),
+        .capture_in (repair_capture),
+        .shift_in   (repair_shift),
+        .update_in  (repair_update),
+        .data_in    (chain[g*COLLARS_PER_GROUP]),
+        .capture_out(stage_capture),
+        .shift_out  (stage_shift),
+        .update_out (stage_update),
+        .data_out   (stage_data)
+    );
 
     nmb_link_node #(
         .GROUP(g)
@@ -230,10 +266,10 @@ module nmb_top
           .rep_row_addr (rep_row_addr[MEM]),
           .rep_col_en   (rep_col_en[MEM]),
           .rep_col_bit  (rep_col_bit[MEM]),
-          .chain_capture(1'b0),
-          .chain_shift  (1'b0),
-          .chain_update (1'b0),
-          .chain_in     (chain[MEM]),
+          .chain_capture(stage_capture),
+          .chain_shift  (stage_shift),
+          .chain_update (stage_update),
+          .chain_in     ((c == 0) ? stage_data : chain[MEM]),
           .chain_out    (chain[MEM+1])
       );
     end
