@@ -58,6 +58,9 @@ task automatic test_reset_clk();
 
   tb_note("reset_clk: state after rst_n");
   env.apb.expect_read(REG_RES_HI, 32'h0, 1);
+
+  // The repair unit rebuilds its image from the chain before repair_ready rises
+  while (repair_ready !== 1'b1) @(posedge clk);
   expect_idle_status("status after rst_n");
   env.apb.expect_read(REG_BUDGET, 32'd24, 0, 32'hFF);
   env.check_results();
@@ -84,6 +87,7 @@ task automatic test_reset_clk();
     end
     release_rst_with_access();
     env.collector_on = 1;
+    while (repair_ready !== 1'b1) @(posedge clk);
     expect_idle_status("status after a short rst_n");
   end
 
