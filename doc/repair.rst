@@ -185,8 +185,9 @@ A shift runs as follows:
 A mismatch or an abort ends the operation before the update, so the repair
 registers and the image keep their contents. The segments are then left with
 partly shifted contents, which the next capture replaces. A shift takes the
-chain length plus ``NUM_MEMS`` plus about a dozen cycles (6,800 in the large
-build).
+chain length plus ``NUM_MEMS`` plus about a dozen cycles, from its acceptance
+to ``done``. In the large build it took 6,806 cycles (``make
+test-repair_large``, which prints it).
 
 After ``rst_n`` alone the unit captures the chain and shifts it once round
 with its own bits, recirculating what returns, so the segments end as they

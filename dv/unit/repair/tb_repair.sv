@@ -454,6 +454,9 @@ module tb_repair;
     end
   endtask
 
+  longint unsigned op_start;
+  longint unsigned op_cycles;
+
   // Start an operation, optionally abort it once the array has seen some pulses
   task automatic run_op(repair_op_e op, output rcode_e code, output logic [31:0] info,
                         input int abort_cycle = -1, input int abort_pulses = -1);
@@ -465,6 +468,7 @@ module tb_repair;
     @(negedge clk);
     bus.op_valid = 1'b0;
     waited = 0;
+    op_start = cycle;
     while (!bus.done) begin
       bus.abort = (abort_cycle >= 0 && waited == abort_cycle)
           || (abort_pulses >= 0 && efuse.prog_pulses >= abort_pulses && waited < OP_TIMEOUT);
@@ -474,6 +478,7 @@ module tb_repair;
       if (++waited > OP_TIMEOUT) $fatal(1, "repair: operation %s never finished", op.name());
     end
     bus.abort = 1'b0;
+    op_cycles = cycle - op_start + 1;
     code = bus.done_code;
     info = bus.done_info;
     if (!(bus.rd_ready && bus.wr_ready && bus.op_ready))
@@ -712,6 +717,7 @@ module tb_repair;
       end
     end
     shift_and_check("first shift");
+    $display("repair: a shift took %0d cycles from its acceptance to done", op_cycles);
     shift_and_check("second shift");
 
     // A corrupted collar gives CHAIN_ERROR and no update
