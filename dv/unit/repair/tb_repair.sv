@@ -893,6 +893,20 @@ module tb_repair;
     efuse.flips_left[0][15] = 1;
     load_and_check("unstable header read");
 
+    // A word whose reads never agree fails every load
+    $display("repair: unreadable word");
+    efuse.alternate[1][0] = 1'b1;
+    run_op(RO_FUSE_LOAD, code, info);
+    expect_code("unreadable word", code, RC_FUSE_ERROR);
+    if (info[15:14] != 2'd3) fail($sformatf("unreadable word: %0d loads made", info[15:14]));
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      model[m] = '0;
+      collar_model[m] = '0;
+    end
+    check_collars("unreadable word");
+    efuse.alternate[1][0] = 1'b0;
+    load_and_check("load after the unreadable word");
+
     // A weak commit bit still leaves the segment committed
     $display("repair: weak commit bit");
     base = 2 * efuse.array[0][6:0] + 2;
@@ -1002,6 +1016,43 @@ module tb_repair;
     check_image("rst_n in mid-program");
     load_and_check("load after rst_n in mid-program");
 
+    // ABORT while the list is walked burns nothing
+    $display("repair: abort before any pulse");
+    allocate(1);
+    shift_and_check("shift before the early abort");
+    check_room("shift before the early abort");
+    pulses_before = efuse.prog_pulses;
+    run_op(RO_FUSE_PROGRAM, code, info, 4);
+    expect_code("early abort", code, RC_ABORTED);
+    if (efuse.prog_pulses != pulses_before) fail("pulses after an early abort");
+    check_image("early abort");
+
+    // An unreadable header stops the program before any pulse
+    $display("repair: unreadable header in the walk");
+    efuse.alternate[0][15] = 1'b1;
+    run_op(RO_FUSE_PROGRAM, code, info);
+    expect_code("unreadable header", code, RC_FUSE_ERROR);
+    if (efuse.prog_pulses != pulses_before) fail("pulses after an unreadable header");
+    efuse.alternate[0][15] = 1'b0;
+
+    // A zero bit that reads 1 fails the read-back CRC, and the segment stays uncommitted
+    $display("repair: read-back CRC failure");
+    base = list_end();
+    expected_segment(words, count);
+    bit_index = 0;
+    for (int b = 0; b < 16; b++)
+    if (!words[2][b]) begin
+      bit_index = b;
+      break;
+    end
+    efuse.flips_left[base+2][bit_index] = -1;
+    run_op(RO_FUSE_PROGRAM, code, info);
+    expect_code("read-back CRC failure", code, RC_FUSE_ERROR);
+    if (efuse.array[base+words.size()-1] != '0) fail("commit mark programmed after a CRC failure");
+    check_image("read-back CRC failure");
+    efuse.flips_left[base+2][bit_index] = 0;
+    load_and_check("load after the read-back CRC failure");
+
     // A full array refuses the segment before any pulse
     $display("repair: full array");
     base = list_end();
@@ -1016,6 +1067,19 @@ module tb_repair;
       fail($sformatf("full array: first free word %0d", info[23:15]));
     check_image("full array");
     load_and_check("load of a full array");
+
+    // An array with no free word at all
+    $display("repair: array with no free word");
+    for (int unsigned w = FUSE_WORDS - 4; w < FUSE_WORDS; w++) efuse.array[w] = 16'h0001;
+    allocate(1);
+    shift_and_check("shift before the array with no free word");
+    pulses_before = efuse.prog_pulses;
+    run_op(RO_FUSE_PROGRAM, code, info);
+    expect_code("no free word", code, RC_FUSE_ERROR);
+    if (efuse.prog_pulses != pulses_before) fail("pulses into an array with no free word");
+    if (info[23:15] != 9'(FUSE_WORDS))
+      fail($sformatf("no free word: first free word %0d", info[23:15]));
+    load_and_check("load of an array with no free word");
 
     if (efuse.errors != 0) fail($sformatf("%0d fuse timing errors", efuse.errors));
     if (errors != 0) $fatal(1, "repair tb failed with %0d errors", errors);

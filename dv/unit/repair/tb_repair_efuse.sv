@@ -22,6 +22,10 @@ module tb_repair_efuse
   int pulses_seen[FUSE_WORDS][FUSE_DW];
   int flips_left[FUSE_WORDS][FUSE_DW];
 
+  // Bits that read inverted on every second sense, so two reads never agree
+  bit alternate[FUSE_WORDS][FUSE_DW];
+  bit alternate_phase[FUSE_WORDS][FUSE_DW];
+
   int unsigned prog_pulses;
   int unsigned senses;
   int unsigned errors;
@@ -39,6 +43,8 @@ module tb_repair_efuse
         pulses_needed[a][b] = 1;
         pulses_seen[a][b] = 0;
         flips_left[a][b] = 0;
+        alternate[a][b] = 0;
+        alternate_phase[a][b] = 0;
       end
     end
     prog_pulses = 0;
@@ -58,6 +64,10 @@ module tb_repair_efuse
     logic [FUSE_DW-1:0] value;
     value = array[addr];
     for (int b = 0; b < FUSE_DW; b++) begin
+      if (alternate[addr][b]) begin
+        value[b] = value[b] ^ alternate_phase[addr][b];
+        alternate_phase[addr][b] = !alternate_phase[addr][b];
+      end
       if (flips_left[addr][b] != 0) begin
         value[b] = !value[b];
         if (flips_left[addr][b] > 0) flips_left[addr][b]--;
