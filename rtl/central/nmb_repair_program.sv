@@ -190,6 +190,8 @@ module nmb_repair_program
   end
 
   assign issue_read = (state_q == ST_COUNT || state_q == ST_MARK) && left_q != '0;
+  // Hold an abort off inside the header, so that the list stays walkable, and
+  // inside the commit mark, which may already count as committed
   assign fuse_abort = abort_q && !in_header_q && !committing_q;
 
   always_ff @(posedge clk) begin

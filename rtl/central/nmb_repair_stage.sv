@@ -4,7 +4,7 @@ module nmb_repair_stage (
     input logic clk,
     input logic rst_n,
 
-    // From the repair unit, or the previous group
+    // Commands from the repair unit, data from the unit or the previous group
     input logic capture_in,
     input logic shift_in,
     input logic update_in,
