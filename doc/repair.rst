@@ -310,11 +310,16 @@ Record read wrong in both reads once            Two loads, ``RC_OK``
 Record always read wrong                        Three loads, ``RC_FUSE_ERROR``, image and
                                                 collars clear, ``repair_error``
 Reads that differ once                          Pair read again, one load
+Reads that never agree                          Three loads, ``RC_FUSE_ERROR``
 Weak commit bit                                 Segment still applied (R2-5)
 Burned spare found defective                    Retire record, retired spare never enabled
                                                 after power-up (DR-6)
 ``rst_n`` alone, and ``rst_n`` in mid-shift     No fuse access, collars kept, image rebuilt
                                                 with burned flags kept (R2-1)
 ``rst_n`` in mid-program                        Segment uncommitted, skipped by the next load
-Full array                                      ``RC_FUSE_ERROR`` with no pulse
+ABORT while the list is walked                  ``RC_ABORTED`` with no pulse
+Unreadable header in the walk                   ``RC_FUSE_ERROR`` with no pulse
+Zero bit that reads 1                           Read-back CRC fails, ``RC_FUSE_ERROR``, segment
+                                                uncommitted and skipped by the next load
+Full array, and an array with no free word      ``RC_FUSE_ERROR`` with no pulse
 =============================================== ==============================================
