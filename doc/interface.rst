@@ -190,7 +190,7 @@ keeps ``func_busy`` high until it has written the saved word back, which it
 does while ``rst_n`` is low, and then lowers ``func_busy``. ``rst_n`` must stay low for at least two ``clk``
 cycles with ``clk`` running. The TAP is not affected. A JTAG command written
 while ``rst_n`` is low is dropped and reported as not accepted, and a capture of
-the result register returns the empty marker.
+the result register takes no record.
 
 ``por_n`` is the power-on reset. It must be low whenever power comes up. It
 resets everything that ``rst_n`` resets, and also clears the repair update
@@ -941,8 +941,9 @@ Code   Name       Length  Data register
                           was accepted, bit 1 = ``jtag_overflow``, bit 2 = the
                           last push is still crossing. Update-DR pushes the
                           shifted word
-0x9    RESULT     64      Capture-DR loads the oldest record and removes it
-                          from the FIFO, or the EMPTY record
+0x9    RESULT     64      Capture-DR loads the record taken by the previous
+                          capture, or the EMPTY record, and takes the next
+                          record from the FIFO
 0xA    STATUS     64      Capture-DR loads the status word in bits 31:0
 0xF    BYPASS     1       Bypass. Every other code selects BYPASS too
 ====== ========== ======= =====================================================
@@ -950,9 +951,9 @@ Code   Name       Length  Data register
 Data registers shift least significant bit first. Reset the TAP with
 ``trst_n`` before the first scan after power-up, because a TAP that powers up
 in Update-DR with CMD selected would push its data register at the first
-``tck`` edge, and a reset by ``tms`` passes that edge. Each record reaches exactly
-one reader. If APB and JTAG both read results, each of them sees its records
-in FIFO order.
+``tck`` edge, and a reset by ``tms`` passes that edge. How ``RESULT`` and the
+APB result registers share the FIFO is described under Reading results by
+JTAG.
 
 
 Requests that meet
@@ -1066,30 +1067,47 @@ the first push waits, reads as pending, and reads as not accepted once
 Reading results by JTAG
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-While the instruction register holds ``RESULT``, the TAP asks for the oldest
-record, and the host takes it out of the FIFO and holds it for JTAG. Capture-DR
-of ``RESULT`` takes the held record, which is then gone, and asks for the next
-one. A record is ready for Capture-DR when the TAP stays in Run-Test/Idle for at
-least two TCK cycles after the Update-IR that selects ``RESULT``, and eight TCK
-cycles after the previous Capture-DR of ``RESULT``, which every 64-bit scan
-meets. An earlier capture, or one while APB is between a ``RES_LO`` and a
-``RES_HI`` read, captures EMPTY and loses nothing.
+A record leaves the result FIFO for JTAG only at a Capture-DR of ``RESULT``.
+That capture asks the host for the oldest record, which the host takes out of
+the FIFO and keeps in a slot for JTAG. The data register
+cannot wait for the crossing, so the record is shifted out by the next
+Capture-DR of ``RESULT``, which in turn takes the record after it. A capture
+whose request found the FIFO empty leaves nothing in the slot, and the next
+capture loads EMPTY.
 
-While a record is held for JTAG, APB sees no record. ``RES_LO`` and ``RES_HI``
-answer as for an empty FIFO, bit 0 of ``IRQ_STATUS`` is clear, and ``res_level``
-still counts the held record. When the instruction register leaves ``RESULT``
-without a capture, by Update-IR or by a TAP reset, the record goes back to the
-head of the FIFO and APB reads it next. In this way each reader sees its
-records in FIFO order. A read of ``RES_LO`` keeps the head for APB until the
-next APB transfer completes, so ``RES_LO`` followed directly by ``RES_HI``
-always returns one record. The 32 places of the FIFO include the held record.
+To read every waiting record, scan ``RESULT`` until it returns EMPTY, but
+ignore an EMPTY from the first scan. From the second scan on, EMPTY means that
+the FIFO was empty at the previous capture. A record that arrives later stays
+in the FIFO until a capture takes it or APB reads it. The last scan of the loop
+takes a record only if one arrived after the previous capture, and that record
+is returned by the first scan of your next loop.
 
-A TAP reset gives a held record back. After Capture-DR the record is gone, so a
-capture cut short by a TAP reset loses its record, unless the reset comes in the
-next TCK cycle, which may still give it back. ``rst_n`` clears the held record
-with the FIFO. The TAP learns of ``rst_n`` through its synchronizer, so a
-Capture-DR up to three TCK cycles after ``rst_n`` falls can still return the
-record held before it.
+Between two captures of ``RESULT`` the TAP holds nothing in the FIFO, so APB
+reads every record that JTAG has not taken, also while ``RESULT`` is selected
+or ``tck`` is stopped. Each record reaches exactly one reader, and each reader
+sees its records in FIFO order. ``res_level`` counts the records in the FIFO
+and not the one in the slot, so the FIFO has 32 places besides the slot.
+
+===================================== =========================================
+Case                                  Outcome
+===================================== =========================================
+Capture less than eight TCK cycles    Can load EMPTY and take nothing. The
+after the previous capture of         record that the earlier capture asked
+``RESULT``                            for is then returned by the next capture
+APB between a ``RES_LO`` and a        The request waits until the next APB
+``RES_HI`` read                       transfer completes, then takes the head
+Capture while ``rst_n`` is low        The slot is returned as usual. The
+                                      request takes nothing, and the next
+                                      capture loads EMPTY
+TAP reset by ``tms``, or a change of  The slot keeps its record for the next
+instruction                           capture of ``RESULT``
+``trst_n``                            The record in the slot, or one still
+                                      crossing, is lost
+===================================== =========================================
+
+A record in the slot is no longer in the FIFO, so ``rst_n`` does not clear it,
+and the next capture returns it. A request that meets ``rst_n`` either
+takes its record before the reset or takes nothing.
 
 Scheduler implementation notes
 ------------------------------
