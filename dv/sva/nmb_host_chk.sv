@@ -45,7 +45,9 @@ module nmb_host_chk
     input logic        res_push,
     input logic        res_pop,
     input logic [ 5:0] res_count,
-    input logic        slot_valid,
+    input logic        jtag_res_want,
+    input logic        jtag_res_give,
+    input logic        res_hold,
     input logic [63:0] slot_data,
 
     // Crossing, clk side
@@ -54,7 +56,6 @@ module nmb_host_chk
     input logic [ 1:0] cmd_ack_no,
     input logic [ 1:0] cmd_answer,
     input logic        res_req_sync,
-    input logic        res_used_sync,
     input logic [ 1:0] res_ack_ok,
     input logic [ 1:0] res_ack_no,
     input logic        status_req_sync,
@@ -71,8 +72,7 @@ module nmb_host_chk
     input logic [ 1:0] cmd_ok_tck,
     input logic [ 1:0] cmd_no_tck,
     input logic        res_req,
-    input logic        res_used,
-    input logic        res_select,
+    input logic        res_held,
     input logic [ 1:0] res_ok_tck,
     input logic [ 1:0] res_no_tck,
     input logic        status_req_tck,
@@ -115,8 +115,10 @@ module nmb_host_chk
   logic         [63:0] slot_last;
   logic         [31:0] snapshot_last;
   logic         [63:0] hold_word_last;
-  logic                res_used_last;
-  logic                res_select_last;
+  logic                res_held_last;
+  logic         [63:0] slot_tck_last;
+  logic                clk_live_last;
+  logic                tck_live_last;
   logic         [ 2:0] clk_rose;
   logic         [ 2:0] clk_fell;
   logic         [ 2:0] tck_rose;
@@ -157,13 +159,15 @@ module nmb_host_chk
     answer_last   <= cmd_answer;
     slot_last     <= slot_data;
     snapshot_last <= status_snapshot;
+    clk_live_last <= rst_n;
   end
 
   always_ff @(posedge tck) begin
-    tck_last        <= tck_lines;
-    hold_word_last  <= cmd_hold;
-    res_used_last   <= res_used;
-    res_select_last <= res_select;
+    tck_last       <= tck_lines;
+    hold_word_last <= cmd_hold;
+    res_held_last  <= res_held;
+    slot_tck_last  <= slot_data;
+    tck_live_last  <= trst_n;
   end
 
   // Reduce the answer lines per channel
@@ -255,50 +259,62 @@ module nmb_host_chk
 
   a_res_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_level <= 6'(RES_DEPTH) && res_level == res_count + 6'(slot_valid)
+    res_level <= 6'(RES_DEPTH) && res_level == res_count
       && res_ready == (res_level < 6'(RES_DEPTH)));
 
   a_res_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) res_push |-> res_valid && res_ready);
 
-  a_apb_waits_for_jtag :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_res_pop |-> res_ack_ok == '0);
+  // Each record leaves by one reader, and JTAG waits while APB holds the head
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(apb_res_pop && jtag_res_give));
+
+  a_jtag_waits_for_apb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    jtag_res_want && !res_hold |-> jtag_res_give);
 
   // ---------------------------------------------------------------------------
   // Handshakes, clk side: one answer at a time, four-phase order, data held
   // ---------------------------------------------------------------------------
 
+  // rst_n clears the answer lines whatever the request does, so the rules that
+  // compare with the previous cycle start one cycle after rst_n rises
+
   a_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) clk_several == '0);
 
   a_answer_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (clk_rose & ~clk_last.req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clk_live_last |-> (clk_rose & ~clk_last.req) == '0);
 
   a_release_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (clk_fell & clk_last.req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clk_live_last |-> (clk_fell & clk_last.req) == '0);
 
   a_cmd_answer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_ack_ok != '0 && clk_last.ok[0] != '0 |-> cmd_answer == answer_last);
+    clk_live_last && cmd_ack_ok != '0 && clk_last.ok[0] != '0 |-> cmd_answer == answer_last);
 
   a_res_slot_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_ack_ok != '0 && clk_last.ok[1] != '0 |-> slot_data == slot_last && slot_valid);
+    clk_live_last && res_ack_ok != '0 && clk_last.ok[1] != '0 |-> slot_data == slot_last);
 
   a_status_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    status_ack_ok != '0 && clk_last.ok[2] != '0 |-> status_snapshot == snapshot_last);
+    clk_live_last && status_ack_ok != '0 && clk_last.ok[2] != '0
+      |-> status_snapshot == snapshot_last);
 
   // ---------------------------------------------------------------------------
   // Handshakes, tck side: raise only when idle, hold data, drop after the answer
   // ---------------------------------------------------------------------------
 
   a_raise_when_idle :
-  assert property (@(posedge tck) disable iff (!trst_n) (tck_rose & tck_any_last) == '0);
+  assert property (@(posedge tck) disable iff (!trst_n)
+    tck_live_last |-> (tck_rose & tck_any_last) == '0);
 
   a_id_toggles :
   assert property (@(posedge tck) disable iff (!trst_n)
-    (tck_rose & ~(tck_lines.id ^ tck_last.id)) == '0);
+    tck_live_last |-> (tck_rose & ~(tck_lines.id ^ tck_last.id)) == '0);
 
   a_cmd_hold_stable :
   assert property (@(posedge tck) disable iff (!trst_n)
@@ -311,15 +327,16 @@ module nmb_host_chk
   a_status_drop_answered :
   assert property (@(posedge tck) disable iff (!trst_n) tck_fell[2] |-> tck_answer_last[2]);
 
-  a_res_raise_unused :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_rose[1] |-> !res_used);
+  a_res_drop_answered :
+  assert property (@(posedge tck) disable iff (!trst_n) tck_fell[1] |-> tck_answer_last[1]);
 
-  // The result request falls on a stale answer, after a capture, or when
-  // RESULT is left, and never in the cycle that marks the record used
-  a_res_drop_settled :
+  // A fetched record stays put until the capture that shifts it out
+  a_res_slot_kept :
   assert property (@(posedge tck) disable iff (!trst_n)
-    tck_fell[1] |-> res_used == res_used_last
-      && (tck_last.no[1][tck_last.id[1]] || res_used_last || !res_select_last));
+    res_held && res_held_last |-> slot_data == slot_tck_last);
+
+  a_res_held_idle :
+  assert property (@(posedge tck) disable iff (!trst_n) res_held |-> !res_req);
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -337,10 +354,13 @@ module nmb_host_chk
   c_stale_refused :
   cover property (@(posedge clk) disable iff (!rst_n) clk_rose[0] && cmd_ack_no != '0);
 
-  c_res_returned :
-  cover property (@(posedge clk) disable iff (!rst_n) clk_fell[1] && !res_used_sync);
+  c_res_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) jtag_res_give && res_count != '0);
 
-  c_res_used :
-  cover property (@(posedge clk) disable iff (!rst_n) clk_fell[1] && res_used_sync);
+  c_res_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) jtag_res_give && res_count == '0);
+
+  c_res_waits_for_apb :
+  cover property (@(posedge clk) disable iff (!rst_n) jtag_res_want && res_hold);
 
 endmodule

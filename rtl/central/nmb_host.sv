@@ -77,7 +77,6 @@ module nmb_host
   logic                           cmd_update;
   logic         [           63:0] cmd_shifted;
   logic         [            2:0] cmd_flags;
-  logic                           res_select;
   logic                           res_capture;
   logic         [           63:0] res_record;
   status_word_t                   status_tck;
@@ -89,10 +88,6 @@ module nmb_host
   logic                           jtag_cmd_accepted;
   logic                           jtag_res_want;
   logic                           jtag_res_give;
-  logic                           jtag_res_held;
-  logic                           jtag_res_closing;
-  logic                           jtag_res_used;
-  logic                           jtag_res_close;
   logic                           tap_reset_clk;
 
   // Command queue
@@ -111,13 +106,12 @@ module nmb_host
   logic                           jtag_overflow;
   logic                           jtag_overflow_next;
 
-  // Result FIFO and the slot that holds a record for JTAG
+  // Result FIFO and the slot that passes a record to JTAG
   logic                           res_push;
   logic                           fifo_pop;
   logic         [           63:0] fifo_head;
   logic         [RES_COUNT_W-1:0] fifo_count;
-  logic         [RES_COUNT_W-1:0] res_total;
-  logic                           slot_valid;
+  logic                           fifo_filled;
   logic         [           63:0] slot_data;
   logic                           completion_seen;
 
@@ -160,7 +154,6 @@ module nmb_host
       .cmd_update (cmd_update),
       .cmd_shifted(cmd_shifted),
       .cmd_flags  (cmd_flags),
-      .res_select (res_select),
       .res_capture(res_capture),
       .res_record (res_record),
       .status_word(status_tck)
@@ -173,7 +166,6 @@ module nmb_host
       .cmd_update       (cmd_update),
       .cmd_shifted      (cmd_shifted),
       .cmd_flags        (cmd_flags),
-      .res_select       (res_select),
       .res_capture      (res_capture),
       .res_record       (res_record),
       .status_tck       (status_tck),
@@ -187,10 +179,6 @@ module nmb_host
       .jtag_res_want    (jtag_res_want),
       .jtag_res_give    (jtag_res_give),
       .jtag_res_slot    (slot_data),
-      .jtag_res_held    (jtag_res_held),
-      .jtag_res_closing (jtag_res_closing),
-      .jtag_res_used    (jtag_res_used),
-      .jtag_res_close   (jtag_res_close),
       .status_clk       (status),
       .tap_reset_clk    (tap_reset_clk)
   );
@@ -277,21 +265,17 @@ module nmb_host
   // Result FIFO
   // ---------------------------------------------------------------------------
 
-  assign res_total           = fifo_count + RES_COUNT_W'(slot_valid);
-  assign sched.res_ready     = res_total != RES_FULL;
-  assign sched.res_level     = res_total;
+  assign fifo_filled         = fifo_count != '0;
+  assign sched.res_ready     = fifo_count != RES_FULL;
+  assign sched.res_level     = fifo_count;
   assign res_push            = sched.res_valid && sched.res_ready;
+  assign res_available       = fifo_filled;
+  assign res_front           = fifo_head;
 
-  // APB sees no record while JTAG holds the oldest one, so that neither
-  // reader can get ahead of a record the other one may still take. A record
-  // that JTAG gives back is the oldest, and APB reads it first.
-  assign res_available       = !jtag_res_held && (slot_valid || fifo_count != '0);
-  assign res_front           = slot_valid ? slot_data : fifo_head;
-
-  // Give JTAG the oldest record, and take it back or drop it when JTAG lets go
-  assign jtag_res_give       = jtag_res_want && !res_hold && (slot_valid || fifo_count != '0);
-  assign jtag_res_close      = jtag_res_closing && (jtag_res_used || !res_hold);
-  assign fifo_pop            = (res_pop && !slot_valid) || (jtag_res_give && !slot_valid);
+  // Hand the head to a JTAG fetch unless APB holds it between RES_LO and
+  // RES_HI. An empty FIFO answers the fetch with EMPTY.
+  assign jtag_res_give       = jtag_res_want && !res_hold;
+  assign fifo_pop            = res_pop || (jtag_res_give && fifo_filled);
 
   nmb_host_fifo #(
       .WIDTH(64),
@@ -307,18 +291,8 @@ module nmb_host
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid <= 1'b0;
-    end else if (jtag_res_give) begin
-      slot_valid <= 1'b1;
-    end else if ((res_pop && slot_valid) || (jtag_res_close && jtag_res_used)) begin
-      slot_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (jtag_res_give && !slot_valid) begin
-      slot_data <= fifo_head;
+    if (jtag_res_give) begin
+      slot_data <= fifo_filled ? fifo_head : '0;
     end
   end
 
@@ -329,7 +303,7 @@ module nmb_host
   always_comb begin
     status               = '0;
     status.cmd_level     = cmd_count;
-    status.res_level     = res_total;
+    status.res_level     = fifo_count;
     status.busy          = sched.status.busy;
     status.infield       = sched.status.infield;
     status.repair_ready  = repair_ready;
@@ -357,7 +331,7 @@ module nmb_host
     irq_status[IRQ_COMPLETION] = completion_seen;
     irq_status[IRQ_FAULT]      = fault;
     irq_status[IRQ_OVERFLOW]   = jtag_overflow;
-    irq_status[IRQ_FULL]       = res_total == RES_FULL;
+    irq_status[IRQ_FULL]       = fifo_count == RES_FULL;
   end
 
   always_ff @(posedge clk) begin

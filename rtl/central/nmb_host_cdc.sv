@@ -10,7 +10,6 @@ module nmb_host_cdc
     input  logic                cmd_update,
     input  logic         [63:0] cmd_shifted,
     output logic         [ 2:0] cmd_flags,
-    input  logic                res_select,
     input  logic                res_capture,
     output logic         [63:0] res_record,
     output status_word_t        status_tck,
@@ -26,10 +25,6 @@ module nmb_host_cdc
     output logic                jtag_res_want,
     input  logic                jtag_res_give,
     input  logic         [63:0] jtag_res_slot,
-    output logic                jtag_res_held,
-    output logic                jtag_res_closing,
-    output logic                jtag_res_used,
-    input  logic                jtag_res_close,
     input  status_word_t        status_clk,
     output logic                tap_reset_clk
 );
@@ -52,7 +47,6 @@ module nmb_host_cdc
   typedef struct packed {
     logic tap_reset;
     logic status_req;
-    logic res_used;
     logic res_req;
     logic cmd_req;
   } requests_t;
@@ -64,7 +58,6 @@ module nmb_host_cdc
   localparam requests_t REQUESTS_RESET = '{
       tap_reset: 1'b0,
       status_req: 1'b1,
-      res_used: 1'b0,
       res_req: 1'b1,
       cmd_req: 1'b1
   };
@@ -81,7 +74,8 @@ module nmb_host_cdc
   logic                overflow_fresh;
   logic                overflow_value;
   logic                res_req;
-  logic                res_used;
+  logic                res_wanted;
+  logic                res_held;
   logic                status_req;
   logic                status_after;
   status_word_t        status_word;
@@ -99,7 +93,8 @@ module nmb_host_cdc
   logic                cmd_answered;
   logic                cmd_answered_ok;
   logic                res_idle;
-  logic                res_hold;
+  logic                res_answered;
+  logic                res_closing;
   logic                status_idle;
   logic                status_done;
   logic                overflow_shown;
@@ -111,7 +106,6 @@ module nmb_host_cdc
   assign requests = '{
           tap_reset: tap_reset,
           status_req: status_req,
-          res_used: res_used,
           res_req: res_req,
           cmd_req: cmd_req
       };
@@ -231,34 +225,41 @@ module nmb_host_cdc
   end
 
   // ---------------------------------------------------------------------------
-  // Result prefetch
+  // Result fetch
   // ---------------------------------------------------------------------------
 
   assign res_idle = !res_req && answers_tck.res_ok == '0 && answers_tck.res_no == '0;
-  assign res_hold = res_req && answers_tck.res_ok[res_id] && !answers_tck.res_no[res_id]
-      && !res_used;
-  assign res_record = res_hold ? jtag_res_slot : '0;
+  assign res_answered = res_req && (answers_tck.res_ok[res_id] || answers_tck.res_no[res_id]);
 
-  // Ask for a record while RESULT is selected. A capture marks it used, and
-  // the request falls one tck later so that res_used is settled when the clk
-  // side sees the fall. A fall without use returns the record.
+  // The slot only changes while a fetch is open, and res_held is clear then,
+  // so Capture-DR never samples it while it moves.
+  assign res_record = res_held ? jtag_res_slot : '0;
+
+  // Capture-DR shifts out the record taken by the previous capture and asks
+  // for the next one. A capture while a fetch is still open returns EMPTY and
+  // asks for nothing, because that fetch fills the slot for the next capture.
   always_ff @(posedge tck) begin
     if (!trst_n) begin
-      res_req  <= 1'b0;
-      res_id   <= 1'b0;
-      res_used <= 1'b0;
-    end else if (res_req) begin
-      if (answers_tck.res_no[res_id] || res_used) begin
-        res_req <= 1'b0;
-      end else if (res_capture && res_hold) begin
-        res_used <= 1'b1;
-      end else if (!res_select) begin
-        res_req <= 1'b0;
+      res_req    <= 1'b0;
+      res_id     <= 1'b0;
+      res_wanted <= 1'b0;
+      res_held   <= 1'b0;
+    end else begin
+      if (res_capture) begin
+        res_held <= 1'b0;
+        if (!res_req) begin
+          res_wanted <= 1'b1;
+        end
       end
-    end else if (res_idle && res_select) begin
-      res_used <= 1'b0;
-      res_req  <= 1'b1;
-      res_id   <= !res_id;
+
+      if (res_answered) begin
+        res_req  <= 1'b0;
+        res_held <= answers_tck.res_ok[res_id];
+      end else if (res_idle && (res_wanted || res_capture)) begin
+        res_req    <= 1'b1;
+        res_id     <= !res_id;
+        res_wanted <= 1'b0;
+      end
     end
   end
 
@@ -273,19 +274,16 @@ module nmb_host_cdc
       .ack_no  (answers.res_no),
       .request (jtag_res_want),
       .answer  (jtag_res_give),
-      .closing (jtag_res_closing),
-      .close   (jtag_res_close)
+      .closing (res_closing),
+      .close   (res_closing)
   );
-
-  assign jtag_res_held = answers.res_ok != '0;
-  assign jtag_res_used = requests_clk.res_used;
 
   // ---------------------------------------------------------------------------
   // Status snapshot
   // ---------------------------------------------------------------------------
 
-  assign status_idle   = !status_req && answers_tck.status_ok == '0 && answers_tck.status_no == '0;
-  assign status_done   = status_req && answers_tck.status_ok[status_id];
+  assign status_idle = !status_req && answers_tck.status_ok == '0 && answers_tck.status_no == '0;
+  assign status_done = status_req && answers_tck.status_ok[status_id];
 
   // Refresh the snapshot continuously
   always_ff @(posedge tck) begin

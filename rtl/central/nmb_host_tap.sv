@@ -14,7 +14,6 @@ module nmb_host_tap
     output logic                cmd_update,
     output logic         [63:0] cmd_shifted,
     input  logic         [ 2:0] cmd_flags,
-    output logic                res_select,
     output logic                res_capture,
     input  logic         [63:0] res_record,
     input  status_word_t        status_word
@@ -128,7 +127,6 @@ module nmb_host_tap
 
   assign cmd_update  = state == UPDATE_DR && ir == IR_CMD;
   assign cmd_shifted = dr_shift;
-  assign res_select  = ir == IR_RESULT;
   assign res_capture = state == CAPTURE_DR && ir == IR_RESULT;
 
   // Drive tdo on the falling edge

@@ -74,9 +74,9 @@ module tb_host;
         env.res_budget--;
       end
       if (u_dut.jtag_cmd_valid && u_dut.apb_cmd_write) env.collisions++;
-      if (u_dut.jtag_res_close) begin
-        if (u_dut.jtag_res_used) env.records_taken++;
-        else env.records_returned++;
+      if (u_dut.jtag_res_give) begin
+        if (u_dut.fifo_filled) env.records_taken++;
+        else env.fetches_empty++;
       end
       if (u_dut.u_cdc.answers.cmd_no && !cmd_no_before) env.stale_cmd++;
       if (u_dut.u_cdc.answers.res_no && !res_no_before) env.stale_res++;

@@ -119,7 +119,7 @@ package tb_host_pkg;
     int cfg_reads;
     int collisions;
     int records_taken;
-    int records_returned;
+    int fetches_empty;
     int stale_cmd;
     int stale_res;
     int trst_events;
@@ -157,7 +157,9 @@ package tb_host_pkg;
     event update_event;
     logic [63:0] update_word;
     bit update_pending;
-    longint result_selected_until;
+    bit jtag_took;
+    bit jtag_reading;
+    bit trst_in_read;
     longint apb_level_seen;
 
     function new(virtual tb_host_if vif, virtual nmb_cmd_if sched, virtual nmb_reg_if regs);
@@ -406,15 +408,21 @@ package tb_host_pkg;
       logic [31:0] hi;
       bit err;
       int waits;
+      int waiting;
       longint done;
       apb_transfer(1'b0, REG_RES_LO, '0, 4'b0000, lo, err, waits, done);
       got = !err;
       seq = 0;
       if (err) begin
         if (lo !== '0) error("RES_LO read of an empty FIFO returned data");
-        if (!jtag_may_hold()) begin
-          foreach (recs[s]) begin
-            if (recs[s].delivered == 0 && !recs[s].maybe_lost && recs[s].push_cycle < done) begin
+
+        // Skip the record that JTAG may have taken and not yet shifted out, and
+        // the next one while a capture shifts
+        waiting = 0;
+        foreach (recs[s]) begin
+          if (recs[s].delivered == 0 && !recs[s].maybe_lost && recs[s].push_cycle < done) begin
+            waiting++;
+            if (waiting > int'(jtag_took) + int'(jtag_reading)) begin
               error($sformatf("RES_LO read as empty with record %0d waiting", s));
               break;
             end
@@ -498,7 +506,8 @@ package tb_host_pkg;
         end
         vif.trst_n   = 1'b1;
         tap_in_reset = 1'b1;
-        if (jtag_ir == IR_RESULT) result_left();
+        if (jtag_reading) trst_in_read = 1'b1;
+        else jtag_lost();
         jtag_ir = IR_IDCODE;
         trst_events++;
         trst_cycle = vif.cycle;
@@ -536,12 +545,9 @@ package tb_host_pkg;
 
     task jtag_tms_reset();
       bit t;
-      logic [3:0] old_ir;
-      old_ir = jtag_ir;
       repeat (5) tck_step(1'b1, 1'b0, t);
       jtag_ir = IR_IDCODE;
       tap_in_reset = 1'b1;
-      if (old_ir == IR_RESULT) result_left();
       jtag_to_idle();
     endtask
 
@@ -570,23 +576,18 @@ package tb_host_pkg;
       if (!op_aborted) jtag_ir = code;
     endtask
 
-    // Allow for the crossing to give a held record back after RESULT is left
-    function void result_left();
-      if (result_selected_until < 0) begin
-        result_selected_until = vif.cycle + longint'(12 * tck_half / CLK_HALF) + 16;
-      end
-    endfunction
-
-    function bit jtag_may_hold();
-      return result_selected_until < 0 || vif.cycle < result_selected_until;
+    // A record taken by JTAG is always the oldest one not yet delivered,
+    // because APB only takes records behind it
+    function void jtag_lost();
+      longint oldest;
+      oldest = oldest_undelivered();
+      if (jtag_took && oldest >= 0) recs[oldest].maybe_lost = 1'b1;
     endfunction
 
     task jtag_select(input logic [3:0] code, input int rti);
       logic [3:0] captured;
       if (jtag_ir == code && !tap_in_reset) return;
-      if (code == IR_RESULT) result_selected_until = -1;
       jtag_ir_scan(code, captured);
-      if (code != IR_RESULT) result_left();
       if (!op_aborted && captured != 4'b0101) error($sformatf("IR captured %04b", captured));
       jtag_idle(rti);
     endtask
@@ -717,26 +718,31 @@ package tb_host_pkg;
       jtag_push(WORD_STATUS, 1, flags, aborted);
     endtask
 
-    // Capture one record, or EMPTY. A capture cut short by trst_n may take
-    // the record it held, which is the oldest one not yet delivered.
+    // Capture the record taken by the previous capture, or EMPTY, and take
+    // the next one. A capture cut short by trst_n loses the record it shifts.
     task jtag_read_record(input int rti, output bit got, output bit aborted);
       logic [63:0] record;
       bit captured;
       int shifted;
       bit updated;
       longint update_cycle;
-      longint oldest;
       op_aborted = 1'b0;
       jtag_select(IR_RESULT, 1);
-      oldest = oldest_undelivered();
+      jtag_took = 1'b1;
+      jtag_reading = 1'b1;
+      trst_in_read = 1'b0;
       jtag_dr_scan(64, '0, record, captured, shifted, updated, update_cycle);
+      jtag_reading = 1'b0;
       got = 1'b0;
       if (captured && shifted == 64 && record != '0) begin
         got = 1'b1;
         check_record(record, 1'b1);
-      end else if (captured && shifted < 64 && oldest >= 0) begin
-        recs[oldest].maybe_lost = 1'b1;
       end
+
+      // trst_n loses the record in the slot or still crossing, and a capture
+      // cut short also loses the record it was shifting
+      if (trst_in_read) jtag_lost();
+      if (captured && shifted < 64) jtag_lost();
       jtag_idle(rti);
       aborted = op_aborted;
       op_aborted = 1'b0;
@@ -832,11 +838,13 @@ package tb_host_pkg;
       int guard;
       res_percent = 0;
       wait_cycles(20);
+      // The first capture may return EMPTY and still take a record
       guard = 0;
       do begin
         jtag_read_record(2, got, aborted);
         guard++;
-      end while (got && guard < 100);
+      end while ((got || guard == 1) && guard < 100);
+      jtag_took = 1'b0;
       jtag_select(IR_BYPASS, 2);
       wait_cycles(20);
       guard = 0;
@@ -1437,9 +1445,9 @@ package tb_host_pkg;
       bit aborted;
       int count;
       longint seq;
-      $display("results: full and empty FIFO, interrupts, JTAG prefetch against APB");
+      $display("results: full and empty FIFO, interrupts, JTAG captures against APB");
       records_taken = 0;
-      records_returned = 0;
+      fetches_empty = 0;
       set_tck_mhz(5, 50);
       jtag_select(IR_BYPASS, 1);
       expect_write(REG_IRQ_STATUS, 32'h1F, 4'b1111, 1'b0, "clear IRQ_STATUS");
@@ -1482,35 +1490,54 @@ package tb_host_pkg;
       expect_write(REG_IRQ_STATUS, 32'h2, 4'b1111, 1'b0, "W1C completion");
       res_force_kind = 0;
 
-      // JTAG holds the oldest record, so APB sees none until JTAG lets go
-      res_budget = 10;
+      // APB reads while RESULT is selected, and JTAG takes records only at Capture-DR
+      res_budget = 6;
       wait_records();
-      for (int i = 0; i < 3; i++) begin
-        jtag_read_record(1, got, aborted);
-        if (!got) error("JTAG read EMPTY with records waiting");
-      end
+      jtag_select(IR_RESULT, 4);
+      wait_cycles(200);
       apb_pop_record(got, seq);
-      if (got) error("APB read a record while JTAG held the oldest one");
-      jtag_select(IR_BYPASS, 2);
-      wait_cycles(40);
+      if (!got) error("APB read nothing while RESULT was selected");
+      jtag_read_record(2, got, aborted);
+      if (got) error("JTAG capture returned a record that no earlier capture took");
       apb_pop_record(got, seq);
-      if (!got) error("APB read nothing after JTAG let go");
-      jtag_read_record(1, got, aborted);
-      jtag_read_record(1, got, aborted);
-      if (!got) error("JTAG read EMPTY with records waiting");
+      if (!got) error("APB read nothing after a JTAG capture");
+      jtag_read_record(2, got, aborted);
+      if (!got) error("JTAG capture did not return the record that the previous one took");
+
+      // The slot keeps its record across an instruction change and a TMS reset
       jtag_select(IR_BYPASS, 2);
+      jtag_tms_reset();
       wait_cycles(40);
       apb_drain_records(count);
-      if (count != 4) error($sformatf("APB read %0d of the last 4 records", count));
-      jtag_read_record(1, got, aborted);
+      if (count != 2) error($sformatf("APB read %0d of the 2 records JTAG left", count));
+      jtag_read_record(2, got, aborted);
+      if (!got) error("the record taken before an instruction change was lost");
+      jtag_read_record(2, got, aborted);
       if (got) error("JTAG read a record from an empty FIFO");
+
+      // A capture two clk cycles after rst_n falls returns nothing from before the reset
+      set_tck_mhz(20, 20);
+      res_budget = 3;
+      wait_records();
+      jtag_idle(4);
+      fork
+        jtag_read_record(1, got, aborted);
+        begin
+          #(5 * tck_half - 4 * CLK_HALF);
+          rst_assert();
+        end
+      join
+      if (got) error("RESULT capture right after rst_n fell returned a record");
+      jtag_read_record(1, got, aborted);
+      if (got) error("a RESULT request made while rst_n was low took a record");
+      rst_release();
       jtag_select(IR_BYPASS, 2);
       quiesce("results", 1'b1);
-      if (records_taken == 0 || records_returned == 0) begin
+      if (records_taken == 0 || fetches_empty == 0) begin
         error($sformatf(
-              "JTAG took %0d records and gave %0d back, expected both",
+              "JTAG took %0d records and found the FIFO empty %0d times, expected both",
               records_taken,
-              records_returned
+              fetches_empty
               ));
       end
     endtask
@@ -1599,14 +1626,17 @@ package tb_host_pkg;
       $display("rst_n alone: long reset against JTAG, then resets at many offsets in traffic");
       set_tck_mhz(20, 50);
 
-      // A record held by JTAG, a capture and a push while rst_n is low
+      // A record taken by JTAG survives rst_n, and captures and pushes while it is low
       res_percent = 100;
       res_budget  = 3;
       wait_records();
       jtag_read_record(2, got, aborted);
+      jtag_read_record(2, got, aborted);
       if (!got) error("JTAG read EMPTY before the reset");
       rst_assert();
       jtag_idle(6);
+      jtag_read_record(1, got, aborted);
+      if (!got) error("the record JTAG took before rst_n was lost");
       jtag_read_record(1, got, aborted);
       if (got) error("JTAG read a record while rst_n was low");
       seq = cmd_next_seq++;
@@ -1832,7 +1862,8 @@ package tb_host_pkg;
       reset_fall = -100;
       reset_rise = -100;
       trst_cycle = -100;
-      result_selected_until = 0;
+      jtag_took = 1'b0;
+      jtag_reading = 1'b0;
       res_force_kind = 0;
       stop_traffic = 1'b0;
       apb_busy = 1'b0;
