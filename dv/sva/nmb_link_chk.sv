@@ -24,6 +24,10 @@ module nmb_link_chk
     input logic    [NUM_GROUPS-1:0][ $clog2(RETRY_LIMIT+1)-1:0] dn_retries,
     input logic                                                 tx_send,
     input logic    [   GROUP_W-1:0]                             tx_group,
+    input logic    [   GROUP_W-1:0]                             tx_pointer,
+    input logic    [   GROUP_W-1:0]                             out_pointer,
+    input logic    [   GROUP_W-1:0]                             out_next,
+    input logic                                                 out_load,
     input logic                                                 rx_ok,
     input header_t                                              rx_header,
     input logic                                                 protocol_error
@@ -53,6 +57,14 @@ module nmb_link_chk
   a_protocol :
   assert property (@(posedge clk) disable iff (!rst_n) !protocol_error)
   else $error("frame the protocol state does not expect");
+
+  // Group indexes that select per-group state stay inside the arrays
+  a_group_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(tx_group) < NUM_GROUPS && int'(tx_pointer) < NUM_GROUPS
+      && int'(out_pointer) < NUM_GROUPS && (!out_load || int'(out_next) < NUM_GROUPS)
+      && (!up_valid || int'(up_group) < NUM_GROUPS))
+  else $error("group index past the last group");
 
   // A frame outside a quiet period is never from an old epoch
   a_old_epoch :
@@ -110,6 +122,10 @@ bind nmb_link_central nmb_link_chk #(
     .dn_retries    (dn_retries),
     .tx_send       (tx_send),
     .tx_group      (tx_group),
+    .tx_pointer    (tx_pointer),
+    .out_pointer   (out_pointer),
+    .out_next      (out_next),
+    .out_load      (out_load),
     .rx_ok         (rx_ok),
     .rx_header     (rx_header),
     .protocol_error(protocol_error)

@@ -7,22 +7,25 @@ module nmb_link_node_chk
 #(
     parameter int unsigned GROUP = 0
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      stop_next,
-    input logic      stopped,
-    input logic      epoch,
-    input logic      fault,
-    input logic      job_valid,
-    input logic      job_ready,
-    input job_t      job,
-    input logic      dreq_valid,
-    input logic      dreq_ready,
-    input diag_req_t dreq,
-    input logic      ucode_valid,
-    input logic      rx_ok,
-    input header_t   rx_header,
-    input logic      protocol_error
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   stop_next,
+    input logic                   stopped,
+    input logic                   epoch,
+    input logic                   fault,
+    input logic                   job_valid,
+    input logic                   job_ready,
+    input job_t                   job,
+    input logic                   dreq_valid,
+    input logic                   dreq_ready,
+    input diag_req_t              dreq,
+    input logic                   ucode_valid,
+    input logic                   rx_ok,
+    input header_t                rx_header,
+    input logic                   up_busy,
+    input logic      [FRAG_W-1:0] up_frag,
+    input logic      [FRAG_W-1:0] up_last,
+    input logic                   protocol_error
 );
 
   // Commands stay offered until taken, unless a stop arrives
@@ -58,6 +61,12 @@ module nmb_link_node_chk
   assert property (@(posedge clk) disable iff (!rst_n) !protocol_error)
   else $error("group %0d frame the protocol state does not expect", GROUP);
 
+  // The fragment sent stays inside the message buffer
+  a_fragment_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    up_busy |-> up_frag <= up_last && int'(up_last) < FRAGMENTS)
+  else $error("group %0d fragment past the end of its message", GROUP);
+
   // A frame for this group outside a stop is never from an old epoch
   a_old_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,5 +93,8 @@ bind nmb_link_node nmb_link_node_chk #(
     .ucode_valid   (job.ucode_valid),
     .rx_ok         (rx_ok),
     .rx_header     (rx_header),
+    .up_busy       (up_busy),
+    .up_frag       (up_frag),
+    .up_last       (up_last),
     .protocol_error(protocol_error)
 );
