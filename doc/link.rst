@@ -29,9 +29,9 @@ beats.
 Part         Small build Large build Contents
 ============ =========== =========== =============================================
 Header       2 beats     2 beats     fields below
-Payload      6 beats     10 beats    message bits
+Payload      9 beats     13 beats    message bits
 Parity       1 beat      1 beat      XOR of all header and payload beats
-Slot         9 beats     13 beats
+Slot         12 beats    16 beats
 ============ =========== =========== =============================================
 
 The header fills the first beats from their most significant bit, so
@@ -64,12 +64,12 @@ Frame     Code     From   Meaning
 A command fills the payload from bit 0 and always fits one slot. A message
 longer than the payload (a DIAG entry) is sent as fragments of the payload
 width, lowest bits first, and the centre joins them again. In both builds a
-job result takes one slot and a DIAG entry three. In-field event messages
+job result takes one slot and a DIAG entry two. In-field event messages
 (``UP_EVENT``) will use the same ``RES`` frame.
 
 The lane width follows from the slot length and the round trip. A job result
-in the large build is 76 bits, so 8 bits give a 13-beat slot and a slot lap of
-about 40 cycles, against about 60 cycles with 4 bits. The 9 lane wires sit
+in the large build is 78 bits, so 8 bits give a 16-beat slot and a ``LAP`` of
+60 cycles, against 88 cycles with 4 bits. The 9 lane wires sit
 beside the 24 per-group lines of the large build, so a narrower lane would
 save little.
 
@@ -86,17 +86,17 @@ All figures are clock cycles.
 Constant          Small Large Rule
 ================= ===== ===== ====================================================
 ``NODE_DELAY``    3     3     header beats + 1
-``LAP``           28    54    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
-``RING_MARGIN``   9     13    one slot, for repeater flops added in layout
-``QUIET``         34    66    ``LAP`` + N + 4, the ring round trip
-``TIMEOUT``       128   524   2 x ``LAP`` + 4 x N x slot
+``LAP``           34    60    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
+``RING_MARGIN``   12    16    one slot, for repeater flops added in layout
+``QUIET``         40    72    ``LAP`` + N + 4, the ring round trip
+``TIMEOUT``       164   632   2 x ``LAP`` + 4 x N x slot
 ``RETRY_LIMIT``   8     8     retries before a group is unreachable
 ================= ===== ===== ====================================================
 
 ``LAP`` bounds the time from the first beat of a slot leaving the centre to
-the end of that slot being checked on its return. The testbench measures 19
-cycles (small) and 41 cycles (large) with its three fault-injector stages in
-the ring. ``QUIET`` adds the time the stop line takes to reach the last node.
+the end of that slot being checked on its return. The testbench measures 22
+cycles (small) and 44 cycles (large) with its three fault-injector stages in
+the ring (``make test-link_smoke test-link_smoke_large``). ``QUIET`` adds the time the stop line takes to reach the last node.
 ``TIMEOUT`` covers a lap each way plus the wait for a free slot at the centre
 and at the node when every group is busy, so a clean ring never retries.
 
@@ -390,6 +390,48 @@ Test                   Case
 ====================== ======================================================
 
 Run one with ``make test-link_dr4``, or all tests with ``make test``.
+
+Ring hops in the top-level testbench
+------------------------------------
+
+``nmb_top`` connects the lanes through the array ``ring_hop``, of type
+``lane_t`` from ``nmb_link_pkg``. Each element is one registered hop, and a
+testbench can force it to inject errors on the ring.
+
+================= ==================================== ================
+Signal            Driven by                            Read by
+================= ==================================== ================
+``ring_hop[0]``   ``u_link.ring_out``                  node of group 0
+``ring_hop[g]``   ``g_group[g-1].u_node.ring_out``     node of group g
+``ring_hop[N]``   ``g_group[N-1].u_node.ring_out``     the centre
+================= ==================================== ================
+
+A slot starts on the beat with ``start`` set, and the header is in the first
+beats as described under Slots. In both builds the first beat holds
+``occupied``, ``frame`` and ``group``, so a forcing process can decide from it
+alone what to do with the rest of the slot. Force a beat just after the clock
+edge that drives it, from the value at the driving port, and release it only
+after the next edge, at which the reader samples it. A release before that
+edge gives the reader the driver's value again.
+
+Errors on a hop have these outcomes:
+
+=================================== ===============================================
+Error                               Outcome
+=================================== ===============================================
+One wrong bit in a slot             The frame is dropped where it is checked, and
+                                    its sender retries after ``TIMEOUT``
+A beat with ``start`` and ``data``  As a wrong bit, or the slot is lost when the
+cleared                             ``start`` beat was hit
+A slot emptied (``data`` cleared)   The frame is lost and its sender retries
+Every ``CACK`` and ``RACK`` of one  The group is unreachable after the eighth
+group emptied                       retry, and its RUN memories not yet done are
+                                    reported not tested
+=================================== ===============================================
+
+``top_link_errors`` drives each of these on hops 0 to 2 of the small build. A
+lost group's weight stays reserved until its collars are functional, so the
+drawn power never exceeds the budget, and the next RUN tries the group again.
 
 Known limits
 ------------

@@ -288,7 +288,7 @@ package tb_top_env_pkg;
       ir       = code;
       ir_known = 1;
 
-      // Give the host two TCKs in Run-Test/Idle to fetch a record for RESULT
+      // Stay two TCKs in Run-Test/Idle after Update-IR
       step(1'b0);
       step(1'b0);
     endtask
@@ -1262,10 +1262,22 @@ package tb_top_env_pkg;
       end
     endtask
 
-    // Switch the result reader. A record held for JTAG goes back to the FIFO
-    // only when the instruction register leaves RESULT.
+    // Switch the result reader. A JTAG capture returns the record that the
+    // previous capture took, so scan RESULT until two captures in a row
+    // return EMPTY before APB takes over.
     task automatic use_reader(reader_e next);
       if (reader == READ_JTAG && next == READ_APB) begin
+        word64_t rec;
+        int unsigned empty_scans = 0;
+        while (empty_scans < 2) begin
+          jtag.read_result(rec);
+          if (rec_kind(rec) == REC_EMPTY) begin
+            empty_scans++;
+          end else begin
+            empty_scans = 0;
+            consume(rec);
+          end
+        end
         jtag.lock.get(1);
         jtag.select(IR_IDCODE);
         jtag.lock.put(1);

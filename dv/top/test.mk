@@ -22,9 +22,6 @@ top_run_all_SEEDS := 3
 top_abort_dispatch_SEEDS := 4
 top_element_cost_SEEDS := 5
 
-top_reset_clk_KNOWN_ISSUE := seed 1 fires the host checker's a_release_after_request after rst_n in mid-traffic (nmb_host_chk.sv)
-top_link_errors_KNOWN_ISSUE := the ring hop signals are not documented in doc/link.rst yet
-
 # Fault location campaign: 125 runs of 16 faults on the campaign build, in
 # four processes that make can run in parallel
 TOP_CAMPAIGN_PARTS := 0:32 32:31 63:31 94:31
@@ -53,5 +50,3 @@ top_keyon_SEEDS := 1
 top_keyon_SIM_ONLY := 1
 top_keyon_SIM_ONLY := yes
 LONG_TESTS += top_keyon
-
-top_reset_clk_KNOWN_ISSUE := the host checker assertion a_release_after_request fails after a 2-cycle rst_n in the simulator
