@@ -33,9 +33,10 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 	@mkdir -p $(BUILD_DIR)/elab-$*
 	$(call ELAB_CMD,rtl/$*.f,nmb_top,$(BUILD_DIR)/elab-$*)
 
-# Run every registered test in the simulator and in Verilator, except the long
-# target runs marked NAME_SIM_ONLY, which run in the simulator alone
-# Long runs listed in LONG_TESTS are left out of make test and run by name
+# Run every registered test in the simulator and in Verilator. A test marked
+# NAME_SIM_ONLY runs in the simulator alone and one marked NAME_VL_ONLY in
+# Verilator alone. Long runs listed in LONG_TESTS are left out of make test and
+# run by name.
 LONG_TESTS ?=
 
 test: $(addprefix test-,$(filter-out $(LONG_TESTS),$(TESTS)))
@@ -44,7 +45,7 @@ test: $(addprefix test-,$(filter-out $(LONG_TESTS),$(TESTS)))
 # Test rule template: $(1) is the test name
 define TEST_RULE
 .PHONY: test-$(1) sim-$(1) vl-$(1)
-test-$(1): sim-$(1) $$(if $$($(1)_SIM_ONLY),,vl-$(1))
+test-$(1): $$(if $$($(1)_VL_ONLY),,sim-$(1)) $$(if $$($(1)_SIM_ONLY),,vl-$(1))
 	@if [ ! -e $(BUILD_DIR)/$(1)/sim.failed ] && [ ! -e $(BUILD_DIR)/$(1)/vl.failed ]; then \
 	  touch $(BUILD_DIR)/$(1)/PASSED; else rm -f $(BUILD_DIR)/$(1)/PASSED; fi
 
@@ -83,13 +84,15 @@ SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/d
 VL_KEY = $($(1)_TOP)-$(or $($(1)_BUILD),none)-$(basename $(notdir $($(1)_FILES)))
 VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 
-# A failed build leaves no binary, so every test that needs it fails
+# A failed build leaves no binary, so every test that needs it fails. NAME_VL_FLAGS
+# of the first test of a binary adds build options, such as a C++ optimization
+# level for a large build.
 define VL_RULE
 $(call VL_BIN,$(1)): $(SOURCES)
 	@mkdir -p $$(dir $$@)
 	@echo "verilator: building $(call VL_KEY,$(1))"
 	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) -j 0 \
-	  --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
+	  $($(1)_VL_FLAGS) --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
 	  $(if $($(1)_BUILD),-f rtl/$($(1)_BUILD).f) -f $($(1)_FILES) \
 	  > $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }

@@ -288,6 +288,39 @@ the simulator and in Verilator on the seeds listed in ``dv/top/test.mk``. Every
 test prints its steps as it goes and ends with ``PASS: <scenario>`` or with
 ``FAIL`` and a nonzero exit status. A test stops after 20 errors.
 
+Two kinds of long run use one simulator only. The campaign parts
+(``top_campaign_*``) run in the simulator alone, and ``top_keyon`` runs in
+Verilator alone.
+
+``top_keyon`` issues the key-on command of the requirements (RUN groups=0xFF
+alg=0 bg=ALL budget=24) to the large build in light mode. The testbench then
+follows test mode and the drawn power of every memory and compares the drawn
+power with the budget in every cycle, but it does not check the memory
+operations, which the small-build tests cover. The run takes about 1.6 million
+cycles, because memory 0 (16K words) alone needs 1.47 million. Verilator
+compiles the large build's C++ in 142 separate files at -O1, and its start-up
+code at -O0.
+
+These are the times of ``make test-top_keyon`` on the shared 8-core machine
+with other work running (load about 25):
+
+=================================== ===========================================
+Step                                Time
+=================================== ===========================================
+Verilator translation               85 s on one core
+C++ compile                         812 CPU seconds, 20.6 minutes at two jobs.
+                                    The default options (a few large files at
+                                    -Os) had not finished after 19 minutes
+Run, 1,621,401 cycles               969 CPU seconds (1,670 cycles per second),
+                                    31 minutes of wall time
+=================================== ===========================================
+
+The event simulator ran the first 100,000 and 200,000 cycles of the same test
+at about 1,400 cycles per CPU second, so Verilator is hardly faster on this
+build, and assertion control takes about a sixth of its run time. On eight
+free cores the compile should take about 3 minutes, but the run needs 16
+minutes of one core, which is over the ten minutes that CI aims at.
+
 ============================ ==================================================
 Plusarg                      Meaning
 ============================ ==================================================

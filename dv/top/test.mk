@@ -37,16 +37,16 @@ top_campaign_$(2)_SIM_ONLY := yes
 endef
 $(foreach p,$(TOP_CAMPAIGN_PARTS),$(eval $(call TOP_CAMPAIGN_TEST,$(p),$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))))))
 
-# Key-on schedule on the large build, its own process. Light mode follows
-# test mode and the drawn power only, because checking every operation of 128
-# memories triples the run time. The large build takes Verilator far longer to
-# compile than the run takes, so the simulator runs it alone.
+# Key-on schedule on the large build, its own process, in Verilator alone.
+# Light mode follows test mode and the drawn power only, because checking every
+# operation of 128 memories triples the run time. The large build's C++ is
+# compiled in separate files at -O1 and its start-up code at -O0, because the
+# default of a few large files at -Os compiles many times slower.
 TESTS += top_keyon
 top_keyon_FILES := $(TOP_TB_FILES)
 top_keyon_TOP := tb_top
 top_keyon_BUILD := large
 top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
-top_keyon_SIM_ONLY := 1
-top_keyon_SIM_ONLY := yes
-LONG_TESTS += top_keyon
+top_keyon_VL_ONLY := yes
+top_keyon_VL_FLAGS := --output-groups 32 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0

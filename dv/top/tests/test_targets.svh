@@ -113,9 +113,10 @@ task automatic test_keyon();
   tb_note($sformatf("keyon: %0d cycles from command to result, average draw %0d.%03d units",
                     stop - start, env.measure_sum / env.measure_cycles,
                     ((env.measure_sum * 1000) / env.measure_cycles) % 1000));
-  report_target("keyon_budget_use", $sformatf("%0d.%01d%%", permille / 10, permille % 10), "85%",
-                permille >= 850);
-  report_target("keyon_peak_draw", $sformatf("%0d units", env.drawn_peak), "24 units",
-                env.drawn_peak <= 24);
+  $display("TARGET keyon_budget_use: %0d.%01d%% of budget 24 in use on average, peak %0d, at least 85%% required",
+           permille / 10, permille % 10, env.drawn_peak);
+  if (permille < 850) tb_error("key-on schedule uses less than 85% of the budget");
+  if (env.drawn_peak > 24) tb_error($sformatf("key-on schedule drew %0d units against a budget of 24",
+                                             env.drawn_peak));
   finish("keyon");
 endtask
