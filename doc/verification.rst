@@ -317,9 +317,12 @@ Run, 1,621,401 cycles               969 CPU seconds (1,670 cycles per second),
 
 The event simulator ran the first 100,000 and 200,000 cycles of the same test
 at about 1,400 cycles per CPU second, so Verilator is hardly faster on this
-build, and assertion control takes about a sixth of its run time. On eight
-free cores the compile should take about 3 minutes, but the run needs 16
-minutes of one core, which is over the ten minutes that CI aims at.
+build, and assertion control takes about a sixth of its run time. A build with
+``--threads 4`` compiled in 758 CPU seconds but ran far slower on the loaded
+machine, short of 100,000 cycles after 10 minutes, so the test runs on one
+thread. On eight free cores the compile should take about 3 minutes, but the
+run needs 16 minutes of one core, which is over the ten minutes that CI aims
+at.
 
 ============================ ==================================================
 Plusarg                      Meaning
