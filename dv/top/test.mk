@@ -22,8 +22,6 @@ top_run_all_SEEDS := 3
 top_abort_dispatch_SEEDS := 4
 top_element_cost_SEEDS := 5
 
-top_reset_clk_KNOWN_ISSUE := seed 1 fires the host checker's a_release_after_request after rst_n in mid-traffic (nmb_host_chk.sv)
-top_link_errors_KNOWN_ISSUE := the ring hop signals are not documented in doc/link.rst yet
 top_invalid_KNOWN_ISSUE := ANALYZE, REPAIR SOFT, FUSE PROGRAM and FUSE LOAD now run, and the test and its model still expect NOT_AVAILABLE for them
 top_registers_KNOWN_ISSUE := the test expects a refused read at 0x040, where FUSE_STATUS is now read
 
@@ -42,18 +40,16 @@ top_campaign_$(2)_SIM_ONLY := yes
 endef
 $(foreach p,$(TOP_CAMPAIGN_PARTS),$(eval $(call TOP_CAMPAIGN_TEST,$(p),$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))))))
 
-# Key-on schedule on the large build, its own process. Light mode follows
-# test mode and the drawn power only, because checking every operation of 128
-# memories triples the run time. The large build takes Verilator far longer to
-# compile than the run takes, so the simulator runs it alone.
+# Key-on schedule on the large build, its own process, in Verilator alone.
+# Light mode follows test mode and the drawn power only, because checking every
+# operation of 128 memories triples the run time. The large build's C++ is
+# compiled in separate files at -O1 and its start-up code at -O0, because the
+# default of a few large files at -Os compiles many times slower.
 TESTS += top_keyon
 top_keyon_FILES := $(TOP_TB_FILES)
 top_keyon_TOP := tb_top
 top_keyon_BUILD := large
 top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
-top_keyon_SIM_ONLY := 1
-top_keyon_SIM_ONLY := yes
-LONG_TESTS += top_keyon
-
-top_reset_clk_KNOWN_ISSUE := the host checker assertion a_release_after_request fails after a 2-cycle rst_n in the simulator
+top_keyon_VL_ONLY := yes
+top_keyon_VL_FLAGS := --output-groups 32 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
