@@ -175,7 +175,10 @@ package nmb_fault_pkg;
     FAULT_DECODER_NONE,
     FAULT_DECODER_MULTI,
     FAULT_SPARE_ROW_STUCK,
-    FAULT_SPARE_COL_STUCK
+    FAULT_SPARE_COL_STUCK,
+    FAULT_RETENTION,
+    FAULT_SPARE_ROW_DEAD,
+    FAULT_SPARE_COL_DEAD
   } fault_kind_e;
 
   typedef enum int {
@@ -184,10 +187,11 @@ package nmb_fault_pkg;
     CLASS_COUPLING_IN_WORD,
     CLASS_COUPLING_BETWEEN_WORDS,
     CLASS_DECODER,
-    CLASS_SPARE
+    CLASS_SPARE,
+    CLASS_RETENTION
   } fault_class_e;
 
-  localparam int unsigned NUM_CLASSES = 6;
+  localparam int unsigned NUM_CLASSES = 7;
   localparam int unsigned CAMPAIGN_CLASSES = 5;
 
   // Fields are used as the kind needs them:
@@ -198,6 +202,8 @@ package nmb_fault_pkg;
   //   value               stuck value, forced victim value, decoder read value
   //   aggressor_value     state coupling: aggressor value that forces the victim
   //   spare               spare index, with address as the column of a spare row
+  //   hold                retention: cycles after a write at which the cell
+  //                       decays to value
   typedef struct {
     fault_kind_e kind;
     int unsigned address;
@@ -208,6 +214,7 @@ package nmb_fault_pkg;
     bit          value;
     bit          aggressor_value;
     int unsigned spare;
+    int unsigned hold;
   } fault_t;
 
   function automatic fault_t blank_fault(fault_kind_e kind);
@@ -221,6 +228,7 @@ package nmb_fault_pkg;
     fault.value             = 1'b0;
     fault.aggressor_value   = 1'b0;
     fault.spare             = 0;
+    fault.hold              = 0;
     return fault;
   endfunction
 
@@ -331,6 +339,34 @@ package nmb_fault_pkg;
     return fault;
   endfunction
 
+  function automatic fault_t retention(int unsigned address, int unsigned bit_index, bit value,
+                                       int unsigned hold);
+    fault_t fault;
+    fault           = blank_fault(FAULT_RETENTION);
+    fault.address   = address;
+    fault.bit_index = bit_index;
+    fault.value     = value;
+    fault.hold      = hold;
+    return fault;
+  endfunction
+
+  // Every cell of one spare row or spare column stuck at one value
+  function automatic fault_t spare_row_dead(int unsigned spare, bit value);
+    fault_t fault;
+    fault       = blank_fault(FAULT_SPARE_ROW_DEAD);
+    fault.spare = spare;
+    fault.value = value;
+    return fault;
+  endfunction
+
+  function automatic fault_t spare_col_dead(int unsigned spare, bit value);
+    fault_t fault;
+    fault       = blank_fault(FAULT_SPARE_COL_DEAD);
+    fault.spare = spare;
+    fault.value = value;
+    return fault;
+  endfunction
+
   function automatic bit is_coupling(fault_kind_e kind);
     return kind inside {FAULT_COUPLING_INVERT, FAULT_COUPLING_IDEMPOTENT, FAULT_COUPLING_STATE};
   endfunction
@@ -347,6 +383,7 @@ package nmb_fault_pkg;
       return (fault.address == fault.aggressor_address) ? CLASS_COUPLING_IN_WORD :
           CLASS_COUPLING_BETWEEN_WORDS;
       FAULT_DECODER_REMAP, FAULT_DECODER_NONE, FAULT_DECODER_MULTI: return CLASS_DECODER;
+      FAULT_RETENTION: return CLASS_RETENTION;
       default: return CLASS_SPARE;
     endcase
   endfunction
@@ -358,6 +395,7 @@ package nmb_fault_pkg;
       CLASS_COUPLING_IN_WORD:       return "coupling in word";
       CLASS_COUPLING_BETWEEN_WORDS: return "coupling between words";
       CLASS_DECODER:                return "address decoder";
+      CLASS_RETENTION:              return "retention";
       default:                      return "defective spare";
     endcase
   endfunction
@@ -417,6 +455,13 @@ package nmb_fault_pkg;
               geom, fault.aggressor_address
           )
       );
+      FAULT_RETENTION:
+      return $sformatf("retention fault %s, decays to %0d after %0d cycles", victim, fault.value,
+                       fault.hold);
+      FAULT_SPARE_ROW_DEAD:
+      return $sformatf("spare row %0d stuck-at-%0d in every cell", fault.spare, fault.value);
+      FAULT_SPARE_COL_DEAD:
+      return $sformatf("spare column %0d stuck-at-%0d in every cell", fault.spare, fault.value);
       FAULT_SPARE_ROW_STUCK:
       return $sformatf(
           "spare row %0d col %0d bit %0d stuck-at-%0d",
@@ -453,6 +498,8 @@ package nmb_fault_pkg;
         if (!address_valid(geom, fault.address)) return "address has no word";
         return "";
       end
+      FAULT_SPARE_ROW_DEAD: return (fault.spare >= SPARE_ROWS) ? "no such spare row" : "";
+      FAULT_SPARE_COL_DEAD: return (fault.spare >= SPARE_COLS) ? "no such spare column" : "";
       default: ;
     endcase
     if (!address_valid(geom, fault.address)) return "address has no word";
@@ -526,6 +573,7 @@ package nmb_fault_pkg;
     int unsigned               unknown_enables;
     int unsigned               reads;
     int unsigned               writes;
+    longint unsigned           now;
 
     protected word_t           cells           [];
     protected word_t           spare_row_cells [];
@@ -534,6 +582,8 @@ package nmb_fault_pkg;
     protected int unsigned     span;
     protected int unsigned     mux;
     protected longint unsigned noise;
+    protected longint unsigned written_at[int unsigned];
+    protected int unsigned     retention_faults;
 
     function new(string label, mem_geom_t shape, int id = -1);
       name            = label;
@@ -543,8 +593,10 @@ package nmb_fault_pkg;
       mux             = 1 << geom.col_bits;
       cells           = new[span];
       spare_row_cells = new[SPARE_ROWS * mux];
-      spare_col_cells = new[SPARE_COLS * span];
+      spare_col_cells = new[SPARE_COLS * (span + SPARE_ROWS * mux)];
       repair          = '0;
+      now             = 0;
+      retention_faults = 0;
       noise           = mix64(longint'(id) + 1) | 1;
       foreach (cells[i]) cells[i] = '0;
       foreach (spare_row_cells[i]) spare_row_cells[i] = '0;
@@ -580,11 +632,13 @@ package nmb_fault_pkg;
         return;
       end
       faults.push_back(fault);
+      if (fault.kind == FAULT_RETENTION) retention_faults++;
       settle();
     endfunction
 
     function void clear_faults();
       faults.delete();
+      retention_faults = 0;
     endfunction
 
     function int unsigned fault_count();
@@ -608,12 +662,13 @@ package nmb_fault_pkg;
       word_t column_mask;
       word_t value;
       if (!access_allowed(address)) return '0;
+      decay(address);
       route(address, spare_row, column_mask);
       if (spare_row >= 0) value = spare_row_cells[spare_row*mux+(address&(mux-1))];
       else value = decoded_read(address);
       for (int s = SPARE_COLS - 1; s >= 0; s--) begin
         if (repair.col_en[s] && repair.col_bit[s] < geom.width)
-          value[repair.col_bit[s]] = spare_col_cells[s*span+address];
+          value[repair.col_bit[s]] = spare_col_cells[column_cell(s, address, spare_row)];
       end
       return value & mask;
     endfunction
@@ -627,7 +682,7 @@ package nmb_fault_pkg;
       data = data & mask;
       for (int s = SPARE_COLS - 1; s >= 0; s--) begin
         if (repair.col_en[s] && repair.col_bit[s] < geom.width)
-          spare_col_cells[s*span+address] = data[repair.col_bit[s]];
+          spare_col_cells[column_cell(s, address, spare_row)] = data[repair.col_bit[s]];
       end
       keep = mask & ~column_mask;
       if (spare_row >= 0) begin
@@ -638,6 +693,16 @@ package nmb_fault_pkg;
         decoded_write(address, data, keep);
       end
       settle();
+    endfunction
+
+    // A spare column has its own cells on the spare rows, so a word that a
+    // spare row replaces takes the column's bit from the spare row's line
+    protected function int unsigned column_cell(int unsigned spare, int unsigned address,
+                                                int spare_row);
+      int unsigned base;
+      base = spare * (span + SPARE_ROWS * mux);
+      if (spare_row < 0) return base + address;
+      return base + span + spare_row * mux + (address & (mux - 1));
     endfunction
 
     // Raw main array, no repair and no faults
@@ -747,10 +812,24 @@ package nmb_fault_pkg;
       endcase
     endfunction
 
+    // Let retention cells that were held too long lose their value
+    protected function void decay(int unsigned word);
+      if (retention_faults == 0) return;
+      foreach (faults[i]) begin
+        if (faults[i].kind == FAULT_RETENTION && faults[i].address == word) begin
+          longint unsigned written;
+          written = written_at.exists(word) ? written_at[word] : 0;
+          if (now - written >= longint'(faults[i].hold))
+            cells[word][faults[i].bit_index] = faults[i].value;
+        end
+      end
+    endfunction
+
     // Write one physical word and apply the dynamic faults of its cells
     protected function void write_cells(int unsigned word, word_t data, word_t keep);
       word_t previous;
       word_t next;
+      if (retention_faults > 0) written_at[word] = now;
       previous = cells[word];
       next     = (previous & ~keep) | (data & keep);
 
@@ -805,12 +884,150 @@ package nmb_fault_pkg;
           spare_row_cells[faults[i].spare*mux+faults[i].address][faults[i].bit_index] =
               faults[i].value;
           FAULT_SPARE_COL_STUCK:
-          spare_col_cells[faults[i].spare*span+faults[i].address] = faults[i].value;
+          spare_col_cells[column_cell(faults[i].spare, faults[i].address, -1)] = faults[i].value;
+          FAULT_SPARE_ROW_DEAD:
+          for (int unsigned c = 0; c < mux; c++)
+            spare_row_cells[faults[i].spare*mux+c] = faults[i].value ? mask : '0;
+          FAULT_SPARE_COL_DEAD:
+          for (int unsigned a = 0; a < span + SPARE_ROWS * mux; a++)
+            spare_col_cells[faults[i].spare*(span+SPARE_ROWS*mux)+a] = faults[i].value;
           default: ;
         endcase
       end
     endfunction
   endclass
+
+  // ---------------------------------------------------------------------------
+  // eFuse array storage
+  // ---------------------------------------------------------------------------
+
+  // A weak bit senses the wrong value on some reads. It acts only in the
+  // states it names. wrong_senses > 0 makes exactly the first wrong_senses
+  // reads in those states wrong, else each read is wrong with the given
+  // percentage.
+  typedef struct {
+    int unsigned address;
+    int unsigned bit_index;
+    bit          when_blank;
+    bit          when_programmed;
+    int unsigned percent;
+    int unsigned wrong_senses;
+  } weak_bit_t;
+
+  function automatic weak_bit_t weak_bit(int unsigned address, int unsigned bit_index,
+                                         bit when_blank, bit when_programmed,
+                                         int unsigned percent, int unsigned wrong_senses = 0);
+    weak_bit_t spec;
+    spec.address         = address;
+    spec.bit_index       = bit_index;
+    spec.when_blank      = when_blank;
+    spec.when_programmed = when_programmed;
+    spec.percent         = percent;
+    spec.wrong_senses    = wrong_senses;
+    return spec;
+  endfunction
+
+  class efuse_store;
+    string                    name;
+    logic      [FUSE_DW-1:0]  cells        [FUSE_WORDS];
+    int unsigned              prog_cycles;
+    int unsigned              sense_cycles;
+    weak_bit_t                weak_bits         [$];
+    bit                       armed;
+    bit                       allowed;
+    bit                       quiet;
+    int unsigned              errors;
+    int unsigned              pulses;
+    int unsigned              senses;
+
+    // Program pulses in the order they ended
+    int unsigned              pulse_address[$];
+    int unsigned              pulse_bit    [$];
+
+    protected prng            random;
+
+    function new(string label, longint unsigned seed);
+      name         = label;
+      prog_cycles  = DEFAULT_FUSE_PROG;
+      sense_cycles = DEFAULT_FUSE_SENSE;
+      armed        = 1'b0;
+      allowed      = 1'b0;
+      quiet        = 1'b0;
+      errors       = 0;
+      pulses       = 0;
+      senses       = 0;
+      random       = new(seed ^ 64'h6566_7573_6520_6172);
+      foreach (cells[a]) cells[a] = '0;
+    endfunction
+
+    function void flag(string text);
+      errors++;
+      if (!quiet) $error("%s: %s", name, text);
+    endfunction
+
+    // A full pulse sets the bit for good
+    function void program_bit(int unsigned address, int unsigned bit_index);
+      cells[address][bit_index] = 1'b1;
+      pulses++;
+      pulse_address.push_back(address);
+      pulse_bit.push_back(bit_index);
+    endfunction
+
+    // Read a word as the sense amplifiers see it
+    function logic [FUSE_DW-1:0] sense(int unsigned address);
+      logic [FUSE_DW-1:0] word;
+      word = cells[address];
+      senses++;
+      foreach (weak_bits[i]) begin
+        bit programmed;
+        if (weak_bits[i].address != address) continue;
+        programmed = cells[address][weak_bits[i].bit_index];
+        if (!(programmed ? weak_bits[i].when_programmed : weak_bits[i].when_blank)) continue;
+        if (weak_bits[i].wrong_senses > 0) begin
+          weak_bits[i].wrong_senses--;
+          word[weak_bits[i].bit_index] = ~programmed;
+        end else if (random.below(100) < weak_bits[i].percent) begin
+          word[weak_bits[i].bit_index] = ~programmed;
+        end
+      end
+      return word;
+    endfunction
+
+    // Word as a read that no random weak bit disturbs would return
+    function logic [FUSE_DW-1:0] steady(int unsigned address);
+      logic [FUSE_DW-1:0] word;
+      word = cells[address];
+      foreach (weak_bits[i]) begin
+        bit programmed;
+        if (weak_bits[i].address != address || weak_bits[i].percent < 100) continue;
+        programmed = cells[address][weak_bits[i].bit_index];
+        if (programmed ? weak_bits[i].when_programmed : weak_bits[i].when_blank)
+          word[weak_bits[i].bit_index] = ~programmed;
+      end
+      return word;
+    endfunction
+
+    function void add_weak(weak_bit_t bit_spec);
+      weak_bits.push_back(bit_spec);
+    endfunction
+
+    function void clear_weak();
+      weak_bits.delete();
+    endfunction
+
+    // Pulses that ended since a mark
+    function int unsigned pulses_on(int unsigned address, int unsigned bit_index,
+                                    int unsigned from = 0);
+      int unsigned count;
+      count = 0;
+      for (int i = from; i < pulse_address.size(); i++)
+        if (pulse_address[i] == address && pulse_bit[i] == bit_index) count++;
+      return count;
+    endfunction
+  endclass
+
+  // The array model registers its storage here
+  efuse_store efuse_registry;
 
   // ---------------------------------------------------------------------------
   // Fault campaign

@@ -35,6 +35,11 @@ package nmb_ref_pkg;
     protected word_t       row_spare_zeros[int unsigned];
     protected bit          col_spare_stuck[int unsigned];
     protected int unsigned fault_total;
+    protected fault_t      retentions                    [$ ];
+    protected longint unsigned written_at[int unsigned];
+
+    // Cycle of the access, for retention faults
+    longint unsigned       now;
 
     function new(mem_geom_t shape);
       geom           = shape;
@@ -43,9 +48,10 @@ package nmb_ref_pkg;
       mux            = 1 << geom.col_bits;
       data           = new[span];
       row_spare_data = new[SPARE_ROWS * mux];
-      col_spare_data = new[SPARE_COLS * span];
+      col_spare_data = new[SPARE_COLS * (span + SPARE_ROWS * mux)];
       repair         = '0;
       fault_total    = 0;
+      now            = 0;
       foreach (data[i]) data[i] = '0;
       foreach (row_spare_data[i]) row_spare_data[i] = '0;
       foreach (col_spare_data[i]) col_spare_data[i] = 1'b0;
@@ -59,7 +65,7 @@ package nmb_ref_pkg;
       for (int unsigned index = 0; index < SPARE_ROWS * mux; index++) begin
         row_spare_data[index] = init_word(seed, index, 1) & mask;
       end
-      for (int unsigned index = 0; index < SPARE_COLS * span; index++) begin
+      for (int unsigned index = 0; index < SPARE_COLS * (span + SPARE_ROWS * mux); index++) begin
         word_t random_bits;
         random_bits = init_word(seed, index, 2);
         col_spare_data[index] = random_bits[0];
@@ -111,7 +117,17 @@ package nmb_ref_pkg;
           row_spare_ones[index][fault.bit_index]  = fault.value;
           row_spare_zeros[index][fault.bit_index] = ~fault.value;
         end
-        FAULT_SPARE_COL_STUCK: col_spare_stuck[fault.spare*span+fault.address] = fault.value;
+        FAULT_SPARE_COL_STUCK: col_spare_stuck[column_cell(fault.spare, fault.address, -1)] = fault.value;
+        FAULT_SPARE_ROW_DEAD: begin
+          for (int unsigned column = 0; column < mux; column++) begin
+            row_spare_ones[fault.spare*mux+column]  = fault.value ? mask : '0;
+            row_spare_zeros[fault.spare*mux+column] = fault.value ? '0 : mask;
+          end
+        end
+        FAULT_SPARE_COL_DEAD:
+        for (int unsigned index = 0; index < span + SPARE_ROWS * mux; index++)
+          col_spare_stuck[fault.spare*(span+SPARE_ROWS*mux)+index] = fault.value;
+        FAULT_RETENTION: retentions.push_back(fault);
         default: if (!decoders.exists(fault.address)) decoders[fault.address] = fault;
       endcase
       restore_static();
@@ -130,6 +146,8 @@ package nmb_ref_pkg;
       row_spare_ones.delete();
       row_spare_zeros.delete();
       col_spare_stuck.delete();
+      retentions.delete();
+      written_at.delete();
       fault_total = 0;
     endfunction
 
@@ -144,6 +162,7 @@ package nmb_ref_pkg;
       int           spare;
       at    = split_address(geom, address);
       spare = row_spare_of(at);
+      decay(address);
       if (spare >= 0) word = row_spare_data[spare*mux+at.col];
       else word = main_read(address);
 
@@ -152,7 +171,7 @@ package nmb_ref_pkg;
       for (int s = 0; s < SPARE_COLS; s++) begin
         int unsigned position;
         if (!column_spare_on(s, position) || taken[position]) continue;
-        word[position]  = col_spare_data[s*span+address];
+        word[position]  = col_spare_data[column_cell(s, address, spare)];
         taken[position] = 1'b1;
       end
       return word & mask;
@@ -164,20 +183,22 @@ package nmb_ref_pkg;
       int           spare;
       value  = value & mask;
       enable = mask;
+      at     = split_address(geom, address);
+      spare  = row_spare_of(at);
 
       // Spare columns take their bit
       for (int s = 0; s < SPARE_COLS; s++) begin
         int unsigned position;
+        int unsigned spare_cell;
         if (!column_spare_on(s, position)) continue;
-        col_spare_data[s*span+address] = value[position];
-        if (col_spare_stuck.exists(s * span + address))
-          col_spare_data[s*span+address] = col_spare_stuck[s*span+address];
+        spare_cell = column_cell(s, address, spare);
+        col_spare_data[spare_cell] = value[position];
+        if (col_spare_stuck.exists(spare_cell))
+          col_spare_data[spare_cell] = col_spare_stuck[spare_cell];
         enable[position] = 1'b0;
       end
 
       // Spare row or main array
-      at    = split_address(geom, address);
-      spare = row_spare_of(at);
       if (spare >= 0) begin
         int unsigned index;
         index = spare * mux + at.col;
@@ -209,6 +230,14 @@ package nmb_ref_pkg;
       return -1;
     endfunction
 
+    // Cells of a spare column on the spare rows follow its main cells
+    protected function int unsigned column_cell(int unsigned s, int unsigned address, int spare);
+      int unsigned base;
+      base = s * (span + SPARE_ROWS * mux);
+      if (spare < 0) return base + address;
+      return base + span + spare * mux + (address % mux);
+    endfunction
+
     protected function bit column_spare_on(int s, output int unsigned position);
       position = int'(repair.col_bit[s]);
       return repair.col_en[s] === 1'b1 && position < geom.width;
@@ -223,6 +252,17 @@ package nmb_ref_pkg;
       endcase
     endfunction
 
+    // Cells held past their retention time take their decayed value
+    protected function void decay(int unsigned address);
+      foreach (retentions[i]) begin
+        longint unsigned written;
+        if (retentions[i].address != address) continue;
+        written = written_at.exists(address) ? written_at[address] : 0;
+        if (now - written >= longint'(retentions[i].hold))
+          data[address][retentions[i].bit_index] = retentions[i].value;
+      end
+    endfunction
+
     protected function word_t with_stuck(int unsigned address, word_t word);
       if (!stuck_ones.exists(address)) return word;
       return (word | stuck_ones[address]) & ~stuck_zeros[address];
@@ -233,6 +273,7 @@ package nmb_ref_pkg;
       word_t previous;
       word_t next;
       word_t changed;
+      if (retentions.size() > 0) written_at[address] = now;
       previous = data[address];
       next = (previous & ~enable) | (value & enable);
       if (no_rise.exists(address))
@@ -1179,6 +1220,666 @@ package nmb_ref_pkg;
       logic [31:0] value;
       for (int j = 0; j < 8; j++) value[4*j+:4] = 4'(weights[8*word+j]);
       return value;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Redundancy analysis, repair image and fuses
+  // ---------------------------------------------------------------------------
+
+  // Spare s is spare row s below SPARE_ROWS, else spare column s - SPARE_ROWS
+  localparam int unsigned NUM_SPARES = SPARE_ROWS + SPARE_COLS;
+  localparam int unsigned LINE_W = 14;
+
+  // An allocation, or the contents of a collar's repair register
+  typedef struct packed {
+    logic [NUM_SPARES-1:0]             used;
+    logic [NUM_SPARES-1:0]             defective;
+    logic [NUM_SPARES-1:0][LINE_W-1:0] line;
+  } alloc_t;
+
+  // One fail point: a row line {bank, row} and a data bit
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [7:0]        bit_index;
+  } point_t;
+
+  typedef struct {
+    alloc_t      alloc;
+    logic [NUM_SPARES-1:0] chain_used;
+    logic [NUM_SPARES-1:0] chain_defective;
+    logic [NUM_SPARES-1:0] repair_burned;
+    logic [NUM_SPARES-1:0] retire_burned;
+    verdict_e    verdict;
+    bit          tested;
+    bit          analysed;
+    logic [3:0]  algs;
+    int unsigned bg_mask;
+    int unsigned start;
+    int unsigned pause;
+  } ref_image_t;
+
+  function automatic bit is_column(int unsigned spare);
+    return spare >= SPARE_ROWS;
+  endfunction
+
+  function automatic int unsigned spare_index(int unsigned spare);
+    return is_column(spare) ? spare - SPARE_ROWS : spare;
+  endfunction
+
+  function automatic verdict_e worse(verdict_e a, verdict_e b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic string alloc_text(alloc_t alloc);
+    string text;
+    text = "";
+    for (int s = 0; s < NUM_SPARES; s++) begin
+      if (!alloc.used[s] && !alloc.defective[s]) continue;
+      text = {text, $sformatf(" %s%0d:%s%0d%s", is_column(s) ? "col" : "row", spare_index(s),
+                              is_column(s) ? "bit " : "line ", alloc.line[s],
+                              alloc.defective[s] ? "(defective)" : "")};
+    end
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Repair port that a collar register drives
+  function automatic repair_port_t port_of(alloc_t alloc);
+    repair_port_t port;
+    port = '0;
+    for (int s = 0; s < SPARE_ROWS; s++) begin
+      port.row_en[s]   = alloc.used[s] & ~alloc.defective[s];
+      port.row_addr[s] = RADDR_W'(alloc.line[s]);
+    end
+    for (int s = 0; s < SPARE_COLS; s++) begin
+      port.col_en[s]  = alloc.used[SPARE_ROWS+s] & ~alloc.defective[SPARE_ROWS+s];
+      port.col_bit[s] = BIT_W'(alloc.line[SPARE_ROWS+s]);
+    end
+    return port;
+  endfunction
+
+  // Compare enables, and lines where enabled
+  function automatic bit port_matches(repair_port_t seen, repair_port_t expected);
+    if (seen.row_en !== expected.row_en || seen.col_en !== expected.col_en) return 1'b0;
+    for (int s = 0; s < SPARE_ROWS; s++)
+      if (expected.row_en[s] && seen.row_addr[s] !== expected.row_addr[s]) return 1'b0;
+    for (int s = 0; s < SPARE_COLS; s++)
+      if (expected.col_en[s] && seen.col_bit[s] !== expected.col_bit[s]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string port_text(repair_port_t port);
+    string text;
+    text = "";
+    for (int s = 0; s < SPARE_ROWS; s++)
+      if (port.row_en[s]) text = {text, $sformatf(" row%0d:line %0d", s, port.row_addr[s])};
+    for (int s = 0; s < SPARE_COLS; s++)
+      if (port.col_en[s]) text = {text, $sformatf(" col%0d:bit %0d", s, port.col_bit[s])};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Row line of a word address, as the repair port gives it
+  function automatic int unsigned row_line(mem_geom_t geom, int unsigned address);
+    addr_fields_t fields;
+    fields = split_address(geom, address);
+    return int'(spare_row_address(fields.bank, fields.row));
+  endfunction
+
+  // A cover: row lines and data bits
+  typedef struct {
+    int unsigned rows[$];
+    int unsigned cols[$];
+  } cover_t;
+
+  function automatic bit covered(point_t point, int unsigned rows[$], int unsigned cols[$]);
+    foreach (rows[i]) if (point.line == LINE_W'(rows[i])) return 1'b1;
+    foreach (cols[i]) if (point.bit_index == 8'(cols[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit covers_all(point_t points[$], int unsigned rows[$], int unsigned cols[$]);
+    foreach (points[i]) if (!covered(points[i], rows, cols)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Every cover with at most the given spares, found by branching on the
+  // first uncovered point, which a row or a column must take
+  function automatic void search_covers(point_t points[$], int unsigned rows_left,
+                                        int unsigned cols_left, int unsigned rows[$],
+                                        int unsigned cols[$], ref cover_t found[$]);
+    int first;
+    first = -1;
+    foreach (points[i]) begin
+      if (!covered(points[i], rows, cols)) begin
+        first = i;
+        break;
+      end
+    end
+    if (first < 0) begin
+      cover_t choice;
+      choice.rows = rows;
+      choice.cols = cols;
+      found.push_back(choice);
+      return;
+    end
+    if (rows_left > 0) begin
+      int unsigned more[$];
+      more = rows;
+      more.push_back(int'(points[first].line));
+      search_covers(points, rows_left - 1, cols_left, more, cols, found);
+    end
+    if (cols_left > 0) begin
+      int unsigned more[$];
+      more = cols;
+      more.push_back(int'(points[first].bit_index));
+      search_covers(points, rows_left, cols_left - 1, rows, more, found);
+    end
+  endfunction
+
+  // Keep the covers from which no line can be dropped
+  function automatic bit irredundant(point_t points[$], cover_t choice);
+    foreach (choice.rows[i]) begin
+      int unsigned rows[$];
+      rows = choice.rows;
+      rows.delete(i);
+      if (covers_all(points, rows, choice.cols)) return 1'b0;
+    end
+    foreach (choice.cols[i]) begin
+      int unsigned cols[$];
+      cols = choice.cols;
+      cols.delete(i);
+      if (covers_all(points, choice.rows, cols)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // All ways to place the chosen lines on the free spares of one kind
+  function automatic void place_lines(alloc_t base, int unsigned lines[$], int unsigned free[$],
+                                      ref alloc_t found[$]);
+    if (lines.size() == 0) begin
+      found.push_back(base);
+      return;
+    end
+    foreach (free[i]) begin
+      alloc_t      next;
+      int unsigned rest_lines[$];
+      int unsigned rest_free[$];
+      next = base;
+      next.used[free[i]] = 1'b1;
+      next.line[free[i]] = LINE_W'(lines[0]);
+      rest_lines = lines;
+      rest_lines.delete(0);
+      rest_free = free;
+      rest_free.delete(i);
+      place_lines(next, rest_lines, rest_free, found);
+    end
+  endfunction
+
+  class job_analysis;
+    verdict_e verdict;
+    alloc_t   choices[$];
+  endclass
+
+  // Analyse the fail points of one job from the collar's register and the
+  // image's allocation at job start. The first choice is the one the model
+  // takes when the design's own choice is not yet known.
+  function automatic job_analysis analyse_job(point_t points[$], alloc_t collar, alloc_t image);
+    job_analysis result;
+    bit          defective [NUM_SPARES];
+    bit          loaded    [NUM_SPARES];
+    bit          kept      [NUM_SPARES];
+    int unsigned free_rows [$];
+    int unsigned free_cols [$];
+    int unsigned kept_rows [$];
+    int unsigned kept_cols [$];
+    point_t      open      [$];
+    cover_t      covers    [$];
+    int          fewest_marked;
+    result = new();
+
+    // Spare states at job start
+    for (int s = 0; s < NUM_SPARES; s++) begin
+      defective[s] = collar.defective[s] | image.defective[s];
+      loaded[s]    = !defective[s] && collar.used[s];
+      kept[s]      = !defective[s] && !loaded[s] && image.used[s];
+      if (kept[s]) begin
+        if (is_column(s)) kept_cols.push_back(int'(image.line[s]));
+        else kept_rows.push_back(int'(image.line[s]));
+      end
+      if (!defective[s] && !loaded[s] && !kept[s]) begin
+        if (is_column(s)) free_cols.push_back(s);
+        else free_rows.push_back(s);
+      end
+    end
+    if (points.size() == 0) begin
+      result.verdict = VD_CLEAN;
+      result.choices.push_back(image);
+      return result;
+    end
+
+    // Points that kept spares cover take no further part
+    foreach (points[i]) if (!covered(points[i], kept_rows, kept_cols)) open.push_back(points[i]);
+
+    // Solve over the free spares
+    begin
+      int unsigned none[$];
+      search_covers(open, free_rows.size(), free_cols.size(), none, none, covers);
+    end
+    fewest_marked = NUM_SPARES + 1;
+    foreach (covers[i]) begin
+      alloc_t base;
+      alloc_t placed_rows[$];
+      int     marked;
+      if (!irredundant(open, covers[i])) continue;
+
+      // A loaded spare whose line takes a new spare of its kind is defective
+      base   = image;
+      marked = 0;
+      for (int s = 0; s < NUM_SPARES; s++) begin
+        if (!loaded[s]) continue;
+        base.used[s] = 1'b1;
+        base.line[s] = collar.line[s];
+        if (is_column(s)) begin
+          foreach (covers[i].cols[j]) if (covers[i].cols[j] == int'(collar.line[s])) begin
+            base.defective[s] = 1'b1;
+            marked++;
+          end
+        end else begin
+          foreach (covers[i].rows[j]) if (covers[i].rows[j] == int'(collar.line[s])) begin
+            base.defective[s] = 1'b1;
+            marked++;
+          end
+        end
+      end
+      if (marked > fewest_marked) continue;
+      if (marked < fewest_marked) begin
+        fewest_marked = marked;
+        result.choices.delete();
+      end
+      place_lines(base, covers[i].rows, free_rows, placed_rows);
+      foreach (placed_rows[k]) begin
+        alloc_t placed[$];
+        place_lines(placed_rows[k], covers[i].cols, free_cols, placed);
+        foreach (placed[n]) result.choices.push_back(placed[n]);
+      end
+    end
+    if (result.choices.size() > 0) begin
+      result.verdict = VD_REPAIRABLE;
+      return result;
+    end
+
+    // The whole spare set, every spare free
+    covers.delete();
+    begin
+      int unsigned none[$];
+      search_covers(open, SPARE_ROWS, SPARE_COLS, none, none, covers);
+    end
+    result.verdict = (covers.size() > 0) ? VD_EXHAUSTED : VD_UNREPAIRABLE;
+    result.choices.push_back(image);
+    return result;
+  endfunction
+
+  // CRC-16, polynomial 0x1021, initial value 0xFFFF, most significant bit first
+  function automatic logic [15:0] fuse_crc(logic [15:0] words[$]);
+    logic [15:0] crc;
+    crc = FUSE_CRC_INIT;
+    foreach (words[i]) begin
+      for (int b = 15; b >= 0; b--) begin
+        bit feedback;
+        feedback = crc[15] ^ words[i][b];
+        crc = {crc[14:0], 1'b0};
+        if (feedback) crc = crc ^ FUSE_CRC_POLY;
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [31:0] fuse_record(fuse_rec_e kind, int unsigned spare,
+                                              int unsigned mem, int unsigned line);
+    fuse_record_t record;
+    record          = '0;
+    record.kind     = kind;
+    record.column   = is_column(spare);
+    record.spare    = 1'(spare_index(spare));
+    record.mem      = 7'(mem);
+    record.line     = 14'(line);
+    return record;
+  endfunction
+
+  // Outcome of a walk over the segment list
+  class fuse_walk;
+    bit          crc_ok;
+    int unsigned applied;
+    int unsigned skipped;
+    int unsigned first_free;
+    logic [31:0] records[$];
+  endclass
+
+  function automatic fuse_walk walk_segments(logic [15:0] words[FUSE_WORDS]);
+    fuse_walk    walk;
+    int unsigned address;
+    walk = new();
+    walk.crc_ok  = 1'b1;
+    walk.applied = 0;
+    walk.skipped = 0;
+    address = 0;
+    while (address < FUSE_WORDS) begin
+      int unsigned count;
+      int unsigned length;
+      logic [15:0] body[$];
+      if (words[address] == 16'h0) break;
+      if (!words[address][15]) begin
+        address++;
+        continue;
+      end
+      count  = int'(words[address][FUSE_RECORDS_W-1:0]);
+      length = 2 * count + 3;
+      if (address + length > FUSE_WORDS) begin
+        walk.crc_ok = 1'b0;
+        break;
+      end
+      if (words[address+length-1][2:0] == 3'b000) begin
+        walk.skipped++;
+        address += length;
+        continue;
+      end
+      for (int i = 0; i < 2 * count + 1; i++) body.push_back(words[address+i]);
+      if (fuse_crc(body) != words[address+2*count+1]) begin
+        walk.crc_ok = 1'b0;
+        break;
+      end
+      for (int r = 0; r < count; r++)
+        walk.records.push_back({words[address+1+2*r], words[address+2+2*r]});
+      walk.applied++;
+      address += length;
+    end
+    walk.first_free = address;
+    if (!walk.crc_ok) begin
+      walk.records.delete();
+      walk.applied = 0;
+    end
+    return walk;
+  endfunction
+
+  // First word after the last segment, committed or not
+  function automatic int unsigned list_end(logic [15:0] words[FUSE_WORDS]);
+    int unsigned address;
+    address = 0;
+    while (address < FUSE_WORDS && words[address] != 16'h0) begin
+      if (!words[address][15]) address++;
+      else address += 2 * int'(words[address][FUSE_RECORDS_W-1:0]) + 3;
+    end
+    return (address > FUSE_WORDS) ? FUSE_WORDS : address;
+  endfunction
+
+  // Repair state of the whole block: the image, the collars' registers and
+  // the expected fuse contents
+  class repair_model;
+    ref_image_t  image     [NUM_MEMS];
+    alloc_t      collar    [NUM_MEMS];
+    alloc_t      choices   [NUM_MEMS][$];
+    bit          load_failed;
+    int unsigned loads_made;
+    int unsigned applied;
+    int unsigned skipped;
+    int unsigned first_free;
+    bit          program_failed;
+
+    // REPAIR SOFT in progress
+    int unsigned soft_members[$];
+    bit          soft_retest  [NUM_MEMS];
+    bit          soft_failed  [NUM_MEMS];
+    bit          soft_repaired[NUM_MEMS];
+    int unsigned soft_round;
+
+    function new();
+      foreach (image[m]) clear_entry(m, 1'b1);
+      foreach (collar[m]) collar[m] = '0;
+      load_failed    = 1'b0;
+      loads_made     = 0;
+      applied        = 0;
+      skipped        = 0;
+      first_free     = 0;
+      program_failed = 1'b0;
+      soft_round     = 0;
+    endfunction
+
+    function void clear_entry(int unsigned mem, bit with_allocation);
+      if (with_allocation) begin
+        image[mem].alloc           = '0;
+        image[mem].chain_used      = '0;
+        image[mem].chain_defective = '0;
+        image[mem].repair_burned   = '0;
+        image[mem].retire_burned   = '0;
+      end
+      image[mem].verdict  = VD_CLEAN;
+      image[mem].tested   = 1'b0;
+      image[mem].analysed = 1'b0;
+      clear_settings(mem);
+      choices[mem].delete();
+    endfunction
+
+    function void clear_settings(int unsigned mem);
+      image[mem].algs    = '0;
+      image[mem].bg_mask = 0;
+      image[mem].start   = 0;
+      image[mem].pause   = 0;
+    endfunction
+
+    // Shift one memory's allocation into its collar
+    function bit shift_in(int unsigned mem);
+      alloc_t previous;
+      previous = collar[mem];
+      collar[mem] = image[mem].alloc;
+      for (int s = 0; s < NUM_SPARES; s++) if (!collar[mem].used[s]) collar[mem].line[s] = '0;
+      image[mem].chain_used      = collar[mem].used;
+      image[mem].chain_defective = collar[mem].defective;
+      return collar[mem] != previous;
+    endfunction
+
+    // A RUN's job that passed or failed, with its distinct fail points
+    function void run_job_done(int unsigned mem, point_t points[$], int unsigned alg,
+                               int unsigned bg_mask, int unsigned start, int unsigned pause);
+      job_analysis result;
+      result = analyse_job(points, collar[mem], image[mem].alloc);
+      image[mem].tested = 1'b1;
+      if (result.verdict == VD_REPAIRABLE) begin
+        image[mem].alloc = result.choices[0];
+        choices[mem] = result.choices;
+      end
+      image[mem].verdict = worse(image[mem].verdict, result.verdict);
+      if (points.size() > 0) begin
+        image[mem].algs[alg] = 1'b1;
+        image[mem].bg_mask |= bg_mask;
+        image[mem].start = start;
+        image[mem].pause = pause;
+      end
+    endfunction
+
+    // Take the design's choice where the analysis allowed several. Returns 0
+    // when the reported allocation is not one of them.
+    function bit adopt(int unsigned mem, alloc_t reported);
+      if (reported == image[mem].alloc) return 1'b1;
+      for (int i = 0; i < choices[mem].size(); i++) begin
+        if (choices[mem][i] == reported) begin
+          image[mem].alloc = reported;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function logic [63:0] verdict_record(int unsigned mem, bit repaired);
+      logic [63:0] record;
+      record        = '0;
+      record[63:60] = REC_VERDICT;
+      record[59:53] = 7'(mem);
+      record[52:51] = image[mem].verdict;
+      record[50]    = image[mem].tested;
+      record[49]    = image[mem].analysed;
+      record[48]    = repaired;
+      record[47:44] = image[mem].algs;
+      record[43:35] = 9'(image[mem].bg_mask);
+      return record;
+    endfunction
+
+    function logic [63:0] spare_record(int unsigned mem, int unsigned spare);
+      logic [63:0] record;
+      record        = '0;
+      record[63:60] = REC_SPARE;
+      record[59:53] = 7'(mem);
+      record[52]    = is_column(spare);
+      record[51]    = 1'(spare_index(spare));
+      record[50]    = image[mem].alloc.used[spare];
+      record[49]    = image[mem].alloc.defective[spare];
+      record[48]    = image[mem].chain_used[spare];
+      record[47]    = image[mem].chain_defective[spare];
+      record[46]    = image[mem].repair_burned[spare];
+      record[45]    = image[mem].retire_burned[spare];
+      record[13:0]  = image[mem].alloc.line[spare];
+      return record;
+    endfunction
+
+    function bit spare_reported(int unsigned mem, int unsigned spare);
+      return image[mem].alloc.used[spare] | image[mem].alloc.defective[spare];
+    endfunction
+
+    // ANALYZE: mark the memories of the selected groups
+    function void analyze(logic [7:0] groups, output int unsigned counts[4]);
+      foreach (counts[v]) counts[v] = 0;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (groups != 8'hFF && !groups[m/COLLARS_PER_GROUP]) continue;
+        image[m].analysed = 1'b1;
+        counts[image[m].verdict]++;
+      end
+    endfunction
+
+    // REPAIR SOFT: the members and the memories re-tested in the first round
+    function void soft_begin();
+      soft_members.delete();
+      soft_round = 1;
+      foreach (soft_retest[m]) begin
+        soft_retest[m]   = 1'b0;
+        soft_failed[m]   = 1'b0;
+        soft_repaired[m] = 1'b0;
+      end
+      for (int m = 0; m < NUM_MEMS; m++)
+        if (image[m].analysed && image[m].verdict == VD_REPAIRABLE) soft_members.push_back(m);
+      foreach (soft_members[i]) soft_retest[soft_members[i]] = shift_in(soft_members[i]);
+    endfunction
+
+    // One re-test job of the current round
+    function void soft_job_done(int unsigned mem, point_t points[$]);
+      job_analysis result;
+      if (points.size() == 0) return;
+      result = analyse_job(points, collar[mem], image[mem].alloc);
+      soft_failed[mem]   = 1'b1;
+      image[mem].verdict = result.verdict;
+      if (result.verdict == VD_REPAIRABLE) begin
+        image[mem].alloc = result.choices[0];
+        choices[mem] = result.choices;
+      end
+    endfunction
+
+    // Close a round. Returns 1 when another round shifts and re-tests.
+    function bit soft_round_done();
+      bit again;
+      again = 1'b0;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (!soft_retest[m]) continue;
+        soft_retest[m] = 1'b0;
+        if (!soft_failed[m]) begin
+          soft_repaired[m]    = 1'b1;
+          image[m].verdict    = VD_CLEAN;
+          image[m].tested     = 1'b0;
+          image[m].analysed   = 1'b0;
+          clear_settings(m);
+        end else if (image[m].verdict == VD_REPAIRABLE && soft_round < REPAIR_ROUNDS) begin
+          soft_failed[m] = 1'b0;
+          soft_retest[m] = shift_in(m);
+          again = again | soft_retest[m];
+        end
+      end
+      if (again) soft_round++;
+      return again;
+    endfunction
+
+    // FUSE PROGRAM: the words of the next segment, empty when nothing is to burn
+    function void segment_words(output logic [15:0] words[$], output int unsigned records);
+      logic [31:0] list[$];
+      words.delete();
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        for (int s = 0; s < NUM_SPARES; s++) begin
+          if (image[m].chain_used[s] && !image[m].repair_burned[s])
+            list.push_back(fuse_record(FR_REPAIR, s, m, int'(image[m].alloc.line[s])));
+          if (image[m].alloc.defective[s] && !image[m].retire_burned[s])
+            list.push_back(fuse_record(FR_RETIRE, s, m, int'(image[m].alloc.line[s])));
+        end
+      end
+      records = list.size();
+      if (records == 0) return;
+      words.push_back(FUSE_HEADER_MARK | 16'(records));
+      foreach (list[i]) begin
+        words.push_back(list[i][31:16]);
+        words.push_back(list[i][15:0]);
+      end
+      words.push_back(fuse_crc(words));
+      words.push_back(16'h0007);
+    endfunction
+
+    function void program_done();
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        for (int s = 0; s < NUM_SPARES; s++) begin
+          if (image[m].chain_used[s]) image[m].repair_burned[s] = 1'b1;
+          if (image[m].alloc.defective[s]) image[m].retire_burned[s] = 1'b1;
+        end
+      end
+    endfunction
+
+    // FUSE LOAD from the words as read, after the given number of loads
+    // that failed their CRC
+    function void load(logic [15:0] words[FUSE_WORDS], int unsigned failed_loads,
+                       int unsigned max_loads);
+      fuse_walk walk;
+      walk = walk_segments(words);
+      for (int m = 0; m < NUM_MEMS; m++) clear_entry(m, 1'b1);
+      loads_made  = failed_loads + 1;
+      load_failed = !walk.crc_ok || failed_loads >= max_loads;
+      if (loads_made > max_loads) loads_made = max_loads;
+      if (!walk.crc_ok) loads_made = max_loads;
+      applied    = load_failed ? 0 : walk.applied;
+      skipped    = load_failed ? 0 : walk.skipped;
+      first_free = walk.first_free;
+      if (!load_failed) begin
+        foreach (walk.records[i]) begin
+          fuse_record_t record;
+          int unsigned  spare;
+          int unsigned  mem;
+          record = walk.records[i];
+          mem    = int'(record.mem);
+          spare  = record.column ? SPARE_ROWS + int'(record.spare) : int'(record.spare);
+          if (mem >= NUM_MEMS || spare >= NUM_SPARES) continue;
+          if (record.kind == FR_REPAIR) begin
+            image[mem].alloc.used[spare] = 1'b1;
+            image[mem].alloc.line[spare] = record.line;
+            image[mem].repair_burned[spare] = 1'b1;
+          end else if (record.kind == FR_RETIRE) begin
+            image[mem].alloc.defective[spare] = 1'b1;
+            image[mem].retire_burned[spare] = 1'b1;
+          end
+        end
+      end
+      for (int m = 0; m < NUM_MEMS; m++) void'(shift_in(m));
+    endfunction
+
+    // rst_n alone: the image is rebuilt from the collars
+    function void rebuild();
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        clear_entry(m, 1'b0);
+        image[m].alloc = collar[m];
+        image[m].chain_used = collar[m].used;
+        image[m].chain_defective = collar[m].defective;
+      end
     endfunction
   endclass
 

@@ -60,6 +60,7 @@ module nmb_sram_model
     result = 'x;
 `endif
     store.repair = {rep_row_en, rep_row_addr, rep_col_en, rep_col_bit};
+    store.now++;
 
     // Access the array
     if (mem_ce === 1'b1) begin
