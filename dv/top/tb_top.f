@@ -11,6 +11,7 @@ dv/sva/nmb_link_chk.sv
 dv/sva/nmb_link_node_chk.sv
 dv/models/nmb_fault_pkg.sv
 dv/models/nmb_sram_model.sv
+dv/models/nmb_efuse_model.sv
 dv/models/nmb_ref_pkg.sv
 dv/top/tb_top_model_pkg.sv
 dv/top/tb_apb_if.sv

@@ -10,6 +10,7 @@ module tb_top;
   import nmb_fault_pkg::*;
   import tb_top_model_pkg::*;
   import tb_top_env_pkg::*;
+  import nmb_ref_pkg::port_of;
 
   localparam realtime ClkHalf = 0.938;
 
@@ -56,8 +57,6 @@ module tb_top;
   logic [NUM_MEMS-1:0][SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr;
   logic [NUM_MEMS-1:0][SPARE_COLS-1:0] rep_col_en;
   logic [NUM_MEMS-1:0][SPARE_COLS-1:0][BIT_W-1:0] rep_col_bit;
-
-  assign fuse_rdata = '0;
 
   nmb_top dut (
       .clk         (clk),
@@ -124,12 +123,28 @@ module tb_top;
     );
   end
 
+  // eFuse array
+  nmb_efuse_model u_efuse (
+      .clk       (clk),
+      .fuse_addr (fuse_addr),
+      .fuse_bit  (fuse_bit),
+      .fuse_prog (fuse_prog),
+      .fuse_sense(fuse_sense),
+      .fuse_rdata(fuse_rdata)
+  );
+
   tb_env env;
 
-  // Monitors and functional masters, sampled just before each edge
+  // Monitors and functional masters, sampled just before each edge. The
+  // repair ports go first, so that every memory access of this edge sees
+  // them in the reference memories too.
   always @(posedge clk) begin
+    repair_port_t ports[NUM_MEMS];
     cycle++;
     if (env != null) begin
+      for (int m = 0; m < NUM_MEMS; m++)
+        ports[m] = {rep_row_en[m], rep_row_addr[m], rep_col_en[m], rep_col_bit[m]};
+      env.repair_tick(ports);
       for (int m = 0; m < NUM_MEMS; m++) begin
         env.agents[m].sample(rst_n, func_busy[m], func_req[m], func_we[m], func_addr[m],
                              func_wdata[m], mem_ce[m], mem_we[m], mem_addr[m], mem_wdata[m],
@@ -149,20 +164,40 @@ module tb_top;
       tb_error("pready high while rst_n is low");
   end
 
-  // Outputs that must stay quiet while their units are absent, from the
-  // first cycle after the first edge with rst_n high
+  // SoC outputs from the first cycle after the first edge with rst_n high
   int unsigned rst_high_edges = 0;
+  longint unsigned settle_start = 0;
 
   always @(posedge clk) begin
     rst_high_edges <= (rst_n === 1'b1) ? rst_high_edges + 1 : 0;
     if (env != null && env.armed && rst_high_edges >= 1 && rst_n === 1'b1) begin
       if (fault !== 1'b0) tb_error($sformatf("fault raised with code %0d", fault_code));
-      if (fuse_prog !== 1'b0 || fuse_sense !== 1'b0) tb_error("fuse outputs active");
-      if (repair_ready !== 1'b1 || repair_error !== 1'b0)
-        tb_error("repair_ready low or repair_error high after reset");
       if ($isunknown({irq, fault, repair_ready, repair_error, func_busy}))
         tb_error("unknown bits on irq, fault, repair or func_busy outputs");
-      if (rep_row_en !== '0 || rep_col_en !== '0) tb_error("a spare is enabled with no repair loaded");
+      if (!env.repair_busy && !env.repair_settling &&
+          (repair_ready !== 1'b1 || repair_error !== env.rep.load_failed))
+        tb_error($sformatf("repair_ready %b repair_error %b, expected 1 and %0d", repair_ready,
+                           repair_error, env.rep.load_failed));
+    end
+  end
+
+  // rst_n alone keeps every repair: the image is rebuilt from the chain, with
+  // no fuse access and no change at the repair ports
+  always @(posedge clk) begin
+    if (env != null && env.armed) begin
+      if (rst_n === 1'b0 && por_n === 1'b1 && !env.repair_settling) begin
+        env.repair_settling = 1;
+        env.rep.rebuild();
+        settle_start = cycle;
+      end else if (env.repair_settling && rst_n === 1'b1 && rst_high_edges >= 2) begin
+        if (repair_ready === 1'b1) begin
+          env.repair_settling = 0;
+          env.check_all_ports("after rst_n");
+        end else if (cycle - settle_start > 200_000) begin
+          tb_error("repair_ready still low 200000 cycles after rst_n");
+          env.repair_settling = 0;
+        end
+      end
     end
   end
 
@@ -176,7 +211,12 @@ module tb_top;
 
   // Power-on reset of the whole subsystem
   task automatic power_on();
+    longint unsigned start;
     foreach (sram_registry[m]) sram_registry[m].quiet = 1;
+    env.armed = 0;
+    env.repair_busy = 1;
+    efuse_registry.allowed = 1;
+    efuse_registry.armed = 0;
     rst_n = 1'b0;
     por_n = 1'b0;
     jtag.trst_n = 1'b0;
@@ -191,9 +231,23 @@ module tb_top;
     @(posedge clk);
     rst_n <= 1'b1;
     por_n <= 1'b1;
+    env.reset_shadows();
 
-    // Outputs are checked from the first cycle after the first edge with rst_n high
+    // The repair unit loads the fuses before any command runs
     repeat (2) @(posedge clk);
+    efuse_registry.armed = 1;
+    start = cycle;
+    while (repair_ready !== 1'b1 && cycle - start < 500_000) @(posedge clk);
+    if (repair_ready !== 1'b1) tb_error("repair_ready still low 500000 cycles after por_n");
+    env.power_up_load();
+    @(posedge clk);
+    env.check_all_ports("after por_n");
+    if (repair_error !== env.rep.load_failed)
+      tb_error($sformatf("repair_error %b after por_n, expected %0d", repair_error,
+                         env.rep.load_failed));
+    efuse_registry.allowed = 0;
+    env.repair_busy = 0;
+    env.repair_settling = 0;
     foreach (sram_registry[m]) begin
       sram_registry[m].quiet  = 0;
       sram_registry[m].errors = 0;
@@ -218,6 +272,7 @@ module tb_top;
   task automatic finish(string name);
     int unsigned model_errors = 0;
     foreach (sram_registry[m]) model_errors += sram_registry[m].errors;
+    model_errors += efuse_registry.errors;
     if (model_errors != 0) tb_error($sformatf("memory models flagged %0d errors", model_errors));
     if (env.cmd_q.size() != 0 || env.status_pending != 0)
       tb_error($sformatf("%0d commands still outstanding at the end", env.cmd_q.size()));

@@ -9,6 +9,18 @@ package tb_top_env_pkg;
   import nmb_pkg::*;
   import nmb_fault_pkg::*;
   import nmb_ref_pkg::ref_memory;
+  import nmb_ref_pkg::repair_model;
+  import nmb_ref_pkg::job_analysis;
+  import nmb_ref_pkg::alloc_t;
+  import nmb_ref_pkg::point_t;
+  import nmb_ref_pkg::port_of;
+  import nmb_ref_pkg::port_matches;
+  import nmb_ref_pkg::port_text;
+  import nmb_ref_pkg::alloc_text;
+  import nmb_ref_pkg::row_line;
+  import nmb_ref_pkg::fuse_walk;
+  import nmb_ref_pkg::walk_segments;
+  import nmb_ref_pkg::NUM_SPARES;
   import tb_top_model_pkg::*;
 
   typedef class tb_env;
@@ -352,8 +364,12 @@ package tb_top_env_pkg;
     longint unsigned push_cycle;
     longint unsigned done_cycle;
 
+    // Re-test of REPAIR SOFT, with no command of its own
+    bit              retest;
+
     function new(int id);
       this.id = id;
+      retest  = 0;
       foreach (selected[m]) begin
         selected[m]       = 0;
         over[m]           = 0;
@@ -387,6 +403,16 @@ package tb_top_env_pkg;
     bit          seen;
     longint unsigned push_cycle;
 
+    // Analysis, repair and fuse commands
+    bit          repair_op;
+    word64_t     repair_records[$];
+    word64_t     repair_expected;
+    logic [51:0] payload_mask;
+    int unsigned fuse_first;
+    logic [15:0] fuse_words[$];
+    bit          fuse_fail_expected;
+    int unsigned fuse_pulse_mark;
+
     function new(word64_t word);
       this.word    = word;
       opcode       = int'(word[63:60]);
@@ -399,6 +425,9 @@ package tb_top_env_pkg;
       diag_entries = 0;
       config_apply = 0;
       seen         = 0;
+      repair_op    = 0;
+      payload_mask = '1;
+      fuse_fail_expected = 0;
     endfunction
   endclass
 
@@ -422,6 +451,7 @@ package tb_top_env_pkg;
     bit              check_model;
     word_t           shadow;
     bit              shadow_known;
+    bit              fault_free;
     int unsigned     element;
     int unsigned     bg;
   } pending_read_t;
@@ -471,6 +501,11 @@ package tb_top_env_pkg;
     bit              ended_on_read;
     int unsigned     jobs_done;
     longint unsigned test_ops;
+
+    // Distinct fail points of the job, analysed once its last read is checked
+    point_t          job_points[$];
+    bit              point_seen[point_t];
+    bit              analysis_due;
 
     // Element cost
     bit              have_element;
@@ -568,6 +603,7 @@ package tb_top_env_pkg;
                          word_t fwdata, logic ce, logic mem_we, logic [ADDR_W-1:0] maddr,
                          word_t mwdata, word_t rdata, word_t func_rdata);
       bit served;
+      refmem.now = cycle;
 
       // Read data due at this edge
       while (pending.size() > 0 && pending[0].due <= cycle) begin
@@ -634,6 +670,7 @@ package tb_top_env_pkg;
           read.check_model = 1;
           read.shadow_known = shadow.exists(int'(faddr));
           read.shadow      = read.expected;
+          read.fault_free  = fault_free();
           read.element     = 0;
           read.bg          = 0;
           pending.push_back(read);
@@ -706,6 +743,7 @@ package tb_top_env_pkg;
         read.check_model = 1;
         read.shadow_known = shadow.exists(op.addr);
         read.shadow      = read.shadow_known ? shadow[op.addr] : '0;
+        read.fault_free  = fault_free();
         read.element     = op.element;
         read.bg          = op.bg;
         pending.push_back(read);
@@ -742,16 +780,17 @@ package tb_top_env_pkg;
         return;
       end
       if (!read.test) begin
-        if (read.shadow_known && fault_free() && seen !== read.expected)
+        if (read.shadow_known && read.fault_free && seen !== read.expected)
           tb_error($sformatf("mem %0d: functional read of 0x%0h returned 0x%0h, last written 0x%0h",
                              mem, read.addr, seen, read.expected));
         return;
       end
-      if (read.shadow_known && fault_free() && seen !== read.shadow)
+      if (read.shadow_known && read.fault_free && seen !== read.shadow)
         tb_error($sformatf("mem %0d: fault-free memory read 0x%0h at 0x%0h, last written 0x%0h",
                            mem, seen, read.addr, read.shadow));
       map = (read.expected ^ seen) & mask;
       if (map != 0) begin
+        add_points(read.addr, map);
         job_failed = 1;
         job_fails++;
         env.add_fail(this, read.addr, map, read.element, read.bg);
@@ -767,6 +806,26 @@ package tb_top_env_pkg;
       test_ops    = 0;
       weight_held = weight;
       have_element = 0;
+      job_points.delete();
+      point_seen.delete();
+      analysis_due = 0;
+    endfunction
+
+    function void add_points(int unsigned address, word_t map);
+      for (int unsigned b = 0; b < MAX_WIDTH; b++) begin
+        point_t point;
+        if (!map[b]) continue;
+        point.line      = 14'(row_line(cfg_geom(mem), address));
+        point.bit_index = 8'(b);
+        if (point_seen.exists(point)) continue;
+        point_seen[point] = 1;
+        job_points.push_back(point);
+      end
+    endfunction
+
+    function bit reads_pending();
+      foreach (pending[i]) if (pending[i].test) return 1;
+      return 0;
     endfunction
 
     // Forget the contents after a power-up of the memory or a test that did
@@ -835,7 +894,27 @@ package tb_top_env_pkg;
     longint unsigned measure_sum;
     int unsigned     measure_budget;
 
+    // Repair image, analysis and fuses
+    repair_model     rep;
+    bit              repair_built;
+    bit              repair_busy;
+    bit              repair_settling;
+    repair_port_t    port_seen[NUM_MEMS];
+    int unsigned     fuse_prog_reg;
+    int unsigned     fuse_sense_reg;
+    logic [31:0]     fuse_retry_reg;
+    int unsigned     fuse_failed_loads;
+    bit              soft_running;
+    run_rec          soft_runs[$];
+
     function new(virtual tb_apb_if apb_vif, virtual tb_jtag_if jtag_vif);
+      rep  = new();
+      repair_built      = 0;
+      repair_busy       = 0;
+      repair_settling   = 0;
+      fuse_failed_loads = 0;
+      soft_running      = 0;
+      foreach (port_seen[m]) port_seen[m] = '0;
       apb  = new(apb_vif);
       jtag = new(jtag_vif);
       foreach (agents[m]) agents[m] = new(this, m);
@@ -863,6 +942,13 @@ package tb_top_env_pkg;
       foreach (weights[m]) weights[m] = mem_default_weight(m);
       budget_reg = DEFAULT_BUDGET;
       pause_reg  = DEFAULT_PAUSE;
+      fuse_prog_reg  = DEFAULT_FUSE_PROG;
+      fuse_sense_reg = DEFAULT_FUSE_SENSE;
+      fuse_retry_reg = 32'h33;
+      if (efuse_registry != null) begin
+        efuse_registry.prog_cycles  = fuse_prog_reg;
+        efuse_registry.sense_cycles = fuse_sense_reg;
+      end
       foreach (ucode[e]) begin
         ucode[e]         = '0;
         ucode_written[e] = 0;
@@ -923,13 +1009,14 @@ package tb_top_env_pkg;
         end
         OP_ANALYZE: begin
           if (!groups_valid(int'(word[CF_GROUPS_LSB+:8]))) return RC_INVALID;
-          return RC_NOT_AVAILABLE;
+          return repair_built ? RC_OK : RC_NOT_AVAILABLE;
         end
         OP_INFIELD: begin
           if (!algorithm_valid(alg, start)) return RC_INVALID;
           return RC_NOT_AVAILABLE;
         end
-        OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: return RC_NOT_AVAILABLE;
+        OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD:
+        return repair_built ? RC_OK : RC_NOT_AVAILABLE;
         OP_CONFIG: begin
           if (!config_writable(int'(word[CF_REG_LSB+:12]), word[31:0])) return RC_INVALID;
           return RC_OK;
@@ -970,6 +1057,8 @@ package tb_top_env_pkg;
     function void apply_config(int unsigned addr, logic [31:0] data);
       if (addr == REG_BUDGET) budget_reg = data[7:0];
       else if (addr == REG_PAUSE) pause_reg = data[23:0];
+      else if (addr inside {REG_FUSE_PROG, REG_FUSE_SENSE, REG_FUSE_RETRY})
+        fuse_timing(addr, data);
       else if (addr >= REG_WEIGHT_BASE && addr < REG_WEIGHT_BASE + 4 * (NUM_MEMS / 8)) begin
         int unsigned w = (addr - REG_WEIGHT_BASE) / 4;
         for (int j = 0; j < 8; j++) weights[8*w+j] = data[4*j+:4];
@@ -1031,6 +1120,9 @@ package tb_top_env_pkg;
       cmd.code = kind;
       if (kind == RC_OK && cmd.opcode == OP_RUN) cmd.run = new_run(word);
       if (kind == RC_OK && cmd.opcode == OP_DIAG) cmd.diag_mem = int'(word[CF_MEM_LSB+:7]);
+      if (kind == RC_OK && cmd.opcode inside {OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM,
+                                              OP_FUSE_LOAD})
+        repair_issue(cmd);
       if (kind == RC_OK && cmd.opcode == OP_CONFIG) begin
         cmd.config_apply = 1;
         cmd.config_addr  = int'(word[CF_REG_LSB+:12]);
@@ -1175,6 +1267,7 @@ package tb_top_env_pkg;
         logs[g].run_id = run.id;
       end
       agent.start_job(run, weights[m]);
+      if (repair_built) check_port(m, $sformatf("start of a job of mem %0d", m));
     endfunction
 
     function void job_ended(mem_agent agent);
@@ -1187,6 +1280,7 @@ package tb_top_env_pkg;
       agent.ended_ops     = (agent.iter != null) ? agent.iter.issued : 0;
       agent.ended_on_read = (agent.iter != null) && !agent.last_op_write;
       agent.jobs_done++;
+      if (repair_built && !run.aborted && run.complete[m]) agent.analysis_due = 1;
       if (!run.complete[m] && !run.aborted && agent.iter != null && !light)
         tb_error($sformatf("mem %0d left test mode after %0d of %0d operations", m,
                            agent.iter.issued, agent.iter.total_ops()));
@@ -1297,6 +1391,7 @@ package tb_top_env_pkg;
       case (rec_kind(rec))
         REC_COMPLETION: completion_record(rec);
         REC_DIAG_ENTRY, REC_DIAG_MAP: diag_record(rec);
+        REC_VERDICT, REC_SPARE: repair_record(rec);
         default: tb_error($sformatf("unexpected record %s", rec_text(rec)));
       endcase
     endfunction
@@ -1342,7 +1437,9 @@ package tb_top_env_pkg;
         return;
       end
       if (rec_code(rec) == RC_ABORTED && (cmd_has_abort_after(cmd) || cmd.must_abort)) begin
-        if (rec[51:0] != 0 && cmd.opcode != OP_RUN && cmd.opcode != OP_DIAG)
+        if (cmd.repair_op) repair_aborted(cmd);
+        if (rec[51:0] != 0 && cmd.opcode != OP_RUN && cmd.opcode != OP_DIAG &&
+            cmd.opcode != OP_FUSE_PROGRAM)
           tb_error($sformatf("aborted command with a payload: %s", rec_text(rec)));
         if (cmd.run != null) finish_run(cmd.run, 1);
         return;
@@ -1358,6 +1455,10 @@ package tb_top_env_pkg;
       end
       if (cmd.diag_mem >= 0) begin
         check_diag_completion(cmd, rec);
+        return;
+      end
+      if (cmd.repair_op) begin
+        repair_completion(cmd, rec);
         return;
       end
       if (rec != completion(cmd.opcode, cmd.code))
@@ -1542,8 +1643,12 @@ package tb_top_env_pkg;
 
     function void check_status_word(logic [31:0] bits, string where);
       status_word_t status = status_of(bits);
-      if (status.repair_ready !== 1'b1) tb_error($sformatf("%s: repair_ready clear", where));
-      if (status.repair_error !== 1'b0) tb_error($sformatf("%s: repair_error set", where));
+      if (!repair_busy && !repair_settling) begin
+        if (status.repair_ready !== 1'b1) tb_error($sformatf("%s: repair_ready clear", where));
+        if (status.repair_error !== rep.load_failed)
+          tb_error($sformatf("%s: repair_error %0d, expected %0d", where, status.repair_error,
+                             rep.load_failed));
+      end
       if (status.fault !== 1'b0) tb_error($sformatf("%s: fault set", where));
       if (status.res_level > RES_DEPTH) tb_error($sformatf("%s: res_level %0d", where, status.res_level));
       if (status.cmd_level > CMD_DEPTH) tb_error($sformatf("%s: cmd_level %0d", where, status.cmd_level));
@@ -1642,6 +1747,444 @@ package tb_top_env_pkg;
       end
       return worst;
     endfunction
+
+    // -------------------------------------------------------------------------
+    // Repair image, analysis and fuses
+    // -------------------------------------------------------------------------
+
+    function void fuse_timing(int unsigned addr, logic [31:0] data);
+      if (addr == REG_FUSE_PROG) fuse_prog_reg = data[15:0];
+      else if (addr == REG_FUSE_SENSE) fuse_sense_reg = data[15:0];
+      else fuse_retry_reg = data;
+      efuse_registry.prog_cycles  = fuse_prog_reg;
+      efuse_registry.sense_cycles = fuse_sense_reg;
+    endfunction
+
+    // Loads allowed after a CRC failure, at least one
+    function int unsigned fuse_loads();
+      return (fuse_retry_reg[7:4] == 0) ? 1 : int'(fuse_retry_reg[7:4]);
+    endfunction
+
+    // Fuse words as the loader will read them
+    function void fuse_contents(output logic [15:0] words[FUSE_WORDS]);
+      foreach (words[a]) words[a] = efuse_registry.steady(a);
+    endfunction
+
+    function void fuse_cells(output logic [15:0] words[FUSE_WORDS]);
+      foreach (words[a]) words[a] = efuse_registry.cells[a];
+    endfunction
+
+    function void check_port(int unsigned mem, string where);
+      repair_port_t expected;
+      expected = port_of(rep.collar[mem]);
+      if (!port_matches(port_seen[mem], expected))
+        tb_error($sformatf("%s: repair port of mem %0d is%s, expected%s", where, mem,
+                           port_text(port_seen[mem]), port_text(expected)));
+    endfunction
+
+    function void check_all_ports(string where);
+      for (int unsigned m = 0; m < NUM_MEMS; m++) check_port(m, where);
+    endfunction
+
+    // Called at every rising edge with the repair ports just before it
+    function void repair_tick(repair_port_t ports[NUM_MEMS]);
+      foreach (ports[m]) begin
+        if (ports[m] !== port_seen[m]) begin
+          if (armed && !repair_busy)
+            tb_error($sformatf("repair port of mem %0d changed to%s with no repair operation running",
+                               m, port_text(ports[m])));
+          if (armed && agents[m].busy)
+            tb_error($sformatf("repair port of mem %0d changed in test mode", m));
+          port_seen[m] = ports[m];
+          agents[m].refmem.set_repair(ports[m]);
+        end
+        if (agents[m].analysis_due && !agents[m].reads_pending()) begin
+          agents[m].analysis_due = 0;
+          job_analysed(agents[m]);
+        end
+      end
+    endfunction
+
+    // A finished job of a RUN or of a re-test, once its last read is checked
+    function void job_analysed(mem_agent agent);
+      int unsigned m = agent.mem;
+      run_rec run = agent.run;
+      if (run == null) return;
+      if (!run.retest) begin
+        int unsigned bg_mask = 0;
+        foreach (run.bgs[i]) bg_mask |= 1 << run.bgs[i];
+        rep.run_job_done(m, agent.job_points, run.args.alg, bg_mask, run.args.start, run.pause);
+        if (agent.job_points.size() > 0)
+          tb_note($sformatf("mem %0d: %0d fail points, verdict now %s, allocation%s", m,
+                            agent.job_points.size(), rep.image[m].verdict.name(),
+                            alloc_text(rep.image[m].alloc)));
+        return;
+      end
+      rep.soft_job_done(m, agent.job_points);
+      tb_note($sformatf("mem %0d: re-test with alg %0d %s (%0d fail points)", m, run.args.alg,
+                        agent.job_points.size() == 0 ? "passed" : "failed",
+                        agent.job_points.size()));
+      foreach (run.selected[n]) if (run.selected[n] && !run.finished[n]) return;
+      run.done = 1;
+      foreach (runs[i]) if (runs[i] == run) begin
+        runs.delete(i);
+        break;
+      end
+      foreach (soft_runs[i]) if (soft_runs[i] == run) begin
+        soft_runs.delete(i);
+        break;
+      end
+      if (soft_runs.size() == 0) retest_pass();
+    endfunction
+
+    // Start the next re-test pass of REPAIR SOFT: one pass per algorithm in
+    // the order 0, 1, 3, over the memories of the round that have not failed
+    int unsigned soft_next_alg = 0;
+
+    function void retest_pass();
+      while (1) begin
+        while (soft_next_alg < 4) begin
+          run_rec run = null;
+          int unsigned alg = soft_next_alg++;
+          if (alg == ALG_TRANSPARENT) continue;
+          for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+            if (!rep.soft_retest[m] || rep.soft_failed[m] || !rep.image[m].algs[alg]) continue;
+            if (run == null) begin
+              run = new(next_run_id++);
+              run.retest       = 1;
+              run.binds        = 1;
+              run.args         = run_mem(m, alg, 0, rep.image[m].bg_mask, 0, rep.image[m].pause,
+                                         rep.image[m].start);
+              run.push_cycle   = cycle;
+              run.budget       = budget_reg;
+              run.pause        = rep.image[m].pause;
+              run.prog = (alg == ALG_USER) ? user_program(rep.image[m].start) : rom_program(alg);
+              for (int unsigned b = 0; b < NUM_BG; b++)
+                if (rep.image[m].bg_mask[b]) run.bgs.push_back(b);
+            end
+            run.selected[m] = 1;
+            result_known[m] = 0;
+          end
+          if (run != null) begin
+            runs.push_back(run);
+            soft_runs.push_back(run);
+            tb_note($sformatf("REPAIR SOFT round %0d: re-test pass with alg %0d", rep.soft_round, alg));
+            return;
+          end
+        end
+
+        // Round over
+        if (!rep.soft_round_done()) return;
+        soft_next_alg = 0;
+      end
+    endfunction
+
+    // Predict a command of the repair unit when it is pushed
+    function void repair_issue(cmd_rec cmd);
+      logic [15:0] words[FUSE_WORDS];
+      cmd.repair_op = 1;
+      if (cmd_q.size() != 0)
+        tb_error($sformatf("testbench: command 0x%016h pushed behind others, the model needs it alone",
+                           cmd.word));
+      case (cmd.opcode)
+        OP_REPAIR_SOFT: begin
+          repair_busy  = 1;
+          soft_running = 1;
+          rep.soft_begin();
+          soft_next_alg = 0;
+          retest_pass();
+        end
+        OP_FUSE_PROGRAM: begin
+          int unsigned records;
+          fuse_cells(words);
+          efuse_registry.allowed = 1;
+          cmd.fuse_pulse_mark = efuse_registry.pulse_address.size();
+          cmd.fuse_first = nmb_ref_pkg::list_end(words);
+          rep.segment_words(cmd.fuse_words, records);
+          if (cmd.fuse_fail_expected || fuse_fail_next) begin
+            cmd.fuse_fail_expected = 1;
+            fuse_fail_next = 0;
+          end
+        end
+        OP_FUSE_LOAD: begin
+          repair_busy = 1;
+          efuse_registry.allowed = 1;
+          fuse_contents(words);
+          rep.load(words, fuse_failed_loads, fuse_loads());
+          fuse_failed_loads = 0;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // The next FUSE PROGRAM must fail its verify
+    bit fuse_fail_next = 0;
+
+    function void repair_record(word64_t rec);
+      cmd_rec cmd = null;
+      foreach (cmd_q[i]) begin
+        if (!cmd_q[i].is_abort) begin
+          cmd = cmd_q[i];
+          break;
+        end
+      end
+      if (cmd == null || !(cmd.opcode inside {OP_ANALYZE, OP_REPAIR_SOFT})) begin
+        tb_error($sformatf("%s record with no ANALYZE or REPAIR SOFT running: 0x%016h",
+                           rec_kind(rec) == REC_VERDICT ? "VERDICT" : "SPARE", rec));
+        return;
+      end
+      cmd.repair_records.push_back(rec);
+    endfunction
+
+    // Compare received records with expected ones, bits set in the mask
+    function void compare_records(string what, word64_t seen[$], word64_t expected[$],
+                                  word64_t masks[$]);
+      if (seen.size() != expected.size())
+        tb_error($sformatf("%s: %0d records, expected %0d", what, seen.size(), expected.size()));
+      foreach (expected[i]) begin
+        if (i >= seen.size()) break;
+        if ((seen[i] & masks[i]) !== (expected[i] & masks[i]))
+          tb_error($sformatf("%s: record %0d is 0x%016h, expected 0x%016h (mask 0x%016h)", what, i,
+                             seen[i], expected[i], masks[i]));
+      end
+    endfunction
+
+    function void repair_completion(cmd_rec cmd, word64_t rec);
+      case (cmd.opcode)
+        OP_ANALYZE:      analyze_completion(cmd, rec);
+        OP_REPAIR_SOFT:  soft_completion(cmd, rec);
+        OP_FUSE_PROGRAM: program_completion(cmd, rec);
+        default:         load_completion(cmd, rec);
+      endcase
+    endfunction
+
+    // An analysis, repair or fuse command stopped by ABORT
+    function void repair_aborted(cmd_rec cmd);
+      if (cmd.opcode inside {OP_FUSE_LOAD, OP_REPAIR_SOFT}) repair_busy = 0;
+      if (cmd.opcode == OP_REPAIR_SOFT) begin
+        soft_running = 0;
+        foreach (soft_runs[i]) soft_runs[i].done = 1;
+        soft_runs.delete();
+      end
+    endfunction
+
+    function void analyze_completion(cmd_rec cmd, word64_t rec);
+      logic [7:0]  groups = cmd.word[CF_GROUPS_LSB+:8];
+      int unsigned counts[4];
+      alloc_t      reported[NUM_MEMS];
+      word64_t     expected[$];
+      word64_t     masks[$];
+      logic [51:0] payload;
+      rcode_e      code;
+
+      // Adopt the design's choice where the analysis allowed several
+      foreach (reported[m]) reported[m] = '0;
+      foreach (cmd.repair_records[i]) begin
+        word64_t     item = cmd.repair_records[i];
+        int unsigned m = int'(item[59:53]);
+        int unsigned s = item[52] ? SPARE_ROWS + int'(item[51]) : int'(item[51]);
+        if (rec_kind(item) != REC_SPARE || m >= NUM_MEMS || s >= NUM_SPARES) continue;
+        reported[m].used[s]      = item[50];
+        reported[m].defective[s] = item[49];
+        reported[m].line[s]      = item[13:0];
+      end
+      rep.analyze(groups, counts);
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        if (groups != 8'hFF && !groups[group_of(m)]) continue;
+        if (!rep.adopt(m, reported[m]))
+          tb_error($sformatf("ANALYZE: mem %0d reports allocation%s, the analysis allows%s", m,
+                             alloc_text(reported[m]), alloc_text(rep.image[m].alloc)));
+        expected.push_back(rep.verdict_record(m, 0));
+        masks.push_back('1);
+        for (int unsigned s = 0; s < NUM_SPARES; s++) begin
+          if (!rep.spare_reported(m, s)) continue;
+          expected.push_back(rep.spare_record(m, s));
+          masks.push_back('1);
+        end
+      end
+      compare_records("ANALYZE", cmd.repair_records, expected, masks);
+      payload = '0;
+      payload[51:44] = 8'(counts[VD_CLEAN]);
+      payload[43:36] = 8'(counts[VD_REPAIRABLE]);
+      payload[35:28] = 8'(counts[VD_EXHAUSTED]);
+      payload[27:20] = 8'(counts[VD_UNREPAIRABLE]);
+      code = (counts[VD_EXHAUSTED] + counts[VD_UNREPAIRABLE] > 0) ? RC_FAIL : RC_OK;
+      if (rec != completion(OP_ANALYZE, code, payload))
+        tb_error($sformatf("ANALYZE completed as %s, expected %s", rec_text(rec),
+                           rec_text(completion(OP_ANALYZE, code, payload))));
+      else
+        tb_note($sformatf("ANALYZE completed: %0d clean, %0d repairable, %0d exhausted, %0d unrepairable",
+                          counts[0], counts[1], counts[2], counts[3]));
+    endfunction
+
+    function void soft_completion(cmd_rec cmd, word64_t rec);
+      word64_t     expected[$];
+      word64_t     masks[$];
+      int unsigned repaired = 0;
+      int unsigned failed = 0;
+      logic [51:0] payload;
+      rcode_e      code;
+      repair_busy  = 0;
+      soft_running = 0;
+      if (soft_runs.size() != 0) begin
+        tb_error($sformatf("REPAIR SOFT completed with %0d re-test runs not finished", soft_runs.size()));
+        foreach (soft_runs[i]) soft_runs[i].done = 1;
+        soft_runs.delete();
+      end
+
+      // One VERDICT record per member. Only a repaired memory has defined
+      // tested and analysed flags (both clear).
+      foreach (rep.soft_members[i]) begin
+        int unsigned m = rep.soft_members[i];
+        word64_t mask = '1;
+        expected.push_back(rep.verdict_record(m, rep.soft_repaired[m]));
+        if (!rep.soft_repaired[m]) mask[50:49] = 2'b00;
+        else mask[50] = 1'b0;
+        masks.push_back(mask);
+        if (rep.soft_repaired[m]) repaired++;
+        else failed++;
+      end
+      compare_records("REPAIR SOFT", cmd.repair_records, expected, masks);
+      payload = '0;
+      payload[51:44] = 8'(repaired);
+      payload[43:36] = 8'(failed);
+      code = (failed > 0) ? RC_FAIL : RC_OK;
+      if (rec != completion(OP_REPAIR_SOFT, code, payload))
+        tb_error($sformatf("REPAIR SOFT completed as %s, expected %s", rec_text(rec),
+                           rec_text(completion(OP_REPAIR_SOFT, code, payload))));
+      else
+        tb_note($sformatf("REPAIR SOFT completed: %0d repaired, %0d not repaired in %0d rounds",
+                          repaired, failed, rep.soft_round));
+      check_all_ports("after REPAIR SOFT");
+    endfunction
+
+    function void program_completion(cmd_rec cmd, word64_t rec);
+      logic [15:0] words[FUSE_WORDS];
+      int unsigned records = (cmd.fuse_words.size() == 0) ? 0 : (cmd.fuse_words.size() - 3) / 2;
+      int unsigned first = cmd.fuse_first;
+      logic [51:0] payload = '0;
+      efuse_registry.allowed = 0;
+      fuse_cells(words);
+
+      // Nothing to burn, or no room
+      if (records == 0 || first + cmd.fuse_words.size() > FUSE_WORDS) begin
+        rcode_e code = (records == 0) ? RC_OK : RC_FUSE_ERROR;
+        if (efuse_registry.pulse_address.size() != cmd.fuse_pulse_mark)
+          tb_error("FUSE PROGRAM pulsed a fuse with nothing to burn or no room");
+        if (records == 0) payload[43:35] = 9'(first);
+        if (rec_code(rec) != code || (code == RC_OK && rec != completion(OP_FUSE_PROGRAM, code, payload)))
+          tb_error($sformatf("FUSE PROGRAM completed as %s, expected %s", rec_text(rec),
+                             rec_text(completion(OP_FUSE_PROGRAM, code, payload))));
+        if (code == RC_FUSE_ERROR) rep.program_failed = 1;
+        return;
+      end
+
+      // A verify that never passes leaves the segment uncommitted
+      if (cmd.fuse_fail_expected) begin
+        if (rec_code(rec) != RC_FUSE_ERROR)
+          tb_error($sformatf("FUSE PROGRAM completed as %s, expected FUSE_ERROR", rec_text(rec)));
+        check_uncommitted(cmd, "failed FUSE PROGRAM");
+        rep.program_failed = 1;
+        rep.first_free     = first + cmd.fuse_words.size();
+        return;
+      end
+
+      payload[51:44] = 8'(records);
+      payload[43:35] = 9'(first + cmd.fuse_words.size());
+      if (rec != completion(OP_FUSE_PROGRAM, RC_OK, payload))
+        tb_error($sformatf("FUSE PROGRAM completed as %s, expected %s", rec_text(rec),
+                           rec_text(completion(OP_FUSE_PROGRAM, RC_OK, payload))));
+      foreach (cmd.fuse_words[i])
+        if (words[first+i] !== cmd.fuse_words[i])
+          tb_error($sformatf("FUSE PROGRAM: word %0d is 0x%04h, expected 0x%04h", first + i,
+                             words[first+i], cmd.fuse_words[i]));
+      check_program_order(cmd);
+      rep.program_done();
+      rep.program_failed = 0;
+      rep.first_free     = first + cmd.fuse_words.size();
+      tb_note($sformatf("FUSE PROGRAM completed: %0d records at word %0d", records, first));
+    endfunction
+
+    // Header first with bit 15 last, then records and CRC, commit bits last
+    function void check_program_order(cmd_rec cmd);
+      int unsigned first = cmd.fuse_first;
+      int unsigned last = first + cmd.fuse_words.size() - 1;
+      int unsigned previous = first;
+      bit          marked = 0;
+      for (int i = cmd.fuse_pulse_mark; i < efuse_registry.pulse_address.size(); i++) begin
+        int unsigned address = efuse_registry.pulse_address[i];
+        int unsigned bit_index = efuse_registry.pulse_bit[i];
+        if (address < first || address > last) begin
+          tb_error($sformatf("FUSE PROGRAM pulsed word %0d outside its segment", address));
+          continue;
+        end
+        if (!cmd.fuse_words[address-first][bit_index])
+          tb_error($sformatf("FUSE PROGRAM pulsed word %0d bit %0d, which is a zero", address, bit_index));
+        if (address < previous)
+          tb_error($sformatf("FUSE PROGRAM went back from word %0d to word %0d", previous, address));
+        if (address == first && marked && bit_index != 15)
+          tb_error("FUSE PROGRAM pulsed a record count bit after header bit 15");
+        if (address == first && bit_index == 15) marked = 1;
+        previous = address;
+      end
+    endfunction
+
+    function void check_uncommitted(cmd_rec cmd, string where);
+      logic [15:0] words[FUSE_WORDS];
+      int unsigned first = cmd.fuse_first;
+      fuse_cells(words);
+      if (words[first] !== cmd.fuse_words[0])
+        tb_error($sformatf("%s: header 0x%04h, expected 0x%04h", where, words[first],
+                           cmd.fuse_words[0]));
+      if (words[first+cmd.fuse_words.size()-1] !== 16'h0)
+        tb_error($sformatf("%s: commit word 0x%04h, expected uncommitted", where,
+                           words[first+cmd.fuse_words.size()-1]));
+    endfunction
+
+    function logic [51:0] load_payload();
+      logic [51:0] payload = '0;
+      payload[51:44] = 8'(rep.applied);
+      payload[43:36] = 8'(rep.skipped);
+      payload[35:34] = 2'(rep.loads_made);
+      payload[33:25] = 9'(rep.first_free);
+      return payload;
+    endfunction
+
+    function void load_completion(cmd_rec cmd, word64_t rec);
+      word64_t expected;
+      repair_busy = 0;
+      efuse_registry.allowed = 0;
+      expected = completion(OP_FUSE_LOAD, rep.load_failed ? RC_FUSE_ERROR : RC_OK, load_payload());
+      if (rep.load_failed) expected[33:25] = rec[33:25];
+      if (rec != expected)
+        tb_error($sformatf("FUSE LOAD completed as %s, expected %s", rec_text(rec), rec_text(expected)));
+      else
+        tb_note($sformatf("FUSE LOAD completed: %0d applied, %0d skipped, %0d loads%s", rep.applied,
+                          rep.skipped, rep.loads_made, rep.load_failed ? ", failed" : ""));
+      check_all_ports("after FUSE LOAD");
+    endfunction
+
+    // Power-up: the load that follows por_n
+    function void power_up_load();
+      logic [15:0] words[FUSE_WORDS];
+      fuse_contents(words);
+      rep.load(words, fuse_failed_loads, fuse_loads());
+      fuse_failed_loads = 0;
+    endfunction
+
+    // FUSE_STATUS after a load or a program
+    task automatic check_fuse_status(string where);
+      logic [31:0] expected = '0;
+      logic [31:0] mask = 32'h1FFF_FFFF;
+      expected[7:0]   = 8'(rep.applied);
+      expected[15:8]  = 8'(rep.skipped);
+      expected[17:16] = 2'(rep.loads_made);
+      expected[18]    = rep.load_failed;
+      expected[19]    = rep.program_failed;
+      expected[28:20] = 9'(rep.first_free);
+      if (rep.load_failed) mask[28:20] = '0;
+      apb.expect_read(REG_FUSE_STATUS, expected, 0, mask);
+    endtask
   endclass
 
   // Print a target line
