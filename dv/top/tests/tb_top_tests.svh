@@ -9,6 +9,8 @@
 `include "test_resets.svh"
 `include "test_link.svh"
 `include "test_targets.svh"
+`include "test_repair.svh"
+`include "test_fuse.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -35,6 +37,18 @@ task automatic run_test(string name);
     "element_cost":     test_element_cost();
     "campaign":         test_campaign();
     "keyon":            test_keyon();
+    "repair_rows_cols": test_repair();
+    "repair_spare_row": test_repair_spare_row();
+    "repair_verdicts":  test_repair_verdicts();
+    "repair_retention": test_repair_retention();
+    "repair_wordline":  test_repair_wordline();
+    "repair_reset":     test_repair_reset();
+    "fuse_power_up":    test_fuse_power_up();
+    "fuse_crc_retry":   test_fuse_crc_retry();
+    "fuse_commit_weak": test_fuse_commit_weak();
+    "fuse_cut":         test_fuse_cut();
+    "fuse_full":        test_fuse_full();
+    "fuse_retire":      test_fuse_retire();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
