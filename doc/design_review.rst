@@ -33,7 +33,9 @@ already fixed in the specification.
      - Fail words are masked by lines allocated in the job, the row test counts
        distinct uncovered columns, and the CAM holds 2 x rows left x columns
        left points.
-     - Not yet covered (analysis not built)
+     - ``make test-top_repair_rows_cols`` (stuck I/O in every row plus one
+       cell, small build), ``make test-top_fuse_retire`` (stuck I/O in every
+       row, large build)
    * - DR-3
      - A window judged a collar idle from a registered view, so a functional
        request raised a cycle later met the save read.
@@ -60,12 +62,13 @@ already fixed in the specification.
      - A burned spare found defective later could not be retired.
      - Wrong result
      - Fuse records that retire a spare, and loads that never enable it.
-     - Not yet covered (fuse controller not built)
+     - ``make test-top_fuse_retire`` (large build)
    * - DR-7
      - A segment cut off during FUSE PROGRAM made every later load fail.
      - Wrong result
      - Header first, commit mark last, uncommitted segments skipped.
-     - Not yet covered (fuse controller not built)
+     - ``make test-top_fuse_cut`` (verify failure and ABORT in mid-program,
+       FUSE LOAD, FUSE PROGRAM again)
    * - DR-8
      - A group marked unreachable kept testing while its weight was released.
      - Budget exceeded
@@ -101,22 +104,23 @@ already fixed in the specification.
      - Data corruption
      - The repair update registers are reset only by ``por_n``. After
        ``rst_n`` alone the image is rebuilt from the chain without FUSE LOAD.
-     - ``make test-collar`` (``por_n`` behaviour of the repair register).
-       The rebuild from the chain is not yet covered (repair unit not built)
+     - ``make test-collar`` (``por_n`` behaviour of the repair register),
+       ``make test-top_repair_reset`` (``rst_n`` alone in mid-traffic on a
+       soft-repaired row). The in-field window part is not yet covered
    * - R2-2
      - A later RUN without the failing test's settings replaced an earlier
        failing verdict, so a found fault was never repaired.
      - Wrong result
      - Analysis state and failing settings are kept until the memory is
        repaired, and REPAIR SOFT repeats every failing setting.
-     - Not yet covered (analysis and repair not built)
+     - ``make test-top_repair_retention``
    * - R2-3
      - A new wordline fault crossing a column replaced by a loaded spare
        condemned that good spare.
      - Wrong result
      - A fail on a replaced line is an ordinary point, and the spare is marked
        defective only if the solution must replace the line again.
-     - Not yet covered (analysis not built)
+     - ``make test-top_repair_wordline``
    * - R2-4
      - With ``tck`` stopped, the TAP kept random power-up state, and a request
        flop at 1 pushed a random command after ``rst_n``.
@@ -130,7 +134,7 @@ already fixed in the specification.
        was skipped without a CRC check.
      - Wrong result
      - A commit mark of three bits, any value but all clear is checked.
-     - Not yet covered (fuse controller not built)
+     - ``make test-top_fuse_commit_weak``
    * - R2-6
      - In-field fail events had no flow control, so a full result FIFO made a
        healthy group unreachable.

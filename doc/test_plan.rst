@@ -45,8 +45,19 @@ Every completion record matches the command model, Scoreboard
 in queue order, with the ABORT order and the
 STATUS bypass
 No APB transfer completes while rst_n is low       APB monitor
-fault, the fuse outputs and the spare enables stay Output monitor
-inactive, and repair_ready stays high
+fault stays low                                    Output monitor
+Every read of a repaired memory returns what the   Memory agent, with the
+reference memory with the same repair port         repair ports of each edge
+predicts
+A repair port changes only during REPAIR SOFT,     Repair monitor, every cycle
+FUSE LOAD or the power-up load, never in test
+mode, and equals the model at every job start
+repair_ready is high and repair_error equals the   Output monitor
+model's load outcome outside repair commands and
+resets
+Fuse pulses and senses have the register timing,   eFuse model
+stable address and bit, a verify sense after every
+pulse, and happen only during fuse operations
 ================================================== ============================
 
 Commands and registers
@@ -126,6 +137,64 @@ IDCODE scan from the first TCK after it
 TAP reset while a push crosses to clk              top_reset_tap
 ================================================== ============================
 
+Redundancy analysis, repair and fuses
+-------------------------------------
+
+These tests set the fuse timing to 20 and 4 cycles by APB, except where the
+table says otherwise, and expect ANALYZE, REPAIR SOFT and the fuse commands to
+run.
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+A row that needs a spare row, a stuck I/O that     top_repair_rows_cols
+needs a spare column, both in one memory, through
+RUN, ANALYZE of one group and of all, REPAIR SOFT
+and a RUN with every background
+A stuck I/O in every row plus one more cell gives  top_repair_rows_cols
+a column and a row (DR-2)
+REPAIR SOFT with nothing to repair                 top_repair_rows_cols
+A spare row with one bad cell fails its re-test,   top_repair_spare_row
+and a spare column takes the bit in round two
+A dead spare row in the small build leaves the     top_repair_spare_row
+memory with its spares exhausted after the re-test
+Unrepairable (three failing rows with one spare    top_repair_verdicts
+row) and spares exhausted (a second stuck I/O with
+the only spare column loaded)
+A passing RUN keeps the worse verdicts             top_repair_verdicts
+A retention fault found by the 9N March, a March C top_repair_retention
+RUN that passes, and a re-test with the 9N March
+and its pause (R2-2)
+A wordline failing in every bit, the bit of a      top_repair_wordline
+loaded spare column included, takes the spare row
+and leaves the column (R2-3)
+rst_n alone in mid-traffic with a soft repair: the top_repair_reset
+repair port keeps its value, data in the spare row
+survives, and an APB and a functional access come
+in the first cycle after rst_n (R2-1)
+FUSE PROGRAM with the default timing for a short   top_fuse_power_up
+segment, with nothing to burn, and with short
+timing, then power-up from the fuses, a passing
+RUN and FUSE LOAD by command
+A record bit that reads wrong in the first pair of top_fuse_crc_retry
+reads: the CRC fails once and the second load
+passes, by command and at power-up. A bit that is
+always wrong fails every load and raises
+repair_error
+One and two weak commit bits read 0, and the       top_fuse_commit_weak
+segment is still checked and applied (R2-5)
+A record bit that never verifies ends FUSE PROGRAM top_fuse_cut
+after the FUSE_RETRY pulses, ABORT cuts the next
+one, FUSE LOAD skips both, and the next FUSE
+PROGRAM appends after them (DR-7)
+A fuse array too full for the next segment, and    top_fuse_full
+84 committed segments applied at power-up
+Large build: a burned spare row goes dead, is      top_fuse_retire
+retired by REPAIR SOFT and the next FUSE PROGRAM,
+and every collar's repair port is checked after
+the power-up load (DR-6)
+================================================== ============================
+
 Targets
 -------
 
@@ -161,17 +230,15 @@ Design review findings
 Id    Case                                                    Test or status
 ===== ======================================================= ============================
 DR-1  Two fails at one new address in consecutive cycles      top_faults, diag
-DR-2  BIRA counting fails on lines it had just allocated      Not yet testable, BIRA is
-                                                              not built
+DR-2  BIRA counting fails on lines it had just allocated      top_repair_rows_cols,
+                                                              top_fuse_retire
 DR-3  Functional request meeting the start of test mode       top_refusal for RUN,
                                                               in-field windows not yet
                                                               testable
 DR-4  ABORT while an acknowledgement is on the ring, then RUN top_abort_dispatch
 DR-5  Two ABORTs a few cycles apart during dispatch           top_abort_dispatch
-DR-6  Retiring a defective spare burned in fuses              Not yet testable, fuse and
-                                                              repair units are not built
-DR-7  Segment cut off during FUSE PROGRAM                     Not yet testable, fuse unit
-                                                              not built
+DR-6  Retiring a defective spare burned in fuses              top_fuse_retire
+DR-7  Segment cut off during FUSE PROGRAM                     top_fuse_cut
 DR-8  Lost acknowledgements to one group, weight held         top_link_errors, which needs
                                                               the ring hop signals
 DR-9  rst_n during a transparent window                       Not yet testable,
@@ -189,16 +256,16 @@ A second review added six cases.
 == ======================================================= ============================
 #  Case                                                    Test or status
 == ======================================================= ============================
-1  rst_n during an in-field window with a soft repair      Not yet testable, INFIELD
-   keeps every word                                        and repair are not built
-2  A later RUN does not hide an earlier failing verdict    Not yet testable, BIRA is
-                                                           not built
-3  BIRA does not condemn a good spare when a new fault     Not yet testable, BIRA is
-   crosses its line                                        not built
+1  rst_n during an in-field window with a soft repair      top_repair_reset with
+   keeps every word                                        functional traffic, the
+                                                           window part waits for
+                                                           INFIELD
+2  A later RUN does not hide an earlier failing verdict    top_repair_retention
+3  BIRA does not condemn a good spare when a new fault     top_repair_wordline
+   crosses its line
 4  TCK stopped with the TAP in a random state, then rst_n: top_tck_stopped
    no command appears
-5  A misread commit bit does not drop a fuse segment       Not yet testable, fuse unit
-                                                           not built
+5  A misread commit bit does not drop a fuse segment       top_fuse_commit_weak
 6  In-field fail events with the result FIFO full do not   Not yet testable, INFIELD is
    shut down a healthy group                               not built
 == ======================================================= ============================

@@ -39,7 +39,11 @@ cycle fails the compare. Bits at and above the width read as zero.
 
 A spare row replaces every word of its ``{bank, row}`` and has its own cells.
 A spare column replaces its bit in every word, including the words of a row
-that a spare row replaces. The model reports an error for an access to an
+that a spare row replaces. The column has cells of its own on every spare row,
+so in a word that a spare row replaces its bit comes from the column's cell on
+that spare row, not from its cell on the replaced row. A spare is used only
+while its enable is high, and faults on spare cells never touch the main
+array. The model reports an error for an access to an
 unused address (a row at or above the row count), an unknown write enable,
 address or write data bit, two enabled spare rows on the row being accessed,
 two enabled spare columns on one bit, and an enabled spare column outside the
@@ -90,7 +94,14 @@ Function                    Behaviour
 ``decoder_multi``           Address A reaches its own word and B's word. Writes
                             go to both and reads return their AND
 ``spare_row_stuck``         A cell of a spare row is stuck
-``spare_col_stuck``         A cell of a spare column is stuck
+``spare_col_stuck``         A cell of a spare column is stuck (its cell on a
+                            main array address)
+``spare_row_dead``          Every cell of a spare row is stuck at the value
+``spare_col_dead``          Every cell of a spare column is stuck at the value,
+                            its cells on the spare rows included
+``retention``               A read of the cell more than ``hold`` cycles after
+                            the last write of its word returns the decayed
+                            value, and the cell keeps it
 =========================== =================================================
 
 The aggressor and victim of a coupling can be in one word or in two words.
@@ -106,10 +117,54 @@ replaces reaches the spare row. A write is applied in this order:
 #. Every state coupling whose aggressor holds its value sets its victim, in
    the order the faults were injected, and stuck cells are restored after each.
 
-A victim change is not a transition, so faults never cascade. In a word that
+A retention fault counts cycles from the last write of its word, with the
+cycle count that both models keep (``now``). A victim change is not a
+transition, so faults never cascade. In a word that
 is written as a whole, the coupling acts after the write, which is what makes
 couplings within a word visible to the word backgrounds. When two stuck-at
 faults name one cell, the later one applies.
+
+eFuse array model
+~~~~~~~~~~~~~~~~~
+
+``nmb_efuse_model`` stands in for the fuse array at the ``fuse_*`` ports of
+``nmb_top``. It holds 256 words of 16 bits that start unprogrammed and are
+never reset, so their contents survive ``por_n`` within one simulation. Its
+storage registers itself as ``nmb_fault_pkg::efuse_registry``.
+
+A bit is programmed at the end of a pulse of ``fuse_prog`` that lasted at least
+``prog_cycles``. A sense of ``sense_cycles`` cycles drives the word on
+``fuse_rdata`` in its last cycle only, and X (random bits in Verilator) in
+every other cycle. The testbench keeps both counts equal to the ``FUSE_PROG``
+and ``FUSE_SENSE`` registers. The model reports an error for:
+
+- a pulse or a sense that is shorter or longer than its count (a short pulse
+  programs nothing),
+- a change of ``fuse_addr`` or ``fuse_bit`` during a pulse, or of
+  ``fuse_addr`` during a sense,
+- ``fuse_prog`` and ``fuse_sense`` high together, or either of them unknown,
+- a pulse that follows a pulse with no sense of the first one's word between
+  them,
+- any fuse access while ``allowed`` is clear. The testbench sets it during
+  FUSE PROGRAM, FUSE LOAD and the load that follows ``por_n``.
+
+A weak bit (``weak_bit``) reads the wrong value in the states it names
+(programmed, unprogrammed or both). It is wrong on exactly its first
+``wrong_senses`` reads, or on each read with the given percentage. At 100% a
+programmed weak bit never verifies.
+
+============================ ===================================================
+Member                       Use
+============================ ===================================================
+``cells``                    Word contents as programmed
+``add_weak``, ``clear_weak`` Add a weak bit, remove every weak bit
+``steady(a)``                Word as a read returns it when only the weak bits
+                             at 100% act
+``pulse_address``,           Every completed pulse in order, which the
+``pulse_bit``                testbench uses to check the programming order
+``pulses_on(a, b, from)``    Pulses on one bit from an index of the pulse list
+``errors``, ``quiet``        As in the memory model
+============================ ===================================================
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -139,6 +194,13 @@ Cycles of an element and its limit N x k + 8     ``element_cycles``,
 Completion and DIAG records, RESULT and WEIGHT   ``ref_block``
 registers
 Drawn power against the budget, mean use         ``budget_monitor``
+Verdict and the allowed allocations of one job   ``analyse_job``
+Repair image, collar repair registers, ANALYZE   ``repair_model``
+and REPAIR SOFT records, re-test rounds
+Fuse segment words, CRC-16 and records, list     ``repair_model.segment_words``,
+walk, FUSE LOAD and the rebuild after ``rst_n``  ``fuse_crc``, ``walk_segments``,
+                                                 ``repair_model.load``,
+                                                 ``repair_model.rebuild``
 ================================================ ===============================
 
 ``ref_block.execute`` takes a command word and appends the records it expects
@@ -153,8 +215,29 @@ the order in which a group's jobs start. The model assumes size order (the
 largest memory first, the lower collar on a tie) unless you put the observed
 order in ``dispatch_order``. The payload of a STATUS record is not predicted.
 
-Transparent test with the save register, in-field windows, redundancy
-analysis, repair and fuses are not modelled yet.
+``analyse_job`` takes the distinct fail points of a job (row line and data
+bit), the collar's repair register and the image's allocation at job start. It
+sorts the spares into defective, loaded, kept and free as the specification
+does, drops the points that kept spares cover, and searches every cover of
+the rest by branching on the first uncovered point, which a row or a column
+must take. The spare counts are at most two, so the search is exhaustive. It
+keeps the covers from which no line can be dropped, and among them those that
+mark the fewest loaded spares defective, placed on the free spares in every
+order. The verdict is repairable when such a cover exists, spares exhausted
+when the whole spare set covers the same points, and unrepairable otherwise.
+
+``repair_model`` keeps the image and the register of every collar. It takes
+the first allowed allocation of a job and switches to the design's allocation
+when ANALYZE reports another allowed one. A RUN job combines its verdict with
+the old one and adds its failing settings. REPAIR SOFT shifts the allocations
+of the analysed repairable memories, and the testbench reports each re-test
+job to it until the rounds end. FUSE PROGRAM gives the words of the next
+segment, and FUSE LOAD applies the words as they will be read, given the
+number of loads that fail their CRC through weak bits that are wrong only for
+a while.
+
+Transparent test with the save register and in-field windows are not
+modelled yet.
 
 Fault-location campaign
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -280,6 +363,34 @@ The power monitor adds the weight of every memory whose ``func_busy`` is high,
 taken when its job started, and compares the sum with the budget of the running
 RUN in every cycle.
 
+Repair and fuse checks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench samples the repair ports at every rising edge, before the memory
+accesses of that edge, and gives them to the reference memory of each agent,
+so every read of a repaired memory is predicted with its spares. A repair port
+may change only while REPAIR SOFT, FUSE LOAD or the load after ``por_n`` runs,
+and never while its memory is in test mode. It is compared with the model's
+collar register at the start of every job, after every repair command, after
+the power-up load and after ``rst_n``. The agents collect the distinct fail
+points of every job and give them to the model when the job's last read has
+been checked.
+
+``repair_ready`` must be high and ``repair_error`` must equal the model's load
+outcome, except while a repair command runs and until ``repair_ready`` rises
+after a reset. ``rst_n`` alone makes the model rebuild its image from the
+collars, and the repair ports must not change and no fuse may be accessed.
+
+ANALYZE and REPAIR SOFT records are compared with the model when the command
+completes, and so are their completion payloads. After FUSE PROGRAM the
+segment is compared word by word with the model, and the pulse list must show
+the header first with bit 15 after its count bits, the words in address order,
+only bits that are ones, and the commit bits last. After FUSE LOAD the payload
+and ``FUSE_STATUS`` are compared with the model. The model predicts these
+commands from the state in which they are pushed, so a test pushes them with
+no other command outstanding. Set ``env.repair_built`` to expect them to run
+rather than complete with NOT_AVAILABLE.
+
 Running a test
 ~~~~~~~~~~~~~~
 
@@ -320,3 +431,13 @@ The testbench takes these readings, and a test that depends on them says so.
   pushed, because every way out of Shift-DR passes Update-DR.
 - Only one port reads results at a time, because a JTAG capture between the APB
   reads of ``RES_LO`` and ``RES_HI`` would split a record.
+- The whole spare set is tried on the fail points that the kept spares do not
+  cover, to tell spares exhausted from unrepairable.
+- Where several allocations repair a job, the design may pick any of them
+  whose lines are all needed and that marks the fewest loaded spares
+  defective. The repair port lines of disabled spares are not compared.
+- A VERDICT record written by ANALYZE has the analysed flag set. In a VERDICT
+  record of REPAIR SOFT, the tested flag is not compared, and neither is the
+  analysed flag of a memory that was not repaired.
+- The first free word in ``FUSE_STATUS`` is that of the last load or program.
+  After a failed load it is not compared.
