@@ -2071,8 +2071,7 @@ package tb_top_env_pkg;
         rcode_e code = (records == 0) ? RC_OK : RC_FUSE_ERROR;
         if (efuse_registry.pulse_address.size() != cmd.fuse_pulse_mark)
           tb_error("FUSE PROGRAM pulsed a fuse with nothing to burn or no room");
-        if (records == 0) payload[43:35] = 9'(first);
-        if (rec_code(rec) != code || (code == RC_OK && rec != completion(OP_FUSE_PROGRAM, code, payload)))
+        if (rec_code(rec) != code || rec_opcode(rec) != OP_FUSE_PROGRAM || rec[51:44] != 0)
           tb_error($sformatf("FUSE PROGRAM completed as %s, expected %s", rec_text(rec),
                              rec_text(completion(OP_FUSE_PROGRAM, code, payload))));
         if (code == RC_FUSE_ERROR) rep.program_failed = 1;

@@ -42,12 +42,19 @@ endfunction
 
 // Program, then power up from the fuses and test
 task automatic test_fuse_power_up();
+  logic [15:0] words[$];
+  logic [15:0] known[$];
   repair_setup(DEFAULT_FUSE_PROG, DEFAULT_FUSE_SENSE);
   traffic(10);
 
   tb_note("fuse_power_up: repair row 3 of mem 5, burn it with the default timing");
   fail_row(5, 0, 3, 2, 5);
   repair_cycle(run_groups(8'hFF, 0, 0, 'b1));
+
+  // Segment worked out by hand, with the CRC of a separate CRC-CCITT routine
+  known = '{16'h8001, 16'h40A0, 16'h0003, 16'h9302, 16'h0007};
+  if (next_segment(words) != 0 || words != known)
+    tb_error("model segment for mem 5 row 3 differs from the known answer");
   fuse_program(1_000_000);
 
   tb_note("fuse_power_up: nothing left to burn");
