@@ -436,8 +436,7 @@ The testbench takes these readings, and a test that depends on them says so.
 - Where several allocations repair a job, the design may pick any of them
   whose lines are all needed and that marks the fewest loaded spares
   defective. The repair port lines of disabled spares are not compared.
-- A VERDICT record written by ANALYZE has the analysed flag set. In a VERDICT
-  record of REPAIR SOFT, the tested flag is not compared, and neither is the
-  analysed flag of a memory that was not repaired.
+- In a VERDICT record of REPAIR SOFT, the tested flag is not compared, and
+  neither is the analysed flag of a memory that was not repaired.
 - The first free word in ``FUSE_STATUS`` is that of the last load or program.
   After a failed load it is not compared.

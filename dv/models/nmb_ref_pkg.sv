@@ -1277,7 +1277,7 @@ package nmb_ref_pkg;
     for (int s = 0; s < NUM_SPARES; s++) begin
       if (!alloc.used[s] && !alloc.defective[s]) continue;
       text = {text, $sformatf(" %s%0d:%s%0d%s", is_column(s) ? "col" : "row", spare_index(s),
-                              is_column(s) ? "bit " : "line ", alloc.line[s],
+                              is_column(s) ? "bit " : "line ", int'(alloc.line[s]),
                               alloc.defective[s] ? "(defective)" : "")};
     end
     return (text == "") ? " none" : text;
@@ -1630,6 +1630,7 @@ package nmb_ref_pkg;
     bit          soft_retest  [NUM_MEMS];
     bit          soft_failed  [NUM_MEMS];
     bit          soft_repaired[NUM_MEMS];
+    bit          soft_not_run [NUM_MEMS];
     int unsigned soft_round;
 
     function new();
@@ -1762,10 +1763,19 @@ package nmb_ref_pkg;
         soft_retest[m]   = 1'b0;
         soft_failed[m]   = 1'b0;
         soft_repaired[m] = 1'b0;
+        soft_not_run[m]  = 1'b0;
       end
       for (int m = 0; m < NUM_MEMS; m++)
         if (image[m].analysed && image[m].verdict == VD_REPAIRABLE) soft_members.push_back(m);
-      foreach (soft_members[i]) soft_retest[soft_members[i]] = shift_in(soft_members[i]);
+      foreach (soft_members[i]) soft_enter(soft_members[i]);
+    endfunction
+
+    // Every member of a round is shifted and re-tested, unless it has no
+    // algorithm that a re-test can run
+    function void soft_enter(int unsigned mem);
+      void'(shift_in(mem));
+      if ((image[mem].algs & 4'b1011) == 0) soft_not_run[mem] = 1'b1;
+      else soft_retest[mem] = 1'b1;
     endfunction
 
     // One re-test job of the current round
@@ -1796,7 +1806,7 @@ package nmb_ref_pkg;
           clear_settings(m);
         end else if (image[m].verdict == VD_REPAIRABLE && soft_round < REPAIR_ROUNDS) begin
           soft_failed[m] = 1'b0;
-          soft_retest[m] = shift_in(m);
+          soft_enter(m);
           again = again | soft_retest[m];
         end
       end

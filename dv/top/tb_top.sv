@@ -11,6 +11,14 @@ module tb_top;
   import tb_top_model_pkg::*;
   import tb_top_env_pkg::*;
   import nmb_ref_pkg::port_of;
+  import nmb_ref_pkg::point_t;
+  import nmb_ref_pkg::alloc_t;
+  import nmb_ref_pkg::alloc_text;
+  import nmb_ref_pkg::job_analysis;
+  import nmb_ref_pkg::analyse_job;
+  import nmb_ref_pkg::fuse_crc;
+  import nmb_ref_pkg::fuse_walk;
+  import nmb_ref_pkg::walk_segments;
 
   localparam realtime ClkHalf = 0.938;
 
@@ -212,6 +220,7 @@ module tb_top;
   // Power-on reset of the whole subsystem
   task automatic power_on();
     longint unsigned start;
+    wait (efuse_registry != null);
     foreach (sram_registry[m]) sram_registry[m].quiet = 1;
     env.armed = 0;
     env.repair_busy = 1;

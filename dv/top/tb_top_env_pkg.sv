@@ -976,6 +976,10 @@ package tb_top_env_pkg;
       runs.delete();
       status_pending = 0;
       aborts_pending = 0;
+      repair_busy    = 0;
+      soft_running   = 0;
+      soft_runs.delete();
+      if (efuse_registry != null) efuse_registry.allowed = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1438,8 +1442,7 @@ package tb_top_env_pkg;
       end
       if (rec_code(rec) == RC_ABORTED && (cmd_has_abort_after(cmd) || cmd.must_abort)) begin
         if (cmd.repair_op) repair_aborted(cmd);
-        if (rec[51:0] != 0 && cmd.opcode != OP_RUN && cmd.opcode != OP_DIAG &&
-            cmd.opcode != OP_FUSE_PROGRAM)
+        if (rec[51:0] != 0 && !(cmd.opcode inside {OP_RUN, OP_DIAG, OP_FUSE_PROGRAM, OP_FUSE_LOAD}))
           tb_error($sformatf("aborted command with a payload: %s", rec_text(rec)));
         if (cmd.run != null) finish_run(cmd.run, 1);
         return;
@@ -1988,7 +1991,6 @@ package tb_top_env_pkg;
         reported[m].defective[s] = item[49];
         reported[m].line[s]      = item[13:0];
       end
-      rep.analyze(groups, counts);
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         if (groups != 8'hFF && !groups[group_of(m)]) continue;
         if (!rep.adopt(m, reported[m]))
@@ -2002,6 +2004,7 @@ package tb_top_env_pkg;
           masks.push_back('1);
         end
       end
+      rep.analyze(groups, counts);
       compare_records("ANALYZE", cmd.repair_records, expected, masks);
       payload = '0;
       payload[51:44] = 8'(counts[VD_CLEAN]);
@@ -2022,6 +2025,7 @@ package tb_top_env_pkg;
       word64_t     masks[$];
       int unsigned repaired = 0;
       int unsigned failed = 0;
+      int unsigned not_run = 0;
       logic [51:0] payload;
       rcode_e      code;
       repair_busy  = 0;
@@ -2042,13 +2046,17 @@ package tb_top_env_pkg;
         else mask[50] = 1'b0;
         masks.push_back(mask);
         if (rep.soft_repaired[m]) repaired++;
+        else if (rep.soft_not_run[m]) not_run++;
         else failed++;
       end
       compare_records("REPAIR SOFT", cmd.repair_records, expected, masks);
       payload = '0;
       payload[51:44] = 8'(repaired);
       payload[43:36] = 8'(failed);
-      code = (failed > 0) ? RC_FAIL : RC_OK;
+      payload[35:28] = 8'(not_run);
+      if (not_run > 0) code = RC_NOT_TESTED;
+      else if (failed > 0) code = RC_FAIL;
+      else code = RC_OK;
       if (rec != completion(OP_REPAIR_SOFT, code, payload))
         tb_error($sformatf("REPAIR SOFT completed as %s, expected %s", rec_text(rec),
                            rec_text(completion(OP_REPAIR_SOFT, code, payload))));

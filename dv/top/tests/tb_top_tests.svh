@@ -43,6 +43,7 @@ task automatic run_test(string name);
     "repair_retention": test_repair_retention();
     "repair_wordline":  test_repair_wordline();
     "repair_reset":     test_repair_reset();
+    "repair_model":     test_repair_model();
     "fuse_power_up":    test_fuse_power_up();
     "fuse_crc_retry":   test_fuse_crc_retry();
     "fuse_commit_weak": test_fuse_commit_weak();

@@ -280,3 +280,101 @@ task automatic test_repair_reset();
   traffic(0);
   finish("repair_reset");
 endtask
+
+// Cases of the analysis and of the fuse format worked out by hand, checked
+// against the reference model alone
+function automatic point_t point(int unsigned line, int unsigned bit_index);
+  point_t result;
+  result.line      = 14'(line);
+  result.bit_index = 8'(bit_index);
+  return result;
+endfunction
+
+function automatic alloc_t spare_alloc(int unsigned spare, int unsigned line, bit used = 1,
+                                       bit defective = 0);
+  alloc_t result = '0;
+  result.used[spare]      = used;
+  result.defective[spare] = defective;
+  result.line[spare]      = 14'(line);
+  return result;
+endfunction
+
+task automatic check_analysis(string name, point_t points[$], alloc_t collar, alloc_t image,
+                              verdict_e verdict, int unsigned choices,
+                              alloc_t first = '0);
+  job_analysis result;
+  result = analyse_job(points, collar, image);
+  if (result.verdict != verdict || result.choices.size() != choices ||
+      (verdict == VD_REPAIRABLE && choices == 1 && result.choices[0] != first))
+    tb_error($sformatf("model case %s: %s with %0d choices (first%s), expected %s with %0d",
+                       name, result.verdict.name(), result.choices.size(),
+                       alloc_text(result.choices[0]), verdict.name(), choices));
+  else tb_note($sformatf("model case %s: %s", name, verdict.name()));
+endtask
+
+task automatic test_repair_model();
+  localparam int unsigned Row = 0;
+  localparam int unsigned Col = SPARE_ROWS;
+  point_t      points[$];
+  alloc_t      both;
+  logic [15:0] words[FUSE_WORDS];
+  fuse_walk    walk;
+
+  tb_note("repair_model: analysis with one spare row and one spare column free");
+  check_analysis("one point", '{point(3, 5)}, '0, '0, VD_REPAIRABLE, 2);
+  check_analysis("two bits of one row", '{point(3, 5), point(3, 6)}, '0, '0, VD_REPAIRABLE, 1,
+                 spare_alloc(Row, 3));
+  check_analysis("one bit of two rows", '{point(3, 5), point(9, 5)}, '0, '0, VD_REPAIRABLE, 1,
+                 spare_alloc(Col, 5));
+  check_analysis("two crossing points", '{point(3, 5), point(9, 6)}, '0, '0, VD_REPAIRABLE, 2);
+  check_analysis("three rows and bits", '{point(1, 1), point(2, 2), point(3, 3)}, '0, '0,
+                 VD_UNREPAIRABLE, 1);
+  both = spare_alloc(Row, 4);
+  both.used[Col] = 1;
+  both.line[Col] = 7;
+  check_analysis("row and stuck I/O", '{point(4, 0), point(4, 9), point(1, 7), point(2, 7),
+                 point(4, 7)}, '0, '0, VD_REPAIRABLE, 1, both);
+
+  tb_note("repair_model: spares loaded, kept or retired at job start");
+  check_analysis("kept row covers its line", '{point(3, 5), point(3, 6)}, '0, spare_alloc(Row, 3),
+                 VD_REPAIRABLE, 1, spare_alloc(Row, 3));
+  check_analysis("loaded row fails in two bits", '{point(3, 5), point(3, 6)}, spare_alloc(Row, 3),
+                 spare_alloc(Row, 3), VD_EXHAUSTED, 1);
+  both = spare_alloc(Row, 3);
+  both.used[Col] = 1;
+  both.line[Col] = 5;
+  check_analysis("loaded row, one bad cell", '{point(3, 5)}, spare_alloc(Row, 3),
+                 spare_alloc(Row, 3), VD_REPAIRABLE, 1, both);
+  check_analysis("loaded column, second stuck I/O", '{point(2, 3), point(9, 3)},
+                 spare_alloc(Col, 7), spare_alloc(Col, 7), VD_EXHAUSTED, 1);
+  points.delete();
+  for (int unsigned b = 0; b < 12; b++) points.push_back(point(7, b));
+  both = spare_alloc(Col, 3);
+  both.used[Row] = 1;
+  both.line[Row] = 7;
+  check_analysis("wordline across a loaded column (R2-3)", points, spare_alloc(Col, 3),
+                 spare_alloc(Col, 3), VD_REPAIRABLE, 1, both);
+  check_analysis("retired row", '{point(3, 5), point(3, 6)}, '0, spare_alloc(Row, 3, 1, 1),
+                 VD_EXHAUSTED, 1);
+
+  tb_note("repair_model: CRC and segment walk");
+  if (fuse_crc('{16'h8000}) != 16'h0697 || fuse_crc('{16'h8001, 16'h40A0, 16'h0003}) != 16'h9302)
+    tb_error("model CRC differs from the known answers");
+  foreach (words[a]) words[a] = '0;
+  words[0:4]   = '{16'h8001, 16'h40A0, 16'h0003, 16'h9302, 16'h0000};
+  words[5]     = 16'h0001;
+  words[6:10]  = '{16'h8001, 16'h40A0, 16'h0003, 16'h9302, 16'h0004};
+  walk = walk_segments(words);
+  if (!walk.crc_ok || walk.applied != 1 || walk.skipped != 1 || walk.first_free != 11 ||
+      walk.records.size() != 1 || walk.records[0] != 32'h40A0_0003)
+    tb_error($sformatf("model walk: crc %0d, %0d applied, %0d skipped, first free %0d",
+                       walk.crc_ok, walk.applied, walk.skipped, walk.first_free));
+  words[8] = 16'h0002;
+  walk = walk_segments(words);
+  if (walk.crc_ok) tb_error("model walk accepts a segment whose CRC fails");
+  words[8]  = 16'h0003;
+  words[11] = 16'h807F;
+  walk = walk_segments(words);
+  if (walk.crc_ok) tb_error("model walk accepts a header that points past the array");
+  finish("repair_model");
+endtask
