@@ -29,3 +29,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'fails'*"
 
 // The abort request name clashes only with a C++ library word, and no C++ code names it.
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/nmb_if.sv" -match "*abort*"
+
+// The analysis bound is read by its checker and testbenches only.
+lint_off -rule UNUSEDPARAM -file "*rtl/group/nmb_bira_pkg.sv" -match "*BIRA_SOLVE_CYCLES*"

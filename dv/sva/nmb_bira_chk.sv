@@ -1,0 +1,330 @@
+// Redundancy analysis checks
+
+module nmb_bira_chk
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_bira_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Fail stream and control
+    input logic                    fail_valid,
+    input logic     [COLLAR_W-1:0] fail_collar,
+    input logic                    start,
+    input logic     [COLLAR_W-1:0] collar,
+    input logic                    finish,
+    input logic                    done,
+    input verdict_e                verdict,
+    input repair_t                 alloc,
+
+    // Start state
+    input logic    [SPARE_ROWS-1:0] row_loaded,
+    input logic    [SPARE_ROWS-1:0] row_kept,
+    input logic    [SPARE_ROWS-1:0] row_free,
+    input logic    [SPARE_COLS-1:0] col_loaded,
+    input logic    [SPARE_COLS-1:0] col_free,
+    input word_t                    kept_bits,
+    input repair_t                  start_alloc,
+
+    // Word queues
+    input logic              a_push,
+    input logic              a_pop,
+    input logic [QUEUE_AW:0] a_level,
+    input logic              b_push,
+    input logic              b_pop,
+    input logic [QUEUE_AW:0] b_level,
+
+    // Points and spares of the job's own analysis
+    input logic                                  a_failed,
+    input logic                                  a_pending,
+    input logic [  CAM_DEPTH-1:0]                cam_valid,
+    input logic [  CAM_DEPTH-1:0][  RADDR_W-1:0] cam_row,
+    input logic [  CAM_DEPTH-1:0][    BIT_W-1:0] cam_col,
+    input logic [  CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_row,
+    input logic [  CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_col,
+    input logic [SPARE_CNT_W-1:0]                rows_left,
+    input logic [SPARE_CNT_W-1:0]                cols_left,
+    input logic [ SPARE_ROWS-1:0]                mr_row_used,
+    input logic [ SPARE_ROWS-1:0][  RADDR_W-1:0] mr_row_line,
+    input logic [ SPARE_COLS-1:0]                mr_col_used,
+    input logic [ SPARE_COLS-1:0][    BIT_W-1:0] mr_col_bit
+);
+
+  // Failures, read by testbenches for their final verdict
+  int unsigned failures = 0;
+
+  logic job_open;
+  logic waiting;
+  logic [COLLAR_W-1:0] job_collar;
+  int unsigned since_finish;
+
+  // Track the job between start and finish
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open <= 1'b0;
+      waiting  <= 1'b0;
+    end else if (start) begin
+      job_open <= 1'b1;
+      waiting  <= 1'b0;
+    end else if (finish) begin
+      job_open <= 1'b0;
+      waiting  <= 1'b1;
+    end else if (done) begin
+      waiting <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) job_collar <= collar;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || !waiting) begin
+      since_finish <= 1;
+    end else begin
+      since_finish <= since_finish + 1;
+    end
+  end
+
+  // Fails and finish only inside a job
+  a_fail_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> job_open || start)
+  else begin
+    failures++;
+    $error("%m: a_fail_in_job");
+  end
+
+  a_fail_collar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fail_valid && job_open && !start |-> fail_collar == job_collar)
+  else begin
+    failures++;
+    $error("%m: a_fail_collar");
+  end
+
+  a_finish_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> !fail_valid && job_open)
+  else begin
+    failures++;
+    $error("%m: a_finish_after_fail");
+  end
+
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start)
+  else begin
+    failures++;
+    $error("%m: a_start_pulse");
+  end
+
+  // Done protocol
+  a_done_reset :
+  assert property (@(posedge clk) !rst_n |=> !done)
+  else begin
+    failures++;
+    $error("%m: a_done_reset");
+  end
+
+  a_done_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !done)
+  else begin
+    failures++;
+    $error("%m: a_done_falls");
+  end
+
+  a_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) done && !start |=> done && $stable(
+      verdict
+  ) && $stable(
+      alloc
+  ))
+  else begin
+    failures++;
+    $error("%m: a_done_holds");
+  end
+
+  a_done_after_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> waiting)
+  else begin
+    failures++;
+    $error("%m: a_done_after_finish");
+  end
+
+  a_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    waiting && !done |-> since_finish < BIRA_SOLVE_CYCLES)
+  else begin
+    failures++;
+    $error("%m: a_done_bound");
+  end
+
+  // Word queues never overflow
+  a_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    a_push && !a_pop |-> a_level < (QUEUE_AW + 1)'(QUEUE_DEPTH))
+  else begin
+    failures++;
+    $error("%m: a_queue_a");
+  end
+
+  a_queue_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_push && !b_pop |-> b_level < (QUEUE_AW + 1)'(QUEUE_DEPTH))
+  else begin
+    failures++;
+    $error("%m: a_queue_b");
+  end
+
+  // Start state: every spare in exactly one state or defective
+  a_spare_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_open |-> ((row_loaded & row_kept) | (row_loaded & row_free) | (row_kept & row_free)) == '0 &&
+      (col_loaded & col_free) == '0)
+  else begin
+    failures++;
+    $error("%m: a_spare_states");
+  end
+
+  // CAM invariants: distinct points, none on a line taken in the job,
+  // matches in step with the lines, spares never over-counted
+  logic cam_ok;
+  logic matches_ok;
+  logic lines_ok;
+  logic counts_ok;
+
+  always_comb begin
+    cam_ok     = 1'b1;
+    matches_ok = 1'b1;
+    lines_ok   = 1'b1;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      for (int j = 0; j < CAM_DEPTH; j++) begin
+        if (cam_valid[i] && cam_valid[j]) begin
+          if (i != j && cam_row[i] == cam_row[j] && cam_col[i] == cam_col[j]) cam_ok = 1'b0;
+          if (same_row[i][j] != (cam_row[i] == cam_row[j])) matches_ok = 1'b0;
+          if (same_col[i][j] != (cam_col[i] == cam_col[j])) matches_ok = 1'b0;
+        end
+      end
+      for (int k = 0; k < SPARE_ROWS; k++) begin
+        if (cam_valid[i] && mr_row_used[k] && mr_row_line[k] == cam_row[i]) lines_ok = 1'b0;
+        if (cam_valid[i] && row_kept[k] && start_alloc.rows[k].row == cam_row[i]) lines_ok = 1'b0;
+      end
+      if (cam_valid[i] && kept_bits[cam_col[i]]) lines_ok = 1'b0;
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        if (cam_valid[i] && mr_col_used[k] && mr_col_bit[k] == cam_col[i]) lines_ok = 1'b0;
+      end
+    end
+    counts_ok = (32'(rows_left) + 32'($countones(mr_row_used)) == 32'($countones(row_free))) &&
+        (32'(cols_left) + 32'($countones(mr_col_used)) == 32'($countones(col_free)));
+  end
+
+  a_cam_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !a_failed |-> cam_ok)
+  else begin
+    failures++;
+    $error("%m: a_cam_distinct");
+  end
+
+  a_cam_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) !a_failed |-> matches_ok)
+  else begin
+    failures++;
+    $error("%m: a_cam_matches");
+  end
+
+  a_cam_uncovered :
+  assert property (@(posedge clk) disable iff (!rst_n) job_open && !a_failed |-> lines_ok)
+  else begin
+    failures++;
+    $error("%m: a_cam_uncovered");
+  end
+
+  a_spare_count :
+  assert property (@(posedge clk) disable iff (!rst_n) job_open && !a_failed |-> counts_ok)
+  else begin
+    failures++;
+    $error("%m: a_spare_count");
+  end
+
+  // A cascade is finished within one cycle per spare
+  a_cascade_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || start) a_pending [* (STEPS + 2)] |-> 1'b0)
+  else begin
+    failures++;
+    $error("%m: a_cascade_ends");
+  end
+
+  // A repair never condemns a kept or new spare, and keeps every spare in use
+  logic alloc_ok;
+
+  always_comb begin
+    alloc_ok = 1'b1;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      if (!row_loaded[i] && alloc.rows[i].defective != start_alloc.rows[i].defective)
+        alloc_ok = 1'b0;
+      if (start_alloc.rows[i].used && !alloc.rows[i].used) alloc_ok = 1'b0;
+      if (!row_free[i] && alloc.rows[i].row != start_alloc.rows[i].row) alloc_ok = 1'b0;
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      if (!col_loaded[i] && alloc.cols[i].defective != start_alloc.cols[i].defective)
+        alloc_ok = 1'b0;
+      if (start_alloc.cols[i].used && !alloc.cols[i].used) alloc_ok = 1'b0;
+      if (!col_free[i] && alloc.cols[i].bit_index != start_alloc.cols[i].bit_index) alloc_ok = 1'b0;
+    end
+  end
+
+  a_alloc_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> alloc_ok)
+  else begin
+    failures++;
+    $error("%m: a_alloc_keeps");
+  end
+
+  a_alloc_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      done
+  ) && verdict != VD_REPAIRABLE |-> alloc == start_alloc)
+  else begin
+    failures++;
+    $error("%m: a_alloc_unchanged");
+  end
+
+endmodule
+
+bind nmb_bira nmb_bira_chk u_bira_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fail_valid (fail_in.valid),
+    .fail_collar(fail_in.fail.collar),
+    .start      (ctl.start),
+    .collar     (ctl.collar),
+    .finish     (ctl.finish),
+    .done       (ctl.done),
+    .verdict    (ctl.verdict),
+    .alloc      (ctl.alloc),
+    .row_loaded (row_loaded),
+    .row_kept   (row_kept),
+    .row_free   (row_free),
+    .col_loaded (col_loaded),
+    .kept_bits  (kept_bits),
+    .col_free   (col_free),
+    .start_alloc(start_alloc),
+    .a_push     (u_core_a.in_valid),
+    .a_pop      (u_core_a.take_word),
+    .a_level    (u_core_a.level),
+    .b_push     (u_core_b.in_valid),
+    .b_pop      (u_core_b.take_word),
+    .b_level    (u_core_b.level),
+    .a_failed   (u_core_a.failed),
+    .a_pending  (u_core_a.pending),
+    .cam_valid  (u_core_a.cam_valid),
+    .cam_row    (u_core_a.cam_row),
+    .cam_col    (u_core_a.cam_col),
+    .same_row   (u_core_a.same_row),
+    .same_col   (u_core_a.same_col),
+    .rows_left  (u_core_a.rows_left),
+    .cols_left  (u_core_a.cols_left),
+    .mr_row_used(u_core_a.mr_row_used),
+    .mr_row_line(u_core_a.mr_row_line),
+    .mr_col_used(u_core_a.mr_col_used),
+    .mr_col_bit (u_core_a.mr_col_bit)
+);

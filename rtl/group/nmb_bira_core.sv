@@ -1,0 +1,354 @@
+// Must-repair allocation and fail-address CAM
+
+module nmb_bira_core
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_bira_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Free spares at job start, valid with clear
+    input logic [SPARE_CNT_W-1:0] rows_free,
+    input logic [SPARE_CNT_W-1:0] cols_free,
+
+    // Words from the front end, one per cycle, never refused
+    input logic   in_valid,
+    input pword_t in_word,
+
+    output logic idle,
+    output logic failed,
+
+    // Points left and spares taken, stable once idle
+    output logic [  CAM_DEPTH-1:0]                cam_valid,
+    output logic [  CAM_DEPTH-1:0][  RADDR_W-1:0] cam_row,
+    output logic [  CAM_DEPTH-1:0][    BIT_W-1:0] cam_col,
+    output logic [  CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_row,
+    output logic [  CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_col,
+    output logic [SPARE_CNT_W-1:0]                rows_left,
+    output logic [SPARE_CNT_W-1:0]                cols_left,
+    output logic [ SPARE_ROWS-1:0]                mr_row_used,
+    output logic [ SPARE_ROWS-1:0][  RADDR_W-1:0] mr_row_line,
+    output logic [ SPARE_COLS-1:0]                mr_col_used,
+    output logic [ SPARE_COLS-1:0][    BIT_W-1:0] mr_col_bit
+);
+
+  // Word queue
+  pword_t [QUEUE_DEPTH-1:0] queue;
+  logic [QUEUE_AW-1:0] write_ptr;
+  logic [QUEUE_AW-1:0] read_ptr;
+  logic [QUEUE_AW:0] level;
+  logic have_word;
+  logic take_word;
+  pword_t head;
+
+  // Cascade from the registered CAM
+  logic [CAM_DEPTH-1:0][POINT_CNT_W-1:0] row_count;
+  logic [CAM_DEPTH-1:0][POINT_CNT_W-1:0] col_count;
+  logic [CAM_DEPTH-1:0] row_over;
+  logic [CAM_DEPTH-1:0] col_over;
+  logic [CAM_DEPTH-1:0] over_pick;
+  logic pending;
+  logic cascade_row;
+  logic [RADDR_W-1:0] cascade_line;
+  logic [BIT_W-1:0] cascade_bit;
+  logic [CAM_DEPTH-1:0] cascade_clear;
+
+  // Head word against the CAM and the lines taken
+  logic use_word;
+  logic row_taken;
+  logic [WORD_POINTS-1:0] bit_taken;
+  logic [WORD_POINTS-1:0] live;
+  logic [CAM_DEPTH-1:0] row_hit;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] col_hit;
+  logic [WORD_POINTS-1:0] known;
+  logic [WORD_POINTS-1:0] fresh;
+  logic [POINT_CNT_W-1:0] row_points;
+  logic need_row;
+  logic [WORD_POINTS-1:0] point;
+  logic [WORD_POINTS-1:0][POINT_CNT_W-1:0] col_points;
+  logic [WORD_POINTS-1:0] need_col;
+  logic [WORD_POINTS-1:0] insert;
+
+  // Allocation and CAM update
+  logic alloc_row;
+  logic [RADDR_W-1:0] alloc_line;
+  logic [SPARE_CNT_W-1:0] alloc_cols;
+  logic [WORD_POINTS-1:0][BIT_W-1:0] alloc_bit;
+  logic [CAM_DEPTH-1:0] clear_mask;
+  logic [CAM_DEPTH-1:0] free_slots;
+  logic [WORD_POINTS-1:0] ins_valid;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] ins_slot;
+  logic [WORD_POINTS-1:0][RADDR_W-1:0] ins_row;
+  logic [WORD_POINTS-1:0][BIT_W-1:0] ins_col;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] ins_col_hit;
+  logic no_room;
+  logic short_rows;
+  logic short_cols;
+  logic commit;
+
+  function automatic logic [CAM_DEPTH-1:0] first_one(logic [CAM_DEPTH-1:0] vector);
+    logic [CAM_DEPTH-1:0] onehot;
+    onehot = '0;
+    for (int i = CAM_DEPTH - 1; i >= 0; i--) begin
+      if (vector[i]) onehot = CAM_DEPTH'(1) << i;
+    end
+    return onehot;
+  endfunction
+
+  // Queue the words
+  assign have_word = (level != '0);
+  assign head = queue[read_ptr];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      level     <= '0;
+    end else begin
+      if (in_valid) write_ptr <= write_ptr + 1'b1;
+      if (take_word) read_ptr <= read_ptr + 1'b1;
+      level <= level + (QUEUE_AW + 1)'(in_valid) - (QUEUE_AW + 1)'(take_word);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) queue[write_ptr] <= in_word;
+  end
+
+  // Find lines that must take a spare after an allocation
+  always_comb begin
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      row_count[i] = POINT_CNT_W'($countones(cam_valid & same_row[i]));
+      col_count[i] = POINT_CNT_W'($countones(cam_valid & same_col[i]));
+      row_over[i]  = cam_valid[i] && (row_count[i] > POINT_CNT_W'(cols_left));
+      col_over[i]  = cam_valid[i] && (col_count[i] > POINT_CNT_W'(rows_left));
+    end
+  end
+
+  assign pending     = !failed && ((row_over != '0) || (col_over != '0));
+  assign cascade_row = (row_over != '0);
+  assign over_pick   = first_one(cascade_row ? row_over : col_over);
+
+  always_comb begin
+    cascade_line  = '0;
+    cascade_bit   = '0;
+    cascade_clear = '0;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      if (over_pick[i]) begin
+        cascade_line  = cam_row[i];
+        cascade_bit   = cam_col[i];
+        cascade_clear = cam_valid & (cascade_row ? same_row[i] : same_col[i]);
+      end
+    end
+  end
+
+  // Take the head word when no cascade is due
+  assign take_word = have_word && !pending;
+  assign use_word  = take_word && !failed;
+
+  // Drop the word or its bits on lines taken in this job
+  always_comb begin
+    row_taken = 1'b0;
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (mr_row_used[k] && mr_row_line[k] == head.line) row_taken = 1'b1;
+    end
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      bit_taken[j] = 1'b0;
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        if (mr_col_used[k] && mr_col_bit[k] == head.bits[j]) bit_taken[j] = 1'b1;
+      end
+      live[j] = head.bit_valid[j] && !bit_taken[j];
+    end
+  end
+
+  // Compare the word's line and bits with the held points
+  always_comb begin
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      row_hit[i] = cam_valid[i] && (cam_row[i] == head.line);
+    end
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      for (int i = 0; i < CAM_DEPTH; i++) begin
+        col_hit[j][i] = cam_valid[i] && (cam_col[i] == head.bits[j]);
+      end
+      known[j] = ((row_hit & col_hit[j]) != '0);
+      fresh[j] = live[j] && !known[j];
+    end
+  end
+
+  // Apply the row test, then the column test to each new point
+  always_comb begin
+    row_points = POINT_CNT_W'($countones(row_hit)) + POINT_CNT_W'(fresh[0]) +
+        POINT_CNT_W'(fresh[1]);
+    need_row = !row_taken && (head.wide || (row_points > POINT_CNT_W'(cols_left)));
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      point[j]      = fresh[j] && !row_taken && !need_row;
+      col_points[j] = POINT_CNT_W'($countones(col_hit[j])) + 1'b1;
+      need_col[j]   = point[j] && (col_points[j] > POINT_CNT_W'(rows_left));
+      insert[j]     = point[j] && !need_col[j];
+    end
+  end
+
+  // Choose the allocations of this cycle
+  always_comb begin
+    alloc_row  = 1'b0;
+    alloc_line = head.line;
+    alloc_cols = '0;
+    alloc_bit  = '0;
+    clear_mask = '0;
+    if (pending) begin
+      if (cascade_row) begin
+        alloc_row  = 1'b1;
+        alloc_line = cascade_line;
+      end else begin
+        alloc_cols   = SPARE_CNT_W'(1);
+        alloc_bit[0] = cascade_bit;
+      end
+      clear_mask = cascade_clear;
+    end else if (use_word) begin
+      alloc_row = need_row;
+      if (need_row) clear_mask = row_hit;
+      for (int j = WORD_POINTS - 1; j >= 0; j--) begin
+        if (need_col[j]) begin
+          alloc_bit[1] = alloc_bit[0];
+          alloc_bit[0] = head.bits[j];
+          alloc_cols   = alloc_cols + 1'b1;
+          clear_mask   = clear_mask | col_hit[j];
+        end
+      end
+    end
+  end
+
+  assign short_rows = alloc_row && (rows_left == '0);
+  assign short_cols = (alloc_cols > cols_left);
+
+  // Place new points in free slots, counting slots freed in this cycle
+  assign free_slots = ~cam_valid | clear_mask;
+
+  always_comb begin
+    ins_valid   = '0;
+    ins_row     = '0;
+    ins_col     = '0;
+    ins_col_hit = '0;
+    for (int j = WORD_POINTS - 1; j >= 0; j--) begin
+      if (use_word && insert[j]) begin
+        ins_valid[1]   = ins_valid[0];
+        ins_col[1]     = ins_col[0];
+        ins_col_hit[1] = ins_col_hit[0];
+        ins_valid[0]   = 1'b1;
+        ins_col[0]     = head.bits[j];
+        ins_col_hit[0] = col_hit[j];
+      end
+    end
+    ins_row[0]  = head.line;
+    ins_row[1]  = head.line;
+    ins_slot[0] = ins_valid[0] ? first_one(free_slots) : '0;
+    ins_slot[1] = ins_valid[1] ? first_one(free_slots & ~first_one(free_slots)) : '0;
+  end
+
+  assign no_room = (ins_valid[0] && ins_slot[0] == '0) || (ins_valid[1] && ins_slot[1] == '0);
+
+  // Record failure: a must-repair line with no spare left, or a full CAM
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      failed <= 1'b0;
+    end else if ((pending || use_word) && (short_rows || short_cols || no_room)) begin
+      failed <= 1'b1;
+    end
+  end
+
+  assign commit = (pending || use_word) && !short_rows && !short_cols && !no_room;
+
+  // Take spares
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mr_row_used <= '0;
+      mr_col_used <= '0;
+      rows_left   <= '0;
+      cols_left   <= '0;
+    end else if (clear) begin
+      mr_row_used <= '0;
+      mr_col_used <= '0;
+      rows_left   <= rows_free;
+      cols_left   <= cols_free;
+    end else if (commit) begin
+      for (int k = 0; k < SPARE_ROWS; k++) begin
+        if (alloc_row && SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_row_used))) begin
+          mr_row_used[k] <= 1'b1;
+        end
+      end
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        if (SPARE_CNT_W'(k) >= SPARE_CNT_W'($countones(
+                mr_col_used
+            )) && SPARE_CNT_W'(k) < SPARE_CNT_W'($countones(
+                mr_col_used
+            )) + alloc_cols) begin
+          mr_col_used[k] <= 1'b1;
+        end
+      end
+      rows_left <= rows_left - SPARE_CNT_W'(alloc_row);
+      cols_left <= cols_left - alloc_cols;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      for (int k = 0; k < SPARE_ROWS; k++) begin
+        if (alloc_row && SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_row_used))) begin
+          mr_row_line[k] <= alloc_line;
+        end
+      end
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        if (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used))) begin
+          mr_col_bit[k] <= alloc_bit[0];
+        end else if (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used)) + 1'b1) begin
+          mr_col_bit[k] <= alloc_bit[1];
+        end
+      end
+    end
+  end
+
+  // Update the points
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cam_valid <= '0;
+    end else if (commit) begin
+      cam_valid <= (cam_valid & ~clear_mask) | ins_slot[0] | ins_slot[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      for (int s = 0; s < CAM_DEPTH; s++) begin
+        for (int n = 0; n < WORD_POINTS; n++) begin
+          if (ins_slot[n][s]) begin
+            cam_row[s] <= ins_row[n];
+            cam_col[s] <= ins_col[n];
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the pairwise line matches of the points, written for every pair
+  // that includes a new point
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      for (int s = 0; s < CAM_DEPTH; s++) begin
+        for (int x = 0; x < CAM_DEPTH; x++) begin
+          if (ins_slot[0][s] || ins_slot[1][s]) begin
+            same_row[s][x] <= row_hit[x] || ins_slot[0][x] || ins_slot[1][x];
+            same_col[s][x] <= (ins_slot[0][s] ? ins_col_hit[0][x] : ins_col_hit[1][x]) || (s == x);
+          end else if (ins_slot[0][x] || ins_slot[1][x]) begin
+            same_row[s][x] <= row_hit[s];
+            same_col[s][x] <= ins_slot[0][x] ? ins_col_hit[0][s] : ins_col_hit[1][s];
+          end
+        end
+      end
+    end
+  end
+
+  assign idle = !have_word && !pending;
+
+endmodule
