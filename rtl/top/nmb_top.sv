@@ -88,46 +88,6 @@ module nmb_top
   assign fault        = 1'b0;
   assign fault_code   = FAULT_NONE;
 
-  // Answer the scheduler's image port with empty entries and finish every operation at once
-  logic image_read_q;
-  logic repair_op_q;
-
-  always_ff @(posedge clk) begin
-    if (!clk_rst_n) begin
-      image_read_q <= 1'b0;
-      repair_op_q  <= 1'b0;
-    end else begin
-      image_read_q <= repair_bus.rd_valid;
-      repair_op_q  <= repair_bus.op_valid && !repair_op_q;
-    end
-  end
-
-  assign repair_bus.ready = repair_ready;
-  assign repair_bus.error = repair_error;
-  assign repair_bus.rd_ready = 1'b1;
-  assign repair_bus.rd_data_valid = image_read_q;
-  assign repair_bus.rd_data = '0;
-  assign repair_bus.wr_ready = 1'b1;
-  assign repair_bus.op_ready = !repair_op_q;
-  assign repair_bus.done = repair_op_q;
-  assign repair_bus.done_code = RC_OK;
-  assign repair_bus.done_info = '0;
-  assign fuse_status = '0;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The stand-in ignores what the scheduler asks beyond the handshakes
-  logic repair_unused;
-  assign repair_unused = ^{
-      repair_bus.rd_mem,
-      repair_bus.wr_valid,
-      repair_bus.wr_mem,
-      repair_bus.wr_data,
-      repair_bus.op,
-      repair_bus.abort,
-      repair_bus.error
-  };
-  // verilator lint_on UNUSEDSIGNAL
-
   nmb_host u_host (
       .clk         (clk),
       .rst_n       (clk_rst_n),
@@ -171,15 +131,10 @@ module nmb_top
       .watchdog    (watchdog_limit),
       .fuse_prog   (fuse_prog_time),
       .fuse_sense  (fuse_sense_time),
-      .fuse_retry  (fuse_retry_limit[3:0])
+      .fuse_retry  (fuse_retry_limit)
   );
 
-  // Hold the load limit at its default until the scheduler holds all of FUSE_RETRY
-  assign fuse_retry_limit[7:4] = 4'(DEFAULT_FUSE_LOADS);
-
   // Repair unit
-  nmb_repair_if repair_bus ();
-
   logic repair_capture;
   logic repair_shift;
   logic repair_update;
@@ -209,16 +164,6 @@ module nmb_top
       .repair_ready   (repair_ready),
       .repair_error   (repair_error)
   );
-
-  // Keep the scheduler side of the repair port idle until the scheduler drives it
-  assign repair_bus.rd_valid = 1'b0;
-  assign repair_bus.rd_mem   = '0;
-  assign repair_bus.wr_valid = 1'b0;
-  assign repair_bus.wr_mem   = '0;
-  assign repair_bus.wr_data  = '0;
-  assign repair_bus.op_valid = 1'b0;
-  assign repair_bus.op       = RO_SHIFT;
-  assign repair_bus.abort    = 1'b0;
 
   // Ring hops: ring_hop[g] enters node g, ring_hop[NUM_GROUPS] returns to the centre
   nmb_link_pkg::lane_t ring_hop[NUM_GROUPS+1];
