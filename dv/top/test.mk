@@ -60,7 +60,7 @@ top_reset_clk_KNOWN_ISSUE := the host checker assertion a_release_after_request 
 # short (20 and 4 cycles) except in fuse_power_up, which burns its first
 # segment with the default timing.
 TOP_REPAIR_TESTS := repair_model repair_rows_cols repair_spare_row repair_verdicts repair_retention \
-  repair_wordline repair_reset fuse_power_up fuse_crc_retry fuse_commit_weak fuse_cut fuse_full
+  repair_wordline repair_reset fuse_power_up fuse_crc_retry fuse_commit_weak fuse_cut fuse_full fuse_reset
 
 $(foreach t,$(TOP_REPAIR_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_REPAIR_TESTS),$(eval top_$(t)_SEEDS := 1))
@@ -73,5 +73,5 @@ top_fuse_retire_BUILD := large
 top_fuse_retire_ARGS := +test=fuse_retire
 top_fuse_retire_SEEDS := 1
 
-REPAIR_NOT_BUILT := ANALYZE, REPAIR SOFT and the fuse commands complete with NOT_AVAILABLE until the analysis and repair units are merged
-$(foreach t,$(filter-out repair_model,$(TOP_REPAIR_TESTS)) fuse_retire,$(eval top_$(t)_KNOWN_ISSUE := $(REPAIR_NOT_BUILT)))
+REPAIR_NOT_BUILT := the groups do not run the redundancy analysis yet (nmb_bira is not instantiated), so every job returns verdict clean
+$(foreach t,repair_rows_cols repair_spare_row repair_verdicts repair_retention repair_wordline repair_reset fuse_power_up fuse_cut fuse_full fuse_retire,$(eval top_$(t)_KNOWN_ISSUE := $(REPAIR_NOT_BUILT)))

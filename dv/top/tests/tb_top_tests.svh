@@ -50,6 +50,7 @@ task automatic run_test(string name);
     "fuse_cut":         test_fuse_cut();
     "fuse_full":        test_fuse_full();
     "fuse_retire":      test_fuse_retire();
+    "fuse_reset":       test_fuse_reset();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end

@@ -17,9 +17,16 @@ task automatic power_cycle(int unsigned prog = 20, int unsigned sense = 4,
                            logic [31:0] retry = 32'h33);
   tb_note("power cycle");
   env.drain(20_000, "commands before power-down");
+
+  // Stop functional traffic, which the agents do not follow while the block is
+  // powered down
+  traffic(0);
+  wait_cycles(20);
   power_on();
+  env.forget_all();
   env.check_fuse_status("after por_n");
   set_fuse_timing(prog, sense, retry);
+  traffic(10);
 endtask
 
 // Segment that the next FUSE PROGRAM should write, and where
@@ -29,6 +36,15 @@ function automatic int unsigned next_segment(output logic [15:0] words[$]);
   env.fuse_cells(cells);
   env.rep.segment_words(words, records);
   return nmb_ref_pkg::list_end(cells);
+endfunction
+
+// Segment of one record that repairs row 3 of mem 5 with spare row 0, as a
+// part leaves wafer sort with it. The CRC comes from a separate CRC-CCITT
+// routine.
+function automatic void preload_row_repair(int unsigned first);
+  logic [15:0] words[$];
+  words = '{16'h8001, 16'h40A0, 16'h0003, 16'h9302, 16'h0007};
+  foreach (words[i]) efuse_registry.cells[first+i] = words[i];
 endfunction
 
 function automatic void expect_load(int unsigned applied, int unsigned skipped,
@@ -86,16 +102,16 @@ endtask
 
 // One weak record bit fails the CRC of the first load only
 task automatic test_fuse_crc_retry();
-  logic [15:0] words[$];
-  int unsigned first;
+  int unsigned first = 0;
   repair_setup();
   traffic(10);
 
-  tb_note("fuse_crc_retry: burn row 3 of mem 5");
+  tb_note("fuse_crc_retry: a part with row 3 of mem 5 repaired in its fuses");
   fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_groups(8'h01, 0, 0, 'b1));
-  first = next_segment(words);
-  fuse_program();
+  preload_row_repair(first);
+  power_cycle();
+  expect_load(1, 0, 1);
+  expect_port(5, 1, line_of(0, 3), 0, 0);
 
   tb_note("fuse_crc_retry: a record bit reads 0 in the first pair of reads of FUSE LOAD");
   efuse_registry.add_weak(weak_bit(first + 1, 14, 0, 1, 0, 2));
@@ -133,19 +149,16 @@ endtask
 // A committed segment whose commit mark reads partly clear is still applied
 // after its CRC check (R2-5)
 task automatic test_fuse_commit_weak();
-  logic [15:0] words[$];
-  int unsigned first;
+  int unsigned first = 0;
   repair_setup();
   traffic(10);
 
-  tb_note("fuse_commit_weak: burn row 3 of mem 5");
+  tb_note("fuse_commit_weak: a part with row 3 of mem 5 repaired in its fuses");
   fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_groups(8'h01, 0, 0, 'b1));
-  first = next_segment(words);
-  fuse_program();
+  preload_row_repair(first);
 
   tb_note("fuse_commit_weak: commit bit 0 always reads 0");
-  efuse_registry.add_weak(weak_bit(first + words.size() - 1, 0, 0, 1, 100));
+  efuse_registry.add_weak(weak_bit(first + 4, 0, 0, 1, 100));
   fuse_load();
   expect_load(1, 0, 1);
   expect_port(5, 1, line_of(0, 3), 0, 0);
@@ -154,7 +167,7 @@ task automatic test_fuse_commit_weak();
   expect_port(5, 1, line_of(0, 3), 0, 0);
 
   tb_note("fuse_commit_weak: commit bits 0 and 2 always read 0");
-  efuse_registry.add_weak(weak_bit(first + words.size() - 1, 2, 0, 1, 100));
+  efuse_registry.add_weak(weak_bit(first + 4, 2, 0, 1, 100));
   fuse_load();
   expect_load(1, 0, 1);
   expect_port(5, 1, line_of(0, 3), 0, 0);
@@ -303,4 +316,47 @@ task automatic test_fuse_retire();
   expect_verdict(3, VD_CLEAN);
   analyze(8'h01);
   finish("fuse_retire");
+endtask
+
+// rst_n alone in mid-traffic after a repair from the fuses: the repair port
+// keeps its value, the data in the spare row survives, the fuses are not read
+// again, and the rebuilt image keeps the burned flag (R2-1)
+task automatic test_fuse_reset();
+  repair_setup();
+  traffic(10);
+
+  tb_note("fuse_reset: a part with row 3 of mem 5 repaired in its fuses");
+  fail_row(5, 0, 3, 2, 5);
+  preload_row_repair(0);
+  power_cycle();
+  expect_port(5, 1, line_of(0, 3), 0, 0);
+
+  tb_note("fuse_reset: functional traffic on the repaired row");
+  env.agents[5].hot_addrs.delete();
+  for (int unsigned c = 0; c < 4; c++) env.agents[5].hot_addrs.push_back(pack_addr(5, 0, 3, c));
+  env.agents[5].hot_addrs.push_back(pack_addr(5, 0, 4, 0));
+  traffic(40);
+  wait_cycles(2000);
+
+  for (int i = 0; i < 3; i++) begin
+    tb_note($sformatf("fuse_reset: rst_n alone, pulse %0d", i));
+    env.collector_on = 0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    env.lose_commands();
+    wait_cycles(2 + $urandom_range(6));
+    release_rst_with_access();
+    env.collector_on = 1;
+    wait_cycles(1500 + $urandom_range(1500));
+    if (env.repair_settling) tb_error("repair_ready did not rise after rst_n");
+    expect_port(5, 1, line_of(0, 3), 0, 0);
+  end
+
+  tb_note("fuse_reset: the rebuilt image keeps the burned flag and a RUN passes");
+  set_fuse_timing(20, 4, 32'h33);
+  analyze();
+  env.run_and_check(run_groups(8'h01, 0, 0, 'b1));
+  expect_verdict(5, VD_CLEAN);
+  traffic(0);
+  finish("fuse_reset");
 endtask
