@@ -106,7 +106,8 @@ already fixed in the specification.
        ``rst_n`` alone the image is rebuilt from the chain without FUSE LOAD.
      - ``make test-collar`` (``por_n`` behaviour of the repair register),
        ``make test-top_repair_reset`` (``rst_n`` alone in mid-traffic on a
-       soft-repaired row). The in-field window part is not yet covered
+       soft-repaired row), ``make test-top_fuse_reset`` (the same on a row
+       repaired from the fuses). The in-field window part is not yet covered
    * - R2-2
      - A later RUN without the failing test's settings replaced an earlier
        failing verdict, so a found fault was never repaired.

@@ -180,9 +180,13 @@ A record bit that reads wrong in the first pair of top_fuse_crc_retry
 reads: the CRC fails once and the second load
 passes, by command and at power-up. A bit that is
 always wrong fails every load and raises
-repair_error
+repair_error. The segment is placed in the fuses
+before power-up, as wafer sort leaves it
 One and two weak commit bits read 0, and the       top_fuse_commit_weak
 segment is still checked and applied (R2-5)
+rst_n alone in mid-traffic after a repair from the top_fuse_reset
+fuses: the port keeps its value, the fuses are not
+read, and the rebuilt image keeps the burned flag
 A record bit that never verifies ends FUSE PROGRAM top_fuse_cut
 after the FUSE_RETRY pulses, ABORT cuts the next
 one, FUSE LOAD skips both, and the next FUSE
@@ -256,8 +260,9 @@ A second review added six cases.
 == ======================================================= ============================
 #  Case                                                    Test or status
 == ======================================================= ============================
-1  rst_n during an in-field window with a soft repair      top_repair_reset with
-   keeps every word                                        functional traffic, the
+1  rst_n during an in-field window with a soft repair      top_repair_reset and
+   keeps every word                                        top_fuse_reset with
+                                                           functional traffic, the
                                                            window part waits for
                                                            INFIELD
 2  A later RUN does not hide an earlier failing verdict    top_repair_retention
