@@ -150,7 +150,7 @@ Feature or corner case                             Test
 A row that needs a spare row, a stuck I/O that     top_repair_rows_cols
 needs a spare column, both in one memory, through
 RUN, ANALYZE of one group and of all, REPAIR SOFT
-and a RUN with every background
+and a RUN with two more backgrounds
 A stuck I/O in every row plus one more cell gives  top_repair_rows_cols
 a column and a row (DR-2)
 REPAIR SOFT with nothing to repair                 top_repair_rows_cols

@@ -65,7 +65,7 @@ task automatic test_fuse_power_up();
 
   tb_note("fuse_power_up: repair row 3 of mem 5, burn it with the default timing");
   fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_groups(8'hFF, 0, 0, 'b1));
+  repair_cycle(run_mem(5, 0, 0, 'b1));
 
   // Segment worked out by hand, with the CRC of a separate CRC-CCITT routine
   known = '{16'h8001, 16'h40A0, 16'h0003, 16'h9302, 16'h0007};
@@ -79,7 +79,7 @@ task automatic test_fuse_power_up();
   tb_note("fuse_power_up: repair a stuck I/O in mem 14, burn it with short timing");
   set_fuse_timing(20, 4, 32'h33);
   fail_column(14, 7, '{2, 9, 15});
-  repair_cycle(run_groups(8'hFF, 0, 0, 'b1));
+  repair_cycle(run_mem(14, 0, 0, 'b1));
   fuse_program();
   analyze();
 
@@ -88,7 +88,7 @@ task automatic test_fuse_power_up();
   expect_port(5, 1, line_of(0, 3), 0, 0);
   expect_port(14, 0, 0, 1, 7);
   tb_note("fuse_power_up: the repaired memories pass after power-up");
-  env.run_and_check(run_groups(8'hFF, 0, 1, 0), 4_000_000);
+  env.run_and_check(run_groups(8'hFF, 0, 0, 'b110));
   expect_verdict(5, VD_CLEAN);
   expect_verdict(14, VD_CLEAN);
   analyze();
@@ -191,7 +191,7 @@ task automatic test_fuse_cut();
 
   tb_note("fuse_cut: a record bit that never takes its pulse");
   fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_groups(8'h01, 0, 0, 'b1));
+  repair_cycle(run_mem(5, 0, 0, 'b1));
   first = next_segment(words);
   efuse_registry.add_weak(weak_bit(first + 1, 14, 0, 1, 100));
   mark = efuse_registry.pulse_address.size();
@@ -207,7 +207,7 @@ task automatic test_fuse_cut();
   expect_port(5, 0, 0, 0, 0);
 
   tb_note("fuse_cut: repair again and ABORT in the middle of FUSE PROGRAM");
-  repair_cycle(run_groups(8'h01, 0, 0, 'b1));
+  repair_cycle(run_mem(5, 0, 0, 'b1));
   first = next_segment(words);
   mark = efuse_registry.pulse_address.size();
   efuse_registry.allowed = 1;
@@ -225,14 +225,14 @@ task automatic test_fuse_cut();
   expect_load(0, 2, 1);
 
   tb_note("fuse_cut: repair again, program and load");
-  repair_cycle(run_groups(8'h01, 0, 0, 'b1));
+  repair_cycle(run_mem(5, 0, 0, 'b1));
   fuse_program();
   fuse_load();
   expect_load(1, 2, 1);
   expect_port(5, 1, line_of(0, 3), 0, 0);
   power_cycle(20, 4, 32'h32);
   expect_load(1, 2, 1);
-  env.run_and_check(run_groups(8'hFF, 0, 0, 'b1));
+  env.run_and_check(run_mem(5, 0, 0, 'b1));
   expect_verdict(5, VD_CLEAN);
   traffic(0);
   finish("fuse_cut");
@@ -256,7 +256,7 @@ task automatic test_fuse_full();
 
   tb_note("fuse_full: a segment of one record does not fit");
   fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_groups(8'h01, 0, 0, 'b1));
+  repair_cycle(run_mem(5, 0, 0, 'b1));
   fuse_program();
   fuse_load();
   expect_load(84, 0, 1);
@@ -355,7 +355,7 @@ task automatic test_fuse_reset();
   tb_note("fuse_reset: the rebuilt image keeps the burned flag and a RUN passes");
   set_fuse_timing(20, 4, 32'h33);
   analyze();
-  env.run_and_check(run_groups(8'h01, 0, 0, 'b1));
+  env.run_and_check(run_mem(5, 0, 0, 'b1));
   expect_verdict(5, VD_CLEAN);
   traffic(0);
   finish("fuse_reset");

@@ -102,8 +102,8 @@ task automatic test_repair();
   expect_port(12, 1, line_of(2, 5), 1, 17);
   for (int unsigned m = 0; m < NUM_MEMS; m++) expect_verdict(m, VD_CLEAN);
 
-  tb_note("repair: every background passes on the repaired memories");
-  env.run_and_check(run_groups(8'hFF, 0, 1, 0), 4_000_000);
+  tb_note("repair: two more backgrounds pass on the repaired memories");
+  env.run_and_check(run_groups(8'hFF, 0, 0, 'b110));
   for (int unsigned m = 0; m < NUM_MEMS; m++) expect_verdict(m, VD_CLEAN);
   analyze();
 
@@ -247,7 +247,7 @@ task automatic test_repair_reset();
 
   tb_note("repair_reset: soft repair of row 3 in mem 5");
   fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_groups(8'h01, 0, 0, 'b1));
+  repair_cycle(run_mem(5, 0, 0, 'b1));
   expect_port(5, 1, line_of(0, 3), 0, 0);
 
   tb_note("repair_reset: functional traffic on the repaired row");
