@@ -218,11 +218,6 @@ task automatic test_invalid();
   cases.push_back('{config_word(REG_FAULT, 32'h1), RC_OK, "CONFIG clearing FAULT"});
 
   // Units not built yet
-  cases.push_back('{analyze_word(1), RC_NOT_AVAILABLE, "ANALYZE"});
-  cases.push_back('{analyze_word(8'hFF), RC_NOT_AVAILABLE, "ANALYZE all"});
-  cases.push_back('{op_word(OP_REPAIR_SOFT), RC_NOT_AVAILABLE, "REPAIR SOFT"});
-  cases.push_back('{op_word(OP_FUSE_PROGRAM), RC_NOT_AVAILABLE, "FUSE PROGRAM"});
-  cases.push_back('{op_word(OP_FUSE_LOAD), RC_NOT_AVAILABLE, "FUSE LOAD"});
   cases.push_back('{infield_word(1, 64, 50000), RC_NOT_AVAILABLE, "INFIELD"});
   cases.push_back('{run_word(run_mem(5, 2, 1, 0)), RC_NOT_AVAILABLE, "RUN alg 2"});
 

@@ -58,8 +58,9 @@ task automatic test_registers();
   env.apb.expect_read(REG_WATCHDOG, 32'd65535, 0, 32'hFF_FFFF);
   env.apb.expect_read(REG_FUSE_PROG, 32'd2665, 0, 32'hFFFF);
   env.apb.expect_read(REG_FUSE_SENSE, 32'd54, 0, 32'hFFFF);
-  env.apb.expect_read(REG_FUSE_RETRY, 32'd3, 0, 32'hF);
+  env.apb.expect_read(REG_FUSE_RETRY, 32'h33, 0, 32'hFF);
   env.apb.expect_read(REG_FAULT, 32'h0);
+  env.check_fuse_status("FUSE_STATUS after the power-up load");
   for (int w = 0; w < NUM_MEMS / 8; w++)
     env.apb.expect_read(REG_WEIGHT_BASE + 12'(4 * w), env.weight_word(w));
   for (int m = 0; m < NUM_MEMS; m++) env.apb.expect_read(REG_RESULT_BASE + 12'(4 * m), 32'h0);
@@ -70,7 +71,7 @@ task automatic test_registers();
   env.apb.expect_read(REG_RES_HI, 32'h0, 1);
 
   tb_note("registers: unmapped addresses and read-only registers");
-  unmapped = '{12'h040, 12'h0FC, 12'h100 + 12'(4 * (NUM_MEMS / 8)), 12'h200 + 12'(4 * NUM_MEMS),
+  unmapped = '{12'h044, 12'h0FC, 12'h100 + 12'(4 * (NUM_MEMS / 8)), 12'h200 + 12'(4 * NUM_MEMS),
                12'h480, 12'h800, 12'hFFC};
   foreach (unmapped[i]) begin
     logic [11:0] addr = unmapped[i];
@@ -78,7 +79,8 @@ task automatic test_registers();
     env.apb.write(addr, 32'hFFFF_FFFF, error);
     if (!error) tb_error($sformatf("write to unmapped 0x%03h accepted", addr));
   end
-  read_only = '{REG_ID, REG_BUILD, REG_RES_LO, REG_RES_HI, REG_STATUS, REG_RESULT_BASE};
+  read_only = '{REG_ID, REG_BUILD, REG_RES_LO, REG_RES_HI, REG_STATUS, REG_RESULT_BASE,
+               REG_FUSE_STATUS};
   foreach (read_only[i]) begin
     logic [11:0] addr = read_only[i];
     env.apb.write(addr, 32'h1234_5678, error);
