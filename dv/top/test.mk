@@ -65,13 +65,16 @@ TOP_REPAIR_TESTS := repair_model repair_rows_cols repair_spare_row repair_verdic
 $(foreach t,$(TOP_REPAIR_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_REPAIR_TESTS),$(eval top_$(t)_SEEDS := 1))
 
-# Large build once, for the chain through all 128 collars
+# Large build once, for the chain through all 128 collars. Verilator takes
+# far longer to compile the large build than the simulator takes to run it,
+# so it runs in the simulator alone, as top_keyon does.
 TESTS += top_fuse_retire
 top_fuse_retire_FILES := $(TOP_TB_FILES)
 top_fuse_retire_TOP := tb_top
 top_fuse_retire_BUILD := large
 top_fuse_retire_ARGS := +test=fuse_retire
 top_fuse_retire_SEEDS := 1
+top_fuse_retire_SIM_ONLY := yes
 
 REPAIR_NOT_BUILT := the groups do not run the redundancy analysis yet (nmb_bira is not instantiated), so every job returns verdict clean
 $(foreach t,repair_rows_cols repair_spare_row repair_verdicts repair_retention repair_wordline repair_reset fuse_power_up fuse_cut fuse_full fuse_retire,$(eval top_$(t)_KNOWN_ISSUE := $(REPAIR_NOT_BUILT)))
