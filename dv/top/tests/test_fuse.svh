@@ -347,6 +347,13 @@ task automatic test_fuse_reset();
     wait_cycles(2 + $urandom_range(6));
     release_rst_with_access();
     env.collector_on = 1;
+
+    // A RUN pushed while the image is rebuilt waits for repair_ready
+    if (i == 2) begin
+      cmd_rec cmd;
+      env.issue_run(run_mem(5, 0, 0, 'b1), cmd);
+      env.drain(200_000, "RUN pushed right after rst_n");
+    end
     wait_cycles(1500 + $urandom_range(1500));
     if (env.repair_settling) tb_error("repair_ready did not rise after rst_n");
     expect_port(5, 1, line_of(0, 3), 0, 0);
