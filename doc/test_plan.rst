@@ -186,17 +186,18 @@ One and two weak commit bits read 0, and the       top_fuse_commit_weak
 segment is still checked and applied (R2-5)
 rst_n alone in mid-traffic after a repair from the top_fuse_reset
 fuses: the port keeps its value, the fuses are not
-read, and the rebuilt image keeps the burned flag
+read, a RUN pushed during the rebuild waits for
+it, and the rebuilt image keeps the burned flag
 A record bit that never verifies ends FUSE PROGRAM top_fuse_cut
 after the FUSE_RETRY pulses, ABORT cuts the next
 one, FUSE LOAD skips both, and the next FUSE
 PROGRAM appends after them (DR-7)
 A fuse array too full for the next segment, and    top_fuse_full
 84 committed segments applied at power-up
-Large build: a burned spare row goes dead, is      top_fuse_retire
-retired by REPAIR SOFT and the next FUSE PROGRAM,
-and every collar's repair port is checked after
-the power-up load (DR-6)
+Large build, in the simulator alone: a burned      top_fuse_retire
+spare row goes dead, is retired by REPAIR SOFT and
+the next FUSE PROGRAM, and every collar's repair
+port is checked after the power-up load (DR-6)
 ================================================== ============================
 
 Targets
