@@ -223,8 +223,11 @@ the rest by branching on the first uncovered point, which a row or a column
 must take. The spare counts are at most two, so the search is exhaustive. It
 keeps the covers from which no line can be dropped, and among them those that
 mark the fewest loaded spares defective, placed on the free spares in every
-order. The verdict is repairable when such a cover exists, spares exhausted
-when the whole spare set covers the same points, and unrepairable otherwise.
+order. The verdict is repairable when such a cover exists. Otherwise it is
+unrepairable when more than ``2 x SPARE_ROWS x SPARE_COLS`` points are left
+after must-repair allocation over the free spares, spares exhausted when the
+whole spare set covers every point of the job, and unrepairable when it does
+not.
 
 ``repair_model`` keeps the image and the register of every collar. It takes
 the first allowed allocation of a job and switches to the design's allocation
@@ -431,8 +434,8 @@ The testbench takes these readings, and a test that depends on them says so.
   pushed, because every way out of Shift-DR passes Update-DR.
 - Only one port reads results at a time, because a JTAG capture between the APB
   reads of ``RES_LO`` and ``RES_HI`` would split a record.
-- The whole spare set is tried on the fail points that the kept spares do not
-  cover, to tell spares exhausted from unrepairable.
+- Must-repair allocation for the CAM limit takes one line at a time, rows
+  first, and a run out of spares on the way is not an overflow.
 - Where several allocations repair a job, the design may pick any of them
   whose lines are all needed and that marks the fewest loaded spares
   defective. The repair port lines of disabled spares are not compared.

@@ -1415,6 +1415,52 @@ package nmb_ref_pkg;
     end
   endfunction
 
+  // Allocate must-repair lines one at a time, rows first, until none is
+  // left, and tell whether the points left exceed the CAM. Running out of
+  // spares on the way is not an overflow.
+  function automatic bit cam_overflow(point_t points[$], int unsigned rows_left,
+                                      int unsigned cols_left);
+    int unsigned rows[$];
+    int unsigned cols[$];
+    int unsigned left;
+    bit          changed;
+    changed = 1'b1;
+    while (changed) begin
+      int unsigned per_line[int unsigned];
+      int unsigned per_bit [int unsigned];
+      changed = 1'b0;
+      foreach (points[i]) begin
+        int unsigned line;
+        int unsigned bit_index;
+        if (covered(points[i], rows, cols)) continue;
+        line      = int'(points[i].line);
+        bit_index = int'(points[i].bit_index);
+        per_line[line]     = per_line.exists(line) ? per_line[line] + 1 : 1;
+        per_bit[bit_index] = per_bit.exists(bit_index) ? per_bit[bit_index] + 1 : 1;
+      end
+      foreach (per_line[line]) begin
+        if (per_line[line] <= cols_left) continue;
+        if (rows_left == 0) return 1'b0;
+        rows.push_back(line);
+        rows_left--;
+        changed = 1'b1;
+        break;
+      end
+      if (changed) continue;
+      foreach (per_bit[bit_index]) begin
+        if (per_bit[bit_index] <= rows_left) continue;
+        if (cols_left == 0) return 1'b0;
+        cols.push_back(bit_index);
+        cols_left--;
+        changed = 1'b1;
+        break;
+      end
+    end
+    left = 0;
+    foreach (points[i]) if (!covered(points[i], rows, cols)) left++;
+    return left > CAM_DEPTH;
+  endfunction
+
   class job_analysis;
     verdict_e verdict;
     alloc_t   choices[$];
@@ -1508,13 +1554,17 @@ package nmb_ref_pkg;
       return result;
     end
 
-    // The whole spare set, every spare free
+    // More points than the CAM holds after must-repair allocation over the
+    // free spares give unrepairable. Otherwise the whole spare set, every
+    // spare free, is tried on every point of the job.
     covers.delete();
-    begin
+    if (cam_overflow(open, free_rows.size(), free_cols.size())) begin
+      result.verdict = VD_UNREPAIRABLE;
+    end else begin
       int unsigned none[$];
-      search_covers(open, SPARE_ROWS, SPARE_COLS, none, none, covers);
+      search_covers(points, SPARE_ROWS, SPARE_COLS, none, none, covers);
+      result.verdict = (covers.size() > 0) ? VD_EXHAUSTED : VD_UNREPAIRABLE;
     end
-    result.verdict = (covers.size() > 0) ? VD_EXHAUSTED : VD_UNREPAIRABLE;
     result.choices.push_back(image);
     return result;
   endfunction
