@@ -64,6 +64,9 @@ TOP_REPAIR_TESTS := repair_model repair_rows_cols repair_spare_row repair_verdic
 
 $(foreach t,$(TOP_REPAIR_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_REPAIR_TESTS),$(eval top_$(t)_SEEDS := 1))
+top_fuse_crc_retry_SEEDS := 1 2
+top_fuse_commit_weak_SEEDS := 1 2
+top_fuse_reset_SEEDS := 1 2
 
 # Large build once, for the chain through all 128 collars. Verilator takes
 # far longer to compile the large build than the simulator takes to run it,
