@@ -40,7 +40,15 @@ module nmb_efuse_model
 
   always @(posedge clk) begin
     if (!store.allowed) verify_due = 1'b0;
-    if (store.armed) begin
+
+    // Ignore the outputs until the testbench arms the model after reset,
+    // because they are random before the first reset edge
+    if (!store.armed) begin
+      prog_count  = 0;
+      sense_count = 0;
+      verify_due  = 1'b0;
+      held_valid <= 1'b0;
+    end else begin
       if ($isunknown({fuse_prog, fuse_sense}))
         store.flag("fuse_prog or fuse_sense unknown");
       else if (fuse_prog && fuse_sense) store.flag("fuse_prog and fuse_sense high together");
@@ -49,7 +57,7 @@ module nmb_efuse_model
     end
 
     // Program pulse
-    if (fuse_prog === 1'b1) begin
+    if (store.armed && fuse_prog === 1'b1) begin
       if (prog_count == 0) begin
         op_addr = fuse_addr;
         op_bit  = fuse_bit;
@@ -75,7 +83,7 @@ module nmb_efuse_model
     end
 
     // Sense pulse
-    if (fuse_sense === 1'b1) begin
+    if (store.armed && fuse_sense === 1'b1) begin
       if (sense_count == 0) begin
         op_addr = fuse_addr;
         if (store.sense_cycles < 2) store.flag("sense time below two cycles is not modelled");

@@ -241,10 +241,10 @@ module tb_top;
     rst_n <= 1'b1;
     por_n <= 1'b1;
     env.reset_shadows();
+    efuse_registry.armed = 1;
 
     // The repair unit loads the fuses before any command runs
     repeat (2) @(posedge clk);
-    efuse_registry.armed = 1;
     start = cycle;
     while (repair_ready !== 1'b1 && cycle - start < 500_000) @(posedge clk);
     if (repair_ready !== 1'b1) tb_error("repair_ready still low 500000 cycles after por_n");
