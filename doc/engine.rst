@@ -43,6 +43,8 @@ Port             Type                    Description
 ``tbus``         ``nmb_tbus_if.group``   Forward bus, registered
 ``rbus``         ``nmb_rbus_if.group``   Merged return bus
 ``fail``         ``nmb_fail_if.engine``  Fail stream and log clear, registered
+``bira``         ``nmb_bira_if.engine``  Start, finish and result of the job's
+                                         redundancy analysis
 ``progress``     out                     An operation was issued or a pause
                                          cycle counted, for the watchdog
 ``check_error``  out                     One-cycle pulse: the comparator check
@@ -88,8 +90,9 @@ the job's epoch and its source is the job's collar.
 #. A valid job with ``clear_log`` pulses ``fail.clear`` once.
 #. ``TOP_ENTER`` goes to the collar. ``RK_REFUSE`` ends the job as
    ``JR_REFUSED``, and the collar is not touched again.
-#. After ``RK_GRANT``, ``TOP_STATUS`` reads the collar's repair state. It is
-   returned unchanged in ``jres_t.repair``.
+#. After ``RK_GRANT``, ``TOP_STATUS`` reads the collar's repair state. In the
+   cycle after the answer the engine pulses ``bira.start`` with this state as
+   ``bira.loaded`` and the job's ``kept`` allocation as ``bira.kept``.
 #. ``TOP_CHECK`` tests the collar's comparator. The answer must have ``fail``
    set and a map of ones over exactly the memory's width. Any other answer
    pulses ``check_error``, skips the algorithm and ends the job as
@@ -99,9 +102,17 @@ the job's epoch and its source is the job's collar.
    the address, element and background of its tag.
 #. When every element has been issued, the engine waits until every read has
    been answered, then sends ``TOP_EXIT`` and waits for ``RK_EXITED``.
+   ``bira.finish`` is pulsed two cycles after the last answer, when the last
+   fail has already been on the fail stream.
 #. The result is ``JR_FAIL`` when a read failed and ``JR_PASS`` otherwise.
    ``fails`` counts the failing reads and saturates at 65535. ``overflow`` is
-   always 0 here, and the group fills it from the log.
+   always 0 here, and the group fills it from the log. The result waits for
+   ``bira.done`` and then carries ``bira.verdict`` and ``bira.alloc`` in
+   ``verdict`` and ``repair``.
+
+A job that ends with any other code does not wait for the analysis. Its
+``verdict`` is clean and its ``repair`` is the status read, or zero when the
+job ended before it.
 
 Each job takes a new epoch, so answers that a stopped job left behind are
 dropped, also when they arrive during the next job on the same collar.

@@ -18,6 +18,7 @@ module nmb_group
   nmb_rbus_if merged_bus ();
   nmb_fail_if fail_bus ();
   nmb_diag_if diag_bus ();
+  nmb_bira_if bira_bus ();
 
   logic engine_res_valid;
   logic engine_res_ready;
@@ -69,6 +70,7 @@ module nmb_group
       .tbus       (tbus),
       .rbus       (merged_bus.group),
       .fail       (fail_bus.engine),
+      .bira       (bira_bus.engine),
       .progress   (engine_progress),
       .check_error(engine_check_error)
   );
@@ -80,6 +82,17 @@ module nmb_group
       .fail_in(fail_bus.log),
       .diag   (diag_bus.log),
       .busy   (log_busy)
+  );
+
+  // Redundancy analysis, fed by the fail stream ahead of the log so that a
+  // full log never hides a fail from it
+  nmb_bira #(
+      .GROUP(GROUP)
+  ) u_bira (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fail_in(fail_bus.analysis),
+      .ctl    (bira_bus.bira)
   );
 
   // Hold the job result until the log has taken the job's last fail

@@ -25,10 +25,11 @@ module nmb_march
     input logic      ucode_valid,
     input ucode_wr_t ucode,
 
-    // Collars and fail log
+    // Collars, fail log and analysis
     nmb_tbus_if.group  tbus,
     nmb_rbus_if.group  rbus,
     nmb_fail_if.engine fail,
+    nmb_bira_if.engine bira,
 
     // Safety
     output logic progress,
@@ -203,7 +204,7 @@ module nmb_march
         end
         S_EXIT:      state <= S_EXIT_WAIT;
         S_EXIT_WAIT: if (answer && rbus.kind == RK_EXITED) state <= S_DONE;
-        S_DONE:      if (res_ready) state <= S_IDLE;
+        S_DONE:      if (res_ready && res_valid) state <= S_IDLE;
         default:     state <= S_IDLE;
       endcase
     end
@@ -379,9 +380,32 @@ module nmb_march
   assign fail.fail  = fail_word;
   assign fail.clear = fail_clear;
 
-  // Job handshake
+  // Start the analysis with the status read and finish it after the last fail
+  logic bira_start;
+  logic bira_finish;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bira_start  <= 1'b0;
+      bira_finish <= 1'b0;
+    end else begin
+      bira_start  <= (state == S_STATUS_WAIT) && !abort && answer && (rbus.kind == RK_STATUS);
+      bira_finish <= (state == S_DRAIN) && !abort && (inflight == '0);
+    end
+  end
+
+  assign bira.start  = bira_start;
+  assign bira.collar = job_q.collar;
+  assign bira.loaded = repair;
+  assign bira.kept   = job_q.kept;
+  assign bira.finish = bira_finish;
+
+  // Job handshake, a tested job's result waiting for its analysis
+  logic analysed;
+
+  assign analysed   = (res.code == JR_PASS) || (res.code == JR_FAIL);
   assign job_ready  = (state == S_IDLE) && !stop;
-  assign res_valid  = (state == S_DONE);
+  assign res_valid  = (state == S_DONE) && (!analysed || bira.done);
   assign idle       = (state == S_IDLE) || (state == S_DONE);
 
   always_comb begin
@@ -389,6 +413,7 @@ module nmb_march
     res.collar   = job_q.collar;
     res.fails    = fails;
     res.overflow = 1'b0;
+    res.verdict  = VD_CLEAN;
     res.repair   = repair;
     if (stopped) res.code = JR_ABORTED;
     else if (invalid) res.code = JR_INVALID;
@@ -396,6 +421,10 @@ module nmb_march
     else if (check_bad) res.code = JR_CHECK_ERROR;
     else if (fails != '0) res.code = JR_FAIL;
     else res.code = JR_PASS;
+    if (res.code == JR_PASS || res.code == JR_FAIL) begin
+      res.verdict = bira.verdict;
+      res.repair  = bira.alloc;
+    end
   end
 
 endmodule

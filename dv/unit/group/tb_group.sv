@@ -169,6 +169,7 @@ module tb_group;
     job_if.job.bg_mask <= bg_mask;
     job_if.job.pause <= PAUSE_W'(16);
     job_if.job.clear_log <= clear_log;
+    job_if.job.kept <= '0;
     do @(posedge clk); while (!job_if.job_ready);
     job_if.job_valid <= 1'b0;
   endtask

@@ -299,6 +299,7 @@ module tb_review_group;
   function automatic job_t make_job(int unsigned collar, alg_e alg, int unsigned start,
                                     logic [NUM_BG-1:0] bg_mask, int unsigned pause, bit clear_log);
     job_t j;
+    j           = '0;
     j.collar    = COLLAR_W'(collar);
     j.alg       = alg;
     j.start     = UCODE_AW'(start);
@@ -554,6 +555,23 @@ module tb_review_group;
         rom_algorithm(alg);
   endfunction
 
+  // A passing job keeps the repair it read and is clean. A failing job has a
+  // verdict, and keeps every spare that was in use on its line.
+  function automatic bit repair_follows(jres_t r, repair_t loaded, bit pass);
+    if (pass) return (r.repair == loaded) && (r.verdict == VD_CLEAN);
+    if (r.verdict == VD_CLEAN) return 1'b0;
+    for (int s = 0; s < SPARE_ROWS; s++) begin
+      if (loaded.rows[s].used && (!r.repair.rows[s].used || r.repair.rows[s].row != loaded.rows[s].row))
+        return 1'b0;
+    end
+    for (int s = 0; s < SPARE_COLS; s++) begin
+      if (loaded.cols[s].used &&
+          (!r.repair.cols[s].used || r.repair.cols[s].bit_index != loaded.cols[s].bit_index))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Run one job on the group and on the reference, then compare everything
   task automatic run_and_check(int unsigned g, int unsigned collar, alg_e alg, int unsigned start,
                                logic [NUM_BG-1:0] bg_mask, int unsigned pause, bit clear_log,
@@ -576,7 +594,9 @@ module tb_review_group;
     checks++;
     if (r.code != (expected.pass ? JR_PASS : JR_FAIL) || int'(r.collar) != collar ||
         int'(r.fails) != expected.fails || r.overflow != expected.overflow ||
-        r.repair != repair_image[m]) begin
+        !repair_follows(
+            r, repair_image[m], expected.pass
+        )) begin
       error($sformatf(
             "%s: result code %s fails %0d overflow %0d repair %0h, expected %s fails %0d overflow %0d repair %0h",
             label,
@@ -1162,6 +1182,107 @@ module tb_review_group;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Scenario: redundancy analysis of hand-worked fail patterns on memory 5
+  // (16 rows, column mux 4, 8 bits), one spare row and one spare column
+  // ---------------------------------------------------------------------------
+
+  // Stick one bit of every word, or of every word of one row
+  function automatic void stick_bit(int unsigned mem, int unsigned bit_index, int row = -1);
+    mem_geom_t geom = geom_of(mem);
+    addr_fields_t fields;
+    for (int unsigned bank = 0; bank < (1 << geom.bank_bits); bank++) begin
+      for (int unsigned r = 0; r < geom.rows; r++) begin
+        if (row >= 0 && r != row) continue;
+        for (int unsigned c = 0; c < (1 << geom.col_bits); c++) begin
+          fields.bank = bank;
+          fields.row  = r;
+          fields.col  = c;
+          inject(mem, stuck_at(pack_address(geom, fields), bit_index, 1'b1));
+        end
+      end
+    end
+  endfunction
+
+  function automatic repair_t spare_col(repair_t state, int unsigned bit_index);
+    state.cols[0].used      = 1'b1;
+    state.cols[0].bit_index = BIT_W'(bit_index);
+    return state;
+  endfunction
+
+  function automatic repair_t spare_row(repair_t state, int unsigned row);
+    state.rows[0].used = 1'b1;
+    state.rows[0].row  = spare_row_address(0, row);
+    return state;
+  endfunction
+
+  // Run March C on background 0 and compare the verdict and the allocation
+  task automatic analyse(int unsigned collar, repair_t kept, verdict_e verdict, repair_t repair,
+                         string label);
+    job_t j;
+    jres_t r;
+    bit arrived;
+    longint taken;
+    j = make_job(collar, ALG_MARCH_C, 0, NUM_BG'(1), 16, 1'b1);
+    j.kept = kept;
+    send_job(0, j, taken);
+    take_result(0, r, arrived, ANSWER_BOUND * 4);
+    checks++;
+    if (!arrived || r.code != JR_FAIL || r.verdict != verdict || r.repair != repair) begin
+      error($sformatf(
+            "%s: arrived %0d, result %s, verdict %s, repair %0h, expected JR_FAIL, %s, %0h",
+            label,
+            arrived,
+            r.code.name(),
+            r.verdict.name(),
+            r.repair,
+            verdict.name(),
+            repair
+            ));
+    end else begin
+      $display("[%0d] %s: %s, repair %0h", cycle, label, r.verdict.name(), r.repair);
+    end
+  endtask
+
+  task automatic scenario_analysis();
+    int unsigned m = mem_of(0, 5);
+    repair_t none = '0;
+
+    // A stuck I/O takes the spare column alone
+    reset_memory(m, SEED + 1100);
+    stick_bit(m, 3);
+    analyse(5, none, VD_REPAIRABLE, spare_col(none, 3), "stuck I/O");
+
+    // A stuck I/O and a cell in another row take both spares
+    reset_memory(m, SEED + 1101);
+    stick_bit(m, 3);
+    inject(m, stuck_at(pack_address(geom_of(m), '{bank: 0, row: 9, col: 2}), 6, 1'b1));
+    analyse(5, none, VD_REPAIRABLE, spare_row(spare_col(none, 3), 9), "stuck I/O and a cell");
+
+    // A stuck I/O kept from an earlier run is covered, and the memory is not clean
+    reset_memory(m, SEED + 1102);
+    stick_bit(m, 3);
+    analyse(5, spare_col(none, 3), VD_REPAIRABLE, spare_col(none, 3), "stuck I/O on a kept column");
+
+    // A stuck I/O with the spare column already loaded on another bit
+    repair_image[m] = spare_col(none, 5);
+    load_repairs(0);
+    reset_memory(m, SEED + 1103);
+    stick_bit(m, 3);
+    analyse(5, none, VD_EXHAUSTED, spare_col(none, 5), "stuck I/O with the column in use");
+
+    // A failing row across the loaded column takes the spare row, and the
+    // good spare column is not condemned
+    reset_memory(m, SEED + 1104);
+    for (int b = 0; b < 8; b++) stick_bit(m, b, 7);
+    analyse(5, none, VD_REPAIRABLE, spare_row(spare_col(none, 5), 7),
+            "failing row across a loaded column");
+
+    repair_image[m] = '0;
+    load_repairs(0);
+    reset_memory(m, SEED + 1105);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scenario: a full log, its overflow, and read-outs meeting the clear
   // ---------------------------------------------------------------------------
 
@@ -1425,6 +1546,7 @@ module tb_review_group;
           "enter":       scenario_enter();
           "jobs":        scenario_jobs();
           "log":         scenario_log();
+          "analysis":    scenario_analysis();
           "reset_ports": scenario_reset_ports();
           "por_startup": scenario_por_startup();
           "por_midjob":  scenario_por_midjob();

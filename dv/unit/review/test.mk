@@ -29,3 +29,10 @@ review_por_midjob_BUILD := small
 review_por_midjob_SEEDS := 1
 review_por_midjob_ARGS := +scenario=por_midjob
 review_por_midjob_KNOWN_ISSUE := with por_n low alone at the group's own ports in mid-job the collar answers reads clean outside test mode and the job passes untested (nmb_top resets the whole clk domain on por_n)
+
+TESTS += review_analysis
+review_analysis_FILES := dv/unit/review/review.f
+review_analysis_TOP := tb_review_group
+review_analysis_BUILD := small
+review_analysis_SEEDS := 1
+review_analysis_ARGS := +scenario=analysis
