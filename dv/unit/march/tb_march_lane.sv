@@ -32,6 +32,7 @@ module tb_march_lane
   nmb_tbus_if tbus ();
   nmb_rbus_if rbus ();
   nmb_fail_if fail_bus ();
+  nmb_bira_if bira_bus ();
 
   logic      lane_reset;
   logic      dut_rst_n;
@@ -69,9 +70,25 @@ module tb_march_lane
       .tbus       (tbus),
       .rbus       (rbus),
       .fail       (fail_bus),
+      .bira       (bira_bus),
       .progress   (progress),
       .check_error(check_error)
   );
+
+  // Answer every analysis with the repair state it started from, one cycle
+  // after its finish, so that results compare with the status read
+  always_ff @(posedge clk) begin
+    if (!dut_rst_n) begin
+      bira_bus.done    <= 1'b0;
+      bira_bus.verdict <= VD_CLEAN;
+      bira_bus.alloc   <= '0;
+    end else if (bira_bus.start) begin
+      bira_bus.done  <= 1'b0;
+      bira_bus.alloc <= bira_bus.loaded;
+    end else if (bira_bus.finish) begin
+      bira_bus.done <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Geometry and error counting
