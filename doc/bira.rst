@@ -1,0 +1,264 @@
+Redundancy analysis
+===================
+
+Every group controller has one redundancy analysis unit, ``nmb_bira``. It
+watches the fail stream of the job that the engine runs, allocates spare rows
+and spare columns while the test runs, and gives the job's verdict and new
+allocation shortly after the test ends. The rule it implements is the one of
+*Analysis during RUN* in the interface specification. The unit takes the fail
+stream ahead of the fail log, so a full log never hides a fail from it.
+
+Two analyses run side by side on the same fails. The job analysis starts from
+the spares that the job may still use and decides whether the memory is
+repairable, and with which spares. The whole-set analysis counts every spare of
+the memory as free and ignores the kept lines, and it only decides between
+spares exhausted and unrepairable. Each analysis has its own front end, its own
+must-repair stage with a fail-address CAM, and its own end-of-test solve.
+
+Ports
+-----
+
+``nmb_bira`` takes the parameter ``GROUP``, the group index, which does not
+change its logic.
+
+=========== ========================= =========================================
+Port        Type                      Description
+=========== ========================= =========================================
+``clk``     in                        Clock
+``rst_n``   in                        Synchronous active-low reset
+``fail_in`` ``nmb_fail_if.analysis``  Fail stream of the group, one fail per
+                                      cycle, never held back
+``ctl``     ``nmb_bira_if.bira``      Job start, finish and result
+=========== ========================= =========================================
+
+The signals of ``nmb_bira_if``:
+
+=============== ===== =============== =========================================
+Signal          Dir   Type            Description
+=============== ===== =============== =========================================
+``start``       in    1               One-cycle pulse that begins a job.
+                                      ``collar``, ``loaded`` and ``kept`` are
+                                      sampled in this cycle only
+``collar``      in    ``COLLAR_W``    Collar of the job
+``loaded``      in    ``repair_t``    The collar's repair register, from the
+                                      job's status read
+``kept``        in    ``repair_t``    The memory's allocation from the repair
+                                      image (``job_t.kept``)
+``finish``      in    1               One-cycle pulse after the job's last fail
+``done``        out   1               The result is valid
+``verdict``     out   ``verdict_e``   The job's verdict
+``alloc``       out   ``repair_t``    The allocation after the job
+=============== ===== =============== =========================================
+
+Protocol
+--------
+
+You must keep to these rules at ``ctl`` and ``fail_in``:
+
+* A fail of the job arrives no earlier than the cycle after ``start``, and
+  every ``fail_in.valid`` between ``start`` and ``finish`` belongs to the job.
+  One job per group is open at a time.
+* ``finish`` comes no earlier than the cycle after the job's last fail.
+* A new ``start`` may come at any time. It abandons the job in progress, and
+  the abandoned job never sees ``finish``.
+
+The unit answers as follows:
+
+* ``done`` is low after reset and low in the cycle after every ``start``.
+* ``done`` rises at most ``BIRA_SOLVE_CYCLES`` cycles after ``finish`` (the
+  cycle of ``finish`` counts as 0). It then stays high, with ``verdict`` and
+  ``alloc`` stable, until the next ``start``.
+* Fails outside a job (after ``finish``, or before the first ``start``) are
+  ignored.
+
+``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + 7``, which is 15 in
+the large build and 11 in the small build. The bound is reached only when the
+last fail comes in the cycle before ``finish`` and the analysis had to stall
+once for every spare and once more. When the analysis is idle at ``finish``,
+``done`` rises 7 cycles after it in the large build and 5 in the small build.
+
+Fail points and spares
+----------------------
+
+A fail with ``fail.map`` bit ``b`` set at address ``{bank, row, column}`` is
+the point (``{bank, row}``, ``b``). The column of the address plays no part,
+and neither do the collar, element and background of the fail.
+
+At ``start`` every spare takes one of four states, from ``loaded`` and
+``kept``:
+
+========== ====================================================================
+State      Condition
+========== ====================================================================
+Defective  ``defective`` is set in ``loaded`` or in ``kept``
+Loaded     ``used`` is set in ``loaded`` and the spare is not defective
+Kept       ``used`` is set in ``kept`` but not in ``loaded``, and the spare is
+           not defective
+Free       None of the above
+========== ====================================================================
+
+The start allocation merges the two inputs spare by spare. ``used`` is the OR
+of both ``used`` flags and ``defective`` is the OR of both ``defective``
+flags. The line comes from ``loaded`` when the collar has the spare used or
+defective, and from ``kept`` otherwise.
+
+In the job analysis the lines of kept spares are covered from the start. The
+lines of loaded spares are not covered, because a fail there comes from the
+spare's own cells. Such a point is treated like any other, and a new spare on
+the same line marks the loaded spare defective (see `Verdict and allocation`_).
+The job analysis may take the free spares, and the whole-set analysis may take
+all ``SPARE_ROWS`` rows and ``SPARE_COLS`` columns.
+
+Pipeline
+--------
+
+A fail that is valid at ``fail_in`` in cycle 0 reaches the must-repair stage in
+cycle 3 at the earliest. The front end and the word queue depend only on the
+fail and on the kept lines, which are fixed for the job, so they need no
+forwarding. All allocation state lives in the must-repair stage.
+
+======= ================= =====================================================
+Cycle   Stage             Action
+======= ================= =====================================================
+1       front, stage one  The fail is registered. Bits on kept columns are
+                          cleared, and a fail on a kept row is dropped. Each
+                          16-bit chunk of the map gives its count of failing
+                          bits (saturated at 3) and its lowest and highest
+                          failing bit
+2       front, stage two  The chunk results are combined into the word's count
+                          and its lowest and highest failing bit. A word with
+                          more failing bits than the free spare columns at
+                          start is marked wide. The word is written into the
+                          word queue unless it has no failing bit left
+3       must-repair       The oldest queued word is compared with the CAM and
+                          with the lines allocated in the job, spares are
+                          allocated, and new points are written to the CAM
+======= ================= =====================================================
+
+The row test and the column test therefore never compare all data bits with
+the CAM. A word that does not need a spare row holds at most ``SPARE_COLS``
+uncovered points on its line, so only its lowest and highest failing bits take
+part in the tests, and the must-repair stage compares two bit indices with
+``CAM_DEPTH`` entries. This relies on ``SPARE_COLS`` being at most 2, as in
+both builds. A wide word needs a spare row whatever the column allocations,
+because at most one of its bits per allocated column can be covered.
+
+Must-repair stage
+~~~~~~~~~~~~~~~~~
+
+The stage keeps the CAM of points (``CAM_DEPTH`` entries of row line and bit),
+a matrix that tells for every pair of entries whether they share a row line
+and whether they share a bit, the new spare rows and columns in the order they
+were taken, and the spare rows and columns left. In one cycle it handles the
+head word as follows:
+
+#. The word is dropped if its line has a new spare row. Its bits on new spare
+   columns are dropped.
+#. The row test counts the CAM points on the line and the word's bits that are
+   not in the CAM yet. A wide word, or a count above the columns left, takes a
+   spare row on the line, and the CAM points on the line are cleared.
+#. Otherwise each bit not yet in the CAM is a new point. The column test
+   counts the CAM points on its bit, plus one. A count above the rows left
+   takes a spare column on the bit, and the CAM points on the bit are cleared.
+#. The remaining new points are written into free CAM entries, including
+   entries cleared in the same cycle.
+
+A new allocation lowers the rows or columns left, so a line that was within
+the limit may now be above it. Before the next word is taken, the stage looks
+at the registered CAM, counts the points on every row line and every bit
+through the matrix, and takes a spare for the first line above the limit, rows
+before columns, one per cycle, until no line is above it. The word queue holds
+the fails that arrive meanwhile. Each such cycle takes a spare or ends the
+analysis, so a job stalls the stage at most ``SPARE_ROWS + SPARE_COLS + 1``
+times, and the queue of 8 words never fills.
+
+The analysis fails, and stays failed until the next ``start``, when a line
+must take a spare and none of its kind is left, or when a new point finds no
+free CAM entry. A failed analysis drops the rest of the job's words.
+
+Solve
+~~~~~
+
+Once ``finish`` has been seen and both analyses are idle, the points left in
+each CAM are solved over the spares left. Every order of ``SPARE_ROWS`` row
+steps and ``SPARE_COLS`` column steps is tried in parallel, six orders in the
+large build and two in the small build. At each step an order gives its spare
+to the first uncovered point in CAM entry order, a spare row to the point's
+row line or a spare column to its bit, and skips the step when no spare of
+that kind is left or no point is uncovered. One step takes one pipeline stage,
+so the solve has a fixed latency of ``SPARE_ROWS + SPARE_COLS`` stages.
+
+An order succeeds when no point is left uncovered. Among the successful orders
+the one with the fewest new spares is chosen. On a tie the one that gives a
+new spare to the fewest lines of loaded spares is chosen, and on a further tie
+the order with the lowest number. Orders are numbered with every row step
+ahead of a column step first (rows, rows, columns, columns is order 0 in the
+large build).
+
+Verdict and allocation
+----------------------
+
+=================== ===========================================================
+Verdict             Condition
+=================== ===========================================================
+``VD_CLEAN``        No fail of the job had a bit set in its map
+``VD_REPAIRABLE``   The job analysis did not fail and its solve succeeded
+``VD_EXHAUSTED``    Otherwise, when the whole-set analysis did not fail and its
+                    solve succeeded
+``VD_UNREPAIRABLE`` Otherwise
+=================== ===========================================================
+
+A job whose fails all lie on kept lines is repairable, not clean.
+
+With a repairable verdict ``alloc`` is the start allocation with the new
+spares added. The new spare rows are listed with the must-repair rows first,
+in the order they were taken, then the solve's rows. The first row of the list
+goes to the free spare row with the lowest index, the second to the next free
+one. Columns are placed the same way. A new spare has ``used`` set and
+``defective`` clear. A loaded spare whose line takes a new spare of its kind
+keeps ``used`` and gets ``defective`` set. Kept and new spares are never marked
+defective. With any other verdict ``alloc`` is the start allocation.
+
+Exactness
+---------
+
+The verdict is exact for the rule of the specification: it is the verdict that
+an exhaustive search over every allocation of the job's spares, and then of
+the whole spare set, would give for the same fail points. This holds because:
+
+* A must-repair line cannot be covered any other way with the spares left, so
+  taking a spare for it never loses a solution.
+* After every must-repair line has its spare, no row line holds more points
+  than the columns left and no bit more than the rows left. A set of more than
+  ``2 x rows left x columns left`` points is then beyond repair, so a CAM of
+  ``CAM_DEPTH`` entries overflows only when the analysis is beyond repair.
+* A new point never makes its own line must-repair after it is written,
+  because the row and column tests run before the write.
+* The solve tries both ways of covering the first uncovered point at every
+  step, which makes it an exhaustive search over the spares left.
+
+The allocation is one of possibly several allocations with the fewest new
+spares, chosen by the tie-break above. The tie-break avoids replacing the line
+of a loaded spare only among the solve's spares. A must-repair line of a loaded
+spare is replaced whenever the rule requires it.
+
+Timing
+------
+
+Every stage is built for the 533 MHz clock at the slow corner. The front end
+splits the 144-bit count and bit search into a chunk stage and a combine stage.
+The must-repair stage compares one 14-bit line and two 8-bit indices with 8
+entries, counts up to 10 matches and updates the CAM, and the cascade check
+reads its counts from the registered matrix. Each solve stage does one
+priority pick over 8 entries and one masked update per order. The order choice
+has a scoring stage and a selection stage of its own.
+
+Checks
+------
+
+The bound checker ``nmb_bira_chk`` asserts the protocol above, the done bound,
+that the word queues never overflow, that CAM points are distinct and never
+lie on a covered line, that the matrix agrees with the CAM, that the spare
+counts add up, that a cascade ends within ``SPARE_ROWS + SPARE_COLS + 2``
+cycles, and that an allocation never changes a kept or new spare's flags or
+the line of a spare that was in use.
