@@ -17,13 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*fault_clear*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*watchdog_limit*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*protocol_error*"
 
-// The scheduler does not yet read the repair unit's side of the repair port or
-// the FUSE_STATUS value.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nmb_top.sv" -match "*'fuse_status'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'rd_data*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'*_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'done*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'ready'*"
+// The scheduler takes the repair error for its status word from the top port.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'error'*"
 
 // APB protection is ignored, as the specification states.

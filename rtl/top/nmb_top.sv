@@ -135,6 +135,7 @@ module nmb_top
   );
 
   // Repair unit
+
   logic repair_capture;
   logic repair_shift;
   logic repair_update;
