@@ -442,4 +442,5 @@ The testbench takes these readings, and a test that depends on them says so.
 - In a VERDICT record of REPAIR SOFT, the tested flag is not compared, and
   neither is the analysed flag of a memory that was not repaired.
 - The first free word in ``FUSE_STATUS`` is that of the last load or program.
-  After a failed load it is not compared.
+  After a failed load it is not compared, and the last-program-failed bit is
+  not compared after an aborted FUSE PROGRAM until the next one ends.

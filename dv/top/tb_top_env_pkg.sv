@@ -1962,7 +1962,12 @@ package tb_top_env_pkg;
     endfunction
 
     // An analysis, repair or fuse command stopped by ABORT
+    // The last-program-failed bit after an aborted FUSE PROGRAM is the
+    // design's choice, so it is not compared until the next program ends
+    bit program_status_known = 1;
+
     function void repair_aborted(cmd_rec cmd);
+      if (cmd.opcode == OP_FUSE_PROGRAM) program_status_known = 0;
       if (cmd.opcode inside {OP_FUSE_LOAD, OP_REPAIR_SOFT}) repair_busy = 0;
       if (cmd.opcode == OP_REPAIR_SOFT) begin
         soft_running = 0;
@@ -2072,6 +2077,7 @@ package tb_top_env_pkg;
       int unsigned first = cmd.fuse_first;
       logic [51:0] payload = '0;
       efuse_registry.allowed = 0;
+      program_status_known = 1;
       fuse_cells(words);
 
       // Nothing to burn, or no room
@@ -2190,6 +2196,7 @@ package tb_top_env_pkg;
       expected[19]    = rep.program_failed;
       expected[28:20] = 9'(rep.first_free);
       if (rep.load_failed) mask[28:20] = '0;
+      if (!program_status_known) mask[19] = 1'b0;
       apb.expect_read(REG_FUSE_STATUS, expected, 0, mask);
     endtask
   endclass
