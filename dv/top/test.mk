@@ -79,5 +79,5 @@ top_fuse_retire_ARGS := +test=fuse_retire
 top_fuse_retire_SEEDS := 1
 top_fuse_retire_SIM_ONLY := yes
 
-REPAIR_NOT_BUILT := the groups do not run the redundancy analysis yet (nmb_bira is not instantiated), so every job returns verdict clean
-$(foreach t,repair_rows_cols repair_spare_row repair_verdicts repair_retention repair_wordline repair_reset fuse_power_up fuse_cut fuse_full fuse_retire,$(eval top_$(t)_KNOWN_ISSUE := $(REPAIR_NOT_BUILT)))
+ANALYSED_ON_RUN := the scheduler clears the analysed flag at every RUN job, which the specification does not ask for, so a later ANALYZE record differs
+$(foreach t,repair_rows_cols repair_verdicts fuse_power_up,$(eval top_$(t)_KNOWN_ISSUE := $(ANALYSED_ON_RUN)))
