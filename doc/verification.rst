@@ -279,7 +279,9 @@ against ``ref_memory``, the address orders, data words and operation streams
 against hand-written sequences on small geometries, the fail log, the command
 records and the campaign pieces. It also runs a campaign of 400 faults on the
 reference model alone and requires 98% of them located. You run it with
-``make test-models_small`` and ``make test-models_large``.
+``make test-models_small`` and ``make test-models_large``. The analysis cases,
+CRC values and segment walks worked out by hand run against the reference
+model in ``make test-top_repair_model``.
 
 Top-level testbench
 -------------------
