@@ -13,6 +13,11 @@ rtl/group/nmb_march_ucode.sv
 rtl/group/nmb_march_elem.sv
 rtl/group/nmb_march.sv
 rtl/group/nmb_diag.sv
+rtl/group/nmb_bira_pkg.sv
+rtl/group/nmb_bira_front.sv
+rtl/group/nmb_bira_core.sv
+rtl/group/nmb_bira_solve.sv
+rtl/group/nmb_bira.sv
 rtl/group/nmb_rbus_merge.sv
 rtl/group/nmb_group.sv
 rtl/link/nmb_link_pkg.sv
@@ -29,9 +34,20 @@ rtl/central/nmb_sched_decode.sv
 rtl/central/nmb_sched_regs.sv
 rtl/central/nmb_sched_result.sv
 rtl/central/nmb_sched_records.sv
+rtl/central/nmb_sched_pick.sv
 rtl/central/nmb_sched_dispatch.sv
 rtl/central/nmb_sched_ring.sv
+rtl/central/nmb_sched_image.sv
+rtl/central/nmb_sched_repair.sv
 rtl/central/nmb_sched_ctrl.sv
 rtl/central/nmb_sched.sv
+rtl/central/nmb_repair_crc.sv
+rtl/central/nmb_repair_fuse.sv
+rtl/central/nmb_repair_image.sv
+rtl/central/nmb_repair_chain.sv
+rtl/central/nmb_repair_program.sv
+rtl/central/nmb_repair_load.sv
+rtl/central/nmb_repair_stage.sv
+rtl/central/nmb_repair.sv
 rtl/top/nmb_top.sv
 -f dv/top/tb_top.f
