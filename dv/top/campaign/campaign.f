@@ -13,6 +13,11 @@ rtl/group/nmb_march_ucode.sv
 rtl/group/nmb_march_elem.sv
 rtl/group/nmb_march.sv
 rtl/group/nmb_diag.sv
+rtl/group/nmb_bira_pkg.sv
+rtl/group/nmb_bira_front.sv
+rtl/group/nmb_bira_core.sv
+rtl/group/nmb_bira_solve.sv
+rtl/group/nmb_bira.sv
 rtl/group/nmb_rbus_merge.sv
 rtl/group/nmb_group.sv
 rtl/link/nmb_link_pkg.sv
