@@ -71,10 +71,10 @@ The unit answers as follows:
 * Fails outside a job (after ``finish``, or before the first ``start``) are
   ignored.
 
-``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + 7``, which is 15 in
-the large build and 11 in the small build. The bound is reached only when the
+``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + 6``, which is 14 in
+the large build and 10 in the small build. The bound is reached only when the
 last fail comes in the cycle before ``finish`` and the analysis had to stall
-once for every spare and once more. When the analysis is idle at ``finish``,
+once for every spare. When the analysis is idle at ``finish``,
 ``done`` rises 7 cycles after it in the large build and 5 in the small build.
 
 Fail points and spares
@@ -164,13 +164,15 @@ head word as follows:
    entries cleared in the same cycle.
 
 A new allocation lowers the rows or columns left, so a line that was within
-the limit may now be above it. Before the next word is taken, the stage looks
-at the registered CAM, counts the points on every row line and every bit
-through the matrix, and takes a spare for the first line above the limit, rows
-before columns, one per cycle, until no line is above it. The word queue holds
-the fails that arrive meanwhile. Each such cycle takes a spare or ends the
-analysis, so a job stalls the stage at most ``SPARE_ROWS + SPARE_COLS + 1``
-times, and the queue of 8 words never fills.
+the limit may now be above it. The stage therefore takes no word in the cycle
+after an allocation. In that cycle it counts the points on every row line and
+every bit of the registered CAM through the matrix, and takes a spare for the
+first line above the limit, rows before columns. It repeats this in the next
+cycle as long as it allocates. The word queue holds the fails that arrive
+meanwhile. A written point never puts a line above the limit, so the word path
+does not wait for this count. Every stalled cycle follows an allocation, so a
+job stalls the stage at most ``SPARE_ROWS + SPARE_COLS`` times, and the queue
+of 8 words never fills.
 
 The analysis fails, and stays failed until the next ``start``, when a line
 must take a spare and none of its kind is left, or when a new point finds no
@@ -189,9 +191,10 @@ that kind is left or no point is uncovered. One step takes one pipeline stage,
 so the solve has a fixed latency of ``SPARE_ROWS + SPARE_COLS`` stages.
 
 An order succeeds when no point is left uncovered. Among the successful orders
-the one with the fewest new spares is chosen. On a tie the one that gives a
-new spare to the fewest lines of loaded spares is chosen, and on a further tie
-the order with the lowest number. Orders are numbered with every row step
+the one that gives a new spare to the fewest lines of loaded spares is chosen,
+so a loaded spare is replaced only when no allocation of the spares left covers
+its fails otherwise. On a tie the order with the fewest new spares is chosen,
+and on a further tie the order with the lowest number. Orders are numbered with every row step
 ahead of a column step first (rows, rows, columns, columns is order 0 in the
 large build).
 
@@ -237,10 +240,13 @@ the whole spare set, would give for the same fail points. This holds because:
 * The solve tries both ways of covering the first uncovered point at every
   step, which makes it an exhaustive search over the spares left.
 
-The allocation is one of possibly several allocations with the fewest new
-spares, chosen by the tie-break above. The tie-break avoids replacing the line
-of a loaded spare only among the solve's spares. A must-repair line of a loaded
-spare is replaced whenever the rule requires it.
+The allocation is exact in the same sense. Every allocation of the spares left
+has an order that places its spares on a subset of the same lines, so the
+chosen order replaces the fewest loaded spares possible and, among those, uses
+the fewest new spares. A must-repair line of a loaded spare is replaced because
+no allocation covers it otherwise. Where several allocations are equally good,
+the order number decides, so the chosen lines may differ from those of another
+search with the same counts.
 
 Timing
 ------
@@ -248,10 +254,16 @@ Timing
 Every stage is built for the 533 MHz clock at the slow corner. The front end
 splits the 144-bit count and bit search into a chunk stage and a combine stage.
 The must-repair stage compares one 14-bit line and two 8-bit indices with 8
-entries, counts up to 10 matches and updates the CAM, and the cascade check
-reads its counts from the registered matrix. Each solve stage does one
-priority pick over 8 entries and one masked update per order. The order choice
-has a scoring stage and a selection stage of its own.
+entries, counts up to 10 matches and updates the CAM. The cascade count reads
+the registered matrix in its own cycle. Each solve stage does one priority pick
+over 8 entries and one masked update per order. The order choice has a scoring
+stage and a selection stage of its own.
+
+Synthesized alone for speed at the slow corner, the large build's unit reaches
+a period of about 1220 ps against the 1876 ps clock, with about 20,500 cells and
+3,400 registers (``make synth-unit UNIT=nmb_bira SYNTH_FREE_PERIOD=1``). The
+latest path runs from the word queue's read pointer through the CAM compare to
+the pair matrix.
 
 Checks
 ------
@@ -259,6 +271,6 @@ Checks
 The bound checker ``nmb_bira_chk`` asserts the protocol above, the done bound,
 that the word queues never overflow, that CAM points are distinct and never
 lie on a covered line, that the matrix agrees with the CAM, that the spare
-counts add up, that a cascade ends within ``SPARE_ROWS + SPARE_COLS + 2``
-cycles, and that an allocation never changes a kept or new spare's flags or
+counts add up, that no line is above its limit outside the cycles after an
+allocation, that a cascade ends within ``SPARE_ROWS + SPARE_COLS + 2`` cycles, and that an allocation never changes a kept or new spare's flags or
 the line of a spare that was in use.

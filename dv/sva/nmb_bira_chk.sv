@@ -37,7 +37,8 @@ module nmb_bira_chk
 
     // Points and spares of the job's own analysis
     input logic                                  a_failed,
-    input logic                                  a_pending,
+    input logic                                  a_check,
+    input logic                                  a_over,
     input logic [  CAM_DEPTH-1:0]                cam_valid,
     input logic [  CAM_DEPTH-1:0][  RADDR_W-1:0] cam_row,
     input logic [  CAM_DEPTH-1:0][    BIT_W-1:0] cam_col,
@@ -245,9 +246,17 @@ module nmb_bira_chk
     $error("%m: a_spare_count");
   end
 
+  // Between allocations no line holds more points than its spares left
+  a_within_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) !a_check && !a_failed |-> !a_over)
+  else begin
+    failures++;
+    $error("%m: a_within_limits");
+  end
+
   // A cascade is finished within one cycle per spare
   a_cascade_ends :
-  assert property (@(posedge clk) disable iff (!rst_n || start) a_pending [* (STEPS + 2)] |-> 1'b0)
+  assert property (@(posedge clk) disable iff (!rst_n || start) a_check [* (STEPS + 2)] |-> 1'b0)
   else begin
     failures++;
     $error("%m: a_cascade_ends");
@@ -315,7 +324,8 @@ bind nmb_bira nmb_bira_chk u_bira_chk (
     .b_pop      (u_core_b.take_word),
     .b_level    (u_core_b.level),
     .a_failed   (u_core_a.failed),
-    .a_pending  (u_core_a.pending),
+    .a_check    (u_core_a.check),
+    .a_over     ((u_core_a.row_over != '0) || (u_core_a.col_over != '0)),
     .cam_valid  (u_core_a.cam_valid),
     .cam_row    (u_core_a.cam_row),
     .cam_col    (u_core_a.cam_col),

@@ -49,6 +49,7 @@ module nmb_bira_core
   logic [CAM_DEPTH-1:0] row_over;
   logic [CAM_DEPTH-1:0] col_over;
   logic [CAM_DEPTH-1:0] over_pick;
+  logic check;
   logic pending;
   logic cascade_row;
   logic [RADDR_W-1:0] cascade_line;
@@ -127,7 +128,7 @@ module nmb_bira_core
     end
   end
 
-  assign pending     = !failed && ((row_over != '0) || (col_over != '0));
+  assign pending     = check && !failed && ((row_over != '0) || (col_over != '0));
   assign cascade_row = (row_over != '0);
   assign over_pick   = first_one(cascade_row ? row_over : col_over);
 
@@ -144,8 +145,18 @@ module nmb_bira_core
     end
   end
 
-  // Take the head word when no cascade is due
-  assign take_word = have_word && !pending;
+  // Look for lines above the limit in the cycle after every allocation, and
+  // take no word in that cycle. Between allocations no line can be above it,
+  // so the word path never waits for the cascade test.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      check <= 1'b0;
+    end else begin
+      check <= commit && (alloc_row || (alloc_cols != '0));
+    end
+  end
+
+  assign take_word = have_word && (failed || !check);
   assign use_word  = take_word && !failed;
 
   // Drop the word or its bits on lines taken in this job
@@ -197,15 +208,15 @@ module nmb_bira_core
     alloc_cols = '0;
     alloc_bit  = '0;
     clear_mask = '0;
-    if (pending) begin
-      if (cascade_row) begin
+    if (check) begin
+      if (pending && cascade_row) begin
         alloc_row  = 1'b1;
         alloc_line = cascade_line;
-      end else begin
+      end else if (pending) begin
         alloc_cols   = SPARE_CNT_W'(1);
         alloc_bit[0] = cascade_bit;
       end
-      clear_mask = cascade_clear;
+      if (pending) clear_mask = cascade_clear;
     end else if (use_word) begin
       alloc_row = need_row;
       if (need_row) clear_mask = row_hit;
@@ -349,6 +360,6 @@ module nmb_bira_core
     end
   end
 
-  assign idle = !have_word && !pending;
+  assign idle = !have_word && (failed || !check);
 
 endmodule

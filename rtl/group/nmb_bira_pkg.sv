@@ -54,10 +54,10 @@ package nmb_bira_pkg;
 
   localparam logic [ORDERS-1:0][STEPS-1:0] ORDER_TABLE = order_table();
 
-  // Worst case from finish to done: three cycles to reach the commit stage,
-  // one stall per allocation and one for a failed allocation, one cycle per
-  // solve step, then scoring, the order choice and the result register.
-  localparam int unsigned BIRA_SOLVE_CYCLES = 3 + (STEPS + 1) + STEPS + 3;
+  // Worst case from finish to done: three cycles to reach the must-repair
+  // stage, one stall per allocation, one cycle per solve step, then scoring,
+  // the order choice and the result register.
+  localparam int unsigned BIRA_SOLVE_CYCLES = 3 + STEPS + STEPS + 3;
 
   // A failing word after the front end
   typedef struct packed {

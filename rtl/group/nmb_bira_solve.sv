@@ -144,7 +144,7 @@ module nmb_bira_solve
     end
   end
 
-  // Score each order by spares used, then by loaded spares it would replace
+  // Score each order by the loaded spares it would replace, then by spares used
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       score_valid <= 1'b0;
@@ -176,8 +176,8 @@ module nmb_bira_solve
         end
         score_success[o] <= (stage[STEPS][o].alive == '0);
         score_key[o] <= {
-          SPARE_CNT_W'($countones(stage[STEPS][o].row_used) + $countones(stage[STEPS][o].col_used)),
-          replaced
+          replaced,
+          SPARE_CNT_W'($countones(stage[STEPS][o].row_used) + $countones(stage[STEPS][o].col_used))
         };
         score_trial[o] <= stage[STEPS][o];
       end
