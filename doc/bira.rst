@@ -74,8 +74,8 @@ The unit answers as follows:
 ``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + 6``, which is 14 in
 the large build and 10 in the small build. The bound is reached only when the
 last fail comes in the cycle before ``finish`` and the analysis had to stall
-once for every spare. When the analysis is idle at ``finish``,
-``done`` rises 7 cycles after it in the large build and 5 in the small build.
+once for every spare. When the analysis is idle at ``finish``, ``done`` rises
+7 cycles after it in the large build and 5 in the small build.
 
 Fail points and spares
 ----------------------
@@ -194,9 +194,9 @@ An order succeeds when no point is left uncovered. Among the successful orders
 the one that gives a new spare to the fewest lines of loaded spares is chosen,
 so a loaded spare is replaced only when no allocation of the spares left covers
 its fails otherwise. On a tie the order with the fewest new spares is chosen,
-and on a further tie the order with the lowest number. Orders are numbered with every row step
-ahead of a column step first (rows, rows, columns, columns is order 0 in the
-large build).
+and on a further tie the order with the lowest number. Orders are numbered by
+their step sequence read as a binary number, a row step as 0 and a column step
+as 1, so rows, rows, columns, columns is order 0 in the large build.
 
 Verdict and allocation
 ----------------------
@@ -272,5 +272,6 @@ The bound checker ``nmb_bira_chk`` asserts the protocol above, the done bound,
 that the word queues never overflow, that CAM points are distinct and never
 lie on a covered line, that the matrix agrees with the CAM, that the spare
 counts add up, that no line is above its limit outside the cycles after an
-allocation, that a cascade ends within ``SPARE_ROWS + SPARE_COLS + 2`` cycles, and that an allocation never changes a kept or new spare's flags or
-the line of a spare that was in use.
+allocation, that a cascade ends within ``SPARE_ROWS + SPARE_COLS + 2`` cycles,
+and that an allocation never changes a kept or new spare's flags or the line of
+a spare that was in use.
