@@ -185,8 +185,9 @@ A shift runs as follows:
 A mismatch or an abort ends the operation before the update, so the repair
 registers and the image keep their contents. The segments are then left with
 partly shifted contents, which the next capture replaces. A shift takes the
-chain length plus ``NUM_MEMS`` plus about a dozen cycles (6,800 in the large
-build).
+chain length plus ``NUM_MEMS`` plus about a dozen cycles, from its acceptance
+to ``done``. In the large build it took 6,806 cycles (``make
+test-repair_large``, which prints it).
 
 After ``rst_n`` alone the unit captures the chain and shifts it once round
 with its own bits, recirculating what returns, so the segments end as they
@@ -309,11 +310,16 @@ Record read wrong in both reads once            Two loads, ``RC_OK``
 Record always read wrong                        Three loads, ``RC_FUSE_ERROR``, image and
                                                 collars clear, ``repair_error``
 Reads that differ once                          Pair read again, one load
+Reads that never agree                          Three loads, ``RC_FUSE_ERROR``
 Weak commit bit                                 Segment still applied (R2-5)
 Burned spare found defective                    Retire record, retired spare never enabled
                                                 after power-up (DR-6)
 ``rst_n`` alone, and ``rst_n`` in mid-shift     No fuse access, collars kept, image rebuilt
                                                 with burned flags kept (R2-1)
 ``rst_n`` in mid-program                        Segment uncommitted, skipped by the next load
-Full array                                      ``RC_FUSE_ERROR`` with no pulse
+ABORT while the list is walked                  ``RC_ABORTED`` with no pulse
+Unreadable header in the walk                   ``RC_FUSE_ERROR`` with no pulse
+Zero bit that reads 1                           Read-back CRC fails, ``RC_FUSE_ERROR``, segment
+                                                uncommitted and skipped by the next load
+Full array, and an array with no free word      ``RC_FUSE_ERROR`` with no pulse
 =============================================== ==============================================
