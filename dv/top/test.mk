@@ -22,8 +22,6 @@ top_run_all_SEEDS := 3
 top_abort_dispatch_SEEDS := 4
 top_element_cost_SEEDS := 5
 
-top_invalid_KNOWN_ISSUE := ANALYZE, REPAIR SOFT, FUSE PROGRAM and FUSE LOAD now run, and the test and its model still expect NOT_AVAILABLE for them
-top_registers_KNOWN_ISSUE := the test expects a refused read at 0x040, where FUSE_STATUS is now read
 
 # Fault location campaign: 125 runs of 16 faults on the campaign build, in
 # four processes that make can run in parallel
@@ -53,3 +51,29 @@ top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
 top_keyon_VL_ONLY := yes
 top_keyon_VL_FLAGS := --output-groups 32 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+
+# Redundancy analysis, soft repair and fuses. The fuse timing is written
+# short (20 and 4 cycles) except in fuse_power_up, which burns its first
+# segment with the default timing.
+TOP_REPAIR_TESTS := repair_model repair_rows_cols repair_spare_row repair_verdicts repair_retention \
+  repair_wordline repair_reset fuse_power_up fuse_crc_retry fuse_commit_weak fuse_cut fuse_full fuse_reset
+
+$(foreach t,$(TOP_REPAIR_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_REPAIR_TESTS),$(eval top_$(t)_SEEDS := 1))
+top_fuse_crc_retry_SEEDS := 1 2
+top_fuse_commit_weak_SEEDS := 1 2
+top_fuse_reset_SEEDS := 1 2
+
+# Large build once, for the chain through all 128 collars. Verilator takes
+# far longer to compile the large build than the simulator takes to run it,
+# so it runs in the simulator alone.
+TESTS += top_fuse_retire
+top_fuse_retire_FILES := $(TOP_TB_FILES)
+top_fuse_retire_TOP := tb_top
+top_fuse_retire_BUILD := large
+top_fuse_retire_ARGS := +test=fuse_retire
+top_fuse_retire_SEEDS := 1
+top_fuse_retire_SIM_ONLY := yes
+
+ANALYSED_ON_RUN := the scheduler clears the analysed flag at every RUN job, which the specification does not ask for, so a later ANALYZE record differs
+$(foreach t,repair_rows_cols repair_verdicts fuse_power_up,$(eval top_$(t)_KNOWN_ISSUE := $(ANALYSED_ON_RUN)))
