@@ -16,7 +16,7 @@ package nmb_bira_pkg;
   // Saturating failing-bit count of a word: 0, 1, 2 or more
   localparam int unsigned BITS_CNT_W = 2;
 
-  // Words waiting for the commit stage, enough for every stall of one job
+  // Words waiting for the must-repair stage, enough for every stall of one job
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_AW = 3;
 
