@@ -521,6 +521,11 @@ repairable the new allocation is the old one plus the spares chosen for the
 job, with every loaded spare that had to be replaced marked defective. With any
 other verdict the allocation is unchanged.
 
+When several choices of spares cover the fail points, the analysis takes one
+that replaces the fewest loaded spares, and among those one with the fewest new
+spares. Which of these it takes is free, and so is which free spare of a kind
+takes which new line.
+
 When a RUN's job on a memory passes or fails, the image entry of the memory
 takes the new allocation, and its verdict becomes the worse of its old verdict
 and the job's, in the order clean, repairable, spares exhausted, unrepairable.
