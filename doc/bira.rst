@@ -260,7 +260,7 @@ over 8 entries and one masked update per order. The order choice has a scoring
 stage and a selection stage of its own.
 
 Synthesized alone for speed at the slow corner, the large build's unit reaches
-a period of about 1220 ps against the 1876 ps clock, with about 20,500 cells and
+a period of about 1240 ps against the 1876 ps clock, with about 20,800 cells and
 3,400 registers (``make synth-unit UNIT=nmb_bira SYNTH_FREE_PERIOD=1``). The
 latest path runs from the word queue's read pointer through the CAM compare to
 the pair matrix.
