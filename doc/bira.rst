@@ -268,7 +268,8 @@ the pair matrix.
 Checks
 ------
 
-The bound checker ``nmb_bira_chk`` asserts the protocol above, the done bound,
+The bound checker ``nmb_bira_chk`` asserts the protocol above (a fail outside
+a job is allowed, as the unit ignores it), the done bound,
 that the word queues never overflow, that CAM points are distinct and never
 lie on a covered line, that the matrix agrees with the CAM, that the spare
 counts add up, that no line is above its limit outside the cycles after an

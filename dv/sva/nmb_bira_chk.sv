@@ -88,14 +88,7 @@ module nmb_bira_chk
     end
   end
 
-  // Fails and finish only inside a job
-  a_fail_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> job_open || start)
-  else begin
-    failures++;
-    $error("%m: a_fail_in_job");
-  end
-
+  // Fails of a job come from its collar, and finish only after them
   a_fail_collar :
   assert property (@(posedge clk) disable iff (!rst_n)
     fail_valid && job_open && !start |-> fail_collar == job_collar)
