@@ -269,10 +269,9 @@ Checks
 ------
 
 The bound checker ``nmb_bira_chk`` asserts the protocol above (a fail outside
-a job is allowed, as the unit ignores it), the done bound,
-that the word queues never overflow, that CAM points are distinct and never
-lie on a covered line, that the matrix agrees with the CAM, that the spare
-counts add up, that no line is above its limit outside the cycles after an
-allocation, that a cascade ends within ``SPARE_ROWS + SPARE_COLS + 2`` cycles,
-and that an allocation never changes a kept or new spare's flags or the line of
-a spare that was in use.
+a job is allowed, as the unit ignores it), the done bound, that the word queues
+never overflow, that CAM points are distinct and never lie on a covered line,
+that the matrix agrees with the CAM, that the spare counts add up, that no line
+is above its limit outside the cycles after an allocation, that a cascade ends
+within ``SPARE_ROWS + SPARE_COLS + 2`` cycles, and that an allocation never
+changes a kept or new spare's flags or the line of a spare that was in use.
