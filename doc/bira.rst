@@ -260,7 +260,7 @@ over 8 entries and one masked update per order. The order choice has a scoring
 stage and a selection stage of its own.
 
 Synthesized alone for speed at the slow corner, the large build's unit reaches
-a period of about 1220 ps against the 1876 ps clock, with about 20,500 cells and
+a period of about 1240 ps against the 1876 ps clock, with about 20,800 cells and
 3,400 registers (``make synth-unit UNIT=nmb_bira SYNTH_FREE_PERIOD=1``). The
 latest path runs from the word queue's read pointer through the CAM compare to
 the pair matrix.
@@ -268,10 +268,10 @@ the pair matrix.
 Checks
 ------
 
-The bound checker ``nmb_bira_chk`` asserts the protocol above, the done bound,
-that the word queues never overflow, that CAM points are distinct and never
-lie on a covered line, that the matrix agrees with the CAM, that the spare
-counts add up, that no line is above its limit outside the cycles after an
-allocation, that a cascade ends within ``SPARE_ROWS + SPARE_COLS + 2`` cycles,
-and that an allocation never changes a kept or new spare's flags or the line of
-a spare that was in use.
+The bound checker ``nmb_bira_chk`` asserts the protocol above (a fail outside
+a job is allowed, as the unit ignores it), the done bound, that the word queues
+never overflow, that CAM points are distinct and never lie on a covered line,
+that the matrix agrees with the CAM, that the spare counts add up, that no line
+is above its limit outside the cycles after an allocation, that a cascade ends
+within ``SPARE_ROWS + SPARE_COLS + 2`` cycles, and that an allocation never
+changes a kept or new spare's flags or the line of a spare that was in use.
