@@ -1733,7 +1733,8 @@ package nmb_ref_pkg;
                                int unsigned bg_mask, int unsigned start, int unsigned pause);
       job_analysis result;
       result = analyse_job(points, collar[mem], image[mem].alloc);
-      image[mem].tested = 1'b1;
+      image[mem].tested   = 1'b1;
+      image[mem].analysed = 1'b0;
       if (result.verdict == VD_REPAIRABLE) begin
         image[mem].alloc = result.choices[0];
         choices[mem] = result.choices;

@@ -75,5 +75,3 @@ top_fuse_retire_ARGS := +test=fuse_retire
 top_fuse_retire_SEEDS := 1
 top_fuse_retire_SIM_ONLY := yes
 
-ANALYSED_ON_RUN := the scheduler clears the analysed flag at every RUN job, which the specification does not ask for, so a later ANALYZE record differs
-$(foreach t,repair_rows_cols repair_verdicts fuse_power_up,$(eval top_$(t)_KNOWN_ISSUE := $(ANALYSED_ON_RUN)))
