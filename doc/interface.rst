@@ -337,7 +337,8 @@ tested.
 Every read is compared with its expected word. A job passes when no read fails.
 At the start of every job, after the enter handshake, the collar's comparator
 is checked with a forced mismatch that does not access the memory. A job whose
-check fails is stopped, and its memory is reported as not tested.
+check fails is stopped, its memory is reported as not tested, and the check
+raises a fault (see Safety).
 The log of a group is cleared when the first job of a RUN starts in that group.
 
 Algorithms
@@ -1000,7 +1001,117 @@ Group unreachable                               Its memories not tested, its
                                                 weight held until its collars
                                                 are functional or for at most
                                                 ``STOP_BOUND`` (1024) cycles
+Lockstep mismatch, missed comparator check,     ``fault`` raised, everything
+watchdog time-out                               aborted, see Safety
 =============================================== ==============================
+
+
+Safety
+------
+
+Every group runs two copies of its March engine, and the central unit runs two
+copies of the scheduler. Both copies of a pair take the same inputs in the same
+cycle, and only the first drives anything. A safety unit in every group and
+one in the central unit compare each pair every cycle and check that their own
+comparators and the collars' comparators still work. When one of them detects
+an error, the central unit raises ``fault`` with a code, aborts all work and
+returns every collar to functional mode.
+
+Fault codes
+~~~~~~~~~~~
+
+==== ======================= =================================================
+Code Name                    Detected when
+==== ======================= =================================================
+0x0  NONE                    No fault is latched
+0x1  LOCKSTEP_ENG            The two engine copies of a group differ in an
+                             output or in their state, job step, epoch or
+                             count of reads in flight
+0x2  LOCKSTEP_SCHD           The two scheduler copies differ in an output
+0x3  CHECK_MISSED            A forced mismatch was not seen, by a lockstep
+                             comparator or by a collar's comparator
+0x4  WATCHDOG                A group's engine made no progress for
+                             ``WATCHDOG`` cycles during a job
+0x5  MEMORY                  Reserved for in-field memory fails (not built)
+==== ======================= =================================================
+
+Forced mismatches
+~~~~~~~~~~~~~~~~~
+
+When a group's engine takes a job, the group safety unit flips one bit of the
+second copy's side of its lockstep comparator for one cycle. The bit moves on
+by one comparator lane at every job, so the whole comparator is exercised over
+successive jobs. The comparator must report that cycle as a mismatch, and the
+safety unit does not treat it as a fault. The central safety unit does the same
+in the scheduler comparator whenever the scheduler takes a command from the
+queue. A forced mismatch that the comparator does not report raises
+CHECK_MISSED.
+
+The collar's comparator is checked by the engine at the start of every job,
+after the enter handshake (see RUN). A collar that does not return an all-ones
+fail map over the memory width for the check also raises CHECK_MISSED. The
+check does not access the memory and never reaches the fail log or the
+redundancy analysis.
+
+Watchdog
+~~~~~~~~
+
+Progress of an engine is a memory operation sent to a collar or one step of a
+pause. While an engine has a job (from taking it until its result is offered
+to the link), the group safety unit counts the cycles without progress. When
+the count reaches the value of the ``WATCHDOG`` register, the group raises
+WATCHDOG and the engine gives up what it waits for:
+
+- waiting for the exit answer, it ends the job,
+- in any other step, it sends the exit to its collar and waits for the exit
+  answer.
+
+Every job that gives up ends as aborted. The count starts again from zero, so
+an engine whose collar never answers ends its job after two ``WATCHDOG``
+periods at most. The same holds for every wait of the engine for a collar
+answer (enter, status read, comparator check, reads in flight, exit), so a
+collar that stops answering never holds its group for good. ``WATCHDOG`` must
+be at least 64, because an enter answer can take ``ENTER_WAIT`` cycles plus
+the bus delays in normal operation. A new value applies from the next cycle count.
+
+Latching and clear
+~~~~~~~~~~~~~~~~~~
+
+A group sends its faults to the central unit on fault lines of its own, one
+register per group on the way, never in link frames. The central unit latches
+the first fault it receives: ``fault`` rises, ``fault_code`` takes the fault's
+code, and both hold until software clears them. When several faults arrive in
+one cycle, the lowest code is latched. A fault detected while one is latched
+does not change the code, but it aborts again as below.
+
+Software clears the fault by writing 1 to bit 0 of ``FAULT`` (the register is
+W1C), or by a CONFIG command that writes 1 to that bit. ``fault`` and
+``fault_code`` fall in the cycle after the write. A fault that arrives in the
+cycle of the clear is latched after it, so it is never lost.
+
+``fault`` and ``fault_code`` are registers. The status word (bits 17 and
+16:13), bits 0 and 7:4 of ``FAULT`` and bit 2 of ``IRQ_STATUS`` show the same
+values. ``fault`` rises within 16 cycles of the cycle in which two copies first
+differ, a comparator misses a forced mismatch, or the watchdog count reaches
+its limit.
+
+What a fault aborts
+~~~~~~~~~~~~~~~~~~~
+
+Every fault, the first and every later one, acts on the command engine as
+ABORT does, except that no ABORT completion is written:
+
+- every group is stopped, its job ends as aborted, and every collar in test
+  mode writes back any saved word and returns to functional mode, so
+  ``func_busy`` of every memory is low within ``STOP_BOUND`` (1024) cycles,
+- the running command completes with ``ABORTED``,
+- every command that was in the queue when the fault arrived completes with
+  ``ABORTED`` in queue order without running.
+
+Commands pushed after the fault run normally, also before the fault is
+cleared, so you can read results, run STATUS and clear the fault by CONFIG.
+A RUN after the clear runs normally. If the error persists, for example a
+copy that stays different, the next detection raises the fault again.
 
 
 In-field events
