@@ -16,6 +16,7 @@ module nmb_sched
     input  logic       fault,
     input  logic [3:0] fault_code,
     output logic       fault_clear,
+    input  logic       fault_abort,
     input  logic       repair_ready,
     input  logic       repair_error,
 
@@ -102,14 +103,31 @@ module nmb_sched
   logic [3:0] opcode;
   status_word_t status_word;
 
+  // Abort on a safety fault, and kill every command queued at that moment
+  logic abort_any;
+  logic [3:0] fault_kill;
+
+  assign abort_any = cmd.abort || fault_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_kill <= '0;
+    end else if (fault_abort) begin
+      fault_kill <= cmd.cmd_level;
+    end else if (cmd.cmd_valid && cmd.cmd_ready && fault_kill != '0) begin
+      fault_kill <= fault_kill - 1'b1;
+    end
+  end
+
   nmb_sched_ctrl u_ctrl (
       .clk        (clk),
       .rst_n      (rst_n),
       .cmd_valid  (cmd.cmd_valid),
       .cmd        (cmd.cmd),
-      .cmd_killed (cmd.cmd_killed),
+      .cmd_killed (cmd.cmd_killed || (fault_kill != '0)),
       .cmd_ready  (cmd.cmd_ready),
       .abort      (cmd.abort),
+      .fault_abort(fault_abort),
       .word       (word),
       .killed     (killed),
       .dcmd       (dcmd),
@@ -197,7 +215,7 @@ module nmb_sched
       .run_mem        (run_mem),
       .run_budget     (run_budget),
       .run_job        (run_job),
-      .abort          (cmd.abort),
+      .abort          (abort_any),
       .run_done       (run_done),
       .tally          (tally),
       .weight         (weight),
@@ -268,7 +286,7 @@ module nmb_sched
       .up_payload     (ring.up_payload),
       .up_ready       (ring.up_ready),
       .stop           (ring.stop),
-      .abort          (cmd.abort),
+      .abort          (abort_any),
       .stop_request   (stop_request),
       .lost_edge      (lost_edge),
       .job_valid      (job_valid),

@@ -14,6 +14,7 @@ module nmb_sched_ctrl
     input  logic        cmd_killed,
     output logic        cmd_ready,
     input  logic        abort,
+    input  logic        fault_abort,
 
     // Decoder
     output logic  [63:0] word,
@@ -102,7 +103,8 @@ module nmb_sched_ctrl
   logic diag_lost;
   logic diag_last;
 
-  assign abort_seen = abort || (abort_pending != '0);
+  // A safety fault aborts like ABORT but writes no ABORT completion
+  assign abort_seen = abort || fault_abort || (abort_pending != '0);
   assign busy = (state != ST_IDLE);
   assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? word[63:60] : 4'd0;
   assign cmd_ready = (state == ST_IDLE) && !abort_seen;
@@ -236,9 +238,9 @@ module nmb_sched_ctrl
 
       unique case (state)
         ST_IDLE: begin
-          if (abort_seen) begin
+          if (abort || (abort_pending != '0)) begin
             state <= ST_ABORT_ACK;
-          end else if (cmd_valid) begin
+          end else if (cmd_valid && !fault_abort) begin
             word   <= cmd;
             killed <= cmd_killed;
             state  <= ST_DECODE;

@@ -136,6 +136,7 @@ module nmb_top
       .fault       (fault),
       .fault_code  (fault_code),
       .fault_clear (fault_clear),
+      .fault_abort (1'b0),
       .repair_ready(repair_ready),
       .repair_error(repair_error),
       .watchdog    (watchdog_limit),

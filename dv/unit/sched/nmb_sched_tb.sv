@@ -29,6 +29,7 @@ module nmb_sched_tb;
   logic fault = 1'b0;
   logic [3:0] fault_code = 4'd0;
   logic fault_clear;
+  logic fault_abort = 1'b0;
   logic repair_ready = 1'b1;
   logic repair_error = 1'b0;
   logic [23:0] watchdog;
@@ -45,6 +46,7 @@ module nmb_sched_tb;
       .fault       (fault),
       .fault_code  (fault_code),
       .fault_clear (fault_clear),
+      .fault_abort (fault_abort),
       .repair_ready(repair_ready),
       .repair_error(repair_error),
       .watchdog    (watchdog),
