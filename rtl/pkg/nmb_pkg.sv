@@ -366,6 +366,15 @@ package nmb_pkg;
     FAULT_MEMORY        = 4'h5
   } fault_e;
 
+  localparam int unsigned FAULT_W = $bits(fault_e);
+
+  // Engine state that the lockstep comparator sees besides the outputs
+  typedef struct packed {
+    logic [3:0]         step;
+    logic [EPOCH_W-1:0] epoch;
+    logic [5:0]         inflight;
+  } engine_state_t;
+
   // Per-memory outcome in the result table
   typedef enum logic [3:0] {
     MO_NONE        = 4'h0,
