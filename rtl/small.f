@@ -14,6 +14,9 @@ rtl/group/nmb_march_elem.sv
 rtl/group/nmb_march.sv
 rtl/group/nmb_diag.sv
 rtl/group/nmb_rbus_merge.sv
+rtl/safe/nmb_safe_compare.sv
+rtl/safe/nmb_safe_group.sv
+rtl/safe/nmb_safe_central.sv
 rtl/group/nmb_group.sv
 rtl/link/nmb_link_pkg.sv
 rtl/link/nmb_link_central.sv

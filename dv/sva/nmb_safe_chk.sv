@@ -1,0 +1,108 @@
+// Safety unit checks
+
+module nmb_safe_chk
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+#(
+    parameter bit CENTRAL = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Comparator and its forced mismatch
+    input logic inject,
+    input logic mismatch,
+
+    // Watchdog, group units only
+    input logic job_open,
+    input logic progress,
+    input logic give_up,
+
+    // Fault found in this cycle, and the latch of the central unit
+    input logic   found,
+    input logic   fault,
+    input fault_e fault_code,
+    input logic   fault_clear,
+    input logic   fault_abort
+);
+
+  // Every forced mismatch reaches the comparator output two cycles later
+  a_inject_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) inject |-> ##2 mismatch);
+
+  // A forced mismatch is never a fault by itself
+  c_inject :
+  cover property (@(posedge clk) disable iff (!rst_n) inject ##2 mismatch && !found);
+
+  if (!CENTRAL) begin : g_group
+    // The watchdog gives up only on an open job without progress
+    a_give_up_stalled :
+    assert property (@(posedge clk) disable iff (!rst_n) give_up |-> job_open && !progress);
+
+    a_give_up_reported :
+    assert property (@(posedge clk) disable iff (!rst_n) give_up |-> found);
+
+    c_give_up :
+    cover property (@(posedge clk) disable iff (!rst_n) give_up);
+  end else begin : g_central
+    // A fault is latched in the cycle after it is found
+    a_found_latched :
+    assert property (@(posedge clk) disable iff (!rst_n) found |=> fault && fault_code != FAULT_NONE);
+
+    a_found_aborts :
+    assert property (@(posedge clk) disable iff (!rst_n) found |=> fault_abort);
+
+    a_abort_found :
+    assert property (@(posedge clk) disable iff (!rst_n) fault_abort |-> $past(found));
+
+    // The first fault holds its code until the clear
+    a_first_wins :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fault && !fault_clear |=> fault && $stable(fault_code));
+
+    a_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fault_clear && !found |=> !fault && fault_code == FAULT_NONE);
+
+    a_code_with_fault :
+    assert property (@(posedge clk) disable iff (!rst_n) fault == (fault_code != FAULT_NONE));
+
+    c_clear :
+    cover property (@(posedge clk) disable iff (!rst_n) fault && fault_clear);
+  end
+
+endmodule
+
+bind nmb_safe_group nmb_safe_chk #(
+    .CENTRAL(1'b0)
+) u_safe_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .inject     (job_start),
+    .mismatch   (mismatch),
+    .job_open   (job_open),
+    .progress   (progress),
+    .give_up    (give_up),
+    .found      (fault_now != FAULT_NONE),
+    .fault      (1'b0),
+    .fault_code (FAULT_NONE),
+    .fault_clear(1'b0),
+    .fault_abort(1'b0)
+);
+
+bind nmb_safe_central nmb_safe_chk #(
+    .CENTRAL(1'b1)
+) u_safe_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .inject     (cmd_start),
+    .mismatch   (mismatch),
+    .job_open   (1'b0),
+    .progress   (1'b0),
+    .give_up    (1'b0),
+    .found      (detected),
+    .fault      (fault),
+    .fault_code (fault_code),
+    .fault_clear(fault_clear),
+    .fault_abort(fault_abort)
+);

@@ -1,0 +1,103 @@
+// Group safety unit
+
+module nmb_safe_group
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+#(
+    parameter int unsigned GROUP  = 0,
+    parameter int unsigned LOCK_W = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Engine copies
+    input  logic [LOCK_W-1:0] primary,
+    input  logic [LOCK_W-1:0] shadow,
+    input  logic              job_start,
+    input  logic              job_open,
+    input  logic              progress,
+    input  logic              check_error,
+    input  logic [      23:0] watchdog,
+    output logic              give_up,
+
+    // Fault lines, one code per group, registered at every group
+    input  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in,
+    output logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out
+);
+
+  localparam int unsigned CHECK_DELAY = 2;
+
+  logic                   mismatch;
+  logic [CHECK_DELAY-1:0] expected;
+  logic [           23:0] limit;
+  logic [           23:0] remaining;
+  logic                   expire;
+  fault_e                 fault_now;
+
+  // Compare the copies, forcing a mismatch at every job start
+  nmb_safe_compare #(
+      .WIDTH(LOCK_W)
+  ) u_compare (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .primary (primary),
+      .shadow  (shadow),
+      .inject  (job_start),
+      .mismatch(mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected <= '0;
+    end else begin
+      expected <= {expected[CHECK_DELAY-2:0], job_start};
+    end
+  end
+
+  // Count cycles without progress while a job is open. The limit is static
+  // configuration, so it is registered here at the group.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit <= '1;
+    end else begin
+      limit <= watchdog;
+    end
+  end
+
+  assign expire = job_open && !progress && (remaining <= 24'd1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remaining <= '1;
+    end else if (!job_open || progress || expire) begin
+      remaining <= limit;
+    end else begin
+      remaining <= remaining - 1'b1;
+    end
+  end
+
+  assign give_up = expire;
+
+  // Report the lowest code found in this cycle
+  always_comb begin
+    if (mismatch && !expected[CHECK_DELAY-1]) begin
+      fault_now = FAULT_LOCKSTEP_ENG;
+    end else if ((expected[CHECK_DELAY-1] && !mismatch) || check_error) begin
+      fault_now = FAULT_CHECK_MISSED;
+    end else if (expire) begin
+      fault_now = FAULT_WATCHDOG;
+    end else begin
+      fault_now = FAULT_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_out <= '0;
+    end else begin
+      fault_out        <= fault_in;
+      fault_out[GROUP] <= fault_now;
+    end
+  end
+
+endmodule
