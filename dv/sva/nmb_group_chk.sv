@@ -29,7 +29,8 @@ module nmb_group_chk
     input logic   [COLLAR_W-1:0] rbus_source,
     input rkind_e                rbus_kind,
 
-    input logic log_busy
+    input logic log_busy,
+    input logic give_up
 );
 
   logic diag_open;
@@ -48,6 +49,8 @@ module nmb_group_chk
   // Collars asked to enter test mode and not yet answered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      entering <= '0;
+    end else if (give_up) begin
       entering <= '0;
     end else begin
       for (int c = 0; c < COLLARS_PER_GROUP; c++) begin
@@ -126,5 +129,6 @@ bind nmb_group nmb_group_chk u_group_chk (
     .rbus_valid (merged_bus.valid),
     .rbus_source(merged_bus.source),
     .rbus_kind  (merged_bus.kind),
-    .log_busy   (log_busy)
+    .log_busy   (log_busy),
+    .give_up    (engine_give_up)
 );

@@ -16,6 +16,7 @@ module nmb_march_chk
     input jres_t                res,
     input logic                 res_ready,
     input logic                 stop,
+    input logic                 give_up,
     input logic  [COLLAR_W-1:0] collar,
     input logic  [ EPOCH_W-1:0] epoch,
 
@@ -45,6 +46,7 @@ module nmb_march_chk
   logic in_test;
   logic enter_open;
   logic logged_read;
+  logic gave_up;
 
   assign bus_rw = bus_valid && (bus_op == TOP_READ || bus_op == TOP_WRITE);
 
@@ -54,12 +56,18 @@ module nmb_march_chk
       in_test     <= 1'b0;
       enter_open  <= 1'b0;
       logged_read <= 1'b0;
+      gave_up     <= 1'b0;
     end else begin
       if (answer && kind == RK_GRANT) in_test <= 1'b1;
       else if (bus_valid && bus_op == TOP_EXIT) in_test <= 1'b0;
 
-      if (bus_valid && bus_op == TOP_ENTER) enter_open <= 1'b1;
+      // A give-up from the watchdog ends the wait for an answer that never came
+      if (give_up) enter_open <= 1'b0;
+      else if (bus_valid && bus_op == TOP_ENTER) enter_open <= 1'b1;
       else if (answer && (kind == RK_GRANT || kind == RK_REFUSE)) enter_open <= 1'b0;
+
+      if (give_up) gave_up <= 1'b1;
+      else if (job_valid && job_ready) gave_up <= 1'b0;
 
       logged_read <= read_back;
     end
@@ -67,7 +75,8 @@ module nmb_march_chk
 
   // Operations only in test mode, and nothing while the enter request is open
   a_op_in_test :
-  assert property (@(posedge clk) disable iff (!rst_n) bus_valid && bus_op != TOP_ENTER |-> in_test)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bus_valid && bus_op != TOP_ENTER && !(bus_op == TOP_EXIT && gave_up) |-> in_test)
   else begin
     failures++;
     $error("%m: a_op_in_test");
@@ -192,6 +201,7 @@ bind nmb_march nmb_march_chk #(
     .res       (res),
     .res_ready (res_ready),
     .stop      (stop),
+    .give_up   (give_up),
     .collar    (job_q.collar),
     .epoch     (epoch),
     .bus_valid (bus_valid),

@@ -12,7 +12,12 @@ module nmb_group
 
     nmb_job_if.group  job,
     nmb_tbus_if.group tbus,
-    nmb_rbus_if.group rbus[COLLARS_PER_GROUP]
+    nmb_rbus_if.group rbus[COLLARS_PER_GROUP],
+
+    // Safety
+    input  logic [                  23:0] watchdog,
+    input  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in,
+    output logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out
 );
 
   nmb_rbus_if merged_bus ();
@@ -24,11 +29,10 @@ module nmb_group
   jres_t engine_res;
   logic log_busy;
 
-  // Read by the group safety unit, which is not built yet
-  // verilator lint_off UNUSEDSIGNAL
   logic engine_progress;
   logic engine_check_error;
-  // verilator lint_on UNUSEDSIGNAL
+  logic engine_give_up;
+  engine_state_t engine_state;
 
   logic diag_open;
   logic diag_discard;
@@ -69,8 +73,110 @@ module nmb_group
       .tbus       (tbus),
       .rbus       (merged_bus.group),
       .fail       (fail_bus.engine),
+      .give_up    (engine_give_up),
       .progress   (engine_progress),
-      .check_error(engine_check_error)
+      .check_error(engine_check_error),
+      .lockstep   (engine_state)
+  );
+
+  // Second engine in lockstep, its outputs seen only by the safety unit
+  nmb_tbus_if tbus_shadow ();
+  nmb_fail_if fail_shadow ();
+
+  logic shadow_job_ready;
+  logic shadow_res_valid;
+  jres_t shadow_res;
+  logic shadow_idle;
+  logic shadow_progress;
+  logic shadow_check_error;
+  engine_state_t shadow_state;
+
+  nmb_march #(
+      .GROUP(GROUP)
+  ) u_march_shadow (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (job.job_valid),
+      .job        (job.job),
+      .job_ready  (shadow_job_ready),
+      .res_valid  (shadow_res_valid),
+      .res        (shadow_res),
+      .res_ready  (engine_res_ready),
+      .stop       (job.stop),
+      .idle       (shadow_idle),
+      .ucode_valid(job.ucode_valid),
+      .ucode      (job.ucode),
+      .tbus       (tbus_shadow.group),
+      .rbus       (merged_bus.group),
+      .fail       (fail_shadow.engine),
+      .give_up    (engine_give_up),
+      .progress   (shadow_progress),
+      .check_error(shadow_check_error),
+      .lockstep   (shadow_state)
+  );
+
+  // Group safety unit. Result and fail words count only while valid, so that
+  // the copies agree again once an upset job has ended.
+  localparam int unsigned LOCK_W = 5 + $bits(jres_t) + $bits(engine_state_t) + 1 + COLLAR_W +
+      $bits(top_e) + $bits(maddr_t) + $bits(desc_t) + $bits(tag_t) + 2 + $bits(fail_t);
+
+  logic [LOCK_W-1:0] lock_primary;
+  logic [LOCK_W-1:0] lock_shadow;
+
+  assign lock_primary = {
+    engine_job_ready,
+    engine_res_valid,
+    job.idle,
+    engine_progress,
+    engine_check_error,
+    engine_res_valid ? engine_res : '0,
+    engine_state,
+    tbus.valid,
+    tbus.target,
+    tbus.op,
+    tbus.addr,
+    tbus.desc,
+    tbus.tag,
+    fail_bus.valid,
+    fail_bus.clear,
+    fail_bus.valid ? fail_bus.fail : '0
+  };
+
+  assign lock_shadow = {
+    shadow_job_ready,
+    shadow_res_valid,
+    shadow_idle,
+    shadow_progress,
+    shadow_check_error,
+    shadow_res_valid ? shadow_res : '0,
+    shadow_state,
+    tbus_shadow.valid,
+    tbus_shadow.target,
+    tbus_shadow.op,
+    tbus_shadow.addr,
+    tbus_shadow.desc,
+    tbus_shadow.tag,
+    fail_shadow.valid,
+    fail_shadow.clear,
+    fail_shadow.valid ? fail_shadow.fail : '0
+  };
+
+  nmb_safe_group #(
+      .GROUP (GROUP),
+      .LOCK_W(LOCK_W)
+  ) u_safe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .primary    (lock_primary),
+      .shadow     (lock_shadow),
+      .job_start  (job.job_valid && engine_job_ready),
+      .job_open   (!job.idle),
+      .progress   (engine_progress),
+      .check_error(engine_check_error),
+      .watchdog   (watchdog),
+      .give_up    (engine_give_up),
+      .fault_in   (fault_in),
+      .fault_out  (fault_out)
   );
 
   // Fail log

@@ -31,8 +31,10 @@ module nmb_march
     nmb_fail_if.engine fail,
 
     // Safety
-    output logic progress,
-    output logic check_error
+    input  logic          give_up,
+    output logic          progress,
+    output logic          check_error,
+    output engine_state_t lockstep
 );
 
   localparam int unsigned INFLIGHT_W = 6;
@@ -170,10 +172,15 @@ module nmb_march
     endcase
   end
 
-  // Job sequence
+  // Job sequence. A give-up from the watchdog ends a wait that no answer ends.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
+    end else if (give_up && state == S_EXIT_WAIT) begin
+      state <= S_DONE;
+    end else if (give_up && state != S_IDLE && state != S_SETUP && state != S_EXIT &&
+                 state != S_DONE) begin
+      state <= S_EXIT;
     end else begin
       case (state)
         S_IDLE:      if (job_valid && !stop) state <= S_SETUP;
@@ -230,7 +237,7 @@ module nmb_march
         repair    <= '0;
       end
 
-      if (stop && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
+      if ((stop || give_up) && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
       if (state == S_SETUP && job_bad) invalid <= 1'b1;
       if (state == S_ENTER_WAIT && answer && rbus.kind == RK_REFUSE) refused <= 1'b1;
       if (state == S_STATUS_WAIT && !abort && answer && rbus.kind == RK_STATUS) begin
@@ -378,6 +385,10 @@ module nmb_march
   assign fail.valid = fail_valid;
   assign fail.fail  = fail_word;
   assign fail.clear = fail_clear;
+
+  assign lockstep.step     = state;
+  assign lockstep.epoch    = epoch;
+  assign lockstep.inflight = inflight;
 
   // Job handshake
   assign job_ready  = (state == S_IDLE) && !stop;

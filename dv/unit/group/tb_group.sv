@@ -66,14 +66,19 @@ module tb_group;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Place the group under test
+  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out;
+
   nmb_group #(
       .GROUP(GROUP)
   ) u_group (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .job  (job_if.group),
-      .tbus (tbus.group),
-      .rbus (rbus)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job      (job_if.group),
+      .tbus     (tbus.group),
+      .rbus     (rbus),
+      .watchdog (24'd65535),
+      .fault_in ('0),
+      .fault_out(fault_out)
   );
 
   // Place a collar and a memory model at every memory of the group
@@ -145,6 +150,11 @@ module tb_group;
   initial begin
     repeat (3_000_000) @(posedge clk);
     $fatal(1, "FAIL tb_group: time-out");
+  end
+
+  // A working group never reports a safety fault
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && fault_out !== '0) error($sformatf("group reports fault lines %h", fault_out));
   end
 
   function automatic void error(string text);
