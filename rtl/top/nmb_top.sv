@@ -76,6 +76,7 @@ module nmb_top
   nmb_ring_if ring_bus ();
 
   logic fault_clear;
+  logic fault_abort;
   logic [23:0] watchdog_limit;
   logic [15:0] fuse_prog_time;
   logic [15:0] fuse_sense_time;
@@ -83,8 +84,6 @@ module nmb_top
   logic central_protocol_error;
 
   // Drive the outputs of units not yet built to their idle values
-  assign fault        = 1'b0;
-  assign fault_code   = FAULT_NONE;
   assign repair_error = 1'b0;
   assign fuse_addr    = '0;
   assign fuse_bit     = '0;
@@ -136,7 +135,7 @@ module nmb_top
       .fault       (fault),
       .fault_code  (fault_code),
       .fault_clear (fault_clear),
-      .fault_abort (1'b0),
+      .fault_abort (fault_abort),
       .repair_ready(repair_ready),
       .repair_error(repair_error),
       .watchdog    (watchdog_limit),
@@ -145,15 +144,133 @@ module nmb_top
       .fuse_retry  (fuse_retry_limit)
   );
 
+  // Second scheduler in lockstep, its outputs seen only by the safety unit
+  nmb_cmd_if  cmd_shadow ();
+  nmb_reg_if  reg_shadow ();
+  nmb_ring_if ring_shadow ();
+
+  logic shadow_fault_clear;
+  logic [23:0] shadow_watchdog;
+  logic [15:0] shadow_fuse_prog;
+  logic [15:0] shadow_fuse_sense;
+  logic [3:0] shadow_fuse_retry;
+
+  assign cmd_shadow.cmd_valid     = cmd_bus.cmd_valid;
+  assign cmd_shadow.cmd           = cmd_bus.cmd;
+  assign cmd_shadow.cmd_killed    = cmd_bus.cmd_killed;
+  assign cmd_shadow.cmd_level     = cmd_bus.cmd_level;
+  assign cmd_shadow.abort         = cmd_bus.abort;
+  assign cmd_shadow.status_req    = cmd_bus.status_req;
+  assign cmd_shadow.res_ready     = cmd_bus.res_ready;
+  assign cmd_shadow.res_level     = cmd_bus.res_level;
+  assign cmd_shadow.jtag_overflow = cmd_bus.jtag_overflow;
+  assign reg_shadow.wr_valid      = reg_bus.wr_valid;
+  assign reg_shadow.wr_addr       = reg_bus.wr_addr;
+  assign reg_shadow.wr_data       = reg_bus.wr_data;
+  assign reg_shadow.rd_valid      = reg_bus.rd_valid;
+  assign reg_shadow.rd_addr       = reg_bus.rd_addr;
+  assign ring_shadow.dn_ready     = ring_bus.dn_ready;
+  assign ring_shadow.up_valid     = ring_bus.up_valid;
+  assign ring_shadow.up_group     = ring_bus.up_group;
+  assign ring_shadow.up_kind      = ring_bus.up_kind;
+  assign ring_shadow.up_payload   = ring_bus.up_payload;
+  assign ring_shadow.idle         = ring_bus.idle;
+  assign ring_shadow.unreachable  = ring_bus.unreachable;
+
+  nmb_sched u_sched_shadow (
+      .clk         (clk),
+      .rst_n       (clk_rst_n),
+      .cmd         (cmd_shadow.sched),
+      .regs        (reg_shadow.sched),
+      .ring        (ring_shadow.sched),
+      .fault       (fault),
+      .fault_code  (fault_code),
+      .fault_clear (shadow_fault_clear),
+      .fault_abort (fault_abort),
+      .repair_ready(repair_ready),
+      .repair_error(repair_error),
+      .watchdog    (shadow_watchdog),
+      .fuse_prog   (shadow_fuse_prog),
+      .fuse_sense  (shadow_fuse_sense),
+      .fuse_retry  (shadow_fuse_retry)
+  );
+
+  // Central safety unit. Records and payloads count only while valid.
+  localparam int unsigned SCHED_LOCK_W = 2 + 64 + $bits(sched_status_t) + 34 + 3 + GROUP_W +
+      $bits(dn_kind_e) + DN_W + NUM_GROUPS + 24 + 16 + 16 + 4;
+
+  logic [SCHED_LOCK_W-1:0] sched_primary;
+  logic [SCHED_LOCK_W-1:0] sched_shadow;
+  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_hop[NUM_GROUPS+1];
+
+  assign fault_hop[0] = '0;
+
+  assign sched_primary = {
+    cmd_bus.cmd_ready,
+    cmd_bus.res_valid,
+    cmd_bus.res_valid ? cmd_bus.res : 64'd0,
+    cmd_bus.status,
+    reg_bus.wr_error,
+    reg_bus.rd_data,
+    reg_bus.rd_error,
+    ring_bus.dn_valid,
+    ring_bus.dn_group,
+    ring_bus.dn_kind,
+    ring_bus.dn_valid ? ring_bus.dn_payload : '0,
+    ring_bus.up_ready,
+    ring_bus.stop,
+    fault_clear,
+    watchdog_limit,
+    fuse_prog_time,
+    fuse_sense_time,
+    fuse_retry_limit
+  };
+
+  assign sched_shadow = {
+    cmd_shadow.cmd_ready,
+    cmd_shadow.res_valid,
+    cmd_shadow.res_valid ? cmd_shadow.res : 64'd0,
+    cmd_shadow.status,
+    reg_shadow.wr_error,
+    reg_shadow.rd_data,
+    reg_shadow.rd_error,
+    ring_shadow.dn_valid,
+    ring_shadow.dn_group,
+    ring_shadow.dn_kind,
+    ring_shadow.dn_valid ? ring_shadow.dn_payload : '0,
+    ring_shadow.up_ready,
+    ring_shadow.stop,
+    shadow_fault_clear,
+    shadow_watchdog,
+    shadow_fuse_prog,
+    shadow_fuse_sense,
+    shadow_fuse_retry
+  };
+
+  nmb_safe_central #(
+      .LOCK_W(SCHED_LOCK_W)
+  ) u_safe (
+      .clk        (clk),
+      .rst_n      (clk_rst_n),
+      .primary    (sched_primary),
+      .shadow     (sched_shadow),
+      .cmd_start  (cmd_bus.cmd_valid && cmd_bus.cmd_ready),
+      .group_fault(fault_hop[NUM_GROUPS]),
+      .fault_clear(fault_clear),
+      .fault      (fault),
+      .fault_code (fault_code),
+      .fault_abort(fault_abort)
+  );
+
   // Ring hops: ring_hop[g] enters node g, ring_hop[NUM_GROUPS] returns to the centre
   nmb_link_pkg::lane_t ring_hop [NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] stop_hop [NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] idle_hop [NUM_GROUPS+1];
-  logic [NUM_GROUPS-1:0] fault_hop[NUM_GROUPS+1];
+  logic [NUM_GROUPS-1:0] link_fault_hop[NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] node_protocol_error;
 
-  assign idle_hop[0]  = '0;
-  assign fault_hop[0] = '0;
+  assign idle_hop[0]       = '0;
+  assign link_fault_hop[0] = '0;
 
   nmb_link_central u_link (
       .clk           (clk),
@@ -163,7 +280,7 @@ module nmb_top
       .ring_in       (ring_hop[NUM_GROUPS]),
       .stop_out      (stop_hop[0]),
       .idle_in       (idle_hop[NUM_GROUPS]),
-      .fault_in      (fault_hop[NUM_GROUPS]),
+      .fault_in      (link_fault_hop[NUM_GROUPS]),
       .protocol_error(central_protocol_error)
   );
 
@@ -189,8 +306,8 @@ module nmb_top
         .stop_out      (stop_hop[g+1]),
         .idle_in       (idle_hop[g]),
         .idle_out      (idle_hop[g+1]),
-        .fault_in      (fault_hop[g]),
-        .fault_out     (fault_hop[g+1]),
+        .fault_in      (link_fault_hop[g]),
+        .fault_out     (link_fault_hop[g+1]),
         .job           (job_bus.node),
         .protocol_error(node_protocol_error[g])
     );
@@ -200,9 +317,12 @@ module nmb_top
     ) u_group (
         .clk  (clk),
         .rst_n(clk_rst_n),
-        .job  (job_bus.group),
-        .tbus (tbus.group),
-        .rbus (rbus)
+        .job      (job_bus.group),
+        .tbus     (tbus.group),
+        .rbus     (rbus),
+        .watchdog (watchdog_limit),
+        .fault_in (fault_hop[g]),
+        .fault_out(fault_hop[g+1])
     );
 
     for (genvar c = 0; c < COLLARS_PER_GROUP; c++) begin : g_collar
