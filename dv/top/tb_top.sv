@@ -153,10 +153,13 @@ module tb_top;
   // first cycle after the first edge with rst_n high
   int unsigned rst_high_edges = 0;
 
+  // Set by the safety tests while they expect a fault
+  bit fault_allowed = 0;
+
   always @(posedge clk) begin
     rst_high_edges <= (rst_n === 1'b1) ? rst_high_edges + 1 : 0;
     if (env != null && env.armed && rst_high_edges >= 1 && rst_n === 1'b1) begin
-      if (fault !== 1'b0) tb_error($sformatf("fault raised with code %0d", fault_code));
+      if (fault !== 1'b0 && !fault_allowed) tb_error($sformatf("fault raised with code %0d", fault_code));
       if (fuse_prog !== 1'b0 || fuse_sense !== 1'b0) tb_error("fuse outputs active");
       if (repair_ready !== 1'b1 || repair_error !== 1'b0)
         tb_error("repair_ready low or repair_error high after reset");

@@ -9,6 +9,7 @@
 `include "test_resets.svh"
 `include "test_link.svh"
 `include "test_targets.svh"
+`include "test_safety.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -35,6 +36,10 @@ task automatic run_test(string name);
     "element_cost":     test_element_cost();
     "campaign":         test_campaign();
     "keyon":            test_keyon();
+    "safety_lockstep_engine": test_safety_lockstep_engine();
+    "safety_lockstep_sched":  test_safety_lockstep_sched();
+    "safety_check_missed":    test_safety_check_missed();
+    "safety_watchdog":        test_safety_watchdog();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
