@@ -49,6 +49,9 @@ module tb_review_group;
   logic        [GROUPS-1:0]                chain_in;
   logic        [GROUPS-1:0]                chain_out;
   logic        [GROUPS-1:0]                enter_on_bus;
+  logic        [      23:0]                watchdog;
+  fault_e                                  fault_line    [GROUPS];
+  int unsigned                             faults_seen   [GROUPS] [1<<FAULT_W];
 
   // Memory side of every collar
   logic        [  MEMS-1:0]                func_req;
@@ -120,15 +123,27 @@ module tb_review_group;
     assign chain_out[g]       = chain[COLLARS];
     assign enter_on_bus[g]    = (tbus.valid === 1'b1) && (tbus.op == TOP_ENTER);
 
+    logic [GROUPS-1:0][FAULT_W-1:0] fault_out;
+
+    assign fault_line[g] = fault_e'(fault_out[g]);
+
     nmb_group #(
         .GROUP(g)
     ) u_group (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .job  (job_if.group),
-        .tbus (tbus.group),
-        .rbus (rbus)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job      (job_if.group),
+        .tbus     (tbus.group),
+        .rbus     (rbus),
+        .watchdog (watchdog),
+        .fault_in ('0),
+        .fault_out(fault_out)
     );
+
+    // Count the faults that the group reports
+    always @(posedge clk) begin
+      if (rst_n === 1'b1 && fault_line[g] != FAULT_NONE) faults_seen[g][fault_line[g]]++;
+    end
 
     for (genvar c = 0; c < COLLARS; c++) begin : g_mem
       localparam int unsigned M = g * COLLARS + c;
@@ -254,6 +269,16 @@ module tb_review_group;
   // ---------------------------------------------------------------------------
   // Memories and faults
   // ---------------------------------------------------------------------------
+
+  function automatic int unsigned faults_reported(int unsigned g);
+    int unsigned total = 0;
+    foreach (faults_seen[g][code]) total += faults_seen[g][code];
+    return total;
+  endfunction
+
+  function automatic void clear_faults();
+    foreach (faults_seen[g, code]) faults_seen[g][code] = 0;
+  endfunction
 
   function automatic int unsigned mem_of(int unsigned group, int unsigned collar);
     return group * COLLARS + collar;
@@ -1272,12 +1297,15 @@ module tb_review_group;
   endtask
 
   // Power-up order of the specification: rst_n rises first, por_n later. A job
-  // offered in between must wait, or must still complete.
+  // offered in between gets no enter answer, so the watchdog must raise its
+  // fault and the engine must end the job as aborted by itself.
   task automatic scenario_por_startup();
+    localparam int unsigned LIMIT = 200;
     jres_t r;
     bit arrived;
     longint taken;
     longint raised;
+    watchdog <= 24'(LIMIT);
     por_n <= 1'b0;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -1293,20 +1321,23 @@ module tb_review_group;
     join
     $display("[%0d] group 0 took a job in cycle %0d, por_n rose in cycle %0d", cycle, taken,
              raised);
-    take_result(0, r, arrived, ANSWER_BOUND);
-    if (!arrived) begin
-      $display("[%0d] group 0: no result %0d cycles after por_n rose, stopping it", cycle,
-               ANSWER_BOUND);
-      stop_in_cycle(0, cycle + 2);
-      take_result(0, r, arrived, ANSWER_BOUND);
-    end
-    expect_true(arrived,
-                "group 0: job taken while por_n held the collars in reset never completed, even after a stop");
+    take_result(0, r, arrived, 3 * LIMIT);
+    expect_true(arrived, $sformatf(
+                "group 0: job taken while por_n held the collars in reset has no result within %0d cycles",
+                3 * LIMIT));
+    expect_true(faults_seen[0][FAULT_WATCHDOG] != 0,
+                "group 0: the engine waited past the watchdog limit but no WATCHDOG fault was reported");
+    expect_true(faults_reported(1) == 0, "group 1 reported a fault");
     if (!arrived) return;
-    $display("[%0d] group 0 result %s", cycle, r.code.name());
+    $display("[%0d] group 0 result %s, %0d WATCHDOG faults reported", cycle, r.code.name(),
+             faults_seen[0][FAULT_WATCHDOG]);
+    expect_true(r.code == JR_ABORTED, $sformatf("group 0: result %s, expected aborted", r.code.name()));
+    watchdog <= 24'd65535;
+    clear_faults();
     reset_memory(5, SEED + 1190);
     inject(5, stuck_at(7, 1, 1'b0));
     run_and_check(0, 5, ALG_MARCH_C, 0, NUM_BG'(1), 16, 1'b1, "job after power-up");
+    expect_true(faults_reported(0) == 0, "group 0 reported a fault in the job after power-up");
   endtask
 
   // por_n alone during the first element of a job on a faulty memory. The job
@@ -1376,6 +1407,8 @@ module tb_review_group;
     foreach (sram_registry[m]) sram_registry[m].quiet = 1'b1;
     rst_n = 1'b0;
     por_n = 1'b0;
+    watchdog = 24'd65535;
+    clear_faults();
     job_valid = '0;
     res_ready = '0;
     dreq_valid = '0;
@@ -1435,6 +1468,12 @@ module tb_review_group;
 
     foreach (sram_registry[m]) begin
       if (sram_registry[m].errors != 0) error($sformatf("memory model %0d flagged errors", m));
+    end
+    if (scenario != "por_startup" && scenario != "por_midjob") begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (faults_reported(g) != 0)
+          error($sformatf("group %0d reported %0d safety faults", g, faults_reported(g)));
+      end
     end
     $display("[%0d] %0d checks", cycle, checks);
     if (checks == 0) error("no check ran");

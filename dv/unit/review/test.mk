@@ -20,7 +20,6 @@ review_por_startup_TOP := tb_review_group
 review_por_startup_BUILD := small
 review_por_startup_SEEDS := 1
 review_por_startup_ARGS := +scenario=por_startup
-review_por_startup_KNOWN_ISSUE := with por_n low alone at the group's own ports a job waits forever for the enter answer and a stop does not release it (nmb_top resets the whole clk domain on por_n so the top never drives this case)
 
 TESTS += review_por_midjob
 review_por_midjob_FILES := dv/unit/review/review.f
