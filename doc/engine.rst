@@ -43,10 +43,15 @@ Port             Type                    Description
 ``tbus``         ``nmb_tbus_if.group``   Forward bus, registered
 ``rbus``         ``nmb_rbus_if.group``   Merged return bus
 ``fail``         ``nmb_fail_if.engine``  Fail stream and log clear, registered
+``give_up``      in                      One-cycle pulse from the watchdog:
+                                         leave the current wait (see
+                                         doc/safety.rst)
 ``progress``     out                     An operation was issued or a pause
                                          cycle counted, for the watchdog
 ``check_error``  out                     One-cycle pulse: the comparator check
                                          came back wrong
+``lockstep``     out ``engine_state_t``  Job step, epoch and reads in flight,
+                                         for the lockstep comparator
 ================ ======================= ======================================
 
 ``job_ready`` is high only while the engine is idle, has no result waiting and

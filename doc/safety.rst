@@ -1,0 +1,183 @@
+Safety unit
+===========
+
+The safety unit checks the controllers themselves while they test the
+memories. Every group controller holds two copies of its March engine
+(``u_march`` and ``u_march_shadow`` in ``nmb_group``), and the central unit
+holds two copies of the scheduler (``u_sched`` and ``u_sched_shadow`` in
+``nmb_top``). Both copies of a pair take the same inputs, and only the first
+copy drives anything. A group safety unit (``nmb_safe_group``, one per group)
+compares the engine copies, runs the watchdog and reports faults. The central
+safety unit (``nmb_safe_central``) compares the scheduler copies, collects the
+group faults, drives ``fault`` and ``fault_code`` and makes the scheduler
+abort. The behaviour seen at the ports (codes, latching, clear, what is
+aborted, the watchdog's bound) is specified in the Safety section of
+doc/interface.rst. This page describes how the units are built.
+
+Lockstep comparison
+-------------------
+
+Both units use the comparator ``nmb_safe_compare``. It splits the two vectors
+into lanes of 32 bits. The first register stage holds one bit per lane, the OR
+of the lane's XOR, and the second holds the OR of all lanes, so a difference
+in cycle N is reported as ``mismatch`` in cycle N+2. Each stage is at most an
+XOR and an OR tree of 32 inputs, so the comparator adds no long path at
+533 MHz whatever the width of the vectors.
+
+The engine vector holds every output of ``nmb_march`` (job handshake, idle,
+forward bus, fail stream, ``progress`` and ``check_error``) and its
+``lockstep`` output: the job step, the epoch and the count of reads in flight.
+The scheduler vector holds every output of ``nmb_sched`` (command handshake,
+records, status, register read data, ring commands and stop lines, and the
+settings it passes to other units).
+
+The job result of an engine counts only while ``res_valid`` is high, and its
+fail word only while the fail stream is valid. The record and the ring
+payload of the scheduler count only while they are valid. These words hold
+their last value when they are not valid, and a copy that was upset in a job
+that has since been aborted would otherwise keep a stale difference and fault
+again after you clear it.
+
+Forced mismatches
+-----------------
+
+At every job that the engine takes, the group unit inverts bit 0 of one lane
+of the second copy's vector for one cycle, and expects ``mismatch`` two
+cycles later. The lane moves on by one at every job, so a comparator lane
+stuck at zero is found within as many jobs as there are lanes (10 in the
+small build). The central unit does the same at every command the scheduler
+takes from the queue. An expected mismatch is never a fault, and a missing
+one raises CHECK_MISSED. A lockstep difference in the very cycle of a forced
+mismatch is hidden for that cycle only.
+
+The collar comparator is checked by the engine, with the check operation at
+every job start. The engine's ``check_error`` pulse raises CHECK_MISSED in the
+group unit.
+
+Watchdog
+--------
+
+The group unit registers the ``WATCHDOG`` value at the group, as it is static
+configuration that crosses the die. A down-counter is loaded with it whenever
+the engine is idle or makes progress, and counts down in every cycle of an open
+job without progress. When it reaches 1, the unit raises WATCHDOG and pulses
+``give_up`` into both engine copies for one cycle, and the counter starts
+again. An engine that gives up in its wait for the exit answer ends the job.
+In any other step it sends the exit to its collar. The job ends as aborted in
+both cases.
+
+Without ``give_up`` a collar that never answers, such as one held in reset by
+``por_n`` alone, would hold its group's engine for good, because a stop does
+not end the engine's wait for an enter or exit answer.
+
+Fault lines
+-----------
+
+Group faults reach the centre on fault lines of their own, not in frames and
+not on the link's fault lines, which tell the centre that a group is
+unreachable. The lines carry one 4-bit code per group (``fault_e``). Every
+group unit registers the lines it receives and puts its own code on its own
+lane, as the link does with its idle lines, so a group fault takes one cycle
+per group between the reporting group and the centre. A group drives its code
+in every cycle in which it finds a fault, and zero otherwise.
+
+The central unit latches the lowest code found in a cycle when no fault is
+latched, or in the cycle of a clear. It also sends a one-cycle ``fault_abort``
+into the scheduler for every cycle with a fault. The scheduler treats it as
+ABORT without the ABORT completion, and kills every command that is queued at
+that moment. A copy that stays different therefore keeps the scheduler
+aborting, which is the intended safe state.
+
+Synthesis
+---------
+
+The two copies of a pair must stay apart in synthesis, or the tool would merge
+them into one and the comparison would check nothing. The synthesis script
+keeps the hierarchy of ``nmb_march`` and ``nmb_sched`` with their ports, so
+every instance of each stays a separate cell with nothing optimised across its
+border. You must keep this setting in any flow that flattens the design, and
+the layout should place the two copies of a pair apart if the SoC's safety
+case needs protection against common-cause faults.
+
+Latency
+-------
+
+================================================ ===========================
+Event                                            ``fault`` rises after
+================================================ ===========================
+Scheduler copies differ                          3 cycles
+Engine copies of group g differ                  4 + (NUM_GROUPS - 1 - g)
+                                                 cycles
+Collar check answered wrong                      3 + (NUM_GROUPS - 1 - g)
+                                                 cycles after the answer
+Watchdog count reaches ``WATCHDOG``              2 + (NUM_GROUPS - 1 - g)
+                                                 cycles
+================================================ ===========================
+
+Every figure is within the 16 cycles that the specification gives for both
+builds. ``make test-top_safety_lockstep_engine``,
+``test-top_safety_lockstep_sched``, ``test-top_safety_check_missed`` and
+``test-top_safety_watchdog`` check the bound on the small build.
+
+Ports
+-----
+
+``nmb_safe_group`` (parameters ``GROUP`` and ``LOCK_W``):
+
+================ ===== =========================================================
+Port             Dir   Description
+================ ===== =========================================================
+``primary``      in    Vector of the first engine copy (``LOCK_W`` bits)
+``shadow``       in    Vector of the second engine copy
+``job_start``    in    The engine takes a job in this cycle
+``job_open``     in    The engine holds a job (its ``idle`` is low)
+``progress``     in    The engine's ``progress``
+``check_error``  in    The engine's ``check_error``
+``watchdog``     in    Limit from the ``WATCHDOG`` register
+``give_up``      out   One-cycle pulse to both engine copies
+``fault_in``     in    Fault lines from the previous group, zero at group 0
+``fault_out``    out   Fault lines, registered, with this group's own code
+================ ===== =========================================================
+
+``nmb_safe_central`` (parameter ``LOCK_W``):
+
+================ ===== =========================================================
+Port             Dir   Description
+================ ===== =========================================================
+``primary``      in    Vector of the first scheduler copy
+``shadow``       in    Vector of the second scheduler copy
+``cmd_start``    in    The scheduler takes a command from the queue
+``group_fault``  in    Fault lines from the last group
+``fault_clear``  in    Clear request from the ``FAULT`` register or CONFIG
+``fault``        out   Latched fault, to the port
+``fault_code``   out   Code of the latched fault, to the port
+``fault_abort``  out   One-cycle abort request to both scheduler copies
+================ ===== =========================================================
+
+Testing
+-------
+
+The top-level tests force one error each in mid-RUN on the small build and
+check the code at the ports, that every collar is functional within
+``STOP_BOUND`` cycles, that every command ends as the specification says, that
+the fault holds until it is cleared, and that a RUN after the clear passes.
+The functional traffic and its read checks stay on throughout.
+
+============================== ==================================================
+Test                           Error
+============================== ==================================================
+``top_safety_lockstep_engine`` Count of reads in flight of group 0's second
+                               engine changed for one cycle
+``top_safety_lockstep_sched``  A stop line of the second scheduler inverted for
+                               one cycle
+``top_safety_check_missed``    The comparator of the last memory of group 0
+                               held at zero, so it misses its check
+``top_safety_watchdog``        ``WATCHDOG`` 100, and every answer on group 0's
+                               return bus dropped
+============================== ==================================================
+
+``review_por_startup`` takes a job while ``por_n`` holds the collars in reset,
+and checks that the watchdog ends it as aborted with a WATCHDOG fault. The
+checker ``dv/sva/nmb_safe_chk.sv`` is bound to both units. The in-field
+variants of these tests (a fault during a transparent window) wait for the
+in-field unit.
