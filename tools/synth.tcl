@@ -100,6 +100,14 @@ if {[dict get $options free_period]} {
   set_free_period
 }
 
+# Keep both copies of every lockstep pair as cells of their own, with the
+# ports of the text, so that synthesis neither merges them nor shares logic
+# across their borders
+set lockstep_units [dict create nmb_top {nmb_march nmb_sched} nmb_group {nmb_march}]
+if {[dict exists $lockstep_units $top]} {
+  set_keep_hierarchy -ports {*}[dict get $lockstep_units $top]
+}
+
 # Read the design and constraints
 set rtl_words [list -top $top -ignore_assertions]
 foreach dir $includes {
