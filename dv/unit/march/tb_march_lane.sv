@@ -47,6 +47,7 @@ module tb_march_lane
   ucode_wr_t ucode;
   logic      progress;
   logic      check_error;
+  engine_state_t lockstep;
 
   assign dut_rst_n = rst_n && !lane_reset;
 
@@ -69,8 +70,10 @@ module tb_march_lane
       .tbus       (tbus),
       .rbus       (rbus),
       .fail       (fail_bus),
+      .give_up    (1'b0),
       .progress   (progress),
-      .check_error(check_error)
+      .check_error(check_error),
+      .lockstep   (lockstep)
   );
 
   // ---------------------------------------------------------------------------
