@@ -1110,8 +1110,11 @@ ABORT does, except that no ABORT completion is written:
 
 Commands pushed after the fault run normally, also before the fault is
 cleared, so you can read results, run STATUS and clear the fault by CONFIG.
-A RUN after the clear runs normally. If the error persists, for example a
-copy that stays different, the next detection raises the fault again.
+A RUN after the clear runs normally. If the error persists, the next
+detection raises the fault again. A difference between two copies is detected
+again in every cycle while it lasts, so meanwhile no command is taken from the
+queue. STATUS and ABORT still complete, and the ``FAULT`` register still reads
+and clears through APB.
 
 
 In-field events
