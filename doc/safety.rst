@@ -44,8 +44,8 @@ Forced mismatches
 At every job that the engine takes, the group unit inverts bit 0 of one lane
 of the second copy's vector for one cycle, and expects ``mismatch`` two
 cycles later. The lane moves on by one at every job, so a comparator lane
-stuck at zero is found within as many jobs as there are lanes (10 in the
-small build). The central unit does the same at every command the scheduler
+stuck at zero is found within as many jobs as the comparator has lanes
+(``LOCK_W`` divided by 32, rounded up). The central unit does the same at every command the scheduler
 takes from the queue. An expected mismatch is never a fault, and a missing
 one raises CHECK_MISSED. A lockstep difference in the very cycle of a forced
 mismatch is hidden for that cycle only.

@@ -27,4 +27,4 @@ review_por_midjob_TOP := tb_review_group
 review_por_midjob_BUILD := small
 review_por_midjob_SEEDS := 1
 review_por_midjob_ARGS := +scenario=por_midjob
-review_por_midjob_KNOWN_ISSUE := with por_n low alone at the group's own ports in mid-job the collar answers reads clean outside test mode and the job passes untested (nmb_top resets the whole clk domain on por_n)
+review_por_midjob_KNOWN_ISSUE := with por_n low alone at the group's own ports in mid-job the collar answers reads clean outside test mode, the engine keeps making progress so no safety check fires, and the job passes untested (nmb_top resets the whole clk domain on por_n)
