@@ -57,5 +57,6 @@ LONG_TESTS += top_keyon
 top_reset_clk_KNOWN_ISSUE := the host checker assertion a_release_after_request fails after a 2-cycle rst_n in the simulator
 
 # Safety faults in mid-RUN, small build
-TOP_SAFETY_TESTS := safety_lockstep_engine safety_lockstep_sched safety_check_missed safety_watchdog
+TOP_SAFETY_TESTS := safety_lockstep_engine safety_lockstep_sched safety_check_missed safety_watchdog \
+  safety_second_fault
 $(foreach t,$(TOP_SAFETY_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

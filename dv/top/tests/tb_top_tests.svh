@@ -40,6 +40,7 @@ task automatic run_test(string name);
     "safety_lockstep_sched":  test_safety_lockstep_sched();
     "safety_check_missed":    test_safety_check_missed();
     "safety_watchdog":        test_safety_watchdog();
+    "safety_second_fault":    test_safety_second_fault();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end

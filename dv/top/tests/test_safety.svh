@@ -222,3 +222,46 @@ task automatic test_safety_watchdog();
   traffic(0);
   finish("safety_watchdog");
 endtask
+
+// A second fault while the first is latched aborts again and keeps the first code
+task automatic test_safety_second_fault();
+  cmd_rec cmd;
+  longint unsigned seen;
+  env.collector_on = 1;
+  traffic(15);
+
+  tb_note("safety_second_fault: engine upset in group 1 in mid-RUN");
+  env.issue_run(run_groups(8'hFF, 0, 0, 'b1), cmd);
+  wait_busy(COLLARS_PER_GROUP);
+  wait_cycles(300);
+  expect_fault_abort();
+  @(negedge clk);
+  forced_count = dut.g_group[1].u_group.u_march_shadow.inflight ^ 6'd1;
+  force dut.g_group[1].u_group.u_march_shadow.inflight = forced_count;
+  @(negedge clk);
+  release dut.g_group[1].u_group.u_march_shadow.inflight;
+  wait_fault(FAULT_LOCKSTEP_ENG, FAULT_BOUND, "safety_second_fault", seen);
+  wait_all_idle(STOP_BOUND, "safety_second_fault");
+  env.drain(200_000, "safety_second_fault");
+
+  tb_note("safety_second_fault: a RUN pushed while the fault is latched runs");
+  env.issue_run(run_groups(8'hFF, 0, 0, 'b1), cmd);
+  wait_any_busy();
+  wait_cycles(500);
+
+  tb_note("safety_second_fault: scheduler upset aborts it, the first code stays");
+  expect_fault_abort();
+  @(negedge clk);
+  forced_lines = dut.u_sched_shadow.u_ring.stop ^ NUM_GROUPS'(1);
+  force dut.u_sched_shadow.u_ring.stop = forced_lines;
+  @(negedge clk);
+  release dut.u_sched_shadow.u_ring.stop;
+  wait_cycles(FAULT_BOUND);
+  if (dut.u_safe.fault_abort !== 1'b0 || fault_code !== 4'(FAULT_LOCKSTEP_ENG))
+    tb_error($sformatf("safety_second_fault: code %0d after the second fault", fault_code));
+
+  fault_aftermath(FAULT_LOCKSTEP_ENG, 0, "safety_second_fault");
+  env.forget_all();
+  traffic(0);
+  finish("safety_second_fault");
+endtask
