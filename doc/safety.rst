@@ -17,12 +17,13 @@ doc/interface.rst. This page describes how the units are built.
 Lockstep comparison
 -------------------
 
-Both units use the comparator ``nmb_safe_compare``. It splits the two vectors
-into lanes of 32 bits. The first register stage holds one bit per lane, the OR
-of the lane's XOR, and the second holds the OR of all lanes, so a difference
-in cycle N is reported as ``mismatch`` in cycle N+2. Each stage is at most an
-XOR and an OR tree of 32 inputs, so the comparator adds no long path at
-533 MHz whatever the width of the vectors.
+Both units use the comparator ``nmb_safe_compare``. Its first register stage
+holds the bitwise XOR of the two vectors, so the outputs of the copies, some
+of which leave them without a register, see only one gate more. The second
+stage holds one bit per lane of 32 bits, the OR of the lane, and the third
+holds the OR of all lanes. A difference in cycle N is reported as
+``mismatch`` in cycle N+3. No stage is deeper than an OR tree of 32 inputs,
+whatever the width of the vectors.
 
 The engine vector holds every output of ``nmb_march`` (job handshake, idle,
 forward bus, fail stream, ``progress`` and ``check_error``) and its
@@ -42,7 +43,7 @@ Forced mismatches
 -----------------
 
 At every job that the engine takes, the group unit inverts bit 0 of one lane
-of the second copy's vector for one cycle, and expects ``mismatch`` two
+of the second copy's vector for one cycle, and expects ``mismatch`` three
 cycles later. The lane moves on by one at every job, so a comparator lane
 stuck at zero is found within as many jobs as the comparator has lanes
 (``LOCK_W`` divided by 32, rounded up). The central unit does the same at every command the scheduler
@@ -105,8 +106,8 @@ Latency
 ================================================ ===========================
 Event                                            ``fault`` rises after
 ================================================ ===========================
-Scheduler copies differ                          3 cycles
-Engine copies of group g differ                  4 + (NUM_GROUPS - 1 - g)
+Scheduler copies differ                          4 cycles
+Engine copies of group g differ                  5 + (NUM_GROUPS - 1 - g)
                                                  cycles
 Collar check answered wrong                      3 + (NUM_GROUPS - 1 - g)
                                                  cycles after the answer

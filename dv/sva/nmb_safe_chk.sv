@@ -26,13 +26,13 @@ module nmb_safe_chk
     input logic   fault_abort
 );
 
-  // Every forced mismatch reaches the comparator output two cycles later
+  // Every forced mismatch reaches the comparator output three cycles later
   a_inject_seen :
-  assert property (@(posedge clk) disable iff (!rst_n) inject |-> ##2 mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n) inject |-> ##3 mismatch);
 
   // A forced mismatch is never a fault by itself
   c_inject :
-  cover property (@(posedge clk) disable iff (!rst_n) inject ##2 mismatch && !found);
+  cover property (@(posedge clk) disable iff (!rst_n) inject ##3 mismatch && !found);
 
   if (!CENTRAL) begin : g_group
     // The watchdog gives up only on an open job without progress

@@ -24,14 +24,14 @@ module nmb_safe_central
     output logic   fault_abort
 );
 
-  localparam int unsigned CHECK_DELAY = 2;
+  localparam int unsigned CHECK_DELAY = 3;
   localparam int unsigned CODES = 1 << FAULT_W;
 
-  logic                   mismatch;
-  logic [CHECK_DELAY-1:0] expected;
-  logic [      CODES-1:0] seen;
-  logic                   detected;
-  fault_e                 first_code;
+  logic                     mismatch;
+  logic   [CHECK_DELAY-1:0] expected;
+  logic   [      CODES-1:0] seen;
+  logic                     detected;
+  fault_e                   first_code;
 
   // Compare the copies, forcing a mismatch at every command start
   nmb_safe_compare #(

@@ -17,13 +17,10 @@ module nmb_safe_compare #(
   localparam int unsigned PADDED_W = LANES * LANE_W;
   localparam int unsigned LANE_IDX_W = (LANES > 1) ? $clog2(LANES) : 1;
 
-  logic [PADDED_W-1:0] primary_padded;
-  logic [PADDED_W-1:0] shadow_padded;
   logic [LANE_IDX_W-1:0] inject_lane;
+  logic [PADDED_W-1:0] inject_bit;
+  logic [PADDED_W-1:0] difference;
   logic [LANES-1:0] lane_diff;
-
-  assign primary_padded = PADDED_W'(primary);
-  assign shadow_padded  = PADDED_W'(shadow);
 
   // Move the forced bit to the next lane after every injection
   always_ff @(posedge clk) begin
@@ -34,14 +31,27 @@ module nmb_safe_compare #(
     end
   end
 
-  // Reduce each lane, then all lanes, one register stage each
+  always_comb begin
+    inject_bit = '0;
+    inject_bit[inject_lane*LANE_W] = inject;
+  end
+
+  // Register the bitwise difference first, so that the copies' own output
+  // paths see only one XOR, then reduce each lane and all lanes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      difference <= '0;
+    end else begin
+      difference <= PADDED_W'(primary ^ shadow) ^ inject_bit;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_diff <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_diff[lane] <= |(primary_padded[lane*LANE_W+:LANE_W] ^ shadow_padded[lane*LANE_W+:LANE_W]
-            ^ LANE_W'(inject && (inject_lane == LANE_IDX_W'(lane))));
+        lane_diff[lane] <= |difference[lane*LANE_W+:LANE_W];
       end
     end
   end

@@ -25,14 +25,14 @@ module nmb_safe_group
     output logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out
 );
 
-  localparam int unsigned CHECK_DELAY = 2;
+  localparam int unsigned CHECK_DELAY = 3;
 
-  logic                   mismatch;
-  logic [CHECK_DELAY-1:0] expected;
-  logic [           23:0] limit;
-  logic [           23:0] remaining;
-  logic                   expire;
-  fault_e                 fault_now;
+  logic                     mismatch;
+  logic   [CHECK_DELAY-1:0] expected;
+  logic   [           23:0] limit;
+  logic   [           23:0] remaining;
+  logic                     expire;
+  fault_e                   fault_now;
 
   // Compare the copies, forcing a mismatch at every job start
   nmb_safe_compare #(
