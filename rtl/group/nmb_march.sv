@@ -386,9 +386,8 @@ module nmb_march
   assign fail.fail  = fail_word;
   assign fail.clear = fail_clear;
 
-  assign lockstep.step     = state;
-  assign lockstep.epoch    = epoch;
-  assign lockstep.inflight = inflight;
+  // State for the lockstep comparator
+  assign lockstep   = '{step: state, epoch: epoch, inflight: inflight};
 
   // Job handshake
   assign job_ready  = (state == S_IDLE) && !stop;
