@@ -117,8 +117,8 @@ Watchdog count reaches ``WATCHDOG``              2 + (NUM_GROUPS - 1 - g)
 
 Every figure is within the 16 cycles that the specification gives for both
 builds. ``make test-top_safety_lockstep_engine``,
-``test-top_safety_lockstep_sched``, ``test-top_safety_check_missed`` and
-``test-top_safety_watchdog`` check the bound on the small build.
+``test-top_safety_lockstep_sched`` and ``test-top_safety_watchdog`` check the
+bound on the small build.
 
 Ports
 -----
@@ -173,8 +173,11 @@ Test                           Error
                                one cycle
 ``top_safety_check_missed``    The comparator of the last memory of group 0
                                held at zero, so it misses its check
-``top_safety_watchdog``        ``WATCHDOG`` 100, and every answer on group 0's
-                               return bus dropped
+``top_safety_watchdog``        ``WATCHDOG`` 100, and the element sequencer of
+                               both engines of group 0 stalled
+``top_safety_second_fault``    An engine upset in group 1, then a scheduler
+                               upset in a RUN pushed while the first fault is
+                               latched, which must abort it and keep code 1
 ============================== ==================================================
 
 ``review_por_startup`` takes a job while ``por_n`` holds the collars in reset,
