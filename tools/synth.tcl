@@ -102,10 +102,11 @@ if {[dict get $options free_period]} {
 
 # Keep both copies of every lockstep pair as cells of their own, with the
 # ports of the text, so that synthesis neither merges them nor shares logic
-# across their borders
+# across their borders. Each copy is built where it stands, because one
+# build for all places missed the clock on the engine's result output.
 set lockstep_units [dict create nmb_top {nmb_march nmb_sched} nmb_group {nmb_march}]
 if {[dict exists $lockstep_units $top]} {
-  set_keep_hierarchy -ports {*}[dict get $lockstep_units $top]
+  set_keep_hierarchy -in_place {*}[dict get $lockstep_units $top]
 }
 
 # Read the design and constraints
