@@ -95,8 +95,21 @@ Synthesis
 The two copies of a pair must stay apart in synthesis, or the tool would merge
 them into one and the comparison would check nothing. The synthesis script
 keeps the hierarchy of ``nmb_march`` and ``nmb_sched`` with their ports, so
-every instance of each stays a separate cell with nothing optimised across its
-border. You must keep this setting in any flow that flattens the design, and
+each instance stays a separate cell with nothing optimised across its border.
+Each copy is built in its own place. Built once for all places, the engine's
+result output missed the clock by 4 ps on its way to the group's port.
+
+============================== ========= ========= ==========================
+Small build, ``nmb_group``     Cells     Area      Worst slack (estimate)
+============================== ========= ========= ==========================
+One engine, flattened          34,693    5,059     +49 ps
+Two engines, kept, in place    40,810    5,867     +52 ps
+============================== ========= ========= ==========================
+
+Both rows come from ``make synth-unit UNIT=nmb_group BUILD=small
+SYNTH_MEM_MAX_BITS=65536``, at the slow corner. The larger memory limit lets
+the fail log's RAM build as flops, since its macro body is not in this
+version. The whole design was not synthesized with the copies. You must keep this setting in any flow that flattens the design, and
 the layout should place the two copies of a pair apart if the SoC's safety
 case needs protection against common-cause faults.
 
