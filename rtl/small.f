@@ -19,6 +19,9 @@ rtl/group/nmb_bira_core.sv
 rtl/group/nmb_bira_solve.sv
 rtl/group/nmb_bira.sv
 rtl/group/nmb_rbus_merge.sv
+rtl/safe/nmb_safe_compare.sv
+rtl/safe/nmb_safe_group.sv
+rtl/safe/nmb_safe_central.sv
 rtl/group/nmb_group.sv
 rtl/link/nmb_link_pkg.sv
 rtl/link/nmb_link_central.sv

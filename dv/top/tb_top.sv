@@ -176,10 +176,13 @@ module tb_top;
   int unsigned rst_high_edges = 0;
   longint unsigned settle_start = 0;
 
+  // Set by the safety tests while they expect a fault
+  bit fault_allowed = 0;
+
   always @(posedge clk) begin
     rst_high_edges <= (rst_n === 1'b1) ? rst_high_edges + 1 : 0;
     if (env != null && env.armed && rst_high_edges >= 1 && rst_n === 1'b1) begin
-      if (fault !== 1'b0) tb_error($sformatf("fault raised with code %0d", fault_code));
+      if (fault !== 1'b0 && !fault_allowed) tb_error($sformatf("fault raised with code %0d", fault_code));
       if ($isunknown({irq, fault, repair_ready, repair_error, func_busy}))
         tb_error("unknown bits on irq, fault, repair or func_busy outputs");
       if (!env.repair_busy && !env.repair_settling &&

@@ -75,3 +75,8 @@ top_fuse_retire_ARGS := +test=fuse_retire
 top_fuse_retire_SEEDS := 1
 top_fuse_retire_SIM_ONLY := yes
 
+
+# Safety faults in mid-RUN, small build
+TOP_SAFETY_TESTS := safety_lockstep_engine safety_lockstep_sched safety_check_missed safety_watchdog \
+  safety_second_fault
+$(foreach t,$(TOP_SAFETY_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

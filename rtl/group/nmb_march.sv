@@ -32,8 +32,10 @@ module nmb_march
     nmb_bira_if.engine bira,
 
     // Safety
-    output logic progress,
-    output logic check_error
+    input  logic          give_up,
+    output logic          progress,
+    output logic          check_error,
+    output engine_state_t lockstep
 );
 
   localparam int unsigned INFLIGHT_W = 6;
@@ -171,10 +173,15 @@ module nmb_march
     endcase
   end
 
-  // Job sequence
+  // Job sequence. A give-up from the watchdog ends a wait that no answer ends.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
+    end else if (give_up && state == S_EXIT_WAIT) begin
+      state <= S_DONE;
+    end else if (give_up && state != S_IDLE && state != S_SETUP && state != S_EXIT &&
+                 state != S_DONE) begin
+      state <= S_EXIT;
     end else begin
       case (state)
         S_IDLE:      if (job_valid && !stop) state <= S_SETUP;
@@ -231,7 +238,7 @@ module nmb_march
         repair    <= '0;
       end
 
-      if (stop && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
+      if ((stop || give_up) && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
       if (state == S_SETUP && job_bad) invalid <= 1'b1;
       if (state == S_ENTER_WAIT && answer && rbus.kind == RK_REFUSE) refused <= 1'b1;
       if (state == S_STATUS_WAIT && !abort && answer && rbus.kind == RK_STATUS) begin
@@ -379,6 +386,9 @@ module nmb_march
   assign fail.valid = fail_valid;
   assign fail.fail  = fail_word;
   assign fail.clear = fail_clear;
+
+  // State for the lockstep comparator
+  assign lockstep   = '{step: state, epoch: epoch, inflight: inflight};
 
   // Start the analysis with the status read and finish it after the last fail
   logic bira_start;

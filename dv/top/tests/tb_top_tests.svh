@@ -11,6 +11,7 @@
 `include "test_targets.svh"
 `include "test_repair.svh"
 `include "test_fuse.svh"
+`include "test_safety.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -51,6 +52,11 @@ task automatic run_test(string name);
     "fuse_full":        test_fuse_full();
     "fuse_retire":      test_fuse_retire();
     "fuse_reset":       test_fuse_reset();
+    "safety_lockstep_engine": test_safety_lockstep_engine();
+    "safety_lockstep_sched":  test_safety_lockstep_sched();
+    "safety_check_missed":    test_safety_check_missed();
+    "safety_watchdog":        test_safety_watchdog();
+    "safety_second_fault":    test_safety_second_fault();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end

@@ -48,6 +48,7 @@ module tb_march_lane
   ucode_wr_t ucode;
   logic      progress;
   logic      check_error;
+  engine_state_t lockstep;
 
   assign dut_rst_n = rst_n && !lane_reset;
 
@@ -71,8 +72,10 @@ module tb_march_lane
       .rbus       (rbus),
       .fail       (fail_bus),
       .bira       (bira_bus),
+      .give_up    (1'b0),
       .progress   (progress),
-      .check_error(check_error)
+      .check_error(check_error),
+      .lockstep   (lockstep)
   );
 
   // Answer every analysis with the repair state it started from, one cycle

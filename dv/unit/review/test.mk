@@ -20,7 +20,6 @@ review_por_startup_TOP := tb_review_group
 review_por_startup_BUILD := small
 review_por_startup_SEEDS := 1
 review_por_startup_ARGS := +scenario=por_startup
-review_por_startup_KNOWN_ISSUE := with por_n low alone at the group's own ports a job waits forever for the enter answer and a stop does not release it (nmb_top resets the whole clk domain on por_n so the top never drives this case)
 
 TESTS += review_por_midjob
 review_por_midjob_FILES := dv/unit/review/review.f
@@ -28,7 +27,6 @@ review_por_midjob_TOP := tb_review_group
 review_por_midjob_BUILD := small
 review_por_midjob_SEEDS := 1
 review_por_midjob_ARGS := +scenario=por_midjob
-review_por_midjob_KNOWN_ISSUE := with por_n low alone at the group's own ports in mid-job the collar answers reads clean outside test mode and the job passes untested (nmb_top resets the whole clk domain on por_n)
 
 TESTS += review_analysis
 review_analysis_FILES := dv/unit/review/review.f
@@ -36,3 +34,4 @@ review_analysis_TOP := tb_review_group
 review_analysis_BUILD := small
 review_analysis_SEEDS := 1
 review_analysis_ARGS := +scenario=analysis
+review_por_midjob_KNOWN_ISSUE := with por_n low alone at the group's own ports in mid-job the collar answers reads clean outside test mode, the engine keeps making progress so no safety check fires, and the job passes untested (nmb_top resets the whole clk domain on por_n)
