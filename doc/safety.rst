@@ -26,11 +26,12 @@ holds the OR of all lanes. A difference in cycle N is reported as
 whatever the width of the vectors.
 
 The engine vector holds every output of ``nmb_march`` (job handshake, idle,
-forward bus, fail stream, ``progress`` and ``check_error``) and its
+forward bus, fail stream, analysis start and finish, ``progress`` and
+``check_error``) and its
 ``lockstep`` output: the job step, the epoch and the count of reads in flight.
 The scheduler vector holds every output of ``nmb_sched`` (command handshake,
-records, status, register read data, ring commands and stop lines, and the
-settings it passes to other units).
+records, status, register read data, ring commands and stop lines, repair
+image accesses and operations, and the settings it passes to other units).
 
 The job result of an engine counts only while ``res_valid`` is high, and its
 fail word only while the fail stream is valid. The record and the ring
