@@ -81,9 +81,10 @@ A job runs through these steps. The engine waits for each answer before it
 issues the next operation, and it accepts an answer only when its tag carries
 the job's epoch and its source is the job's collar.
 
-#. The job is checked. It is invalid when its background mask is empty, its
-   collar is not in the group, or it is a user algorithm with no entry at or
-   after ``start`` that has the last flag. An invalid job ends at once as
+#. The job is checked. It is invalid when its background mask is empty (except
+   with algorithm 2, which ignores the mask), its collar is not in the group,
+   or it is a user algorithm with no entry at or after ``start`` that has the
+   last flag. An invalid job ends at once as
    ``JR_INVALID`` without a bus operation.
 #. A valid job with ``clear_log`` pulses ``fail.clear`` once.
 #. ``TOP_ENTER`` goes to the collar. ``RK_REFUSE`` ends the job as
@@ -169,9 +170,46 @@ Algorithm 1 is the 9N March test of the reference chapter *Finite State Machine
 Based Built In Self Test and Diagnosis* (section Memory BIST, its 9N March test
 table). Its retention part is the table's wait, read 0 and write 1, wait,
 read 1. Algorithm 2 meets the in-field rule (first operation a read, no pause,
-last write with polarity 0). Its word-by-word transparent sequencing belongs to
-in-field test, so a job with algorithm 2 runs it element by element as an
-ordinary March with ``desc.transparent`` low.
+last write with polarity 0) and always runs as a transparent pass.
+
+Transparent pass
+----------------
+
+A job with algorithm 2 tests the memory word by word. The words are taken in
+increasing linear index of the row-fast order (the up order below), and every
+operation of the algorithm is applied to one word before the next word starts.
+On one word algorithm 2 gives these operations:
+
+====== ======= ========== ======== ========== =============
+Step   Element Operation  Bus      Polarity   Compared
+====== ======= ========== ======== ========== =============
+1      0       0          SAVE     0          no
+2      0       1          WRITE    1
+3      1       0          READ     1          yes
+4      1       1          WRITE    0
+5      2       0          READ     0          yes
+6      2       1          WRITE    1
+7      3       0          READ     1          yes
+8      3       1          WRITE    0
+9      4       0          READ     0          yes
+====== ======= ========== ======== ========== =============
+
+The first operation of every word goes out as ``TOP_SAVE``, and every other
+operation as ``TOP_READ`` or ``TOP_WRITE`` with ``desc.transparent`` set, so
+the collar takes the data from its save register. The elements' order, address
+mode and pattern and the job's background mask are ignored. Every operation
+carries pattern solid and background 0 in its descriptor and tag, and the
+element and operation index of the algorithm.
+
+The engine holds the first write after a save read until ``RK_SAVED`` of the
+job's epoch has arrived, and loads it at the edge after the one that takes the
+answer. Reads are not held. Other operations of a word follow each other in
+consecutive cycles, except that an element of one operation costs two cycles,
+so a word of algorithm 2 takes ten cycles plus the save wait. The save read
+returns no fail and is not counted among the reads in flight.
+
+A stop between a save read and its write issues no write, and the exit step
+lets the collar write back a word left inverted.
 
 Address orders
 --------------
@@ -236,9 +274,11 @@ cycles with random fail maps, and lets reads of a stopped job come back late,
 also inside the next job. A reference model written from this page enumerates
 the address orders from the linear index and predicts every operation, its
 tag and descriptor, every fail on the fail stream and every job result. The
-engine's stream is compared cycle by cycle. The bound checkers
-``nmb_march_chk`` and ``nmb_agen_chk`` hold the handshakes and the issue
-pipeline.
+engine's stream is compared cycle by cycle. For a transparent pass the
+testbench checks that no write leaves before the save answer, that the write
+follows it within two cycles and that other operations follow each other
+within two cycles. The bound checkers ``nmb_march_chk`` and ``nmb_agen_chk``
+hold the handshakes, the issue pipeline and the write after a save read.
 
 ====================== =========================================================
 Test                   Contents
@@ -252,7 +292,8 @@ Each lane runs a job on every memory of its table with a random algorithm and
 backgrounds, user algorithms with every order and mode, pauses of 0 to 3
 cycles and back-to-back pauses, algorithm 2, a refusal, invalid jobs, wrong
 check answers, the last-flag removal at entry 31, stops at random points,
-between a read and its write and during the enter wait, a reset in mid-job
+between a read and its write and during the enter wait, transparent passes
+(also stopped at random and between a save read and its write), a reset in mid-job
 followed by a job in the first cycle after it, and random user algorithms of
 one to six elements.
 

@@ -45,8 +45,9 @@ module nmb_march_chk
   logic in_test;
   logic enter_open;
   logic logged_read;
+  logic save_open;
 
-  assign bus_rw = bus_valid && (bus_op == TOP_READ || bus_op == TOP_WRITE);
+  assign bus_rw = bus_valid && (bus_op == TOP_READ || bus_op == TOP_WRITE || bus_op == TOP_SAVE);
 
   // Track test mode as granted by the collar
   always_ff @(posedge clk) begin
@@ -54,7 +55,11 @@ module nmb_march_chk
       in_test     <= 1'b0;
       enter_open  <= 1'b0;
       logged_read <= 1'b0;
+      save_open   <= 1'b0;
     end else begin
+      if (bus_valid && bus_op == TOP_SAVE) save_open <= 1'b1;
+      else if ((answer && kind == RK_SAVED) || (bus_valid && bus_op == TOP_EXIT)) save_open <= 1'b0;
+
       if (answer && kind == RK_GRANT) in_test <= 1'b1;
       else if (bus_valid && bus_op == TOP_EXIT) in_test <= 1'b0;
 
@@ -125,6 +130,21 @@ module nmb_march_chk
   else begin
     failures++;
     $error("%m: a_op_each_cycle");
+  end
+
+  // A transparent word is written only after its save read has returned
+  a_write_after_save :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid && bus_op == TOP_WRITE |-> !save_open)
+  else begin
+    failures++;
+    $error("%m: a_write_after_save");
+  end
+
+  a_one_save :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid && bus_op == TOP_SAVE |-> !save_open)
+  else begin
+    failures++;
+    $error("%m: a_one_save");
   end
 
   // A stop lets no further read or write out
@@ -205,7 +225,7 @@ bind nmb_march nmb_march_chk #(
     .read_back (read_back),
     .issue_read(issue_read),
     .running   (state == S_RUN),
-    .element_op(u_elem.active && !u_elem.current.pause && !u_elem.finished),
+    .element_op(u_elem.active && !u_elem.current.pause && !u_elem.finished && !u_elem.transparent),
     .inflight  (inflight),
     .fail_valid(fail_valid)
 );

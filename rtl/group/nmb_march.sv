@@ -99,6 +99,7 @@ module nmb_march
   logic                   run;
   logic                   alg_ok;
   logic                   op_valid;
+  logic                   op_save;
   logic                   op_write;
   logic                   op_polarity;
   pattern_e               op_pattern;
@@ -107,6 +108,8 @@ module nmb_march
   logic     [OPIDX_W-1:0] op_index;
   logic                   pausing;
   logic                   alg_done;
+  logic                   transparent;
+  logic                   saved;
 
   assign fetch_en = (state != S_IDLE) && (state != S_SETUP) && (state != S_DONE);
   assign run      = (state == S_RUN) && !stop;
@@ -122,6 +125,8 @@ module nmb_march
       .fetch_en       (fetch_en),
       .run            (run),
       .alg_ok         (alg_ok),
+      .transparent    (transparent),
+      .saved          (saved),
       .ucode_valid    (ucode_valid),
       .ucode          (ucode),
       .next_load      (next_load),
@@ -132,6 +137,7 @@ module nmb_march
       .agen_advance   (agen_advance),
       .agen_last      (agen_last),
       .op_valid       (op_valid),
+      .op_save        (op_save),
       .op_write       (op_write),
       .op_polarity    (op_polarity),
       .op_pattern     (op_pattern),
@@ -155,10 +161,15 @@ module nmb_march
   // Results are matched by epoch and kind only, so the operation index is not needed
   assign unused_op_index = rbus.tag.op_index;
   assign answer = rbus.valid && (rbus.tag.epoch == epoch) && (rbus.source == job_q.collar);
-  assign job_bad = (job_q.bg_mask == '0) || (32'(job_q.collar) >= COLLARS_PER_GROUP) || !alg_ok;
+  assign job_bad = ((job_q.bg_mask == '0) && !transparent) ||
+      (32'(job_q.collar) >= COLLARS_PER_GROUP) || !alg_ok;
   assign check_ok = rbus.fail && (rbus.map == width_mask);
   assign testing = (state == S_RUN) || (state == S_DRAIN);
   assign read_back = answer && (rbus.kind == RK_READ) && testing;
+  assign saved = answer && (rbus.kind == RK_SAVED) && testing;
+
+  // Algorithm 2 runs word by word on the saved data
+  assign transparent = (job_q.alg == ALG_TRANSPARENT);
   assign check_miss = (state == S_CHECK_WAIT) && !abort && answer && (rbus.kind == RK_CHECK) &&
       !check_ok;
 
@@ -288,7 +299,7 @@ module nmb_march
   end
 
   assign issue      = seq_issue || op_valid;
-  assign issue_read = op_valid && !op_write;
+  assign issue_read = op_valid && !op_write && !op_save;
 
   logic                  bus_valid;
   logic   [COLLAR_W-1:0] bus_target;
@@ -308,12 +319,12 @@ module nmb_march
     end else if (op_valid) begin
       bus_valid            <= 1'b1;
       bus_target           <= job_q.collar;
-      bus_op               <= op_write ? TOP_WRITE : TOP_READ;
+      bus_op               <= op_write ? TOP_WRITE : (op_save ? TOP_SAVE : TOP_READ);
       bus_addr             <= agen_addr;
       bus_desc.pattern     <= op_pattern;
       bus_desc.bg          <= op_bg;
       bus_desc.polarity    <= op_polarity;
-      bus_desc.transparent <= 1'b0;
+      bus_desc.transparent <= transparent;
       bus_tag.epoch        <= epoch;
       bus_tag.element      <= op_element;
       bus_tag.bg           <= op_bg;

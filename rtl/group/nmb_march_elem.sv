@@ -17,6 +17,10 @@ module nmb_march_elem
     input  logic                run,
     output logic                alg_ok,
 
+    // Transparent mode
+    input logic transparent,
+    input logic saved,
+
     // Microcode load
     input logic      ucode_valid,
     input ucode_wr_t ucode,
@@ -32,6 +36,7 @@ module nmb_march_elem
 
     // Operation of this cycle
     output logic                   op_valid,
+    output logic                   op_save,
     output logic                   op_write,
     output logic                   op_polarity,
     output pattern_e               op_pattern,
@@ -46,6 +51,7 @@ module nmb_march_elem
 
   // Instruction fields that stay after the address generator has taken the rest
   typedef struct packed {
+    logic       last;
     logic       pause;
     pattern_e   pattern;
     logic [1:0] op_count;
@@ -118,6 +124,11 @@ module nmb_march_elem
   logic                 finished;
 
   logic                 current_end;
+  logic                 pass_end;
+  logic                 save_pending;
+  logic                 pass_started;
+  logic                 held;
+  logic                 go;
   logic                 take;
   logic                 fetch_go;
   logic                 end_go;
@@ -125,9 +136,17 @@ module nmb_march_elem
   logic   [     BG_W:0] bg_next;
   logic   [     BG_W:0] bg_first;
 
+  // A transparent element covers one word, and the pass ends after the last word
   assign current_end = !active || (current.pause ? (pause_left[PAUSE_W-1:1] == '0) :
-                                   (op_step == current.op_count && agen_last));
-  assign take = run && !finished && current_end && slot_valid;
+                                   (op_step == current.op_count && (transparent || agen_last)));
+  assign pass_end = transparent && active && current.last && !current.pause &&
+      op_step == current.op_count && agen_last;
+
+  // Hold a transparent write until the collar has saved the word
+  assign held = save_pending && active && !current.pause && current.ops[op_step].write;
+  assign go = run && !held;
+
+  assign take = go && !finished && current_end && slot_valid && !pass_end;
   assign fetch_go = fetch_en && !fetched && !fetch_end && (!slot_valid || take);
   assign end_go = fetch_en && !fetched && fetch_end && !finished && (!slot_valid || take);
   assign wrap = fetched_instr.last || fetched_top;
@@ -165,12 +184,15 @@ module nmb_march_elem
     end else if (init) begin
       fetch_pc   <= (alg == ALG_USER) ? start : '0;
       fetch_elem <= '0;
-      fetch_bg   <= bg_first[BG_W-1:0];
-      fetch_end  <= !bg_first[BG_W];
+      fetch_bg   <= transparent ? '0 : bg_first[BG_W-1:0];
+      fetch_end  <= !transparent && !bg_first[BG_W];
     end else if (fetched) begin
       if (!wrap) begin
         fetch_pc   <= fetch_pc + 1'b1;
         fetch_elem <= fetch_elem + 1'b1;
+      end else if (transparent) begin
+        fetch_pc   <= (alg == ALG_USER) ? start : '0;
+        fetch_elem <= '0;
       end else if (bg_next[BG_W]) begin
         fetch_pc   <= (alg == ALG_USER) ? start : '0;
         fetch_elem <= '0;
@@ -195,6 +217,7 @@ module nmb_march_elem
     end else if (fetched) begin
       slot_valid         <= 1'b1;
       slot_end           <= 1'b0;
+      slot_work.last     <= wrap;
       slot_work.pause    <= fetched_instr.pause;
       slot_work.pattern  <= fetched_instr.pattern;
       slot_work.op_count <= fetched_instr.op_count;
@@ -210,9 +233,10 @@ module nmb_march_elem
   end
 
   assign next_load       = fetched;
-  assign next_down       = (fetched_instr.order == ORD_DOWN);
-  assign next_col_fast   = fetched_instr.col_fast;
-  assign next_complement = fetched_instr.complement;
+  // Transparent words go up in row-fast order, whatever the element says
+  assign next_down       = !transparent && (fetched_instr.order == ORD_DOWN);
+  assign next_col_fast   = !transparent && fetched_instr.col_fast;
+  assign next_complement = !transparent && fetched_instr.complement;
 
   // Run the current element
   always_ff @(posedge clk) begin
@@ -227,8 +251,12 @@ module nmb_march_elem
     end else if (init) begin
       active   <= 1'b0;
       finished <= 1'b0;
-    end else if (run && !finished) begin
-      if (current_end) begin
+    end else if (go && !finished) begin
+      if (pass_end) begin
+        active   <= 1'b0;
+        finished <= 1'b1;
+        op_step  <= '0;
+      end else if (current_end) begin
         active   <= take && !slot_end;
         finished <= take && slot_end;
         op_step  <= '0;
@@ -248,18 +276,37 @@ module nmb_march_elem
     end
   end
 
-  assign agen_start   = take && !slot_end && !slot_work.pause;
-  assign agen_advance = op_valid && (op_step == current.op_count) && !agen_last;
+  // Start the address generator once per transparent pass, and step it after each word
+  assign agen_start = take && !slot_end && !slot_work.pause && !(transparent && pass_started);
+  assign agen_advance = op_valid && (op_step == current.op_count) && !agen_last &&
+      (!transparent || current.last);
 
   // Operation of this cycle
-  assign op_valid     = run && active && !current.pause && !finished;
-  assign op_write     = current.ops[op_step].write;
-  assign op_polarity  = current.ops[op_step].polarity;
-  assign op_pattern   = current.pattern;
-  assign op_bg        = current_bg;
-  assign op_element   = current_elem;
-  assign op_index     = op_step;
-  assign pausing      = run && active && current.pause && !finished;
-  assign done         = finished;
+  assign op_valid = go && active && !current.pause && !finished;
+  assign op_save = transparent && (current_elem == '0) && (op_step == '0);
+  assign op_write = current.ops[op_step].write;
+  assign op_polarity = current.ops[op_step].polarity;
+  assign op_pattern = transparent ? PAT_SOLID : current.pattern;
+  assign op_bg = current_bg;
+  assign op_element = current_elem;
+  assign op_index = op_step;
+  assign pausing = go && active && current.pause && !finished;
+  assign done = finished;
+
+  // Track the pass and the save read of the word in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_started <= 1'b0;
+      save_pending <= 1'b0;
+    end else if (init) begin
+      pass_started <= 1'b0;
+      save_pending <= 1'b0;
+    end else begin
+      if (agen_start) pass_started <= 1'b1;
+
+      if (op_valid && op_save) save_pending <= 1'b1;
+      else if (saved) save_pending <= 1'b0;
+    end
+  end
 
 endmodule

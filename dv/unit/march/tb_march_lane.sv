@@ -154,6 +154,13 @@ module tb_march_lane
   march_stream               stream;
   bit                        stream_done;
 
+  // Transparent words
+  bit                        save_open;
+  int                        save_posedge;
+  int                        worst_save_gap;
+  int                        worst_word_gap;
+  int                        transparent_words;
+
   // Element timing
   int                        elem_first;
   int                        elem_last;
@@ -237,6 +244,10 @@ module tb_march_lane
           default: push_answer(1 + $urandom_range(3), RK_CHECK, 1'b1, map, tag);
         endcase
       end
+      TOP_SAVE: begin
+        save_open = 1;
+        push_answer(cfg_read_delay, RK_SAVED, 1'b0, '0, tag);
+      end
       TOP_READ: begin
         if (int'($urandom_range(999)) < cfg_fail_rate) begin
           map = word_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
@@ -319,7 +330,7 @@ module tb_march_lane
     end
 
     if (op != e.op || addr != e.addr || desc.pattern != e.pattern || desc.bg != e.bg ||
-        desc.polarity != e.polarity || desc.transparent || tag.epoch != job_epoch ||
+        desc.polarity != e.polarity || desc.transparent != e.transparent || tag.epoch != job_epoch ||
         tag.element != e.element || tag.bg != e.bg || tag.op_index != e.op_index ||
         tag.addr != e.addr) begin
       fail_check($sformatf(
@@ -346,13 +357,18 @@ module tb_march_lane
     end
 
     // Stop so that the write of this read's operation must not be issued
-    if (op == TOP_READ && stop_reads >= 0 && stream.write_follows()) begin
+    if ((op == TOP_READ || op == TOP_SAVE) && stop_reads >= 0 && stream.write_follows()) begin
       if (stop_reads == 0) begin
         stop         = 1'b1;
         stop_posedge = c + 1;
         stop_left    = 2;
       end
       stop_reads--;
+    end
+
+    if (stream.transparent) begin
+      transparent_op(c, op);
+      return;
     end
 
     any_op = 1;
@@ -372,6 +388,30 @@ module tb_march_lane
     end else if (c != elem_last + 1) begin
       fail_check($sformatf("operation %0d cycles after the previous one", c - elem_last));
     end
+    elem_last = c;
+  endfunction
+
+  // A transparent word waits for its save read, every other operation follows within a cycle
+  function automatic void transparent_op(int c, top_e op);
+    int gap;
+    if (op == TOP_WRITE && save_open) fail_check("write before the save read returned");
+    if (any_op) begin
+      gap = c - elem_last;
+      if (op == TOP_SAVE) transparent_words++;
+      if (save_posedge > elem_last) begin
+        if (c - save_posedge > worst_save_gap) worst_save_gap = c - save_posedge;
+        if (c - save_posedge > 2) fail_check($sformatf("operation %0d cycles after the save answer",
+                                                       c - save_posedge));
+      end else begin
+        if (gap > worst_word_gap) worst_word_gap = gap;
+        if (gap > 2) fail_check($sformatf("transparent operation %0d cycles after the previous one",
+                                          gap));
+      end
+    end else begin
+      transparent_words++;
+      check_gap(c - check_posedge - 1, int'(COST_SLACK), "at the start");
+    end
+    any_op    = 1;
     elem_last = c;
   endfunction
 
@@ -481,6 +521,10 @@ module tb_march_lane
         if (phase == PH_WAIT_CHECK) phase = (cfg_check_bad != 0) ? PH_EXIT : PH_ALG;
       end
       RK_EXITED: if (phase == PH_WAIT_EXIT) phase = PH_CLOSED;
+      RK_SAVED: begin
+        save_open    = 0;
+        save_posedge = c + 1;
+      end
       RK_READ: begin
         if (a.fail) begin
           d.posedge_at = 32'(c + 1);
@@ -533,7 +577,7 @@ module tb_march_lane
       if (check_error) check_pulses++;
 
       // Progress pulses with every operation and pause cycle
-      if (phase == PH_ALG && any_op && stream.ops_left() && stop_posedge < 0) begin
+      if (phase == PH_ALG && any_op && stream.ops_left() && stop_posedge < 0 && !stream.transparent) begin
         progress_gap = progress ? 0 : progress_gap + 1;
         if (progress_gap > 2) fail_check("no progress for three cycles");
       end
@@ -613,7 +657,10 @@ module tb_march_lane
     order          = new(geom_of(int'(j.collar)));
     stream         = new(order, int'(j.pause));
     stream_done    = 0;
-    expect_invalid = (j.bg_mask == '0);
+    stream.transparent = (j.alg == ALG_TRANSPARENT);
+    save_open      = 0;
+    save_posedge   = -1;
+    expect_invalid = (j.bg_mask == '0) && !stream.transparent;
     if (j.alg == ALG_USER) begin
       if (!user_algorithm(image, int'(j.start), list)) expect_invalid = 1;
     end else begin
@@ -650,6 +697,7 @@ module tb_march_lane
     job_valid  = 1'b0;
 
     limit      = 4000 + 2 * (stream.total_ops() + stream.total_pause());
+    if (stream.transparent) limit += 20 * order.words;
     n          = 0;
     seen       = 0;
     ready_wait = $urandom_range(3);
@@ -807,6 +855,9 @@ module tb_march_lane
     ucode            = '0;
     phase            = PH_IDLE;
     worst_start      = 0;
+    worst_save_gap   = 0;
+    worst_word_gap   = 0;
+    transparent_words = 0;
     pause_jobs       = 0;
     stale_reads      = 0;
     have_epoch       = 0;
@@ -867,6 +918,8 @@ module tb_march_lane
         codes[JR_CHECK_ERROR], codes[JR_INVALID]);
     $display("%s: %0d elements after pauses, %0d failing reads discarded after a stop", NAME,
              pause_jobs, stale_reads);
+    $display("%s: %0d transparent words, worst %0d cycles from the save answer, %0d between operations",
+             NAME, transparent_words, worst_save_gap, worst_word_gap);
     done = 1;
   end
 

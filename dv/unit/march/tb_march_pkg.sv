@@ -13,6 +13,7 @@ package tb_march_pkg;
     pattern_e           pattern;
     logic [BG_W-1:0]    bg;
     logic               polarity;
+    logic               transparent;
     logic [ELEM_W-1:0]  element;
     logic [OPIDX_W-1:0] op_index;
   } exp_op_t;
@@ -173,6 +174,8 @@ package tb_march_pkg;
     march_element elems        [$];
     int           bgs          [$];
     int           pause;
+    bit           transparent;
+    int           word_index;
     int           bg_index;
     int           elem_index;
     int           addr_index;
@@ -191,6 +194,8 @@ package tb_march_pkg;
       pause        = pause_length;
       bg_index     = 0;
       elem_index   = 0;
+      word_index   = 0;
+      transparent  = 0;
       loaded       = 0;
       pause_cycles = 0;
       pause_count  = 0;
@@ -200,7 +205,7 @@ package tb_march_pkg;
       int n;
       n = 0;
       foreach (elems[i]) if (!elems[i].pause) n += elems[i].count * order.words;
-      return n * bgs.size();
+      return transparent ? n : n * bgs.size();
     endfunction
 
     function int total_pause();
@@ -212,6 +217,7 @@ package tb_march_pkg;
 
     // Operations remain to be returned
     function bit ops_left();
+      if (transparent) return word_index < order.words;
       if (loaded) return 1;
       for (int b = bg_index; b < bgs.size(); b++) begin
         for (int e = (b == bg_index) ? elem_index : 0; e < elems.size(); e++) begin
@@ -223,6 +229,10 @@ package tb_march_pkg;
 
     // The operation after the one last returned is a write to the same address
     function bit write_follows();
+      if (transparent) begin
+        return word_index < order.words && (elem_index != 0 || op_index != 0) &&
+            elems[elem_index].write[op_index];
+      end
       return loaded && op_index != 0 && elems[elem_index].write[op_index];
     endfunction
 
@@ -231,9 +241,42 @@ package tb_march_pkg;
       return (pause < 2) ? 2 : pause;
     endfunction
 
+    // Transparent pass: every operation of the algorithm on one word, words in
+    // increasing row-fast order, the first read turned into the save read
+    function bit next_transparent(output exp_op_t e);
+      march_element m;
+      e = '0;
+      if (word_index >= order.words) return 0;
+      while (elems[elem_index].pause) elem_index++;
+      m             = elems[elem_index];
+      first         = (elem_index == 0) && (op_index == 0);
+      element_ops   = m.count;
+      e.op          = first ? TOP_SAVE : (m.write[op_index] ? TOP_WRITE : TOP_READ);
+      e.addr        = order.linear(word_index, 0);
+      e.pattern     = PAT_SOLID;
+      e.bg          = '0;
+      e.polarity    = m.polarity[op_index];
+      e.transparent = 1'b1;
+      e.element     = ELEM_W'(elem_index);
+      e.op_index    = OPIDX_W'(op_index);
+
+      op_index++;
+      if (op_index == m.count) begin
+        op_index = 0;
+        elem_index++;
+        while (elem_index < elems.size() && elems[elem_index].pause) elem_index++;
+        if (elem_index == elems.size()) begin
+          elem_index = 0;
+          word_index++;
+        end
+      end
+      return 1;
+    endfunction
+
     // Next operation, or 0 at the end of the algorithm
     function bit next(output exp_op_t e);
       march_element m;
+      if (transparent) return next_transparent(e);
       e = '0;
       forever begin
         if (bg_index >= bgs.size()) return 0;
@@ -407,6 +450,16 @@ package tb_march_pkg;
       p.job.pause = PAUSE_W'($urandom_range(3));
 
       void'(add("transparent", -1, ALG_TRANSPARENT));
+
+      // Transparent passes stopped at random points and between a save read and its write
+      for (int i = 0; i < 2; i++) begin
+        p = add("transparent stop", -1, ALG_TRANSPARENT);
+        p.stop_after = $urandom_range(words[p.job.collar] * 20 + 60);
+        p.fail_rate = 300;
+        p = add("transparent stop after the save", -1, ALG_TRANSPARENT);
+        p.stop_reads = $urandom_range(words[p.job.collar] - 1);
+        p.job.bg_mask = '0;
+      end
 
       p = add("refused", -1, ALG_MARCH_C);
       p.refuse = 1;
