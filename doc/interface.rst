@@ -292,9 +292,10 @@ A command completes with ``INVALID`` and has no other effect when:
 - RUN or ANALYZE selects no group, or sets a group bit at or above the group
   count while the mask is not 0xFF,
 - ``mem`` is at or above the memory count,
-- RUN has ``bg_all`` clear and a zero background mask, or sets a bit of the
-  background mask at or above ``NUM_BG`` (also when ``bg_all`` is set, which
-  otherwise makes the mask a don't-care),
+- RUN with alg 0, 1 or 3 has ``bg_all`` clear and a zero background mask, or
+  sets a bit of the background mask at or above ``NUM_BG`` (also when
+  ``bg_all`` is set, which otherwise makes the mask a don't-care),
+- RUN with alg 2 has ``bg_all`` clear (its background mask is ignored),
 - RUN with alg 3 starts at an entry that was never written, or no entry from
   ``start`` to entry 31 has the last flag, or an entry between ``start`` and
   the first last flag was never written,
@@ -303,7 +304,7 @@ A command completes with ``INVALID`` and has no other effect when:
   writes a zero weight.
 
 A command whose unit is not yet built (ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE
-LOAD, INFIELD, and RUN with alg 2) is checked as above and then completes with
+LOAD and INFIELD) is checked as above and then completes with
 ``NOT_AVAILABLE``.
 
 
