@@ -75,7 +75,8 @@ module nmb_sched_decode
   assign groups_bad = (groups == 8'd0) ||
       ((groups != ALL_GROUPS) && ((groups & ~BUILD_GROUPS) != 8'd0));
   assign mem_bad = {1'b0, mem} >= 8'(NUM_MEMS);
-  assign bg_bad = (!bg_all && (bg == 9'd0)) || ((bg & ~BUILD_BGS) != 9'd0);
+  assign bg_bad = (alg == ALG_TRANSPARENT) ? !bg_all :
+      (!bg_all && (bg == 9'd0)) || ((bg & ~BUILD_BGS) != 9'd0);
   assign alg_bad = (alg == ALG_USER) ? !ucode_ok[start] : (start != '0);
   assign target = cfg_reg(reg_addr);
   assign config_bad = (target == CR_NONE) || (target == CR_RESULT) ||
@@ -107,7 +108,6 @@ module nmb_sched_decode
       unique case (opcode)
         OP_RUN: begin
           if ((by_mem ? mem_bad : groups_bad) || bg_bad || alg_bad) next.code = RC_INVALID;
-          else if (alg == ALG_TRANSPARENT) next.code = RC_NOT_AVAILABLE;
           else next.action = ACT_RUN;
         end
         OP_DIAG: begin
