@@ -672,6 +672,11 @@ package tb_top_env_pkg;
         tb_error($sformatf("mem %0d: memory operation in test mode with no job", mem));
         return;
       end
+      if (iter.write_back(mem_we, int'(maddr), mwdata)) begin
+        shadow[int'(maddr)] = mwdata & mask;
+        refmem.write(int'(maddr), mwdata);
+        return;
+      end
       if (!iter.next(op)) begin
         tb_error($sformatf("mem %0d: memory operation after the last one of the job", mem));
         return;
@@ -708,6 +713,12 @@ package tb_top_env_pkg;
         read.shadow      = read.shadow_known ? shadow[op.addr] : '0;
         read.element     = op.element;
         read.bg          = op.bg;
+        if (op.save) begin
+          iter.saved     = read.model & mask;
+          iter.save_addr = op.addr;
+          read.test      = 0;
+          read.expected  = read.shadow;
+        end
         pending.push_back(read);
       end
     endfunction
@@ -761,6 +772,7 @@ package tb_top_env_pkg;
     function void start_job(run_rec run, int unsigned weight);
       this.run    = run;
       iter        = new(mem, run.prog, run.bgs);
+      iter.transparent = (run.args.alg == ALG_TRANSPARENT);
       job_failed  = 0;
       job_fails   = 0;
       job_start   = cycle;
@@ -911,10 +923,13 @@ package tb_top_env_pkg;
           if (by_mem) begin
             if (word[CF_MEM_LSB+:7] >= NUM_MEMS) return RC_INVALID;
           end else if (!groups_valid(int'(word[CF_GROUPS_LSB+:8]))) return RC_INVALID;
-          if (!word[CF_BG_ALL] && word[CF_BG_LSB+:9] == 0) return RC_INVALID;
-          if ((word[CF_BG_LSB+:9] >> NUM_BG) != 0) return RC_INVALID;
+          if (alg == ALG_TRANSPARENT) begin
+            if (!word[CF_BG_ALL]) return RC_INVALID;
+          end else begin
+            if (!word[CF_BG_ALL] && word[CF_BG_LSB+:9] == 0) return RC_INVALID;
+            if ((word[CF_BG_LSB+:9] >> NUM_BG) != 0) return RC_INVALID;
+          end
           if (!algorithm_valid(alg, start)) return RC_INVALID;
-          if (alg == ALG_TRANSPARENT) return RC_NOT_AVAILABLE;
           return RC_OK;
         end
         OP_DIAG: begin

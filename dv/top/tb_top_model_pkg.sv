@@ -426,6 +426,7 @@ package tb_top_model_pkg;
     int unsigned ops;
     bit          first;
     bit          after_pause;
+    bit          save;
   } march_op_t;
 
   // Expected memory operations of one job, one at a time
@@ -441,6 +442,13 @@ package tb_top_model_pkg;
     bit              pause_seen;
     longint unsigned issued;
 
+    // Transparent pass state
+    bit              transparent;
+    bit              dirty;
+    bit              written_back;
+    word_t           saved;
+    int unsigned     save_addr;
+
     function new(int unsigned mem, program_t prog, int unsigned bgs[$]);
       this.mem   = mem;
       this.prog  = prog;
@@ -452,9 +460,15 @@ package tb_top_model_pkg;
       op_pos     = 0;
       pause_seen = 0;
       issued     = 0;
+      transparent  = 0;
+      dirty        = 0;
+      written_back = 0;
+      saved        = '0;
+      save_addr    = 0;
     endfunction
 
     function longint unsigned total_ops();
+      if (transparent) return longint'(program_ops(prog)) * words;
       return longint'(program_ops(prog)) * words * bgs.size();
     endfunction
 
@@ -465,6 +479,7 @@ package tb_top_model_pkg;
     function bit next(output march_op_t op);
       instr_t instr;
       op = '{default: 0};
+      if (transparent) return next_transparent(op);
       while (bg_pos < bgs.size() && pc < prog.size() && prog[pc].pause) begin
         pause_seen = 1;
         advance_element();
@@ -489,6 +504,55 @@ package tb_top_model_pkg;
         visit++;
         if (visit == words) advance_element();
       end
+      return 1;
+    endfunction
+
+    // -----------------------------------------------------------------------
+    // Transparent pass: every operation of the algorithm on one word before
+    // the next, words in row-fast order. The first read of a word is the save
+    // read, and later data is the saved word XOR the polarity. The caller sets
+    // saved when the save read happens.
+    // -----------------------------------------------------------------------
+
+    function bit next_transparent(output march_op_t op);
+      instr_t instr;
+      word_t  mask;
+      op = '{default: 0};
+      if (written_back || visit >= words) return 0;
+      while (prog[pc].pause) pc++;
+      instr       = prog[pc];
+      mask        = mem_mask(mem);
+      op.addr     = linear_addr(mem, visit, 0);
+      op.save     = (pc == 0 && op_pos == 0);
+      op.write    = instr.ops[op_pos].write;
+      op.data     = (saved ^ (instr.ops[op_pos].polarity ? mask : '0)) & mask;
+      op.element  = pc;
+      op.bg       = 0;
+      op.op_index = op_pos;
+      op.ops      = int'(instr.op_count) + 1;
+      if (op.write) dirty = instr.ops[op_pos].polarity;
+      issued++;
+      op_pos++;
+      if (op_pos > int'(instr.op_count)) begin
+        op_pos = 0;
+        pc++;
+        while (pc < prog.size() && prog[pc].pause) pc++;
+        if (pc >= prog.size()) begin
+          pc = 0;
+          visit++;
+        end
+      end
+      return 1;
+    endfunction
+
+    // A write of the saved word while the word is inverted and a read is due
+    // is the collar's write-back after a stop. Nothing may follow it.
+    function bit write_back(bit write, int unsigned addr, word_t data);
+      if (!transparent || !dirty || !write || written_back) return 0;
+      if (visit < words && prog[pc].ops[op_pos].write) return 0;
+      if (addr != save_addr || (data & mem_mask(mem)) != saved) return 0;
+      written_back = 1;
+      dirty        = 0;
       return 1;
     endfunction
 

@@ -209,6 +209,8 @@ task automatic test_invalid();
   cases.push_back('{run_word(run_mem(5, 1, 0, 1, 0, 0, 1)), RC_INVALID, "start with 9N March"});
   cases.push_back('{run_word(run_mem(5, 2, 0, 1, 0, 0, 4)), RC_INVALID, "start with transparent March"});
   cases.push_back('{infield_word(1, 64, 50000, 2, 3), RC_INVALID, "INFIELD start with alg 2"});
+  cases.push_back('{run_word(run_mem(5, 2, 0, 'b1)), RC_INVALID, "transparent March without bg_all"});
+  cases.push_back('{run_word(run_mem(5, 2, 1, 'b11)), RC_OK, "transparent March ignores the mask"});
 
   // CONFIG targets
   targets = '{REG_ID, REG_CMD_LO, REG_STATUS, REG_IRQ_ENABLE, REG_RESULT_BASE, 12'h040, 12'h026,
@@ -224,7 +226,6 @@ task automatic test_invalid();
   cases.push_back('{op_word(OP_FUSE_PROGRAM), RC_NOT_AVAILABLE, "FUSE PROGRAM"});
   cases.push_back('{op_word(OP_FUSE_LOAD), RC_NOT_AVAILABLE, "FUSE LOAD"});
   cases.push_back('{infield_word(1, 64, 50000), RC_NOT_AVAILABLE, "INFIELD"});
-  cases.push_back('{run_word(run_mem(5, 2, 1, 0)), RC_NOT_AVAILABLE, "RUN alg 2"});
 
   tb_note($sformatf("invalid: %0d commands", cases.size()));
   foreach (cases[i]) begin
