@@ -55,3 +55,11 @@ top_keyon_SIM_ONLY := yes
 LONG_TESTS += top_keyon
 
 top_reset_clk_KNOWN_ISSUE := the host checker assertion a_release_after_request fails after a 2-cycle rst_n in the simulator
+
+# Transparent test: RUN alg=2 keeps every word, with a fault and with aborts
+TESTS += top_infield
+top_infield_FILES := $(TOP_TB_FILES)
+top_infield_TOP := tb_top
+top_infield_BUILD := small
+top_infield_ARGS := +test=infield
+top_infield_SEEDS := 1 2

@@ -9,6 +9,7 @@
 `include "test_resets.svh"
 `include "test_link.svh"
 `include "test_targets.svh"
+`include "test_infield.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -35,6 +36,7 @@ task automatic run_test(string name);
     "element_cost":     test_element_cost();
     "campaign":         test_campaign();
     "keyon":            test_keyon();
+    "infield":          test_infield();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
