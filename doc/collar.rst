@@ -85,8 +85,9 @@ Operation       Memory access         Result         Effect
 ``TOP_IDLE``    none                  none           none
 ``TOP_READ``    read at ``addr``      ``RK_READ``    fail map against the expected
                                                      word
-``TOP_WRITE``   write at ``addr``     none           in transparent mode, polarity
-                                                     1 sets the dirty flag and
+``TOP_WRITE``   write at ``addr``     none           in transparent mode at the
+                                                     save address, polarity 1
+                                                     sets the dirty flag and
                                                      polarity 0 clears it
 ``TOP_SAVE``    read at ``addr``      ``RK_SAVED``   loads the save register and
                                                      save address, clears the
@@ -207,11 +208,13 @@ Transparent test works word by word. ``TOP_SAVE`` records the memory address
 and clears the dirty flag at the decode stage, and the read data loads the save
 register at the compare stage, before ``RK_SAVED`` leaves. The group must wait
 for ``RK_SAVED`` before the first transparent write of the word. A transparent
-write with polarity 1 sets the dirty flag and one with polarity 0 clears it, so
-the flag is set exactly while the memory word differs from the save register.
-Note that a save read clears the flag even when another word is still
-inverted, so every transparent algorithm must end each word with a polarity-0
-write.
+write to the save address with polarity 1 sets the dirty flag and one with
+polarity 0 clears it. A transparent write to any other address leaves the flag
+alone, so the flag is set while the word at the save address differs from the
+save register. Note that a save read moves the save address and clears the
+flag even when the previous word is still inverted, which leaves that word
+inverted for good. Every transparent algorithm must therefore end each word
+with a polarity-0 write, as the engine's transparent pass does.
 
 The dirty flag, the save register and the save address are reset only by
 ``por_n``. While ``rst_n`` is low, a collar whose dirty flag is set writes the
@@ -311,13 +314,14 @@ checked in its exact cycle.
 The tests cover every operation at every latency, back-to-back reads and
 writes at one address, every pattern and background at both polarities,
 injected corruption with its exact fail map, a grant at each of the 16 possible
-cycles and a refusal, the write-back at exit, ``rst_n`` at each cycle of a
-transparent word with an access from both sides in the first cycle after
-reset, ``rst_n`` during traffic, the repair chain and ``por_n``. The checker
-``nmb_collar_chk`` is bound to every collar and asserts the handshake timing,
-the exclusive use of the memory port, one result per operation with its tag at
-its fixed latency, the zero return bus, the write-back at exit and in reset,
-and the stability of the repair port.
+cycles and a refusal, the write-back at exit, transparent writes to a word
+other than the saved one (which must leave the dirty flag alone), ``rst_n`` at
+each cycle of a transparent word with an access from both sides in the first
+cycle after reset, ``rst_n`` during traffic, the repair chain and ``por_n``.
+The checker ``nmb_collar_chk`` is bound to every collar and asserts the
+handshake timing, the exclusive use of the memory port, one result per
+operation with its tag at its fixed latency, the zero return bus, the
+write-back at exit and in reset, and the stability of the repair port.
 
 Run the tests with ``make test-collar`` (small build, seeds 1 to 3) and
 ``make test-collar_large`` (large build, seeds 4 and 5).

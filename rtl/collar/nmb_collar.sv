@@ -224,7 +224,12 @@ module nmb_collar
     end
   end
 
-  // Save state
+  // Save state. Only a transparent write to the saved word moves the dirty flag,
+  // so a write elsewhere can neither hide nor fake an inverted saved word.
+  logic at_save_addr;
+
+  assign at_save_addr = (memory_address(in_addr) == save_addr_q);
+
   always_ff @(posedge clk) begin
     if (!por_n) begin
       dirty_q <= 1'b0;
@@ -232,7 +237,7 @@ module nmb_collar
       dirty_q <= 1'b0;
     end else if (rst_n && is_save && test_q) begin
       dirty_q <= 1'b0;
-    end else if (rst_n && is_write && test_q && in_desc.transparent) begin
+    end else if (rst_n && is_write && test_q && in_desc.transparent && at_save_addr) begin
       dirty_q <= in_desc.polarity;
     end
   end

@@ -565,7 +565,7 @@ module tb_collar;
       TOP_WRITE: begin
         if (model_test[d]) begin
           model_mem[d][location] = model_word(d, desc, address);
-          if (desc.transparent) model_dirty[d] = desc.polarity;
+          if (desc.transparent && location == model_save_addr[d]) model_dirty[d] = desc.polarity;
         end
       end
       TOP_SAVE: begin
@@ -930,6 +930,39 @@ module tb_collar;
     check_memories("save clears dirty");
   endtask
 
+  // Scenario: a transparent write to another word leaves the flag of the saved word
+  task automatic test_dirty_other_word(int d);
+    maddr_t saved;
+    maddr_t other;
+    $display("collar tb: memory %0d, transparent writes to another word keep the dirty flag",
+             DUT_MEM[d]);
+    set_traffic(FUNC_RANDOM, 30);
+    enter_expect(d, 1'b1);
+    saved = random_address(d);
+    other = random_address(d);
+    while (linear_address(d, other) == linear_address(d, saved)) other = random_address(d);
+    send(d, TOP_SAVE, saved, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    wait_results(d);
+    send(d, TOP_WRITE, saved, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    send(d, TOP_WRITE, other, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    send(d, TOP_READ, saved, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    leave(d);
+    quiesce();
+    check_memories("dirty flag of the saved word, then exit");
+
+    // Set the flag from another word, then clear it at the saved word
+    enter_expect(d, 1'b1);
+    send(d, TOP_SAVE, saved, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    wait_results(d);
+    send(d, TOP_WRITE, other, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    send(d, TOP_WRITE, saved, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    send(d, TOP_WRITE, saved, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    send(d, TOP_WRITE, other, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    leave(d);
+    quiesce();
+    check_memories("dirty flag cleared at the saved word");
+  endtask
+
   // Scenario: refusal when the functional side never pauses
   task automatic test_refusal(int d);
     $display("collar tb: memory %0d, refusal", DUT_MEM[d]);
@@ -1265,6 +1298,7 @@ module tb_collar;
     for (int d = 0; d < NUM_DUT; d++) test_enter_gaps(d);
     for (int d = 0; d < NUM_DUT; d++) test_refusal(d);
     for (int d = 0; d < NUM_DUT; d++) test_save_clears_dirty(d);
+    for (int d = 0; d < NUM_DUT; d++) test_dirty_other_word(d);
     for (int d = 0; d < NUM_DUT; d++) test_reset_offsets(d);
     test_reset_traffic();
     test_shared_bus();
