@@ -103,6 +103,35 @@ task automatic test_infield();
   infield_compare("after the RUN that follows the aborts");
   env.check_results();
 
+  tb_note("infield: rst_n for two cycles at 24 points of a transparent word (DR-9)");
+  inverted = 0;
+  foreach (ends[i]) ends[i] = 0;
+  infield_snapshot();
+  for (int offset = 0; offset < 24; offset++) begin
+    env.issue_run(run_mem(mem, 2, 1, 0), cmd);
+    wait_busy(mem);
+    while (env.agents[mem].iter == null || env.agents[mem].iter.issued < 9 * (20 + offset) + 1)
+      @(posedge clk);
+    env.collector_on = 0;
+    wait_cycles(offset);
+    rst_n <= 1'b0;
+    env.lose_commands();
+    wait_cycles(1);
+    release_rst_with_access();
+    @(posedge clk);
+    if (func_busy != '0) tb_error($sformatf("func_busy 0x%0h after rst_n", func_busy));
+    env.collector_on = 1;
+    ends[env.agents[mem].ended_ops % 9]++;
+    if ((env.agents[mem].ended_ops % 9) inside {2, 3, 6, 7}) inverted++;
+    infield_compare($sformatf("after rst_n at offset %0d", offset));
+  end
+  if (inverted == 0) tb_error("no rst_n found a word inverted");
+  tb_note($sformatf("infield: %0d resets with the word inverted, %0d after a save read", inverted,
+                    ends[1]));
+  expect_idle_status("after the resets");
+  env.run_and_check(run_mem(mem, 2, 1, 0));
+  infield_compare("after the RUN that follows the resets");
+
   tb_note($sformatf("infield: %0d words compared in all", infield_checked));
   finish("infield");
 endtask
