@@ -80,13 +80,16 @@ already fixed in the specification.
      - The collar writes the saved word back during reset while its dirty flag
        is set.
      - ``make test-collar`` (``rst_n`` at each cycle offset of a transparent
-       word). The in-field window part is not yet covered
+       word) and ``make test-top_infield`` (``rst_n`` at 24 points of a
+       transparent word of RUN alg=2). The in-field window part is not yet
+       covered
    * - DR-10
      - The INFIELD acceptance check compared operations with cycles, and a
        window shorter than one word never advanced.
      - Wrong result
      - A bound in cycles, and a window shorter than one word is refused.
-     - Not yet covered (in-field test not built)
+     - ``make test-top_invalid`` (both commands refused, the period at the
+       bound accepted). Windows running with no overlap are not yet covered
    * - DR-11
      - The fault campaign and the large-build schedule needed far more
        simulated cycles than CI allows.

@@ -124,6 +124,26 @@ JTAG push and RESULT capture while rst_n is low    top_reset_clk
 trst_n alone and a TMS reset in mid-scan, with an  top_reset_tap
 IDCODE scan from the first TCK after it
 TAP reset while a push crosses to clk              top_reset_tap
+ABORT and rst_n inside a transparent word of RUN   top_infield
+alg=2, then a RUN, every word of every memory kept
+================================================== ============================
+
+Transparent test
+----------------
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+RUN alg=2 on every memory with power-up contents,  top_infield
+every word kept in the memory and in the model
+A stuck bit against the stored value found,        top_infield
+logged and read back by DIAG, the word kept
+Transparent operations, save answer and tags at    march, march_large
+the engine's bus, stops after a save read
+A transparent write to another word leaves the     collar, collar_large
+dirty flag of the saved word
+RUN alg=2 without bg_all, INFIELD window and       top_invalid
+period refused against the window bound
 ================================================== ============================
 
 Targets
@@ -174,11 +194,11 @@ DR-7  Segment cut off during FUSE PROGRAM                     Not yet testable, 
                                                               not built
 DR-8  Lost acknowledgements to one group, weight held         top_link_errors, which needs
                                                               the ring hop signals
-DR-9  rst_n during a transparent window                       Not yet testable,
-                                                              transparent test is not
-                                                              built
-DR-10 INFIELD acceptance bound in cycles                      Not yet testable, INFIELD is
-                                                              not built
+DR-9  rst_n during a transparent window                       top_infield for a word of
+                                                              RUN alg=2, windows not yet
+                                                              testable
+DR-10 INFIELD acceptance bound in cycles                      top_invalid for the refusal,
+                                                              windows not yet testable
 DR-11 Campaign and schedule within the CI time                top_campaign_* and
                                                               top_keyon, whose logs give
                                                               the cycles
