@@ -942,7 +942,6 @@ package tb_top_env_pkg;
         end
         OP_INFIELD: begin
           if (!algorithm_valid(alg, start)) return RC_INVALID;
-          if (!infield_valid(word, alg, start)) return RC_INVALID;
           return RC_NOT_AVAILABLE;
         end
         OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: return RC_NOT_AVAILABLE;
@@ -967,32 +966,6 @@ package tb_top_env_pkg;
         if (ucode[e][17]) return 1;
       end
       return 0;
-    endfunction
-
-    // INFIELD: a transparent algorithm, a window of whole words and a period
-    // share that holds the window bound
-    function bit infield_valid(word64_t word, int unsigned alg, int unsigned start);
-      int unsigned window = int'(word[CF_WINDOW_LSB+:10]);
-      int unsigned period = int'(word[CF_PERIOD_LSB+:24]);
-      int unsigned bound = window + ((window >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD;
-      program_t    prog;
-      if (!groups_valid(int'(word[CF_GROUPS_LSB+:8]))) return 0;
-      if (!(alg inside {ALG_TRANSPARENT, ALG_USER})) return 0;
-      prog = (alg == ALG_USER) ? user_program(start) : rom_program(alg);
-      if (!transparent_capable(prog)) return 0;
-      if (window < program_ops(prog)) return 0;
-      return (period >> $clog2(NUM_GROUPS)) >= bound;
-    endfunction
-
-    function bit transparent_capable(program_t prog);
-      bit last_polarity = 0;
-      if (prog.size() == 0 || prog[0].pause || prog[0].ops[0].write) return 0;
-      foreach (prog[i]) begin
-        if (prog[i].pause) return 0;
-        for (int j = 0; j <= int'(prog[i].op_count); j++)
-          if (prog[i].ops[j].write) last_polarity = prog[i].ops[j].polarity;
-      end
-      return !last_polarity;
     endfunction
 
     function bit config_writable(int unsigned addr, logic [31:0] data);

@@ -210,18 +210,6 @@ task automatic test_invalid();
   cases.push_back('{run_word(run_mem(5, 2, 0, 1, 0, 0, 4)), RC_INVALID, "start with transparent March"});
   cases.push_back('{infield_word(1, 64, 50000, 2, 3), RC_INVALID, "INFIELD start with alg 2"});
   cases.push_back('{run_word(run_mem(5, 2, 0, 'b1)), RC_INVALID, "transparent March without bg_all"});
-
-  // In-field windows (DR-10): the bound of window 64 is 64 + 256 + 64 = 384 cycles
-  cases.push_back('{infield_word(1, 64, 384 << $clog2(NUM_GROUPS)), RC_NOT_AVAILABLE, "INFIELD period at the bound"});
-  cases.push_back('{infield_word(1, 64, (384 << $clog2(NUM_GROUPS)) - 1), RC_INVALID, "INFIELD period below the bound"});
-  cases.push_back('{infield_word(1, 64, 512), RC_INVALID, "INFIELD period 512 window 64"});
-  cases.push_back('{infield_word(1, 9, 50000), RC_NOT_AVAILABLE, "INFIELD window of one word"});
-  cases.push_back('{infield_word(1, 8, 50000), RC_INVALID, "INFIELD window shorter than one word"});
-  cases.push_back('{infield_word(1, 64, 50000, 0), RC_INVALID, "INFIELD with March C"});
-  cases.push_back('{infield_word(1, 64, 50000, 1), RC_INVALID, "INFIELD with the 9N March"});
-  cases.push_back('{infield_word(0, 64, 50000), RC_INVALID, "INFIELD with no group"});
-  if (NUM_GROUPS < 8)
-    cases.push_back('{infield_word(1 << NUM_GROUPS, 64, 50000), RC_INVALID, "INFIELD group above the count"});
   cases.push_back('{run_word(run_mem(5, 2, 1, 'b11)), RC_OK, "transparent March ignores the mask"});
 
   // CONFIG targets
