@@ -16,8 +16,6 @@ module nmb_sched_decode
   localparam logic [7:0] ALL_GROUPS = 8'hFF;
   localparam logic [7:0] BUILD_GROUPS = 8'((1 << NUM_GROUPS) - 1);
   localparam logic [8:0] BUILD_BGS = 9'((1 << NUM_BG) - 1);
-  localparam int unsigned GROUP_SHIFT = $clog2(NUM_GROUPS);
-  localparam logic [9:0] TRANSPARENT_WORD_OPS = 10'd9;
 
   // Split the fields
   logic [3:0] opcode;
@@ -81,19 +79,6 @@ module nmb_sched_decode
       (!bg_all && (bg == 9'd0)) || ((bg & ~BUILD_BGS) != 9'd0);
   assign alg_bad = (alg == ALG_USER) ? !ucode_ok[start] : (start != '0);
   assign target = cfg_reg(reg_addr);
-
-  // In-field windows must fit their share of the period
-  logic [ 9:0] window;
-  logic [23:0] group_period;
-  logic [14:0] window_bound;
-  logic        infield_bad;
-
-  assign window = word[CF_WINDOW_LSB+:10];
-  assign group_period = word[CF_PERIOD_LSB+:24] >> GROUP_SHIFT;
-  assign window_bound = 15'(window) + 15'({window[9:1], SAVE_WAIT_LOG2'(0)}) + 15'(WINDOW_OVERHEAD);
-  assign infield_bad = groups_bad || alg_bad || !(alg inside {ALG_TRANSPARENT, ALG_USER}) ||
-      ((alg == ALG_TRANSPARENT) && (window < TRANSPARENT_WORD_OPS)) ||
-      (group_period < 24'(window_bound));
   assign config_bad = (target == CR_NONE) || (target == CR_RESULT) ||
       ((target == CR_WEIGHT) && !weights_nonzero(
       word[31:0]
@@ -133,7 +118,7 @@ module nmb_sched_decode
         end
         OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: next.code = RC_NOT_AVAILABLE;
         OP_INFIELD: begin
-          if (!infield_bad) next.code = RC_NOT_AVAILABLE;
+          if (!alg_bad) next.code = RC_NOT_AVAILABLE;
         end
         OP_CONFIG: begin
           if (!config_bad) next.action = ACT_CONFIG;
