@@ -82,14 +82,14 @@ package nmb_sched_tb_pkg;
         if (spare != 0) return EXP_CODE;
         if (w[59] && int'(w[40:34]) >= NUM_MEMS) return EXP_CODE;
         if (!w[59] && !groups_ok(w[41:34])) return EXP_CODE;
-        if (!w[51] && w[50:42] == 0) return EXP_CODE;
-        for (int b = NUM_BG; b < 9; b++) if (w[42+b]) return EXP_CODE;
+        if (alg == 2) begin
+          if (!w[51]) return EXP_CODE;
+        end else begin
+          if (!w[51] && w[50:42] == 0) return EXP_CODE;
+          for (int b = NUM_BG; b < 9; b++) if (w[42+b]) return EXP_CODE;
+        end
         if (alg != 3 && start != 0) return EXP_CODE;
         if (alg == 3 && !ucode.defined(start)) return EXP_CODE;
-        if (alg == 2) begin
-          code = RC_NOT_AVAILABLE;
-          return EXP_CODE;
-        end
         return EXP_RUN;
       end
       4'h2: begin
