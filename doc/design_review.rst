@@ -88,8 +88,7 @@ already fixed in the specification.
        window shorter than one word never advanced.
      - Wrong result
      - A bound in cycles, and a window shorter than one word is refused.
-     - ``make test-top_invalid`` (both commands refused, the period at the
-       bound accepted). Windows running with no overlap are not yet covered
+     - Not yet covered (in-field test not built)
    * - DR-11
      - The fault campaign and the large-build schedule needed far more
        simulated cycles than CI allows.

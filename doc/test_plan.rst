@@ -142,8 +142,8 @@ Transparent operations, save answer and tags at    march, march_large
 the engine's bus, stops after a save read
 A transparent write to another word leaves the     collar, collar_large
 dirty flag of the saved word
-RUN alg=2 without bg_all, INFIELD window and       top_invalid
-period refused against the window bound
+RUN alg=2 without bg_all refused, and the          top_invalid
+background mask ignored
 ================================================== ============================
 
 Targets
@@ -197,8 +197,8 @@ DR-8  Lost acknowledgements to one group, weight held         top_link_errors, w
 DR-9  rst_n during a transparent window                       top_infield for a word of
                                                               RUN alg=2, windows not yet
                                                               testable
-DR-10 INFIELD acceptance bound in cycles                      top_invalid for the refusal,
-                                                              windows not yet testable
+DR-10 INFIELD acceptance bound in cycles                      Not yet testable, INFIELD is
+                                                              not built
 DR-11 Campaign and schedule within the CI time                top_campaign_* and
                                                               top_keyon, whose logs give
                                                               the cycles

@@ -90,12 +90,10 @@ Synthesis of both builds and of every unit at the slow corner is described in
   and FUSE LOAD complete with NOT_AVAILABLE. The repair chain through the
   collars is built and held idle, the fuse outputs are held low, and
   `repair_ready` rises in the first cycle after reset.
-- In-field test: INFIELD is checked (algorithm, window of algorithm 2, period
-  against the window bound, groups) and then completes with NOT_AVAILABLE.
-  Whether a user algorithm can run transparently, and its word length, are
-  not checked yet. RUN with algorithm 2 runs the transparent pass, and the
-  collar's save register, dirty flag and write-back are built, but there are
-  no in-field windows or events.
+- In-field test: INFIELD completes with NOT_AVAILABLE, and its window and
+  period are not yet checked against the window bound. RUN with algorithm 2
+  runs the transparent pass, and the collar's save register, dirty flag and
+  write-back are built, but there are no in-field windows or events.
 - Safety unit (`nmb_safe`): no lockstep engine or scheduler copies, no
   watchdog, `fault` and `fault_code` are held low. The engine already checks
   the collar's comparator with a forced mismatch at every job start.
