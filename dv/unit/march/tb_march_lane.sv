@@ -159,7 +159,7 @@ module tb_march_lane
   int                        save_posedge;
   int                        worst_save_gap;
   int                        worst_word_gap;
-  int                        transparent_words;
+  int                        words_saved;
 
   // Element timing
   int                        elem_first;
@@ -397,18 +397,18 @@ module tb_march_lane
     if (op == TOP_WRITE && save_open) fail_check("write before the save read returned");
     if (any_op) begin
       gap = c - elem_last;
-      if (op == TOP_SAVE) transparent_words++;
+      if (op == TOP_SAVE) words_saved++;
       if (save_posedge > elem_last) begin
         if (c - save_posedge > worst_save_gap) worst_save_gap = c - save_posedge;
-        if (c - save_posedge > 2) fail_check($sformatf("operation %0d cycles after the save answer",
-                                                       c - save_posedge));
+        if (c - save_posedge > 2)
+          fail_check($sformatf("operation %0d cycles after the save answer", c - save_posedge));
       end else begin
         if (gap > worst_word_gap) worst_word_gap = gap;
-        if (gap > 2) fail_check($sformatf("transparent operation %0d cycles after the previous one",
-                                          gap));
+        if (gap > 2)
+          fail_check($sformatf("transparent operation %0d cycles after the previous one", gap));
       end
     end else begin
-      transparent_words++;
+      words_saved++;
       check_gap(c - check_posedge - 1, int'(COST_SLACK), "at the start");
     end
     any_op    = 1;
@@ -652,15 +652,16 @@ module tb_march_lane
     march_element list[$];
     address_order order;
 
-    j              = p.job;
-    cur            = j;
-    order          = new(geom_of(int'(j.collar)));
-    stream         = new(order, int'(j.pause));
-    stream_done    = 0;
+    j                  = p.job;
+    cur                = j;
+    order              = new(geom_of(int'(j.collar)));
+    stream             = new(order, int'(j.pause));
+    stream_done        = 0;
+    save_open          = 0;
+    save_posedge       = -1;
+    expect_invalid     = (j.bg_mask == '0) && (j.alg != ALG_TRANSPARENT);
+
     stream.transparent = (j.alg == ALG_TRANSPARENT);
-    save_open      = 0;
-    save_posedge   = -1;
-    expect_invalid = (j.bg_mask == '0) && !stream.transparent;
     if (j.alg == ALG_USER) begin
       if (!user_algorithm(image, int'(j.start), list)) expect_invalid = 1;
     end else begin
@@ -694,9 +695,9 @@ module tb_march_lane
     job_valid = 1'b1;
     while (!job_ready) @(negedge clk);
     @(negedge clk);
-    job_valid  = 1'b0;
+    job_valid = 1'b0;
 
-    limit      = 4000 + 2 * (stream.total_ops() + stream.total_pause());
+    limit     = 4000 + 2 * (stream.total_ops() + stream.total_pause());
     if (stream.transparent) limit += 20 * order.words;
     n          = 0;
     seen       = 0;
@@ -857,7 +858,7 @@ module tb_march_lane
     worst_start      = 0;
     worst_save_gap   = 0;
     worst_word_gap   = 0;
-    transparent_words = 0;
+    words_saved      = 0;
     pause_jobs       = 0;
     stale_reads      = 0;
     have_epoch       = 0;
@@ -918,8 +919,9 @@ module tb_march_lane
         codes[JR_CHECK_ERROR], codes[JR_INVALID]);
     $display("%s: %0d elements after pauses, %0d failing reads discarded after a stop", NAME,
              pause_jobs, stale_reads);
-    $display("%s: %0d transparent words, worst %0d cycles from the save answer, %0d between operations",
-             NAME, transparent_words, worst_save_gap, worst_word_gap);
+    $display(
+        "%s: %0d transparent words, worst %0d cycles from the save answer, %0d between operations",
+        NAME, words_saved, worst_save_gap, worst_word_gap);
     done = 1;
   end
 
