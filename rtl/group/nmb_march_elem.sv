@@ -277,13 +277,12 @@ module nmb_march_elem
   end
 
   // Start the address generator once per transparent pass, and step it after each word
-  assign agen_start = take && !slot_end && !slot_work.pause && !(transparent && pass_started);
+  assign agen_start = take && !slot_end && !slot_work.pause && !(pass_started && transparent);
   assign agen_advance = op_valid && (op_step == current.op_count) && !agen_last &&
       (!transparent || current.last);
 
   // Operation of this cycle
   assign op_valid = go && active && !current.pause && !finished;
-  assign op_save = transparent && (current_elem == '0) && (op_step == '0);
   assign op_write = current.ops[op_step].write;
   assign op_polarity = current.ops[op_step].polarity;
   assign op_pattern = transparent ? PAT_SOLID : current.pattern;
@@ -292,6 +291,9 @@ module nmb_march_elem
   assign op_index = op_step;
   assign pausing = go && active && current.pause && !finished;
   assign done = finished;
+
+  // The first operation of a transparent word is its save read
+  assign op_save = transparent && (current_elem == '0) && (op_step == '0);
 
   // Track the pass and the save read of the word in progress
   always_ff @(posedge clk) begin
