@@ -29,3 +29,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_if.sv" -match "*'fails'*"
 
 // The abort request name clashes only with a C++ library word, and no C++ code names it.
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/nmb_if.sv" -match "*abort*"
+
+// The job's kept allocation is read by the analysis unit, which is not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/group/nmb_march.sv" -match "*'job_q'*"
+
+// The DIAG answer's fail count and overflow flag have no reader in the scheduler yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/central/nmb_sched_ctrl.sv" -match "*'drsp'*"
