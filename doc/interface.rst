@@ -460,9 +460,9 @@ has no pause element, and its last write has polarity 0. Algorithm 2 meets
 this. A user algorithm is checked when the command is decoded.
 
 RUN with alg 2 tests each selected memory with one transparent pass over all
-of its words, in increasing linear address order, as one job. The ``bg`` fields
-are ignored and ``bg_all`` must be set. It is scheduled, reserved and reported
-like any other RUN.
+of its words, in the row-fast up order without complement, as one job. The
+``bg`` fields are ignored and ``bg_all`` must be set. It is scheduled, reserved
+and reported like any other RUN.
 
 INFIELD
 ~~~~~~~
