@@ -48,8 +48,20 @@ task automatic test_infield();
   infield_checked  = 0;
   traffic(0);
 
-  tb_note("infield: RUN alg=2 on every memory, power-up contents");
+  tb_note("infield: RUN alg=2 on every memory, random contents");
+  foreach (env.agents[m]) begin
+    if (!sram_registry.exists(m)) continue;
+    sram_registry[m].fill({$urandom, $urandom});
+    env.agents[m].forget();
+    env.agents[m].sync_reference();
+  end
   infield_snapshot();
+  begin
+    int unsigned ones = 0;
+    foreach (infield_before[m]) foreach (infield_before[m][i]) ones += $countones(infield_before[m][i]);
+    tb_note($sformatf("infield: %0d bits set in the memories before the RUN", ones));
+    if (ones == 0) tb_error("the memories hold no data");
+  end
   env.run_and_check(run_groups(8'hFF, 2, 1, 0));
   infield_compare("after RUN alg=2");
   env.check_results();
