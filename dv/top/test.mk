@@ -80,3 +80,11 @@ top_fuse_retire_SIM_ONLY := yes
 TOP_SAFETY_TESTS := safety_lockstep_engine safety_lockstep_sched safety_check_missed safety_watchdog \
   safety_second_fault
 $(foreach t,$(TOP_SAFETY_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# Transparent test: RUN alg=2 keeps every word, with a fault and with aborts
+TESTS += top_infield
+top_infield_FILES := $(TOP_TB_FILES)
+top_infield_TOP := tb_top
+top_infield_BUILD := small
+top_infield_ARGS := +test=infield
+top_infield_SEEDS := 1 2

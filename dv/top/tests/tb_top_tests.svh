@@ -12,6 +12,7 @@
 `include "test_repair.svh"
 `include "test_fuse.svh"
 `include "test_safety.svh"
+`include "test_infield.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -57,6 +58,7 @@ task automatic run_test(string name);
     "safety_check_missed":    test_safety_check_missed();
     "safety_watchdog":        test_safety_watchdog();
     "safety_second_fault":    test_safety_second_fault();
+    "infield":          test_infield();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
