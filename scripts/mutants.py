@@ -22,6 +22,11 @@ UNITS = {
     "nmb_link": ("link", "link_random"),
     "nmb_host": ("host", "host"),
     "nmb_sched": ("sched", "sched"),
+    "nmb_bira": ("bira", "bira"),
+    "nmb_repair": ("repair", "repair"),
+    "nmb_safe_group": ("safe_group", "top_safety_lockstep_engine"),
+    "nmb_safe_central": ("safe_central", "top_safety_lockstep_sched"),
+    "nmb_safe_compare": ("safe_central", "top_safety_lockstep_sched"),
 }
 
 # Fixed operator list: (name, class, pattern, replacement)
