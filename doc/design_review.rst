@@ -33,9 +33,12 @@ already fixed in the specification.
      - Fail words are masked by lines allocated in the job, the row test counts
        distinct uncovered columns, and the CAM holds 2 x rows left x columns
        left points.
-     - ``make test-top_repair_rows_cols`` (stuck I/O in every row plus one
-       cell, small build), ``make test-top_fuse_retire`` (stuck I/O in every
-       row, large build)
+     - ``make test-bira`` and ``make test-bira_large`` (stuck I/O alone, with
+       three later cells, with a column already loaded), ``make
+       test-bira_target`` (5,000 random maps against an exhaustive search),
+       ``make test-review_analysis``, ``make test-top_repair_rows_cols``
+       (stuck I/O in every row plus one cell, small build), ``make
+       test-top_fuse_retire`` (stuck I/O in every row, large build)
    * - DR-3
      - A window judged a collar idle from a registered view, so a functional
        request raised a cycle later met the save read.
@@ -74,8 +77,9 @@ already fixed in the specification.
      - Budget exceeded
      - Stop line per group, weight held until the idle line or the bound.
      - ``make test-sched`` (weight held until idle or the bound),
-       ``make test-link_unreachable``. The top-level case with every ack to
-       one group dropped is in ``make test-top_link_errors``, a known issue
+       ``make test-link_unreachable``, ``make test-top_link_errors`` (every
+       acknowledgement to one group dropped in mid-RUN under budget 3, the
+       drawn-power monitor on)
    * - DR-9
      - A reset of ``clk`` between the inverting and the restoring write of a
        transparent word left it inverted.
@@ -99,7 +103,8 @@ already fixed in the specification.
      - One fault per memory per RUN on small geometries in parallel processes,
        and the schedule as its own process.
      - ``make test-top_campaign_0`` and its three siblings, ``make
-       test-top_keyon``. The CI wall time is in the README
+       test-top_keyon`` (in Verilator). Their build and run times are in
+       doc/verification.rst
    * - R2-1
      - A functional reset dropped soft repairs that were not yet burned, and a
        reload from the fuses returned the row to its faulty cells.
