@@ -1,0 +1,2 @@
+dv/unit/bira/nmb_bira_model_pkg.sv
+dv/unit/bira/tb_bira.sv

@@ -1,0 +1,31 @@
+# Redundancy analysis unit tests and the verdict target
+
+TESTS += bira
+bira_FILES := dv/unit/bira/bira.f
+bira_TOP := tb_bira
+bira_BUILD := small
+bira_SEEDS := 1 2 3
+
+TESTS += bira_large
+bira_large_FILES := dv/unit/bira/bira.f
+bira_large_TOP := tb_bira
+bira_large_BUILD := large
+bira_large_SEEDS := 4 5
+
+# Draw the maps and search them before either simulator runs
+BIRA_TARGET_DIR := $(BUILD_DIR)/bira_target
+
+TESTS += bira_target
+bira_target_FILES := dv/unit/bira/bira.f
+bira_target_TOP := tb_bira
+bira_target_BUILD := large
+bira_target_ARGS := +test=target +maps=$(BIRA_TARGET_DIR)/maps.txt \
+  +expected=$(BIRA_TARGET_DIR)/expected.txt
+
+sim-bira_target vl-bira_target: $(BIRA_TARGET_DIR)/expected.txt
+
+$(BIRA_TARGET_DIR)/expected.txt: scripts/bira_maps.py scripts/bira_search.py
+	@mkdir -p $(BIRA_TARGET_DIR)
+	python3 scripts/bira_maps.py --seed 1 --count 5000 --rows 2 --cols 2 \
+	  -o $(BIRA_TARGET_DIR)/maps.txt
+	python3 scripts/bira_search.py $(BIRA_TARGET_DIR)/maps.txt -o $@
