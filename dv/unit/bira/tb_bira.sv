@@ -40,6 +40,7 @@ module tb_bira;
   int unsigned solve_cycles;
   int unsigned longest_solve;
   string test;
+  logic [COLLAR_W-1:0] job_collar;
 
   // Output monitor state
   bit after_start;
@@ -140,10 +141,13 @@ module tb_bira;
 
   task automatic drive_start(logic [COLLAR_W-1:0] collar, repair_t loaded, repair_t kept);
     drive(1, 0, 0, '0, collar, loaded, kept);
+    job_collar = collar;
     model.start(loaded, kept);
   endtask
 
+  // Fails come from the memory under test
   task automatic drive_fail(fail_t fail);
+    fail.collar = job_collar;
     drive(0, 0, 1, fail);
     model.add_fail(fail);
   endtask
@@ -248,7 +252,7 @@ module tb_bira;
   // Fail words and spare settings
   function automatic fail_t fail_at(int unsigned line, int unsigned column, word_t map);
     fail_t fail;
-    fail.collar = COLLAR_W'($urandom_range(COLLARS_PER_GROUP - 1));
+    fail.collar = '0;
     fail.addr = maddr_t'({RADDR_W'(line), COL_W'(column)});
     fail.map = map;
     fail.element = ELEM_W'($urandom_range(12));
@@ -438,6 +442,51 @@ module tb_bira;
     report(name, seen, alloc);
   endtask
 
+  // Words with several new points in every cycle
+  task automatic directed_bursts();
+    fail_t words[$];
+    verdict_e seen;
+    repair_t alloc;
+    repair_t loaded = '0;
+    repair_t kept = '0;
+    string name = "two stuck I/Os";
+    stuck_io(3, 64, words);
+    foreach (words[w]) words[w].map |= bit_word(MAX_WIDTH - 2);
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, (SPARE_COLS >= 2) ? VD_REPAIRABLE : VD_UNREPAIRABLE);
+    report(name, seen, alloc);
+
+    name = "two stuck I/Os and a failing wordline";
+    for (int unsigned column = 0; column < COLS_PER_ROW; column++) begin
+      words.push_back(fail_at(LINES - 5, column, {MAX_WIDTH{1'b1}}));
+    end
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, (SPARE_COLS >= 2) ? VD_REPAIRABLE : VD_UNREPAIRABLE);
+    report(name, seen, alloc);
+
+    name = "two new bits in every word along a diagonal";
+    words.delete();
+    for (int unsigned line = 0; line < 40; line++) begin
+      words.push_back(
+          fail_at(
+          line, line % COLS_PER_ROW, bit_word(line % MAX_WIDTH) | bit_word((line + 1) % MAX_WIDTH)
+          ));
+    end
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, VD_UNREPAIRABLE);
+    report(name, seen, alloc);
+
+    name = "failing wordlines back to back";
+    words.delete();
+    for (int unsigned line = 0; line < SPARE_ROWS + 1; line++) begin
+      words.push_back(fail_at(100 + line, 0, {MAX_WIDTH{1'b1}}));
+      words.push_back(fail_at(100 + line, 1, {MAX_WIDTH{1'b1}}));
+    end
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, VD_UNREPAIRABLE);
+    report(name, seen, alloc);
+  endtask
+
   // R2-3: a failing wordline across a replaced column
   task automatic directed_wordline();
     fail_t words[$];
@@ -501,6 +550,19 @@ module tb_bira;
     run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
     expect_verdict(name, seen, VD_REPAIRABLE);
     if (alloc.rows[0].defective) error({name, ": loaded row marked defective"});
+    report(name, seen, alloc);
+
+    // A loaded column failing in as many rows as there are spare rows
+    name = "loaded spare column failing in as many rows as spare rows";
+    words.delete();
+    loaded = '0;
+    kept   = '0;
+    set_col(loaded, kept, 0, SP_LOADED, 13);
+    for (int unsigned r = 0; r < SPARE_ROWS; r++)
+      words.push_back(fail_at(2035 + 97 * r, r, bit_word(13)));
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, VD_REPAIRABLE);
+    if (alloc.cols[0].defective) error({name, ": loaded column marked defective"});
     report(name, seen, alloc);
   endtask
 
@@ -857,7 +919,7 @@ module tb_bira;
       problem = (seen == model.verdict) ? model.check_alloc(alloc) : "";
       if (problem != "") begin
         alloc_differs++;
-        if (alloc_differs <= 5) begin
+        if (alloc_differs <= 10) begin
           $display("[%0d] map %0d: alloc %s: %s", cycle, index, repair_name(alloc), problem);
         end
       end
@@ -931,6 +993,7 @@ module tb_bira;
     end else begin
       directed_clean();
       directed_stuck_io();
+      directed_bursts();
       directed_wordline();
       directed_defective_row();
       directed_overflow();

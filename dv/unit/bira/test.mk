@@ -11,6 +11,7 @@ bira_large_FILES := dv/unit/bira/bira.f
 bira_large_TOP := tb_bira
 bira_large_BUILD := large
 bira_large_SEEDS := 4 5
+bira_large_KNOWN_ISSUE := a loaded spare whose fails crossing spares could cover is still replaced and marked defective
 
 # Draw the maps and search them before either simulator runs
 BIRA_TARGET_DIR := $(BUILD_DIR)/bira_target
