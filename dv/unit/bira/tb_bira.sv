@@ -12,6 +12,9 @@ module tb_bira;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned TARGET_MAPS = 5000;
 
+  // The unit's own bound on done after finish
+  localparam int unsigned SOLVE_LIMIT = 2 * (SPARE_ROWS + SPARE_COLS) + 6;
+
   typedef enum int {
     GAPS_NONE,
     GAPS_RANDOM,
@@ -705,6 +708,55 @@ module tb_bira;
     report(name, seen, alloc);
   endtask
 
+  // Fails between jobs are ignored
+  task automatic directed_outside();
+    fail_t words[$];
+    verdict_e seen;
+    repair_t alloc;
+    repair_t loaded = '0;
+    repair_t kept = '0;
+    string name = "fails before the first start after reset";
+    rst_n <= 1'b0;
+    drive_idle(2);
+    rst_n <= 1'b1;
+    for (int unsigned p = 0; p <= CAM_DEPTH; p++) drive_fail(fail_at(500 + p, p, bit_word(p)));
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, VD_CLEAN);
+    report(name, seen, alloc);
+
+    name = "fails after done, ignored";
+    words.push_back(fail_at(70, 0, bit_word(5)));
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, VD_REPAIRABLE);
+    for (int unsigned p = 0; p <= CAM_DEPTH; p++) drive_fail(fail_at(200 + p, p, bit_word(p)));
+    drive_idle(2);
+    report(name, seen, alloc);
+
+    name = "no fail after fails outside a job";
+    words.delete();
+    run_job(name, loaded, kept, words, GAPS_NONE, seen, alloc);
+    expect_verdict(name, seen, VD_CLEAN);
+    report(name, seen, alloc);
+  endtask
+
+  // A start while the last job is being solved
+  task automatic directed_early_start();
+    verdict_e seen;
+    repair_t alloc;
+    repair_t loaded = '0;
+    repair_t kept = '0;
+    string name = "start two cycles after finish";
+    drive_start(1, loaded, kept);
+    for (int unsigned p = 0; p <= CAM_DEPTH; p++) drive_fail(fail_at(300 + p, p, bit_word(p)));
+    drive(0, 1, 0, '0);
+    drive_idle(1);
+    drive_start(2, loaded, kept);
+    drive_fail(fail_at(400, 0, bit_word(9)));
+    finish_job(name, seen, alloc);
+    expect_verdict(name, seen, VD_REPAIRABLE);
+    report(name, seen, alloc);
+  endtask
+
   // rst_n in mid-job, then a job from the first cycle after it
   task automatic directed_reset();
     fail_t words[$];
@@ -719,6 +771,7 @@ module tb_bira;
     drive_fail(fail_at(50, 0, bit_word(0)));
     drive_idle(1);
     rst_n <= 1'b1;
+    if (ctl.done) error("done high in reset");
     set_row(loaded, kept, 0, SP_KEPT, 8);
     drive_start(6, loaded, kept);
     drive_fail(fail_at(8, 0, bit_word(3)));
@@ -968,7 +1021,7 @@ module tb_bira;
     jobs = 0;
     longest_solve = 0;
     model = new();
-    solve_cycles = 32;
+    solve_cycles = SOLVE_LIMIT;
     void'($value$plusargs("solve_cycles=%d", solve_cycles));
     random_count = 400;
     void'($value$plusargs("jobs=%d", random_count));
@@ -985,11 +1038,14 @@ module tb_bira;
     ctl.finish = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    if (ctl.done) error("done high after reset");
     $display("[%0d] reset released, %0d spare rows, %0d spare columns, CAM of %0d points", cycle,
              SPARE_ROWS, SPARE_COLS, CAM_DEPTH);
 
     if (test == "target") begin
       run_target();
+    end else if (test == "outside") begin
+      directed_outside();
     end else begin
       directed_clean();
       directed_stuck_io();
@@ -1001,6 +1057,7 @@ module tb_bira;
       directed_repeats();
       directed_kept();
       directed_restart();
+      directed_early_start();
       directed_reset();
       random_jobs(random_count);
     end

@@ -11,7 +11,13 @@ bira_large_FILES := dv/unit/bira/bira.f
 bira_large_TOP := tb_bira
 bira_large_BUILD := large
 bira_large_SEEDS := 4 5
-bira_large_KNOWN_ISSUE := a loaded spare whose fails crossing spares could cover is still replaced and marked defective
+
+TESTS += bira_outside
+bira_outside_FILES := dv/unit/bira/bira.f
+bira_outside_TOP := tb_bira
+bira_outside_BUILD := small
+bira_outside_ARGS := +test=outside
+bira_outside_KNOWN_ISSUE := the analysis checker flags fails outside a job, which its unit description says are ignored
 
 # Draw the maps and search them before either simulator runs
 BIRA_TARGET_DIR := $(BUILD_DIR)/bira_target
