@@ -106,6 +106,45 @@ Weight above the budget, tight budgets, weights by top_budget
 CONFIG, budget from BUDGET
 ================================================== ============================
 
+Redundancy analysis
+-------------------
+
+The unit tests ``bira`` (small build, seeds 1 to 3) and ``bira_large`` (large
+build, seeds 4 and 5) run every case below, then 400 random jobs, each checked
+against the reference model. Every job also runs the port checks of the
+verification notes.
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+No fail, with and without spares in use            bira, bira_large
+Stuck I/O alone, and with three single cells in    bira, bira_large
+later rows (DR-2)
+Stuck I/O with a column loaded from fuses, and on  bira, bira_large
+the loaded column's own bit (DR-2)
+Two stuck I/Os, with a failing wordline, and words bira, bira_large
+with two new points back to back
+Row 7 failing in every bit across a loaded column  bira, bira_large
+(R2-3): repairable with the spare row, the column
+not marked defective
+Defective loaded spare row: replaced by a free row bira, bira_large
+and marked defective, or spares exhausted when no
+row is free
+Loaded spare whose fails a crossing spare covers   bira, bira_large
+is kept
+CAM overflow (unrepairable) and a CAM filled       bira, bira_large
+exactly
+Fails at address 0 and at the last address         bira, bira_large
+One new address in consecutive cycles counts once  bira, bira_large
+(DR-1 forwarding), at gaps of 0 to 3 cycles
+Fails only on kept lines give repairable (R2-2)    bira, bira_large
+A new start in mid-job and during the solve        bira, bira_large
+rst_n in mid-job, then a job from the first cycle  bira, bira_large
+Fails before the first start and after done are    bira_outside
+ignored
+Random spare states, points, repeats and gaps      bira, bira_large
+================================================== ============================
+
 ABORT and resets
 ----------------
 
@@ -144,6 +183,9 @@ address and bit, misses printed by class           top_campaign_32,
 Key-on schedule on the large build, 85% of budget  top_keyon
 24 in use and never exceeded, in light mode (test
 mode and drawn power only)
+5,000 random fail maps, at least 98% of verdicts   bira_target
+equal to the exhaustive search, misses printed by
+kind
 ================================================== ============================
 
 The campaign runs on its own build configuration in ``dv/top/campaign``. It
@@ -161,8 +203,8 @@ Design review findings
 Id    Case                                                    Test or status
 ===== ======================================================= ============================
 DR-1  Two fails at one new address in consecutive cycles      top_faults, diag
-DR-2  BIRA counting fails on lines it had just allocated      Not yet testable, BIRA is
-                                                              not built
+DR-2  BIRA counting fails on lines it had just allocated      bira, bira_large,
+                                                              bira_target
 DR-3  Functional request meeting the start of test mode       top_refusal for RUN,
                                                               in-field windows not yet
                                                               testable
@@ -191,10 +233,12 @@ A second review added six cases.
 == ======================================================= ============================
 1  rst_n during an in-field window with a soft repair      Not yet testable, INFIELD
    keeps every word                                        and repair are not built
-2  A later RUN does not hide an earlier failing verdict    Not yet testable, BIRA is
-                                                           not built
-3  BIRA does not condemn a good spare when a new fault     Not yet testable, BIRA is
-   crosses its line                                        not built
+2  A later RUN does not hide an earlier failing verdict    bira, bira_large for the
+                                                           kept allocation, the RUN
+                                                           sequence at the top is not
+                                                           yet testable
+3  BIRA does not condemn a good spare when a new fault     bira, bira_large
+   crosses its line
 4  TCK stopped with the TAP in a random state, then rst_n: top_tck_stopped
    no command appears
 5  A misread commit bit does not drop a fuse segment       Not yet testable, fuse unit
