@@ -202,7 +202,8 @@ Design review findings
 ===== ======================================================= ============================
 Id    Case                                                    Test or status
 ===== ======================================================= ============================
-DR-1  Two fails at one new address in consecutive cycles      top_faults, diag
+DR-1  Two fails at one new address in consecutive cycles      top_faults, diag, bira,
+                                                              bira_large
 DR-2  BIRA counting fails on lines it had just allocated      bira, bira_large,
                                                               bira_target
 DR-3  Functional request meeting the start of test mode       top_refusal for RUN,

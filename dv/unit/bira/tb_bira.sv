@@ -826,6 +826,25 @@ module tb_bira;
     end
     if ($urandom_range(19) == 0) return;
 
+    // Fails on the lines of loaded and kept spares
+    for (int s = 0; s < SPARE_ROWS; s++) begin
+      if (kept.rows[s].used && !kept.rows[s].defective && $urandom_range(1)) begin
+        repeat ($urandom_range(3, 1)) begin
+            points.push_back(point(kept.rows[s].row, bit_pool[$urandom_range(bit_pool.size()-1)]));
+            end
+      end
+    end
+    for (int s = 0; s < SPARE_COLS; s++) begin
+      if (kept.cols[s].used && !kept.cols[s].defective && $urandom_range(1)) begin
+        repeat ($urandom_range(
+            3, 1
+        )) begin
+          points.push_back(point(
+                           line_pool[$urandom_range(line_pool.size()-1)], kept.cols[s].bit_index));
+        end
+      end
+    end
+
     // Cells, failing wordlines and stuck I/Os
     repeat ($urandom_range(
         CAM_DEPTH + 4
