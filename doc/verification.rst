@@ -236,6 +236,8 @@ accepts it when all of the following hold:
   every new spare covers at least one point.
 - A loaded spare is marked defective exactly when a new spare of its kind takes
   its line, and no more loaded spares are marked than the best solution needs.
+- Among the solutions that mark fewest loaded spares, it uses the fewest new
+  spares.
 
 Exhaustive search
 ~~~~~~~~~~~~~~~~~

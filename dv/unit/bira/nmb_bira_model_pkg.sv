@@ -495,6 +495,14 @@ package nmb_bira_model_pkg;
         if (!useful)
           return $sformatf("new spare column on bit %0d covers no point", chosen.cols[c]);
       end
+      if (chosen.rows.size() + chosen.cols.size() != best.rows.size() + best.cols.size() &&
+          replaced_count == least_replaced) begin
+        return $sformatf(
+            "%0d new spares, %0d are enough",
+            chosen.rows.size() + chosen.cols.size(),
+            best.rows.size() + best.cols.size()
+        );
+      end
       if (replaced_count != least_replaced) begin
         return $sformatf("%0d loaded spares marked defective, %0d needed", replaced_count,
                          least_replaced);
