@@ -17,7 +17,6 @@ bira_outside_FILES := dv/unit/bira/bira.f
 bira_outside_TOP := tb_bira
 bira_outside_BUILD := small
 bira_outside_ARGS := +test=outside
-bira_outside_KNOWN_ISSUE := the analysis checker flags fails outside a job, which its unit description says are ignored
 
 # Draw the maps and search them before either simulator runs
 BIRA_TARGET_DIR := $(BUILD_DIR)/bira_target
