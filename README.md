@@ -5,32 +5,37 @@ in SystemVerilog for up to 128 embedded SRAMs of up to 16K words by 144 bits,
 at 533 MHz on ASAP7. A central unit takes 64-bit command words from APB or
 JTAG, schedules the tests under a power budget and sends them over a serial
 ring to group controllers. Each group controller runs March microcode on one
-memory at a time, through a collar that sits at every memory, and logs every
-fail with its exact fail map.
+memory at a time, through a collar that sits at every memory, logs every fail
+with its exact fail map and analyses the fails for repair while the test runs.
+The repair unit shifts spare allocations into the memories and burns them into
+eFuses, and a safety unit checks the controllers themselves.
 
 ```
-            APB   JTAG
-             |     |
-        +----+-----+-----+      +-----------------+
-        |    nmb_host    |      |                 |
-        | queue, FIFO,   |<---->|   nmb_sched     |
-        | TAP, registers |      | dispatch, power |
-        +----------------+      | budget, records |
-                                +--------+--------+
-                                         |
-                                 nmb_link_central
-                                         |
-              +-----------serial ring----+-------------+
-              |                          |             |
-      +-------+--------+        +--------+-------+
-      | nmb_link_node  |        | nmb_link_node  |    ...
-      | nmb_group      |        | nmb_group      |
-      |  nmb_march     |        |                |
-      |  nmb_agen      |        |                |
-      |  nmb_diag      |        |                |
-      +--+----+----+---+        +----------------+
-         |    |    |  forward bus / return bus
-    nmb_collar x 8 or 16 (one per memory, nmb_dgen inside)
+            APB   JTAG                         eFuse array
+             |     |                                |
+        +----+-----+-----+      +-----------------+ | +----------------+
+        |    nmb_host    |      | nmb_sched  x 2  | | |  nmb_repair    |
+        | queue, FIFO,   |<---->| dispatch, power |<->| image, chain,  |
+        | TAP, registers |      | budget, repair  |   | fuse program,  |
+        +----------------+      | commands        |   | fuse load      |
+                                +--------+--------+   +-------+--------+
+              nmb_safe (central):        |                    | repair chain
+              lockstep compare, fault    |                    |
+                                 nmb_link_central             |
+                                         |                    |
+              +-----------serial ring----+-------------+      |
+              |                          |                    |
+      +-------+--------+        +--------+-------+            |
+      | nmb_link_node  |        | nmb_link_node  |    ...     |
+      | nmb_group      |        | nmb_group      |            |
+      |  nmb_march x 2 |        |                |            |
+      |  nmb_agen      |        |                |            |
+      |  nmb_diag      |        |                |            |
+      |  nmb_bira      |        |                |            |
+      |  nmb_safe      |        |                |            |
+      +--+----+----+---+        +----------------+            |
+         |    |    |  forward bus / return bus                |
+    nmb_collar x 8 or 16 (one per memory, nmb_dgen inside) <--+
          |    |    |
        SRAM SRAM SRAM   (functional port, memory port, repair port)
 ```
@@ -42,18 +47,40 @@ fail with its exact fail map.
   (2 groups of 8, up to 4K x 72, 1 and 1, 8 backgrounds), chosen by
   `rtl/large.f` or `rtl/small.f`.
 - Command words through APB (two writes) or the JTAG command register, an
-  8-word command queue, a 32-record result FIFO, ABORT and STATUS bypassing
-  the queue, interrupts.
+  8-word command queue, a 32-record result FIFO that APB and JTAG both read
+  without locking each other out, ABORT and STATUS bypassing the queue,
+  interrupts.
 - March engine with one operation per cycle: March C, the 9N March with
   retention pauses and transparent March C in ROM, 32 user microcode entries,
   up and down, row-fast and column-fast, address complement, four data
   patterns, every word background of the build with its inverse.
+- Transparent test (RUN with alg 2): word by word, with a save read before the
+  first write of every word, so every word keeps its contents, also after
+  ABORT or `rst_n` in mid-word.
 - Collar at every memory: functional/test multiplexer with no register in the
   functional path, enter handshake, read latency 1 to 3, comparator and fail
   map, forced-mismatch check, save register with write-back, repair register
   segment.
 - 64-entry fail log per group that merges repeat fails at one address, with
-  counts, first element and background, and a per-memory overflow flag.
+  counts, first element and background, a per-memory overflow flag, and a read
+  port of its own so that DIAG answers within 4 cycles during a failing RUN.
+- Redundancy analysis in every group during the test, at one fail word per
+  cycle: must-repair rows and columns first, then a fail-address CAM solved
+  over the remaining spares in every order in parallel, giving clean,
+  repairable, spares exhausted or unrepairable. A memory keeps its allocation,
+  verdict and failing settings across RUNs until a repair is confirmed.
+- ANALYZE and REPAIR SOFT: verdict and spare records per memory, the repair
+  image shifted into the repair chain with its read-back checked, re-tests with
+  every setting that found a fail, and up to three rounds, so that no memory is
+  called repaired unless it passed its re-test.
+- FUSE PROGRAM and FUSE LOAD: appended CRC-16 segments with a three-bit commit
+  mark, every bit verified and retried, repairs and retired spares, a power-up
+  load with double reads and up to three loads before `repair_error`, and a
+  rebuild from the chain after `rst_n` alone that keeps soft repairs.
+- Safety: a lockstep copy of every engine and of the scheduler compared every
+  cycle, forced mismatches into the comparators at every job and command, a
+  watchdog on engine progress, and a latched `fault` with its code that aborts
+  all work until software clears it.
 - Scheduling under a power budget with per-memory weights, and a serial ring
   with parity, sequence numbers, retry and per-group stop lines.
 
@@ -70,86 +97,76 @@ a `TARGET` line.
 | Element cost at the memory port, group 0 of the small build, latencies 1 to 3, non-power-of-two rows | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
 | Element cost at the top level | at most N x k + 8 cycles | N x k + 0 | `make test-top_element_cost` |
 | Fault location, 2,000 single faults (stuck-at, transition, coupling within and between words, address decoder), March C with all backgrounds, campaign build of small geometries in four processes | at least 98% located to exact address and bit | 100.00% (2,000 of 2,000) | `make test-top_campaign_0 test-top_campaign_32 test-top_campaign_63 test-top_campaign_94` |
-| Key-on schedule, large build, budget 24 | at least 85% of the budget in use, never exceeded | not measured in this version | `make test-top_keyon` (outside `make test`) |
-| BIRA verdicts against exhaustive search | at least 98% of 5,000 fail maps | not measured, analysis not built | |
+| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, in Verilator, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,401 cycles), peak 24 | `make test-top_keyon` |
+| BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
-Mutants (`make mutants`, the 30 rows of `dv/mutants/table.tsv`): in one run of
-this version, 18 of the first 25 rows finished were killed by their unit's own
-test, and 7 survived: rows 7 and 8 (return-bus merge elaboration bounds), 13,
-14 and 15 (link centre output load, node slot ownership, node command buffer
-flag), and 21 and 25 (scheduler dispatch search). The other five rows had not
-finished in that run.
+The key-on figure was measured before the lockstep copies and the repair unit
+joined the design, which change neither the schedule nor the weights.
 
-Synthesis of both builds and of every unit at the slow corner is described in
-[syn/README.rst](syn/README.rst), with its caveat on the memory limit.
+Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
+and `make synth-large`, outside CI), described in [syn/README.rst](syn/README.rst):
+
+| Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
+|---|---|---|---|---|
+| small | 137,759 | 21,485 um2 | +23 ps | -24 ps (redundancy analysis) |
+| large | 914,442 | 141,380 um2 | -26 ps, the clock is missed | -291 ps (redundancy analysis) |
+
+Mutants (`make mutants`, the rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs): this version's run is the one CI prints. The last run
+recorded here was of an earlier version, where 7 rows survived their unit's
+own test.
 
 ## Not yet built
 
-- Redundancy analysis (`nmb_bira`): ANALYZE completes with NOT_AVAILABLE.
-- Repair unit and eFuse controller (`nmb_repair`): REPAIR SOFT, FUSE PROGRAM
-  and FUSE LOAD complete with NOT_AVAILABLE. The repair chain through the
-  collars is built and held idle, the fuse outputs are held low, and
-  `repair_ready` rises in the first cycle after reset.
-- In-field test: INFIELD completes with NOT_AVAILABLE, and its window and
-  period are not yet checked against the window bound. RUN with algorithm 2
-  runs the transparent pass, and the collar's save register, dirty flag and
-  write-back are built, but there are no in-field windows or events.
-- Safety unit (`nmb_safe`): no lockstep engine or scheduler copies, no
-  watchdog, `fault` and `fault_code` are held low. The engine already checks
-  the collar's comparator with a forced mismatch at every job start.
-- RAM wrapper bodies that map arrays over 4,096 bits to the PDK's register
-  files, so `make synth` stops at the memory limit on the fail log's array.
+- INFIELD: the command completes with NOT_AVAILABLE. The window timer,
+  per-memory progress, window phasing, in-field events with their pending
+  store at the centre, and the memory-fail fault code are not built. The
+  transparent pass that the windows will use is built and runs as RUN alg 2.
 - The coverage, formal and pnr targets.
 
 ## Known issues
 
-- `top_reset_clk` (seed 1): after `rst_n` in mid-traffic the host's bound
-  checker fires `a_release_after_request` (clk side releases an answer while
-  the request is still high).
-- `top_link_errors`: the test cannot inject ring errors yet, so it fails by
-  design until it forces the ring hop signals `ring_hop[g]` of `nmb_top`.
-- `top_keyon` is not run by `make test` because it takes over 20 minutes in
-  the simulator, so the key-on schedule target is not measured.
-- `review_por_startup` and `review_por_midjob`: with `por_n` low alone at the
-  group's own ports, a job waits forever for the enter answer, or passes
-  untested because a collar outside test mode answers reads clean. `nmb_top`
-  resets the whole clk domain on `por_n`, so the top never drives this case,
-  but the engine has no bound on its answer waits.
-- An unreachable group stays stopped until the next ABORT, instead of being
-  tried again at the next command.
+- `review_por_midjob`: with `por_n` low alone at a group's own ports in
+  mid-job, the collar answers reads clean outside test mode and the job passes
+  untested. The engine keeps making progress, so the watchdog does not fire.
+  `nmb_top` resets the whole clk domain on `por_n`, so the top never drives
+  this case.
+- `top_keyon` needs about 16 minutes of one core to run and several to
+  compile in Verilator, over CI's ten-minute aim. `top_fuse_retire` (large
+  build, simulator only) takes about 5 minutes.
+- The campaign and `top_fuse_retire` run in the simulator alone, because the
+  large and campaign builds take Verilator longer to compile than the
+  simulator takes to run them.
 - The link's slot parity misses an even number of wrong bits in one bit
-  position. The in-field event store (one pending event per memory, always
-  acknowledged) is not built. The Murphi model leaves out slot timing and
-  fairness, and checks sequence-number wrap only with one group.
-- JTAG: a RESULT capture up to three TCK cycles after `rst_n` falls can return
-  the record held before it. A push within about eight TCK cycles of the
-  previous one is dropped and reads as not accepted. The crossing needs `clk`
-  at least eight times faster than `tck`. A TAP that powers up in Update-DR
-  with CMD selected pushes its random register at the first `tck` edge, so
-  `trst_n` must reset the TAP first. APB sees no results while RESULT is
-  selected in the TAP.
+  position. The Murphi model leaves out slot timing and fairness, and checks
+  sequence-number wrap only with one group.
+- JTAG: a push within about eight TCK cycles of the previous one is dropped and
+  reads as not accepted. The crossing needs `clk` at least eight times faster
+  than `tck`. A TAP that powers up in Update-DR with CMD selected pushes its
+  random register at the first `tck` edge, so `trst_n` must reset the TAP
+  first.
 - A trailing pause of 0 or 1 cycles lasts one cycle. The microcode entries are
   cleared by `rst_n`. The engine's 2-bit epoch relies on the collars' bounded
   latency.
 - A collar discards an operation sent while its enter answer is still
-  undecided (a protocol violation that its checker flags), and a save read
-  clears the dirty flag even if another word is still inverted.
-- A log read-out has no bound on its wait under a read-heavy algorithm that
-  fails in every cycle. The log's per-memory fail counters have no reader yet.
-- Timing paths with little margin in the ideal-clock estimate of the large
-  build: the scheduler's dropped-memory count and result-group update, the
-  log's read-out search, the group's result valid into the link node, the
-  host's `prdata` and the link centre's round robin. Synthesis timed no hold
-  and no fast corner, and no layout was run. Five array reads can pass the
-  end of their array (scheduler `map_chunks` and `weight`, link `request` and
-  `up_msg`), which simulation shows as X.
+  undecided (a protocol violation that its checker flags). A save read to a
+  new word clears the dirty flag even if the previous word is still inverted;
+  the engine's word-serial order never does this.
+- Timing: the large build misses the 533 MHz clock by 26 ps by the layout
+  estimate of `make synth-large`. Paths that miss the ideal clock: the
+  redundancy analysis's must-repair and CAM update (-291 ps large, -24 ps
+  small), the scheduler's REPAIR SOFT tally (-280 ps), the link centre's
+  message register (-157 ps), the collar's fail map register in the large
+  build (-89 ps) and the fuse CRC (-3 ps small), listed in
+  [syn/README.rst](syn/README.rst). Synthesis timed no hold and no fast
+  corner, and no layout was run.
+- The lockstep claim that no command is taken from the queue while two copies
+  differ is not covered by a test.
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
-- The campaign and key-on runs use the simulator alone, not Verilator.
-- Seven mutants survive their unit's own test (rows 7, 8, 13, 14, 15, 21 and
-  25 of `dv/mutants/table.tsv`). Each needs a new test or a proof that it is
-  equivalent.
+- Mutant survivors of this version are printed by `make mutants`; each needs a
+  new test or a proof that it is equivalent.
 
 ## Testing
 
@@ -158,12 +175,14 @@ The checks that CI runs on every change:
     make -k -j$(nproc) lint test elab mutants
 
 `make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
-in `lint/waivers.vlt`. `make test` runs every unit and top-level test in the
-simulator and in Verilator. `make elab` elaborates both builds in synthesis
-and refuses latches, combinational loops and undriven or multiply driven nets.
-`make mutants` runs the mutants of `dv/mutants/table.tsv` for every unit whose
-own tests passed. `make model` runs the Murphi model of the link protocol and
-is not part of CI. The tools behind each step are listed in
+in `lint/waivers.vlt`, with both bodies of the RAM wrappers. `make test` runs
+every unit and top-level test in the simulator and in Verilator, except the
+tests marked for one simulator in `doc/verification.rst`. `make elab`
+elaborates both builds in synthesis and refuses latches, combinational loops
+and undriven or multiply driven nets. `make mutants` runs the mutants of
+`dv/mutants/table.tsv` for every unit whose own tests passed. `make model`
+runs the Murphi model of the link protocol and is not part of CI. The BIRA
+target needs Python 3 with NumPy. The tools behind each step are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Layout
@@ -171,9 +190,10 @@ is not part of CI. The tools behind each step are listed in
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, and the file lists of both builds |
-| `dv/` | Models, unit testbenches, the top-level testbench, bound checkers, mutant table |
+| `dv/` | Models, unit testbenches, the top-level testbench, bound checkers, mutant table, test cases |
 | `doc/` | Interface specification, design notes, design review, verification |
 | `model/` | Murphi model of the link protocol |
+| `scripts/` | Mutant draw and run, fail-map draw and exhaustive verdict search |
 | `syn/` | Timing constraints and synthesis notes |
 | `sw/` | C register header |
 | `tools/` | Commands of the team's own tools |
