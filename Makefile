@@ -109,7 +109,10 @@ $(foreach t,$(TESTS),$(if $(filter $(call VL_KEY,$(t)),$(VL_KEYS)),,\
 $(foreach t,$(TESTS),$(eval $(call TEST_RULE,$(t))))
 
 # Run the mutants of every unit whose own tests pass
-mutants: test
+# Wait only for the catching tests, so that the long target runs go on beside
+MUTANT_TESTS := $(sort $(shell tail -n +2 dv/mutants/table.tsv | cut -f9))
+
+mutants: $(addprefix test-,$(MUTANT_TESTS))
 	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build-dir $(BUILD_DIR)/mutants
 
 clean:
