@@ -100,9 +100,6 @@ a `TARGET` line.
 | Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, in Verilator, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,401 cycles), peak 24 | `make test-top_keyon` |
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
-The key-on figure was measured before the lockstep copies and the repair unit
-joined the design, which change neither the schedule nor the weights.
-
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
 and `make synth-large`, outside CI), described in [syn/README.rst](syn/README.rst):
 
@@ -131,8 +128,8 @@ own test.
   untested. The engine keeps making progress, so the watchdog does not fire.
   `nmb_top` resets the whole clk domain on `por_n`, so the top never drives
   this case.
-- `top_keyon` needs about 16 minutes of one core to run and several to
-  compile in Verilator, over CI's ten-minute aim. `top_fuse_retire` (large
+- `top_keyon` needs about 19 minutes of one core to run in Verilator (1,128 s
+  in one run of this version), plus its compile, over CI's ten-minute aim. `top_fuse_retire` (large
   build, simulator only) takes about 5 minutes.
 - The campaign and `top_fuse_retire` run in the simulator alone, because the
   large and campaign builds take Verilator longer to compile than the
