@@ -469,47 +469,86 @@ INFIELD
 
 INFIELD alg=A start=S window=W groups=mask period=P starts a background mode
 that runs until ABORT. The command writes its completion record with ``OK``
-as soon as the mode has started, and the ``infield`` status bit stays high
-until ABORT ends the mode. While it runs, RUN, ANALYZE, REPAIR SOFT, FUSE
-PROGRAM and FUSE LOAD complete with ``BUSY``. STATUS, ABORT, DIAG and CONFIG
-work as usual.
-
-Every selected group opens a window every P cycles. Group g opens its windows
-``g x (P >> log2(NUM_GROUPS))`` cycles after the first, so windows of different
-groups never overlap. A window takes the next memory of its group, round robin
-over the group's memories, through the collar's enter handshake. A refusal
-ends the window with nothing tested, and the next window takes the next
-memory. In a granted window the engine tests as many whole words as fit in W
-operations, starting where the memory's last window stopped, then the collar
-writes back any word left inverted and returns to functional mode. After the
-memory's last word the next window starts again at its word 0. A memory's
-weight is not reserved for in-field windows.
+once every selected group has acknowledged its in-field frame, and the
+``infield`` status bit stays high until the mode ends. While it runs, RUN,
+ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD, INFIELD and a CONFIG write to
+the microcode RAM complete with ``BUSY``. STATUS, ABORT, DIAG and the other
+CONFIG writes work as usual.
 
 INFIELD completes with ``INVALID`` when:
 
 - A is not 2 or 3, or A is 3 and the user algorithm cannot run transparently,
-- W is smaller than the operations of one word,
+- W is smaller than the operations of one word (9 for algorithm 2),
 - ``P >> log2(NUM_GROUPS)`` is smaller than the window bound
   ``W + ((W >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD`` cycles, with
   ``SAVE_WAIT_LOG2`` = 3 and ``WINDOW_OVERHEAD`` = 64,
 - the group mask selects no group or a group at or above the group count.
 
-A window never lasts longer than the window bound.
+Window times
+^^^^^^^^^^^^
+
+The central unit and every group count ``clk`` cycles in a 32-bit time base
+that starts at zero when ``rst_n`` ends, so all of them hold the same value in
+every cycle. When INFIELD is decoded at time t, group g has its first window
+time at ``t + INFIELD_START_DELAY + g x (P >> log2(NUM_GROUPS))``, with
+``INFIELD_START_DELAY`` = 4096, and a window time every P cycles after it. The
+central unit sends each selected group an in-field frame that carries the
+algorithm, W, the operations of one word, P and the group's first window time.
+A frame that arrives after that time, because the link retried it, starts the
+group at its next window time. Windows of different groups never overlap,
+because a window never lasts longer than the window bound and the groups'
+window times are at least one bound apart.
+
+Windows
+^^^^^^^
+
+At each window time the group takes the next memory of its group, round robin
+over the group's memories starting at its memory 0, through the collar's enter
+handshake. A refusal ends the window with nothing tested, and the next window
+takes the next memory. After a grant, the engine runs the comparator check of a
+job start, then tests whole words in the order of RUN with alg 2, starting
+where the memory's last window stopped. It starts a word only while the window's remaining operations cover
+the operations of one word. The window also ends after the memory's last word,
+and the memory's next window starts again at its word 0. Then the collar writes
+back any word left inverted and returns to functional mode. A memory's weight
+is not reserved for in-field windows, and no redundancy analysis runs.
+
+A window never lasts longer than the window bound, from the cycle of its
+window time to the cycle in which ``func_busy`` of its memory falls.
 
 Events
-~~~~~~
+^^^^^^
 
-A fail during INFIELD is logged, and the group reports an in-field event to the
-centre. The centre always acknowledges an event frame. It keeps one pending
-event per memory, merges repeats into it (the count adds up), and writes the
-EVENT record when the result FIFO has room, so a full FIFO never stalls the
-ring or makes a group unreachable. An in-field fail also raises ``fault`` with
-the memory-fail code. It is a fault of the memory, not of the subsystem, so
-INFIELD goes on and nothing is aborted.
+A fail during INFIELD is logged like a fail in a RUN. INFIELD does not clear
+the log, and the next RUN does. The group also reports the fail as an in-field
+event. It keeps one pending event per memory: the address, element and
+background of the memory's first fail since its last event frame, and the
+number of fails merged into it. It sends one event frame at a time, and a
+memory's later fails merge into its pending event while the frame is on the
+ring.
 
-ABORT ends INFIELD. A window in progress stops, its collar writes back a word
-left inverted, then returns to functional mode. ABORT between the read and the
-write of one operation issues no write.
+The centre always acknowledges an event frame. It keeps one pending event per
+memory, adds the count of every frame into it, saturating at 255, and keeps
+the address, element and background of its first frame. It writes the memory's
+EVENT record when the result FIFO has room and no other record is being
+written, in the order in which the memories' events became pending. So a full
+FIFO never stalls the ring or makes a group unreachable. An EVENT record can
+come between any two records of a command, and its kind identifies it.
+
+An in-field fail also raises ``fault`` with the MEMORY code (see Safety). It is
+a fault of the memory, not of the subsystem, so INFIELD goes on and nothing is
+aborted.
+
+End of the mode
+^^^^^^^^^^^^^^^
+
+ABORT, a safety fault other than MEMORY, and ``rst_n`` end INFIELD. A window in
+progress stops, its collar writes back a word left inverted, then returns to
+functional mode. ABORT between the read and the write of one operation issues
+no write. A group whose stop line rises for another reason, such as the group
+becoming unreachable, stops its windows, and the ``infield`` bit stays high
+until ABORT. Pending events at the centre are kept and written after the mode
+ends.
 
 
 Redundancy analysis and repair
@@ -1117,7 +1156,7 @@ Code Name                    Detected when
                              comparator or by a collar's comparator
 0x4  WATCHDOG                A group's engine made no progress for
                              ``WATCHDOG`` cycles during a job
-0x5  MEMORY                  Reserved for in-field memory fails (not built)
+0x5  MEMORY                  An in-field read failed. Nothing is aborted
 ==== ======================= =================================================
 
 Forced mismatches
@@ -1167,7 +1206,8 @@ register per group on the way, never in link frames. The central unit latches
 the first fault it receives: ``fault`` rises, ``fault_code`` takes the fault's
 code, and both hold until software clears them. When several faults arrive in
 one cycle, the lowest code is latched. A fault detected while one is latched
-does not change the code, but it aborts again as below.
+does not change the code, but it aborts again as below. The one exception is
+MEMORY: a fault of another code replaces a latched MEMORY code.
 
 Software clears the fault by writing 1 to bit 0 of ``FAULT`` (the register is
 W1C), or by a CONFIG command that writes 1 to that bit. ``fault`` and
@@ -1183,8 +1223,8 @@ its limit.
 What a fault aborts
 ~~~~~~~~~~~~~~~~~~~
 
-Every fault, the first and every later one, acts on the command engine as
-ABORT does, except that no ABORT completion is written:
+Every fault other than MEMORY, the first and every later one, acts on the
+command engine as ABORT does, except that no ABORT completion is written:
 
 - every group is stopped, its job ends as aborted, and every collar in test
   mode writes back any saved word and returns to functional mode, so

@@ -268,4 +268,11 @@ module nmb_group
   assign job.drsp_valid = answer_valid;
   assign job.drsp = answer;
 
+  // In-field start and events
+  logic unused_infield;
+
+  assign unused_infield = ^{job.infield_valid, job.infield, job.evt_ready};
+  assign job.evt_valid = 1'b0;
+  assign job.evt = '0;
+
 endmodule

@@ -241,10 +241,17 @@ module nmb_link_node
     job.dreq = diag_req_t'(cmd_payload[$bits(diag_req_t)-1:0]);
     job.ucode_valid = cmd_full && (cmd_kind == DN_UCODE);
     job.ucode = ucode_wr_t'(cmd_payload[$bits(ucode_wr_t)-1:0]);
-    cmd_unknown = cmd_full && !(cmd_kind inside {DN_JOB, DN_DIAG_REQ, DN_UCODE});
+    job.infield_valid = cmd_full && (cmd_kind == DN_INFIELD);
+    job.infield = infield_t'(cmd_payload[$bits(infield_t)-1:0]);
+    cmd_unknown = cmd_full && !(cmd_kind inside {DN_JOB, DN_DIAG_REQ, DN_UCODE, DN_INFIELD});
     cmd_taken       = (job.job_valid && job.job_ready) || (job.dreq_valid && job.dreq_ready)
-                      || job.ucode_valid || cmd_unknown;
+                      || job.ucode_valid || job.infield_valid || cmd_unknown;
   end
+
+  // In-field events, not yet sent
+  logic unused_event;
+
+  assign unused_event = ^{job.evt_valid, job.evt};
 
   // Take messages from the group, and drop them while stopped
   logic res_take;
@@ -253,6 +260,7 @@ module nmb_link_node
   always_comb begin
     job.res_ready  = stopped || (!up_busy && !fault);
     job.drsp_ready = stopped || (!up_busy && !fault && !job.res_valid);
+    job.evt_ready  = 1'b0;
     res_take       = !stopped && !up_busy && !fault && job.res_valid;
     drsp_take      = !stopped && !up_busy && !fault && !job.res_valid && job.drsp_valid;
   end

@@ -108,16 +108,25 @@ interface nmb_job_if;
   logic      ucode_valid;
   ucode_wr_t ucode;
 
+  logic      infield_valid;
+  infield_t  infield;
+
+  logic      evt_valid;
+  event_t    evt;
+  logic      evt_ready;
+
   logic      stop;
   logic      idle;
 
   modport node(
-      output job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode, stop,
-      input job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, idle
+      output job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode,
+      infield_valid, infield, evt_ready, stop,
+      input job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, evt_valid, evt, idle
   );
   modport group(
-      input job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode, stop,
-      output job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, idle
+      input job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode,
+      infield_valid, infield, evt_ready, stop,
+      output job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, evt_valid, evt, idle
   );
 endinterface
 

@@ -44,6 +44,15 @@ package nmb_pkg;
   localparam int unsigned SAVE_WAIT_LOG2  = 3;
   localparam int unsigned WINDOW_OVERHEAD = 64;
 
+  // In-field fields and time base
+  localparam int unsigned TIME_W     = 32;
+  localparam int unsigned WINDOW_W   = 10;
+  localparam int unsigned PERIOD_W   = 24;
+  localparam int unsigned WORD_OPS_W = 8;
+
+  // Cycles from the INFIELD decode to group 0's first window
+  localparam int unsigned INFIELD_START_DELAY = 4096;
+
   // Data words and addresses
   typedef logic [MAX_WIDTH-1:0] word_t;
 
@@ -245,11 +254,31 @@ package nmb_pkg;
     instr_t              instr;
   } ucode_wr_t;
 
+  // In-field start for one group. first: its first window on the time base
+  typedef struct packed {
+    alg_e                  alg;
+    logic [UCODE_AW-1:0]   start;
+    logic [WINDOW_W-1:0]   window;
+    logic [WORD_OPS_W-1:0] word_ops;
+    logic [PERIOD_W-1:0]   period;
+    logic [TIME_W-1:0]     first;
+  } infield_t;
+
+  // In-field fail event: the first fail since the last report, and the fails merged into it
+  typedef struct packed {
+    logic [COLLAR_W-1:0]    collar;
+    maddr_t                 addr;
+    logic [ELEM_W-1:0]      element;
+    logic [BG_W-1:0]        bg;
+    logic [LOG_COUNT_W-1:0] count;
+  } event_t;
+
   // Link message kinds and payloads
   typedef enum logic [1:0] {
     DN_JOB      = 2'd0,
     DN_DIAG_REQ = 2'd1,
-    DN_UCODE    = 2'd2
+    DN_UCODE    = 2'd2,
+    DN_INFIELD  = 2'd3
   } dn_kind_e;
 
   typedef enum logic [1:0] {
@@ -262,8 +291,9 @@ package nmb_pkg;
     return (a > b) ? a : b;
   endfunction
 
-  localparam int unsigned DN_W = max2(max2($bits(job_t), $bits(diag_req_t)), $bits(ucode_wr_t));
-  localparam int unsigned UP_W = max2($bits(jres_t), $bits(diag_rsp_t));
+  localparam int unsigned DN_W = max2(max2($bits(job_t), $bits(diag_req_t)),
+                                     max2($bits(ucode_wr_t), $bits(infield_t)));
+  localparam int unsigned UP_W = max2(max2($bits(jres_t), $bits(diag_rsp_t)), $bits(event_t));
 
   // ---------------------------------------------------------------------------
   // Command words
