@@ -29,9 +29,9 @@ beats.
 Part         Small build Large build Contents
 ============ =========== =========== =============================================
 Header       2 beats     2 beats     fields below
-Payload      9 beats     13 beats    message bits
+Payload      11 beats    13 beats    message bits
 Parity       1 beat      1 beat      XOR of all header and payload beats
-Slot         12 beats    16 beats
+Slot         14 beats    16 beats
 ============ =========== =========== =============================================
 
 The header fills the first beats from their most significant bit, so
@@ -55,17 +55,20 @@ Unused header bits are zero. An empty slot is all zeros, parity included.
 ========= ======== ====== ==================================================
 Frame     Code     From   Meaning
 ========= ======== ====== ==================================================
-``CMD``   0        centre a command (job, DIAG request or microcode write)
+``CMD``   0        centre a command (job, DIAG request, microcode write or
+                          in-field start)
 ``CACK``  1        group  acknowledges the command with the given ``seq``
-``RES``   2        group  one fragment of a message (job result, DIAG entry)
+``RES``   2        group  one fragment of a message (job result, DIAG entry or
+                          in-field event)
 ``RACK``  3        centre acknowledges the fragment with the given ``seq``
 ========= ======== ====== ==================================================
 
 A command fills the payload from bit 0 and always fits one slot. A message
 longer than the payload (a DIAG entry) is sent as fragments of the payload
 width, lowest bits first, and the centre joins them again. In both builds a
-job result takes one slot and a DIAG entry two. In-field event messages
-(``UP_EVENT``) will use the same ``RES`` frame.
+job result and an in-field event take one slot each, and a DIAG entry takes
+two. The payload is sized by the largest command, which in the small build is
+the in-field start (81 bits).
 
 The lane width follows from the slot length and the round trip. A job result
 in the large build is 78 bits, so 8 bits give a 16-beat slot and a ``LAP`` of
@@ -86,17 +89,19 @@ All figures are clock cycles.
 Constant          Small Large Rule
 ================= ===== ===== ====================================================
 ``NODE_DELAY``    3     3     header beats + 1
-``LAP``           34    60    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
-``RING_MARGIN``   12    16    one slot, for repeater flops added in layout
-``QUIET``         40    72    ``LAP`` + N + 4, the ring round trip
-``TIMEOUT``       164   632   2 x ``LAP`` + 4 x N x slot
+``LAP``           38    60    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
+``RING_MARGIN``   14    16    one slot, for repeater flops added in layout
+``QUIET``         44    72    ``LAP`` + N + 4, the ring round trip
+``TIMEOUT``       188   632   2 x ``LAP`` + 4 x N x slot
 ``RETRY_LIMIT``   8     8     retries before a group is unreachable
 ================= ===== ===== ====================================================
 
 ``LAP`` bounds the time from the first beat of a slot leaving the centre to
-the end of that slot being checked on its return. The testbench measures 22
-cycles (small) and 44 cycles (large) with its three fault-injector stages in
-the ring (``make test-link_smoke test-link_smoke_large``). ``QUIET`` adds the time the stop line takes to reach the last node.
+the cycle in which the centre acts on that slot on its return, one cycle after
+its parity beat. The testbench measures 25 cycles (small) and 45 cycles
+(large) with its three fault-injector stages in the ring
+(``make test-link_smoke test-link_smoke_large``). ``QUIET`` adds the time the
+stop line takes to reach the last node.
 ``TIMEOUT`` covers a lap each way plus the wait for a free slot at the centre
 and at the node when every group is busy, so a clean ring never retries.
 
@@ -123,18 +128,25 @@ pending frame or an empty slot. It also writes its frames into empty slots.
 An acknowledgement goes before a message fragment.
 
 A command with the expected sequence number, the node's epoch and good parity
-is held in the node and offered to the group on ``job``, ``dreq`` or ``ucode``
-of ``nmb_job_if``. When the group takes it (``ucode_valid`` is one cycle and
-needs no ready), the node acknowledges it and expects the other sequence
-number. A duplicate of the command still held is dropped, and a duplicate of
+is held in the node and offered to the group on ``job``, ``dreq``, ``ucode`` or
+``infield`` of ``nmb_job_if``. When the group takes it, the node acknowledges
+it and expects the other sequence number. ``ucode_valid`` and
+``infield_valid`` are one-cycle pulses that need no ready, so a microcode write
+or an in-field start is taken in the cycle after it arrives. A duplicate of the command still held is dropped, and a duplicate of
 the previous command is acknowledged again without being run.
 
 Messages
 ~~~~~~~~
 
-A node takes one message at a time from the group, a job result (``res``)
-before a DIAG entry (``drsp``). It sends the fragments one by one, each with
-the next sequence number, and each waits for its acknowledgement.
+A node takes one message at a time from the group: a job result (``res``), a
+DIAG entry (``drsp``) or an in-field event (``evt``). A job result goes before
+a DIAG entry. When an event is offered together with either of them, the two
+sides take turns. After the node has taken a result or DIAG entry, a waiting
+event goes next, and after an event, a waiting result or DIAG entry goes next.
+Neither side can therefore hold the other off for more than one message. The
+node sends the fragments of a message one by one, each with the next sequence
+number, and each waits for its acknowledgement. Events share the sequence
+numbers, the timeout and the retry limit of the other messages.
 
 The centre has a message buffer for each group. A fragment with the expected
 sequence number is stored there and acknowledged. Once the last fragment is
@@ -145,11 +157,41 @@ fragment that finds the group's buffer still full is dropped without an
 acknowledgement and is sent again later. A duplicate of an earlier fragment is
 acknowledged again and dropped.
 
+An event frame goes to the group's event register instead, which is separate
+from the message buffer, so a result or DIAG entry that waits for the up port
+never holds back an event of its group. An event with the expected sequence
+number is stored and acknowledged when the register is empty, and is dropped
+without an acknowledgement otherwise. The event registers go to the up port
+ahead of the message buffers, by round robin among the groups, with
+``up_kind`` set to ``UP_EVENT`` and the event zero-extended.
+
 A group therefore must not have a second message ready before the scheduler
 has taken the first. The scheduler meets this by sending a group its next job
 or DIAG request only after it has taken the answer to the last one. DIAG
 entries are pulled one request at a time, so the result FIFO provides the
 flow control.
+
+Event acknowledgement bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A group sends its next event only after the centre has acknowledged the last
+one, so at most one event per group waits at the centre. An event register is
+loaded into the up port within N cycles in which the up port is free, because
+events go first and the scheduler takes every message other than a job result
+in the cycle it is offered. If the scheduler holds ``up_ready`` low for at
+most S cycles at a time (while a job result waits for its dispatcher), a
+stored event reaches the scheduler within 2 x S + N + 2 cycles. The message
+already in the up port register can wait one stretch, and the event one more
+when that message is a job result. Only a frame that arrives within that time
+after the previous event of its group is refused.
+
+The scheduler must keep S at or below ``TIMEOUT`` (188 cycles in the small
+build, 632 in the large). Every retry of a refused frame comes at least
+``TIMEOUT`` cycles after the last send, so an event frame is acknowledged by
+its fourth send at the latest, against the nine sends that make a group
+unreachable. A full result FIFO therefore never makes a group unreachable
+through its events, as long as the scheduler keeps events flowing while it
+waits for room.
 
 Retries and unreachable groups
 ------------------------------
@@ -183,17 +225,22 @@ centre then:
 - drops the group's command and its retry state, clears its sequence numbers
   to 0, and drops its stored message and any pending acknowledgement,
 - withdraws the group's message from the up port unless it is taken in the
-  same cycle as the request,
+  same cycle as the request, and does not offer a message of the group that
+  it picks for the up port in that cycle,
 - sends the group no frame, drops every frame from it and holds
   ``dn_ready[g]`` and ``idle[g]`` low while the stop line is high.
 
 A stop request while the stop line is still high is merged into the stop in
 progress: the epoch is not toggled again, and the quiet period restarts.
 
+A stop keeps the group's event register and an event in the up port. The
+group let the event go when its node took it, and the centre has acknowledged
+it, so the event is still delivered.
+
 A node sees its stop line rise a few cycles later. It toggles its epoch,
 clears its sequence numbers and pending acknowledgement, drops the command it
-holds and its message, clears its fault line, and raises ``stop`` of
-``nmb_job_if``. While the line is high it drops every frame and takes and
+holds and its message (an event included), clears its fault line, and raises
+``stop`` of ``nmb_job_if``. While the line is high it drops every frame and takes and
 drops every message the group offers.
 
 The group must abort its job on ``stop`` without a result, and must keep
@@ -272,7 +319,10 @@ Retries make the only duplicates. The scheduler sends commands, takes
 messages, stops one group or aborts all of them. Each group runs a job for
 every command and answers it with one message.
 
-Time is left out. A frame may stay on the ring for any time, except that a
+In-field events use the ``RES`` frame with the sequence numbers, retries and
+stops of the other messages, and only where the centre stores them differs.
+The model's messages therefore stand for events too: a refused event frame is
+a lost frame to the model. Time is left out. A frame may stay on the ring for any time, except that a
 sender retries only when neither its frame nor the answer is on the ring, and
 a quiet period ends only when the ring holds no frame of its group. The RTL
 gets both from ``TIMEOUT`` and ``QUIET`` being longer than a round trip, which
@@ -360,7 +410,9 @@ beat). A scoreboard records every command
 the centre accepts and every message a group offers, with the epoch count at
 each end, and checks that commands run in order, once and never after a stop
 of their group, and that messages arrive in order, once and never after a
-stop. After each test all traffic drains and everything of the current epoch
+stop. Events are checked on their own: each arrives once and in order, and
+only a stop that reaches its group before the centre has the event may drop
+it. After each test all traffic drains and everything of the current epoch
 must have arrived. The bound checkers (``dv/sva/nmb_link_chk.sv`` and
 ``dv/sva/nmb_link_node_chk.sv``) check the handshakes, the quiet period, the
 idle mask, the retry limit, that no frame of an old epoch arrives outside a
@@ -386,7 +438,18 @@ Test                   Case
                        acknowledgements arrive late, then random traffic
 ``link_reset``         resets in mid-traffic, a command in the first cycle
                        after each
+``link_events``        as ``link_random``, with in-field events from every
+                       group and in-field starts among the commands
+``link_backpressure``  a scheduler model that holds each job result for up to
+                       ``TIMEOUT`` cycles, while every group sends events,
+                       results and DIAG entries on a clean ring: no group
+                       unreachable, no event frame sent more than four
+                       times, every message and event once and in order
+``link_infield``       in-field starts to every group, with two commands, then
+                       three acknowledgements lost, and two starts back to
+                       back: each delivered exactly once as a one-cycle pulse
 ``*_large``            the same cases in the large build
+                       (``link_directed_large`` runs ``link_dr5``)
 ====================== ======================================================
 
 Run one with ``make test-link_dr4``, or all tests with ``make test``.
@@ -438,6 +501,8 @@ Known limits
 
 - Parity misses an even number of wrong bits in one bit position of a slot.
   The testbench injects bit errors at one hop per run for that reason.
-- The centre keeps one message per group. The planned in-field events must
-  always be acknowledged, with one event kept per memory and repeats merged,
-  and that store is not built yet.
+- The centre keeps one message and one event per group. Repeats of a memory's
+  event are merged in the group before it sends them and in the scheduler's
+  pending store after the link, not in the link.
+- The event bound above holds only while the scheduler keeps ``up_ready`` low
+  for at most ``TIMEOUT`` cycles at a time.

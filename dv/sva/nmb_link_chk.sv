@@ -19,6 +19,8 @@ module nmb_link_chk
     input logic    [NUM_GROUPS-1:0]                             idle,
     input logic    [NUM_GROUPS-1:0]                             line,
     input logic    [NUM_GROUPS-1:0]                             unreachable,
+    input logic    [NUM_GROUPS-1:0]                             evt_full,
+    input logic    [NUM_GROUPS-1:0]                             rx_full,
     input logic    [NUM_GROUPS-1:0][$clog2(QUIET_CYCLES+1)-1:0] quiet,
     input logic    [NUM_GROUPS-1:0]                             epoch,
     input logic    [NUM_GROUPS-1:0][ $clog2(RETRY_LIMIT+1)-1:0] dn_retries,
@@ -96,6 +98,24 @@ module nmb_link_chk
     assert property (@(posedge clk) disable iff (!rst_n) int'(dn_retries[g]) <= RETRY_LIMIT)
     else $error("group %0d retried too often", g);
 
+    // A stored event reaches the up port within one free cycle per group
+    int unsigned event_wait;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !evt_full[g]) event_wait <= 0;
+      else if (!up_valid || up_ready) event_wait <= event_wait + 1;
+    end
+
+    a_event_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) event_wait <= NUM_GROUPS)
+    else $error("group %0d event held back from a free up port", g);
+
+    c_event_held :
+    cover property (@(posedge clk) disable iff (!rst_n) evt_full[g] && up_valid && !up_ready);
+
+    c_event_beside_message :
+    cover property (@(posedge clk) disable iff (!rst_n) evt_full[g] && rx_full[g]);
+
     c_merge :
     cover property (@(posedge clk) disable iff (!rst_n) line[g] && stop[g] && !unreachable[g]);
   end
@@ -117,6 +137,8 @@ bind nmb_link_central nmb_link_chk #(
     .idle          (ring.idle),
     .line          (line),
     .unreachable   (unreachable),
+    .evt_full      (evt_full),
+    .rx_full       (rx_full),
     .quiet         (quiet),
     .epoch         (epoch),
     .dn_retries    (dn_retries),

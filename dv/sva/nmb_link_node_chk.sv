@@ -20,6 +20,10 @@ module nmb_link_node_chk
     input logic                   dreq_ready,
     input diag_req_t              dreq,
     input logic                   ucode_valid,
+    input logic                   infield_valid,
+    input logic                   evt_valid,
+    input logic                   evt_ready,
+    input event_t                 evt,
     input logic                   rx_ok,
     input header_t                rx_header,
     input logic                   up_busy,
@@ -43,6 +47,18 @@ module nmb_link_node_chk
   ))
   else $error("group %0d diag request withdrawn", GROUP);
 
+  a_infield_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) infield_valid |=> !infield_valid)
+  else $error("group %0d in-field start held", GROUP);
+
+  // Events stay offered until taken, unless a stop arrives
+  a_evt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_valid && !evt_ready && !stop_next && !stopped |=> evt_valid && $stable(
+      evt
+  ))
+  else $error("group %0d event withdrawn", GROUP);
+
   a_ucode_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ucode_valid |=> !ucode_valid)
   else $error("group %0d microcode write held", GROUP);
@@ -50,7 +66,7 @@ module nmb_link_node_chk
   // Nothing reaches a stopped group
   a_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stopped |-> !job_valid && !dreq_valid && !ucode_valid)
+    stopped |-> !job_valid && !dreq_valid && !ucode_valid && !infield_valid)
   else $error("group %0d given a command while stopped", GROUP);
 
   a_fault_cleared :
@@ -91,6 +107,10 @@ bind nmb_link_node nmb_link_node_chk #(
     .dreq_ready    (job.dreq_ready),
     .dreq          (job.dreq),
     .ucode_valid   (job.ucode_valid),
+    .infield_valid (job.infield_valid),
+    .evt_valid     (job.evt_valid),
+    .evt_ready     (job.evt_ready),
+    .evt           (job.evt),
     .rx_ok         (rx_ok),
     .rx_header     (rx_header),
     .up_busy       (up_busy),

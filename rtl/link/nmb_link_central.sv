@@ -71,6 +71,10 @@ module nmb_link_central
   logic     [NUM_GROUPS-1:0][  MSG_W-1:0] rx_msg;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Per-group event register
+  logic     [NUM_GROUPS-1:0]              evt_full;
+  event_t   [NUM_GROUPS-1:0]              evt_msg;
+
   // Transmitter
   logic     [    BEAT_W-1:0]              tx_beat;
   logic     [    BODY_W-1:0]              tx_body;
@@ -84,13 +88,12 @@ module nmb_link_central
   logic     [    BODY_W-1:0]              rx_body;
   logic     [    LANE_W-1:0]              rx_parity;
 
-  // Decode the slot in the receiver
+  // Check the slot on its parity beat
   header_t                                rx_header;
   logic     [ PAYLOAD_W-1:0]              rx_payload;
   logic                                   rx_end;
   logic                                   rx_ok;
   group_t                                 rx_group;
-  logic                                   rx_match;
 
   always_comb begin
     rx_header = rx_body[BODY_W-1-:HEADER_W];
@@ -98,16 +101,65 @@ module nmb_link_central
     rx_group = rx_header.group;
     rx_end = (rx_beat == BEAT_W'(SLOT_BEATS - 1));
     rx_ok = rx_end && (rx_parity == rx_data) && rx_header.occupied;
-    rx_match   = rx_ok && (int'(rx_group) < NUM_GROUPS) && !line[rx_group]
-                 && (rx_header.epoch == epoch[rx_group]);
+  end
+
+  // Act on the slot one cycle later, while rx_body still holds it. The register
+  // keeps the parity check and the group decode off the paths into the message
+  // buffers.
+  logic                  frame_ok;
+  logic [NUM_GROUPS-1:0] frame_for;
+  logic [NUM_GROUPS-1:0] hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_ok <= 1'b0;
+    end else begin
+      frame_ok <= rx_ok && (int'(rx_group) < NUM_GROUPS);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) frame_for[g] <= (int'(rx_group) == g);
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      hit[g] = frame_ok && frame_for[g] && !line[g] && (rx_header.epoch == epoch[g]);
+    end
+  end
+
+  // Sort a message fragment for each group
+  logic                  rx_event;
+  logic                  rx_known;
+  logic [NUM_GROUPS-1:0] res_new;
+  logic [NUM_GROUPS-1:0] res_again;
+  logic [NUM_GROUPS-1:0] msg_store;
+  logic [NUM_GROUPS-1:0] evt_store;
+  logic [NUM_GROUPS-1:0] rx_unexpected;
+  logic [NUM_GROUPS-1:0] cack_stray;
+
+  always_comb begin
+    rx_event = (rx_header.kind == 2'(UP_EVENT));
+    rx_known = rx_header.kind inside {2'(UP_RESULT), 2'(UP_DIAG), 2'(UP_EVENT)};
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      res_new[g] = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq == up_expect[g]);
+      res_again[g] = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq != up_expect[g]);
+      rx_unexpected[g] = res_new[g] && (!rx_known
+                         || (rx_event && (!rx_header.last || rx_frag[g] != '0))
+                         || (!rx_event && !rx_full[g] && !rx_header.last
+                             && (int'(rx_frag[g]) == FRAGMENTS - 1)));
+      msg_store[g] = res_new[g] && !rx_unexpected[g] && !rx_event && !rx_full[g];
+      evt_store[g] = res_new[g] && !rx_unexpected[g] && rx_event && !evt_full[g];
+      cack_stray[g]    = hit[g] && (rx_header.frame == FT_CACK) && (rx_header.seq == dn_seq[g])
+                         && !dn_busy[g];
+    end
   end
 
   // Up port
   logic                    out_valid;
+  logic                    out_event;
   group_t                  out_group;
   logic   [           1:0] out_kind;
   logic   [      UP_W-1:0] out_msg;
   group_t                  out_pointer;
+  group_t                  evt_pointer;
 
   // Stop requests and retry expiry
   logic   [NUM_GROUPS-1:0] acked;
@@ -119,8 +171,8 @@ module nmb_link_central
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      acked[g]     = rx_match && (int'(rx_group) == g) && (rx_header.frame == FT_CACK)
-                     && (rx_header.seq == dn_seq[g]) && dn_busy[g];
+      acked[g]     = hit[g] && (rx_header.frame == FT_CACK) && (rx_header.seq == dn_seq[g])
+                     && dn_busy[g];
       expired[g]   = dn_busy[g] && !dn_due[g] && !acked[g]
                      && (dn_timer[g] == TIMER_W'(TIMEOUT_CYCLES - 1));
       give_up[g] = expired[g] && (dn_retries[g] == RETRY_W'(RETRY_LIMIT));
@@ -182,13 +234,26 @@ module nmb_link_central
     tx_next = tx_send ? slot_body(tx_header, tx_payload) : '0;
   end
 
-  // Choose the message for the up port
+  // Choose the message for the up port. Events go first, since the scheduler
+  // takes them at once and each group has at most one waiting. An event stays
+  // through a stop of its group, because the group has already let it go.
+  // The picks come from registers alone, and a message whose group stops in
+  // the cycle of its pick is not offered, to keep the stop decision off the
+  // select of the wide output register.
+  logic   out_free;
   logic   out_load;
   group_t out_next;
+  logic   evt_load;
+  group_t evt_next;
+  logic   msg_load;
 
   always_comb begin
-    out_next = round_robin(rx_full & ~stop_now, out_pointer);
+    out_free = !out_valid || ring.up_ready;
+    out_next = round_robin(rx_full, out_pointer);
     out_load = (!out_valid || ring.up_ready) && ((rx_full & ~stop_now) != '0);
+    evt_next = round_robin(evt_full, evt_pointer);
+    evt_load = out_free && (evt_full != '0);
+    msg_load = out_load && !evt_load && !stop_now[out_next];
   end
 
   // Transmit slots
@@ -260,8 +325,11 @@ module nmb_link_central
       rx_full        <= '0;
       rx_frag        <= '0;
       out_valid      <= 1'b0;
+      out_event      <= 1'b0;
       out_group      <= '0;
       out_pointer    <= '0;
+      evt_full       <= '0;
+      evt_pointer    <= '0;
       protocol_error <= 1'b0;
     end else begin
       in_service     <= 1'b1;
@@ -296,47 +364,40 @@ module nmb_link_central
       end
 
       // Act on a received frame
-      if (rx_match) begin
-        case (rx_header.frame)
-          FT_CACK: begin
-            if (rx_header.seq == dn_seq[rx_group]) begin
-              if (dn_busy[rx_group]) begin
-                dn_busy[rx_group] <= 1'b0;
-                dn_due[rx_group]  <= 1'b0;
-                dn_seq[rx_group]  <= !dn_seq[rx_group];
-              end else begin
-                protocol_error <= 1'b1;
-              end
-            end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (acked[g]) begin
+          dn_busy[g] <= 1'b0;
+          dn_due[g]  <= 1'b0;
+          dn_seq[g]  <= !dn_seq[g];
+        end
+        if (cack_stray[g] || rx_unexpected[g]) protocol_error <= 1'b1;
+        if (res_again[g] || msg_store[g] || evt_store[g]) begin
+          rack_due[g] <= 1'b1;
+          rack_seq[g] <= rx_header.seq;
+        end
+        if (msg_store[g] || evt_store[g]) up_expect[g] <= !up_expect[g];
+        if (msg_store[g]) begin
+          if (rx_header.last) begin
+            rx_full[g] <= 1'b1;
+            rx_frag[g] <= '0;
+          end else begin
+            rx_frag[g] <= rx_frag[g] + 1'b1;
           end
-          FT_RES: begin
-            if (rx_header.seq != up_expect[rx_group]) begin
-              rack_due[rx_group] <= 1'b1;
-              rack_seq[rx_group] <= rx_header.seq;
-            end else if (!rx_full[rx_group]) begin
-              if (!rx_header.last && (int'(rx_frag[rx_group]) == FRAGMENTS - 1)) begin
-                protocol_error <= 1'b1;
-              end else begin
-                rack_due[rx_group]  <= 1'b1;
-                rack_seq[rx_group]  <= rx_header.seq;
-                up_expect[rx_group] <= !up_expect[rx_group];
-                if (rx_header.last) begin
-                  rx_full[rx_group] <= 1'b1;
-                  rx_frag[rx_group] <= '0;
-                end else begin
-                  rx_frag[rx_group] <= rx_frag[rx_group] + 1'b1;
-                end
-              end
-            end
-          end
-          default: ;
-        endcase
+        end
+        if (evt_store[g]) evt_full[g] <= 1'b1;
       end
 
       // Offer a message on the up port
       if (out_valid && ring.up_ready) out_valid <= 1'b0;
-      if (out_load) begin
+      if (evt_load) begin
+        out_valid          <= 1'b1;
+        out_event          <= 1'b1;
+        out_group          <= evt_next;
+        evt_pointer        <= next_group(evt_next);
+        evt_full[evt_next] <= 1'b0;
+      end else if (msg_load) begin
         out_valid         <= 1'b1;
+        out_event         <= 1'b0;
         out_group         <= out_next;
         out_pointer       <= next_group(out_next);
         rx_full[out_next] <= 1'b0;
@@ -356,7 +417,7 @@ module nmb_link_central
           up_expect[g]   <= 1'b0;
           rx_full[g]     <= 1'b0;
           rx_frag[g]     <= '0;
-          if (out_valid && !ring.up_ready && int'(out_group) == g) out_valid <= 1'b0;
+          if (out_valid && !out_event && !ring.up_ready && int'(out_group) == g) out_valid <= 1'b0;
         end else if (merge_now[g]) begin
           quiet[g]       <= QUIET_W'(QUIET_CYCLES);
           unreachable[g] <= 1'b0;
@@ -374,19 +435,21 @@ module nmb_link_central
       dn_kind[dn_group]    <= ring.dn_kind;
       dn_payload[dn_group] <= ring.dn_payload;
     end
-    if (rx_match && rx_header.frame == FT_RES && rx_header.seq == up_expect[rx_group]
-        && !rx_full[rx_group]) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
       // The first fragment clears the rest, so a short message arrives zero-extended
-      if (rx_frag[rx_group] == '0) begin
-        rx_kind[rx_group] <= rx_header.kind;
-        rx_msg[rx_group]  <= MSG_W'(rx_payload);
-      end else begin
-        rx_msg[rx_group][rx_frag[rx_group]*PAYLOAD_W+:PAYLOAD_W] <= rx_payload;
+      if (msg_store[g]) begin
+        if (rx_frag[g] == '0) begin
+          rx_kind[g] <= rx_header.kind;
+          rx_msg[g]  <= MSG_W'(rx_payload);
+        end else begin
+          rx_msg[g][rx_frag[g]*PAYLOAD_W+:PAYLOAD_W] <= rx_payload;
+        end
       end
+      if (evt_store[g]) evt_msg[g] <= rx_payload[$bits(event_t)-1:0];
     end
-    if (out_load) begin
-      out_kind <= rx_kind[out_next];
-      out_msg  <= rx_msg[out_next][UP_W-1:0];
+    if (out_free) begin
+      out_kind <= (evt_full != '0) ? 2'(UP_EVENT) : rx_kind[out_next];
+      out_msg  <= (evt_full != '0) ? UP_W'(evt_msg[evt_next]) : rx_msg[out_next][UP_W-1:0];
     end
   end
 

@@ -57,6 +57,7 @@ module nmb_link_node
   logic     [      FRAG_W-1:0] up_last;
   logic     [     TIMER_W-1:0] up_timer;
   logic     [     RETRY_W-1:0] up_retries;
+  logic                        event_turn;
 
   // Ring path
   lane_t    [HEADER_BEATS-1:0] delay;
@@ -248,21 +249,26 @@ module nmb_link_node
                       || job.ucode_valid || job.infield_valid || cmd_unknown;
   end
 
-  // In-field events, not yet sent
-  logic unused_event;
-
-  assign unused_event = ^{job.evt_valid, job.evt};
-
-  // Take messages from the group, and drop them while stopped
+  // Take messages from the group, and drop them while stopped. An event and a
+  // result or DIAG answer offered together take turns, so that neither side
+  // can hold the other off.
+  logic up_free;
+  logic hold_other;
+  logic hold_event;
   logic res_take;
   logic drsp_take;
+  logic evt_take;
 
   always_comb begin
-    job.res_ready  = stopped || (!up_busy && !fault);
-    job.drsp_ready = stopped || (!up_busy && !fault && !job.res_valid);
-    job.evt_ready  = 1'b0;
-    res_take       = !stopped && !up_busy && !fault && job.res_valid;
-    drsp_take      = !stopped && !up_busy && !fault && !job.res_valid && job.drsp_valid;
+    up_free        = !stopped && !up_busy && !fault;
+    hold_other     = job.evt_valid && event_turn;
+    hold_event     = !event_turn && (job.res_valid || job.drsp_valid);
+    job.res_ready  = stopped || (!up_busy && !fault && !hold_other);
+    job.drsp_ready = stopped || (!up_busy && !fault && !hold_other && !job.res_valid);
+    job.evt_ready  = stopped || (!up_busy && !fault && !hold_event);
+    res_take       = up_free && !hold_other && job.res_valid;
+    drsp_take      = up_free && !hold_other && !job.res_valid && job.drsp_valid;
+    evt_take       = up_free && !hold_event && job.evt_valid;
   end
 
   // Protocol state
@@ -286,6 +292,7 @@ module nmb_link_node
       up_last        <= '0;
       up_timer       <= '0;
       up_retries     <= '0;
+      event_turn     <= 1'b0;
       protocol_error <= 1'b0;
     end else begin
       protocol_error <= 1'b0;
@@ -319,6 +326,14 @@ module nmb_link_node
         up_frag    <= '0;
         up_last    <= res_take ? '0 : FRAG_W'(FRAGMENTS - 1);
         up_retries <= '0;
+        event_turn <= 1'b1;
+      end else if (evt_take) begin
+        up_busy    <= 1'b1;
+        up_due     <= 1'b1;
+        up_frag    <= '0;
+        up_last    <= '0;
+        up_retries <= '0;
+        event_turn <= 1'b0;
       end
 
       // Act on a frame for this group
@@ -371,6 +386,7 @@ module nmb_link_node
         up_busy    <= 1'b0;
         up_due     <= 1'b0;
         up_seq     <= 1'b0;
+        event_turn <= 1'b0;
       end
     end
   end
@@ -387,6 +403,9 @@ module nmb_link_node
     end else if (drsp_take) begin
       up_kind <= UP_DIAG;
       up_msg  <= MSG_W'(job.drsp);
+    end else if (evt_take) begin
+      up_kind <= UP_EVENT;
+      up_msg  <= MSG_W'(job.evt);
     end
   end
 

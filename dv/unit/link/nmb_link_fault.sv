@@ -36,6 +36,11 @@ module nmb_link_fault
   event                     frame_seen;
   header_t                  seen_header;
 
+  // Sends of one event frame, counted while no fault is injected
+  logic        [       2:0] event_key          [NUM_GROUPS];
+  int unsigned              event_sends        [NUM_GROUPS];
+  int unsigned              event_sends_max;
+
   int unsigned              beat;
   logic        [LANE_W-1:0] record             [SLOT_BEATS];
   bit                       replay;
@@ -58,6 +63,11 @@ module nmb_link_fault
     corrupted  = 0;
     duplicated = 0;
     filtered   = 0;
+    event_sends_max = 0;
+    foreach (event_sends[g]) begin
+      event_sends[g] = 0;
+      event_key[g]   = '1;
+    end
   endfunction
 
   initial clear_counts();
@@ -135,6 +145,18 @@ module nmb_link_fault
         end else if (header.occupied && int'(header.group) < NUM_GROUPS) begin
           frames[header.frame][header.group]++;
           seen_header = header;
+          if (header.frame == FT_RES && header.kind == 2'(UP_EVENT)) begin
+            logic [2:0] key;
+            key = {1'b0, header.epoch, header.seq};
+            event_sends[header.group] = (key == event_key[header.group])
+                                        ? event_sends[header.group] + 1 : 1;
+            event_key[header.group] = key;
+            if (event_sends[header.group] > event_sends_max) begin
+              event_sends_max = event_sends[header.group];
+            end
+          end else if (header.frame == FT_RES) begin
+            event_key[header.group] = '1;
+          end
           ->frame_seen;
         end
       end

@@ -14,6 +14,7 @@ module nmb_link_group_agent
 
   int unsigned ready_percent = 70;
   int unsigned run_max = 60;
+  int unsigned event_rate = 0;
 
   logic        stopped;
   logic        running;
@@ -28,10 +29,14 @@ module nmb_link_group_agent
   jres_t       res;
   logic        drsp_valid;
   diag_rsp_t   drsp;
+  logic        evt_valid;
+  event_t      evt;
+  int unsigned event_serial;
 
   initial begin
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("run_max=%d", run_max));
+    void'($value$plusargs("events=%d", event_rate));
   end
 
   assign job.job_ready  = job_ready;
@@ -40,6 +45,8 @@ module nmb_link_group_agent
   assign job.res        = res;
   assign job.drsp_valid = drsp_valid;
   assign job.drsp       = drsp;
+  assign job.evt_valid  = evt_valid;
+  assign job.evt        = evt;
   assign job.idle       = !running && !res_valid && !diag_busy && !drsp_valid;
 
   function automatic logic [255:0] random_bits();
@@ -70,8 +77,20 @@ module nmb_link_group_agent
     return response;
   endfunction
 
+  // Events carry a serial number in their low bits, so that each is unique
+  function automatic event_t make_event();
+    logic [255:0] bits;
+    event_t event_word;
+    bits = random_bits();
+    event_word = bits[$bits(event_t)-1:0];
+    event_word[15:0] = 16'(event_serial);
+    event_serial++;
+    return event_word;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      evt_valid  <= 1'b0;
       stopped    <= 1'b0;
       running    <= 1'b0;
       diag_busy  <= 1'b0;
@@ -97,6 +116,7 @@ module nmb_link_group_agent
         diag_left <= 1 + $urandom_range(8);
       end
       if (job.ucode_valid) sb_execute(GROUP, int'(DN_UCODE), data_t'(job.ucode));
+      if (job.infield_valid) sb_execute(GROUP, int'(DN_INFIELD), data_t'(job.infield));
       job_ready <= !running && !(job.job_valid && job.job_ready) && ($urandom_range(
           99
       ) < ready_percent);
@@ -107,6 +127,19 @@ module nmb_link_group_agent
       // Hand messages over
       if (res_valid && job.res_ready) res_valid <= 1'b0;
       if (drsp_valid && job.drsp_ready) drsp_valid <= 1'b0;
+
+      // Offer in-field events now and then
+      if ((!evt_valid || job.evt_ready) && !job.stop && events_on && $urandom_range(
+              999
+          ) < event_rate) begin
+        event_t event_word;
+        event_word = make_event();
+        sb_event(GROUP, data_t'(event_word));
+        evt       <= event_word;
+        evt_valid <= 1'b1;
+      end else if (evt_valid && job.evt_ready) begin
+        evt_valid <= 1'b0;
+      end
 
       // Finish jobs and look-ups
       if (running && !res_valid && !job.stop) begin
@@ -140,6 +173,7 @@ module nmb_link_group_agent
         diag_busy  <= 1'b0;
         res_valid  <= 1'b0;
         drsp_valid <= 1'b0;
+        evt_valid  <= 1'b0;
       end
     end
   end

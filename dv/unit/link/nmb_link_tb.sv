@@ -13,6 +13,10 @@ module nmb_link_tb
   localparam int unsigned MID = NUM_GROUPS / 2;
   localparam int unsigned LAST = NUM_GROUPS - 1;
 
+  // With results held for at most TIMEOUT cycles, an event frame is acknowledged
+  // by its fourth send
+  localparam int unsigned EVENT_SENDS_MAX = 4;
+
   typedef enum int unsigned {
     WAIT_NONE   = 0,
     WAIT_QUEUED = 1,
@@ -127,6 +131,7 @@ module nmb_link_tb
   dn_kind_e                  dn_kind;
   logic     [      DN_W-1:0] dn_payload;
   logic                      up_ready;
+  logic                      ready_random;
   logic     [NUM_GROUPS-1:0] stop_random;
   logic     [NUM_GROUPS-1:0] stop_release;
   logic     [NUM_GROUPS-1:0] stop_directed;
@@ -147,6 +152,9 @@ module nmb_link_tb
   bit                               traffic_on;
   logic            [NUM_GROUPS-1:0] traffic_groups = '1;
   bit                               release_on;
+  int unsigned                      infield_on = 0;
+  bit                               hold_model;
+  int unsigned                      result_wait = 0;
 
   // Scheduler state
   request_t                         queue                [         $];
@@ -185,15 +193,22 @@ module nmb_link_tb
       request.payload[$bits(job_t)-1:0] = job;
     end else if (kind == DN_DIAG_REQ) begin
       request.payload[DN_W-1:$bits(diag_req_t)] = '0;
+    end else if (kind == DN_INFIELD) begin
+      request.payload = DN_W'(request.payload[$bits(infield_t)-1:0]);
     end else begin
       request.payload[DN_W-1:$bits(ucode_wr_t)] = '0;
     end
     return request;
   endfunction
 
+  // Jobs and DIAG requests are answered, microcode writes and in-field starts are not
+  function automatic bit answered(dn_kind_e kind);
+    return kind inside {DN_JOB, DN_DIAG_REQ};
+  endfunction
+
   function automatic void send(int unsigned group, dn_kind_e kind);
     queue.push_back(make_request(group, kind));
-    if (kind != DN_UCODE) waiting[group] = WAIT_QUEUED;
+    if (answered(kind)) waiting[group] = WAIT_QUEUED;
   endfunction
 
   // Present queued commands one at a time
@@ -206,7 +221,7 @@ module nmb_link_tb
       if (taken) begin
         sb_issue(int'(dn_group), int'(dn_kind), data_t'(dn_payload));
         commands++;
-        if (dn_kind != DN_UCODE) begin
+        if (answered(dn_kind)) begin
           waiting[dn_group]     = WAIT_ISSUED;
           waiting_era[dn_group] = centre_era[dn_group];
         end
@@ -226,21 +241,42 @@ module nmb_link_tb
     end
   end
 
+  // In the hold model the scheduler keeps one message, as it does in the design:
+  // a result waits for the dispatcher, anything else leaves at once
+  bit          held;
+  int unsigned held_left;
+
+  assign up_ready = hold_model ? (!held || held_left == 0) : ready_random;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held      <= 1'b0;
+      held_left <= 0;
+    end else if (up_ready) begin
+      held      <= ring.up_valid;
+      held_left <= (ring.up_valid && ring.up_kind == UP_RESULT) ? $urandom_range(result_wait) : 0;
+    end else begin
+      held_left <= held_left - 1;
+    end
+  end
+
   // Take messages, count stops and release unreachable groups
   always @(posedge clk) begin
     if (!rst_n) begin
-      up_ready         <= 1'b0;
+      ready_random     <= 1'b0;
       stop_release     <= '0;
       line_seen        <= '0;
       unreachable_seen <= '0;
     end else begin
       cycle++;
-      if (ring.up_valid && up_ready) begin
+      if (ring.up_valid && up_ready && ring.up_kind == UP_EVENT) begin
+        sb_deliver_event(int'(ring.up_group), data_t'(ring.up_payload));
+      end else if (ring.up_valid && up_ready) begin
         sb_deliver(int'(ring.up_group), int'(ring.up_kind), data_t'(ring.up_payload));
         messages++;
         if (waiting[ring.up_group] == WAIT_ISSUED) waiting[ring.up_group] = WAIT_NONE;
       end
-      up_ready <= ($urandom_range(99) < ready_percent);
+      ready_random <= ($urandom_range(99) < ready_percent);
 
       stop_release <= '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -276,6 +312,7 @@ module nmb_link_tb
             pick = $urandom_range(9);
             if (waiting[g] == WAIT_NONE && pick < 6) send(g, DN_JOB);
             else if (waiting[g] == WAIT_NONE && pick < 8) send(g, DN_DIAG_REQ);
+            else if (pick == 9 && infield_on) send(g, DN_INFIELD);
             else if (pick >= 8) send(g, DN_UCODE);
           end
         end
@@ -364,6 +401,7 @@ module nmb_link_tb
   task automatic drain();
     int unsigned count;
     traffic_on = 0;
+    events_on  = 0;
     release_on = 1;
     set_faults(0, 0, 0);
     u_fault_out.filter_on = 0;
@@ -375,7 +413,7 @@ module nmb_link_tb
       bit busy;
       busy = (queue.size() != 0) || dn_valid;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (waiting[g] != WAIT_NONE || !ring.dn_ready[g]) busy = 1;
+        if (waiting[g] != WAIT_NONE || !ring.dn_ready[g] || sb_events_pending(g) != 0) busy = 1;
       end
       if (!busy) break;
       @(posedge clk);
@@ -437,7 +475,7 @@ module nmb_link_tb
     traffic_on = 1;
     wait_cycles(cycles);
     drain();
-    lap = max_transit + SLOT_BEATS + 1;
+    lap = max_transit + SLOT_BEATS + 2;
     $display("[%0d] lap %0d cycles, quiet period %0d", cycle, lap, QUIET);
     if (lap + NUM_GROUPS + 2 > QUIET)
       fail($sformatf("lap of %0d cycles exceeds the quiet period", lap));
@@ -625,12 +663,80 @@ module nmb_link_tb
     drain();
   endtask
 
+  // Results held by the scheduler while every group sends events: no event
+  // frame may be refused long enough to cost its group more than a few retries
+  task automatic test_backpressure();
+    @(negedge clk) hold_model = 1;
+    result_wait = TIMEOUT;
+    infield_on  = 1;
+    traffic_on  = 1;
+    release_on  = 1;
+    for (int unsigned step = 0; step < cycles; step += 5000) begin
+      wait_cycles(5000);
+      $display("[%0d] %0d commands, %0d messages, %0d events, most sends of one event %0d", cycle,
+               commands, messages, events_delivered, u_fault_in.event_sends_max);
+    end
+    @(negedge clk) hold_model = 0;
+    drain();
+    if (unreachable_count != 0) fail("a group became unreachable under backpressure");
+    if (u_fault_in.event_sends_max > EVENT_SENDS_MAX) begin
+      fail($sformatf(
+           "an event frame was sent %0d times, at most %0d allowed",
+           u_fault_in.event_sends_max,
+           EVENT_SENDS_MAX
+           ));
+    end
+    if (events_delivered == 0 || events_dropped != 0) fail("events lost without a stop");
+  endtask
+
+  // In-field starts reach every group once, also when commands or their
+  // acknowledgements are lost
+  task automatic test_infield();
+    for (int round = 0; round < 4 * NUM_GROUPS; round++) begin
+      int unsigned group;
+      int unsigned ran_before;
+      group = round % NUM_GROUPS;
+      wait_until_ready(group, 20 * TIMEOUT);
+      u_fault_out.filter_on = 0;
+      u_fault_in.filter_on  = 0;
+      case (round / NUM_GROUPS)
+        1: begin
+          u_fault_out.filter_group  = group;
+          u_fault_out.filter_frames = 4'b0001 << FT_CMD;
+          u_fault_out.filter_left   = 2;
+          u_fault_out.filter_on     = 1;
+        end
+        2: begin
+          u_fault_in.filter_group  = group;
+          u_fault_in.filter_frames = 4'b0001 << FT_CACK;
+          u_fault_in.filter_left   = 3;
+          u_fault_in.filter_on     = 1;
+        end
+        default: ;
+      endcase
+      ran_before = executed_by[group];
+      send(group, DN_INFIELD);
+      if (round / NUM_GROUPS == 3) send(group, DN_INFIELD);
+      wait_cycles(2);
+      wait_until_ready(group, 20 * TIMEOUT);
+      if (executed_by[group] != ran_before + ((round / NUM_GROUPS == 3) ? 2 : 1) || sb_pending(
+              group
+          ) != 0) begin
+        fail($sformatf("in-field start to group %0d not delivered exactly once", group));
+      end
+    end
+    $display("[%0d] %0d in-field starts delivered, %0d commands lost, %0d acknowledgements lost",
+             cycle, executed, u_fault_out.filtered, u_fault_in.filtered);
+    drain();
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("traffic=%d", traffic_rate));
     void'($value$plusargs("stops=%d", stop_rate));
     void'($value$plusargs("up_ready=%d", ready_percent));
+    void'($value$plusargs("infield=%d", infield_on));
     $display("link test %s: %0d groups, slot of %0d beats, lap %0d, quiet %0d, timeout %0d/%0d",
              test_name, NUM_GROUPS, SLOT_BEATS, LAP, QUIET, CENTRE_TIMEOUT, NODE_TIMEOUT);
     traffic_on    = 0;
@@ -656,18 +762,22 @@ module nmb_link_tb
     wait_cycles(2);
 
     case (test_name)
-      "smoke":       test_smoke();
-      "random":      test_random();
-      "dr4":         test_dr4();
-      "dr5":         test_dr5();
-      "unreachable": test_unreachable();
-      "giveup":      test_giveup();
-      "reset":       test_reset();
-      default:       fail($sformatf("unknown test %s", test_name));
+      "smoke":        test_smoke();
+      "random":       test_random();
+      "dr4":          test_dr4();
+      "dr5":          test_dr5();
+      "unreachable":  test_unreachable();
+      "giveup":       test_giveup();
+      "reset":        test_reset();
+      "backpressure": test_backpressure();
+      "infield":      test_infield();
+      default:        fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("%0d commands, %0d ran, %0d messages, %0d cancelled, %0d stops, %0d unreachable",
              commands, executed, delivered, cancelled, stops_seen, unreachable_count);
+    $display("%0d events made, %0d delivered, %0d dropped by stops", events_made, events_delivered,
+             events_dropped);
     if (failures != 0 || errors != 0) begin
       $display("FAIL: link test %s, %0d failures", test_name, failures + errors);
       $fatal(1, "link test failed");

@@ -22,11 +22,18 @@ package nmb_link_tb_pkg;
   // Commands accepted by the link and messages offered by the groups
   item_t issued[NUM_GROUPS][$];
   item_t produced[NUM_GROUPS][$];
+  item_t events[NUM_GROUPS][$];
+
+  // Groups offer events only while this is set
+  bit events_on = 1'b1;
 
   int unsigned errors;
   int unsigned executed;
   int unsigned executed_by[NUM_GROUPS];
   int unsigned delivered;
+  int unsigned events_made;
+  int unsigned events_delivered;
+  int unsigned events_dropped;
   int unsigned cancelled;
   int unsigned stops_seen;
 
@@ -39,8 +46,10 @@ package nmb_link_tb_pkg;
   function automatic void sb_reset();
     for (int g = 0; g < NUM_GROUPS; g++) begin
       cancelled += issued[g].size() + produced[g].size();
+      events_dropped += events[g].size();
       issued[g].delete();
       produced[g].delete();
+      events[g].delete();
       centre_era[g] = 0;
       group_era[g]  = 0;
     end
@@ -136,6 +145,49 @@ package nmb_link_tb_pkg;
     delivered++;
   endfunction
 
+  function automatic void sb_event(int unsigned g, data_t data);
+    item_t item;
+    item.kind = int'(UP_EVENT);
+    item.data = data;
+    item.era  = group_era[g];
+    events[g].push_back(item);
+    events_made++;
+  endfunction
+
+  // An event arrives in order and once. A stop that reaches its group may drop
+  // it before the centre has it, but an event the centre holds survives the stop.
+  function automatic void sb_deliver_event(int unsigned g, data_t data);
+    int found;
+    found = -1;
+    for (int i = 0; i < events[g].size(); i++) begin
+      if (events[g][i].data == data) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      sb_fail($sformatf("event %h from group %0d was never made or came twice", data, g));
+      return;
+    end
+    for (int i = 0; i < found; i++) begin
+      if (events[g][0].era >= group_era[g]) begin
+        sb_fail($sformatf("group %0d event %h skipped without a stop", g, events[g][0].data));
+      end
+      void'(events[g].pop_front());
+      events_dropped++;
+    end
+    void'(events[g].pop_front());
+    events_delivered++;
+  endfunction
+
+  // Count events made since the last stop of their group that have not arrived
+  function automatic int unsigned sb_events_pending(int unsigned g);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < events[g].size(); i++) if (events[g][i].era == group_era[g]) count++;
+    return count;
+  endfunction
+
   // Count commands of the current era that have not run
   function automatic int unsigned sb_pending(int unsigned g);
     int unsigned count;
@@ -155,6 +207,11 @@ package nmb_link_tb_pkg;
         if (issued[g][i].era == centre_era[g]) begin
           sb_fail($sformatf(
                   "group %0d never ran kind %0d %h", g, issued[g][i].kind, issued[g][i].data));
+        end
+      end
+      for (int i = 0; i < events[g].size(); i++) begin
+        if (events[g][i].era == group_era[g]) begin
+          sb_fail($sformatf("group %0d event %h never delivered", g, events[g][i].data));
         end
       end
       for (int i = 0; i < produced[g].size(); i++) begin

@@ -75,3 +75,36 @@ link_giveup_large_FILES := dv/unit/link/link.f
 link_giveup_large_TOP := nmb_link_short_tb
 link_giveup_large_BUILD := large
 link_giveup_large_ARGS := +test=giveup
+
+TESTS += link_events
+link_events_FILES := dv/unit/link/link.f
+link_events_TOP := nmb_link_tb
+link_events_BUILD := small
+link_events_ARGS := +test=random +cycles=40000 +drop=20 +corrupt=20 +dup=10 +events=20 +infield=1
+link_events_SEEDS := 1 2
+
+TESTS += link_backpressure
+link_backpressure_FILES := dv/unit/link/link.f
+link_backpressure_TOP := nmb_link_tb
+link_backpressure_BUILD := small
+link_backpressure_ARGS := +test=backpressure +cycles=30000 +events=20 +traffic=60
+link_backpressure_SEEDS := 1 2
+
+TESTS += link_infield
+link_infield_FILES := dv/unit/link/link.f
+link_infield_TOP := nmb_link_tb
+link_infield_BUILD := small
+link_infield_ARGS := +test=infield
+
+TESTS += link_events_large
+link_events_large_FILES := dv/unit/link/link.f
+link_events_large_TOP := nmb_link_tb
+link_events_large_BUILD := large
+link_events_large_ARGS := +test=random +cycles=40000 +drop=20 +corrupt=20 +dup=10 +events=10 +infield=1
+link_events_large_SEEDS := 6
+
+TESTS += link_backpressure_large
+link_backpressure_large_FILES := dv/unit/link/link.f
+link_backpressure_large_TOP := nmb_link_tb
+link_backpressure_large_BUILD := large
+link_backpressure_large_ARGS := +test=backpressure +cycles=30000 +events=10 +traffic=30
