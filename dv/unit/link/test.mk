@@ -108,3 +108,30 @@ link_backpressure_large_FILES := dv/unit/link/link.f
 link_backpressure_large_TOP := nmb_link_tb
 link_backpressure_large_BUILD := large
 link_backpressure_large_ARGS := +test=backpressure +cycles=30000 +events=10 +traffic=30
+
+# Proof that mutant row 16 is equivalent to the link node in both builds, and
+# a control mutant that the same proof must refuse (outside CI)
+LINK_PROOF_DIR := $(BUILD_DIR)/link_proof
+LINK_ROW16_OLD := FRAG_W'(FRAGMENTS - 1)
+LINK_ROW16_NEW := FRAG_W'(FRAGMENTS + 1)
+LINK_CONTROL_NEW := FRAG_W'(FRAGMENTS - 2)
+
+.PHONY: link-proof-row16
+link-proof-row16:
+	@for build in small large; do \
+	  for kind in row16 control; do \
+	    dir=$(LINK_PROOF_DIR)/$$kind-$$build; mkdir -p $$dir; \
+	    new="$(LINK_ROW16_NEW)"; [ $$kind = control ] && new="$(LINK_CONTROL_NEW)"; \
+	    sed "s/$(LINK_ROW16_OLD)/$$new/" rtl/link/nmb_link_node.sv > $$dir/nmb_link_node.sv; \
+	    if cmp -s rtl/link/nmb_link_node.sv $$dir/nmb_link_node.sv; then \
+	      echo "link-proof-row16: $$kind not applied, FAILED"; exit 1; fi; \
+	    sed -e "s#@BUILD@#$$build#g" -e "s#@MUTANT@#$$dir#g" dv/unit/link/proof/node_mutant.ys > $$dir/proof.ys; \
+	    echo "link-proof-row16: $$kind, $$build build"; \
+	    yosys -q -l $$dir/proof.log -s $$dir/proof.ys > /dev/null 2>&1; status=$$?; \
+	    grep -E "^Found [0-9]+ .equiv cells|are proven" $$dir/proof.log | tail -2; \
+	    if [ $$kind = row16 ] && [ $$status -ne 0 ]; then \
+	      echo "link-proof-row16: row 16 not proved equivalent, FAILED (log $$dir/proof.log)"; exit 1; fi; \
+	    if [ $$kind = control ] && [ $$status -eq 0 ]; then \
+	      echo "link-proof-row16: control mutant passed, the proof is vacuous, FAILED"; exit 1; fi; \
+	  done; \
+	done; echo "link-proof-row16: PASS"
