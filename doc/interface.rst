@@ -502,13 +502,13 @@ window times are at least one bound apart.
 Windows
 ^^^^^^^
 
-At each window time the group takes the next memory of its group, round robin
-over the group's memories starting at its memory 0, through the collar's enter
-handshake. A refusal ends the window with nothing tested, and the next window
+Every INFIELD starts each memory of its groups at word 0, and its round robin
+at memory 0. At each window time the group takes the next memory of its group,
+round robin over the group's memories, through the collar's enter handshake. A refusal ends the window with nothing tested, and the next window
 takes the next memory. After a grant, the engine runs the comparator check of a
 job start, then tests whole words in the order of RUN with alg 2, starting
 where the memory's last window stopped. It starts a word only while the window's remaining operations cover
-the operations of one word. The window also ends after the memory's last word,
+the operations of one word. The comparator check is not counted in W. The window also ends after the memory's last word,
 and the memory's next window starts again at its word 0. Then the collar writes
 back any word left inverted and returns to functional mode. A memory's weight
 is not reserved for in-field windows, and no redundancy analysis runs.
@@ -535,16 +535,19 @@ written, in the order in which the memories' events became pending. So a full
 FIFO never stalls the ring or makes a group unreachable. An EVENT record can
 come between any two records of a command, and its kind identifies it.
 
-An in-field fail also raises ``fault`` with the MEMORY code (see Safety). It is
-a fault of the memory, not of the subsystem, so INFIELD goes on and nothing is
-aborted.
+An in-field fail also raises ``fault`` with the MEMORY code (see Safety), within
+64 cycles of the cycle in which the memory returns the failing read. It is a
+fault of the memory, not of the subsystem, so INFIELD goes on and nothing is
+aborted. A failing read whose data return after ABORT or a stop can be dropped
+without an event or a fault.
 
 End of the mode
 ^^^^^^^^^^^^^^^
 
 ABORT, a safety fault other than MEMORY, and ``rst_n`` end INFIELD. A window in
 progress stops, its collar writes back a word left inverted, then returns to
-functional mode. ABORT between the read and the write of one operation issues
+functional mode. From 64 cycles after the ABORT command is pushed, no window
+starts and no memory operation other than that write-back is issued. ABORT between the read and the write of one operation issues
 no write. A group whose stop line rises for another reason, such as the group
 becoming unreachable, stops its windows, and the ``infield`` bit stays high
 until ABORT. Pending events at the centre are kept and written after the mode
@@ -967,7 +970,7 @@ EVENT record
 
 An EVENT record reports an in-field fail. Its fields are those of DIAG_ENTRY in
 bits 63:18 (kind 0x5), where count is the number of fails merged into the
-event, saturating at 255.
+event, saturating at 255. Bits 17:0 are zero.
 
 Status word
 ~~~~~~~~~~~
