@@ -130,10 +130,11 @@ An acknowledgement goes before a message fragment.
 A command with the expected sequence number, the node's epoch and good parity
 is held in the node and offered to the group on ``job``, ``dreq``, ``ucode`` or
 ``infield`` of ``nmb_job_if``. When the group takes it, the node acknowledges
-it and expects the other sequence number. ``ucode_valid`` and
-``infield_valid`` are one-cycle pulses that need no ready, so a microcode write
-or an in-field start is taken in the cycle after it arrives. A duplicate of the command still held is dropped, and a duplicate of
-the previous command is acknowledged again without being run.
+it and expects the other sequence number. ``ucode_valid`` and ``infield_valid``
+are one-cycle pulses that need no ready, so a microcode write or an in-field
+start is taken in the cycle after it arrives. A duplicate of the command still
+held is dropped, and a duplicate of the previous command is acknowledged again
+without being run.
 
 Messages
 ~~~~~~~~
@@ -157,19 +158,19 @@ fragment that finds the group's buffer still full is dropped without an
 acknowledgement and is sent again later. A duplicate of an earlier fragment is
 acknowledged again and dropped.
 
-An event frame goes to the group's event register instead, which is separate
-from the message buffer, so a result or DIAG entry that waits for the up port
-never holds back an event of its group. An event with the expected sequence
-number is stored and acknowledged when the register is empty, and is dropped
-without an acknowledgement otherwise. The event registers go to the up port
-ahead of the message buffers, by round robin among the groups, with
-``up_kind`` set to ``UP_EVENT`` and the event zero-extended.
-
 A group therefore must not have a second message ready before the scheduler
 has taken the first. The scheduler meets this by sending a group its next job
 or DIAG request only after it has taken the answer to the last one. DIAG
 entries are pulled one request at a time, so the result FIFO provides the
 flow control.
+
+An event frame goes to the group's event register, which is separate from the
+message buffer, so a result or DIAG entry that waits for the up port never
+holds back an event of its group. An event with the expected sequence number is
+stored and acknowledged when the register is empty, and is dropped without an
+acknowledgement otherwise. The event registers go to the up port ahead of the
+message buffers, by round robin among the groups, with ``up_kind`` set to
+``UP_EVENT`` and the event zero-extended.
 
 Event acknowledgement bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,11 +238,12 @@ A stop keeps the group's event register and an event in the up port. The
 group let the event go when its node took it, and the centre has acknowledged
 it, so the event is still delivered.
 
-A node sees its stop line rise a few cycles later. It toggles its epoch,
-clears its sequence numbers and pending acknowledgement, drops the command it
-holds and its message (an event included), clears its fault line, and raises
-``stop`` of ``nmb_job_if``. While the line is high it drops every frame and takes and
-drops every message the group offers.
+The node of group g sees its stop line rise g + 2 cycles after the cycle of the
+request, and raises ``stop`` of ``nmb_job_if`` in that cycle (at most 9 cycles
+in the large build). It toggles its epoch, clears its sequence numbers and
+pending acknowledgement, drops the command it holds and its message (an event
+included), and clears its fault line. While the line is high it drops every
+frame and takes and drops every message the group offers.
 
 The group must abort its job on ``stop`` without a result, and must keep
 ``idle`` low while any of its collars is in test mode. A command that reached
@@ -453,6 +455,12 @@ Test                   Case
 ====================== ======================================================
 
 Run one with ``make test-link_dr4``, or all tests with ``make test``.
+
+Mutant row 16 of ``dv/mutants/table.tsv`` changes the fragment count of a DIAG
+entry from ``FRAGMENTS - 1`` to ``FRAGMENTS + 1``, which truncates to the same
+bit in both builds. ``make link-proof-row16`` proves the node and the mutated
+copy equivalent in Yosys for each build, and checks that the same proof
+refuses a control mutant (``FRAGMENTS - 2``).
 
 Ring hops in the top-level testbench
 ------------------------------------
