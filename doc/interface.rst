@@ -174,7 +174,7 @@ cases:
   a read returns zero,
 - a write whose ``pstrb`` is not ``4'b1111``,
 - a write to a ``WEIGHT`` register with a zero weight in any field,
-- a write to ``UCODE`` while a command is running.
+- a write to ``UCODE`` while a command is running or INFIELD runs.
 
 While ``rst_n`` is low, ``pready`` is low and no transfer completes.
 
@@ -302,9 +302,6 @@ A command completes with ``INVALID`` and has no other effect when:
 - ``start`` is nonzero with an algorithm other than 3,
 - CONFIG names an address that is not a writable configuration register, or
   writes a zero weight.
-
-A command whose unit is not yet built (INFIELD) is checked as above and then
-completes with ``NOT_AVAILABLE``.
 
 
 Running tests
@@ -470,10 +467,14 @@ INFIELD
 INFIELD alg=A start=S window=W groups=mask period=P starts a background mode
 that runs until ABORT. The command writes its completion record with ``OK``
 once every selected group has acknowledged its in-field frame, and the
-``infield`` status bit stays high until the mode ends. While it runs, RUN,
-ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD, INFIELD and a CONFIG write to
-the microcode RAM complete with ``BUSY``. STATUS, ABORT, DIAG and the other
-CONFIG writes work as usual.
+``infield`` status bit stays high until the mode ends. If a selected group
+becomes unreachable before it acknowledges its frame, INFIELD completes with
+``NOT_TESTED`` once the other groups have acknowledged theirs, and the mode
+runs on in those groups. While the mode runs, RUN, ANALYZE, REPAIR SOFT, FUSE
+PROGRAM, FUSE LOAD, INFIELD and a CONFIG write to the microcode RAM complete
+with ``BUSY``, and an APB write to ``UCODE`` is refused. STATUS, ABORT, DIAG
+and the other CONFIG writes work as usual. A word is checked first, so an
+invalid word completes with ``INVALID`` also while the mode runs.
 
 INFIELD completes with ``INVALID`` when:
 
@@ -901,7 +902,7 @@ FUSE PROGRAM payload: records burned in bits 51:44, first free word in bits
 uncommitted segments skipped in bits 43:36, loads made in bits 35:34, first
 free word in bits 33:25.
 
-CONFIG, ABORT and the commands not yet built have no payload.
+CONFIG, ABORT and INFIELD have no payload.
 
 DIAG records
 ~~~~~~~~~~~~
@@ -1363,9 +1364,21 @@ RUN
   ABORT counts in no field of the payload, and its outcome is aborted.
   Memories still waiting at ABORT, including a job that had not yet left for
   its group, count as not tested, with the outcome aborted.
-- INFIELD is checked only for bits outside its fields and for ``start`` and
-  the user algorithm. Its group mask, period and window are not checked while
-  the in-field unit is not built.
+
+INFIELD
+~~~~~~~
+
+- The decode time t is the value of the time base in the second cycle after
+  the word is taken from the queue.
+- The scheduler sends the frames in group order, one group at a time, and
+  waits for each group's link to be ready. INFIELD completes once the link has
+  received the acknowledgement of every frame.
+- A microcode write holds back the next command for two cycles, so that the
+  checks of a user algorithm always see the entries as written.
+- An EVENT record is taken from the pending events only in a cycle in which
+  the result FIFO has room, and a STATUS record or a record of the running
+  command goes first. Frames that arrive while the FIFO is full merge into the
+  pending events.
 
 Unreachable groups and stops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1375,8 +1388,9 @@ Unreachable groups and stops
   waiting memories as not tested, and holds the weight of the open job. During
   a DIAG of the group, DIAG completes with ``NOT_TESTED`` and the entries
   streamed so far.
-- At the start of every RUN, DIAG, ANALYZE and REPAIR SOFT, the scheduler stops
-  every group that is still unreachable, so that the link tries it again.
+- At the start of every RUN, DIAG, ANALYZE, REPAIR SOFT and INFIELD, the
+  scheduler stops every group that is still unreachable, so that the link
+  tries it again.
 - ABORT raises every stop line for one cycle.
 - A held weight is released when the group's ``idle`` is high 16 or more
   cycles after the stop, and at the latest ``STOP_BOUND`` cycles after it.
