@@ -3,20 +3,22 @@ Scheduler
 
 The scheduler, ``nmb_sched``, runs the commands. It takes them one at a time
 from the host's command queue, checks each word, carries out RUN, DIAG,
-ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD and CONFIG, and writes exactly one
-completion record per command into the host's result FIFO. For RUN it sends one
+ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD, INFIELD and CONFIG, and writes
+exactly one completion record per command into the host's result FIFO. For RUN it sends one
 job at a time to each group over the link, under the power budget, keeps the
 per-memory result table and writes every job result into the repair image. It also holds
 the configuration registers from ``0x024`` up and a shadow of the user
 microcode, which it copies to every group. STATUS and ABORT reach it as pulses
-beside the queue.
+beside the queue. In-field events from the groups are kept per memory and
+written as EVENT records whenever the FIFO has room.
 
 The unit is split into a sequencer (``nmb_sched_ctrl``), the command decoder
 (``nmb_sched_decode``), the RUN dispatcher (``nmb_sched_dispatch``) with its
 pick pipeline (``nmb_sched_pick``), the result table (``nmb_sched_result``),
 the registers (``nmb_sched_regs``), the ring side (``nmb_sched_ring``), the
 repair image port (``nmb_sched_image``), the repair command sequencer
-(``nmb_sched_repair``) and the record writer (``nmb_sched_records``). ``nmb_sched_pkg`` holds their shared types and the
+(``nmb_sched_repair``), the in-field mode (``nmb_sched_infield``), the pending
+events (``nmb_sched_event``) and the record writer (``nmb_sched_records``). ``nmb_sched_pkg`` holds their shared types and the
 constant tables computed from the build configuration. Every output of
 ``nmb_sched`` is a function of its inputs and its own registers, so the
 lockstep copy of the safety unit can be added beside it unchanged.
@@ -64,8 +66,14 @@ to the repair command sequencer, whose records pass through the sequencer.
 The decoder also checks a user algorithm from the ``start`` entry. The register
 block keeps, for every microcode entry, whether a complete algorithm starts
 there (every entry up to the first last flag written). It updates this in the
-cycle after a write, by a five-level prefix network, so a RUN decoded at
-least two cycles after a microcode write sees it.
+cycle after a write, by a five-level prefix network. For INFIELD it also keeps,
+for every entry, whether the algorithm from there can run transparently and
+how many operations one word takes. That network joins the entries' spans
+(ended, written and without pause, last write and its polarity, operation
+count) over the same five levels, three before a register and two after it,
+so its result follows a write by two cycles. The sequencer takes no command
+from the queue in the cycle of a microcode write or the cycle after it, so
+every command is decoded against the entries as written.
 
 Records leave through one output register. A pending STATUS goes into it
 before any other record, so a STATUS record is preceded by at most the one
@@ -201,6 +209,52 @@ Re-test pass                 The dispatcher sweeps the groups as in a RUN
 
 The command then completes with ``ABORTED``.
 
+In-field mode
+-------------
+
+``nmb_sched_infield`` holds the time base, a 32-bit count of ``clk`` cycles
+that is zero in the first cycle after ``rst_n``, as in every group. The
+decoder refuses an INFIELD word unless the algorithm is 2, or 3 with a
+transparent user algorithm, the window covers one word, and the period shifted
+right by ``log2(NUM_GROUPS)`` holds the window bound ``W + ((W >> 1) << 3) +
+64``. The bound is one 14-bit add, and the check has no divide. While the mode
+runs, the decoder turns every valid RUN, ANALYZE, REPAIR SOFT, FUSE PROGRAM,
+FUSE LOAD, INFIELD and microcode CONFIG into a ``BUSY`` completion, and the
+register block refuses APB writes to ``UCODE``.
+
+When the sequencer acts on INFIELD (time t, two cycles after the pop), the
+unit raises ``infield`` and loads the first window time ``t + 4096``. It then
+walks the groups in order. A selected group gets its frame through the ring
+side, which offers it after microcode copies, jobs and DIAG requests. After
+every group, selected or not, the first window time grows by one period slice,
+so group g gets ``t + 4096 + g x slice`` from adds alone.
+
+The link has no acknowledgement line of its own. It holds ``dn_ready[g]`` low
+from the transfer of a frame until the group acknowledges it, so a frame
+counts as acknowledged when ``dn_ready[g]`` is high again after the transfer.
+INFIELD completes with ``OK`` once every frame is acknowledged. A group that
+becomes unreachable with its frame still queued, in flight or unacknowledged
+makes it complete with ``NOT_TESTED``. The mode ends on ABORT or a safety
+fault other than MEMORY (both reach the unit as ``abort``) and on ``rst_n``. A
+frame that has not left at ABORT is withdrawn with the other messages.
+
+Events
+------
+
+The ring side takes an ``UP_EVENT`` message in every cycle, also while it
+holds a job result for the dispatcher, and passes it on through one register.
+``nmb_sched_event`` keeps one pending event per memory in flops: the address,
+element and background of the first frame and a count that adds the count of
+every later frame, saturating at 255. A second array holds the numbers of the
+pending memories in the order in which they became pending, so a memory is in
+it at most once and it never overflows.
+
+The oldest pending event is offered to the record writer, which takes it only
+when the FIFO has room, no STATUS record is due and the sequencer offers no
+record. While the FIFO is full the frames therefore keep merging. A frame for
+the memory whose record is taken in the same cycle starts a new pending event.
+Pending events are kept when the mode ends and are cleared only by ``rst_n``.
+
 Microcode copies
 ----------------
 
@@ -282,17 +336,32 @@ Scenario        Checks
 ``fuse``        Codes and payloads, ABORT in FUSE PROGRAM and FUSE LOAD, no
                 command taken while the repair unit is not ready
 ``retry``       ANALYZE and REPAIR SOFT stop an unreachable group
+``infield``     Accepted and refused INFIELD words (each check, the period at
+                the bound and one below, user algorithms), the frames and
+                first window times, completion after the last
+                acknowledgement, ``BUSY`` for each refused command, STATUS,
+                DIAG and CONFIG during the mode, ABORT while frames wait, a
+                safety fault, a group lost before its acknowledgement
+``events``      Merged events with the FIFO full for 3,000 cycles, saturated
+                counts, every memory pending at once, events kept past ABORT,
+                events under a slow FIFO between STATUS and DIAG records
 =============== ==============================================================
 
 The repair unit's stand-in holds the image in a RAM with reads two cycles
 deep and random backpressure, finishes each operation after a random delay and
 applies the shift and load to the image as the repair unit does. The model of
 the image is written from the specification, and the image is compared with it
-after every command.
+after every command. The link stand-in holds a group's ready line low after an
+in-field frame until a random acknowledgement time, as the link does, and
+reports event frames through the up port. The testbench keeps its own time
+base and its own model of the pending events.
 
 The checker ``dv/sva/nmb_sched_chk.sv`` is bound to every ``nmb_sched``. It
 checks that records and messages are held until taken, that every dispatch
 fits the budget, goes to a free group, takes a pending memory and follows its
 group's microcode copies, that no memory is retried more than twice, that a
 held weight is released within the bound, and that the STATUS and ABORT
-counters never reach their limit.
+counters never reach their limit. For the in-field mode it checks that every
+event frame is taken in its cycle, that the order of pending memories holds
+each of them once, that no job leaves while INFIELD runs and that no in-field
+frame leaves outside the mode.

@@ -22,6 +22,16 @@ module nmb_sched_chk
     input logic                      abort,
     input logic     [NUM_GROUPS-1:0] lost_edge,
 
+    // Messages from the groups
+    input logic     up_valid,
+    input up_kind_e up_kind,
+    input logic     up_ready,
+
+    // In-field mode and pending events
+    input logic                infield,
+    input logic [NUM_MEMS-1:0] event_held,
+    input logic [     MEM_W:0] events_pending,
+
     // Dispatch
     input logic                                               act_dispatch,
     input logic [   GROUP_W-1:0]                              dispatch_group,
@@ -72,6 +82,25 @@ module nmb_sched_chk
   a_ucode_kept_at_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
       dn_valid && !dn_ready[dn_group] && dn_kind == DN_UCODE && !lost_edge[dn_group] |=> dn_valid);
+
+  // Take every event frame at once
+  a_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_valid && up_kind == UP_EVENT |-> up_ready);
+
+  // Keep each pending memory once in the order, which never overflows
+  a_events_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) events_pending == (MEM_W + 1)'($countones(
+      event_held
+  )));
+
+  // Send jobs never and start frames only while the mode runs
+  a_no_job_in_field :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_valid && dn_kind == DN_JOB |-> !infield);
+
+  a_frame_in_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dn_valid && dn_kind == DN_INFIELD |-> infield);
 
   // Reserve the weight within the budget, one job per group, only pending memories
   a_budget_kept :
@@ -169,6 +198,12 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .dn_ready       (ring.dn_ready),
     .abort          (cmd.abort),
     .lost_edge      (u_dispatch.lost_edge),
+    .up_valid       (ring.up_valid),
+    .up_kind        (ring.up_kind),
+    .up_ready       (ring.up_ready),
+    .infield        (u_infield.active),
+    .event_held     (u_event.held),
+    .events_pending (u_event.pending_count),
     .act_dispatch   (u_dispatch.act_dispatch),
     .dispatch_group (u_dispatch.dispatch_sel.group),
     .dispatch_collar(u_dispatch.dispatch_sel.collar),

@@ -44,6 +44,9 @@ module nmb_sched
   logic weight_written;
   instr_t [UCODE_DEPTH-1:0] ucode;
   logic [UCODE_DEPTH-1:0] ucode_ok;
+  logic [UCODE_DEPTH-1:0] ucode_transparent;
+  logic [UCODE_DEPTH-1:0][WORD_OPS_W-1:0] ucode_word_ops;
+  logic ucode_settled;
   logic ucode_write;
   logic [UCODE_AW-1:0] ucode_entry;
   logic [MEM_W-1:0] regs_result_mem;
@@ -135,6 +138,26 @@ module nmb_sched
   logic [MEM_W-1:0] diag_mem;
   outcome_e diag_outcome;
 
+  // In-field mode and events
+  logic infield_start;
+  logic [WINDOW_W-1:0] infield_window;
+  logic [WORD_OPS_W-1:0] infield_word_ops;
+  logic [PERIOD_W-1:0] infield_period;
+  logic infield_done;
+  rcode_e infield_code;
+  logic infield;
+  logic frame_valid;
+  logic [GROUP_W-1:0] frame_group;
+  infield_t frame;
+  logic frame_ready;
+  logic frame_taken;
+  logic evt_valid;
+  logic [GROUP_W-1:0] evt_group;
+  event_t evt;
+  logic evt_rec_valid;
+  logic [63:0] evt_rec;
+  logic evt_rec_ready;
+
   // Records and status
   logic rec_valid;
   logic [63:0] rec;
@@ -160,99 +183,113 @@ module nmb_sched
   end
 
   nmb_sched_ctrl u_ctrl (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cmd_valid    (cmd.cmd_valid),
-      .cmd          (cmd.cmd),
-      .cmd_killed   (cmd.cmd_killed || (fault_kill != '0)),
-      .cmd_ready    (cmd.cmd_ready),
-      .abort        (cmd.abort),
-      .fault_abort  (fault_abort),
-      .word         (word),
-      .killed       (killed),
-      .dcmd         (dcmd),
-      .budget       (budget),
-      .pause        (pause),
-      .cfg_valid    (cfg_valid),
-      .cfg_addr     (cfg_addr),
-      .cfg_data     (cfg_data),
-      .link_retry   (link_retry),
-      .run_start    (run_start),
-      .run_groups   (run_groups),
-      .run_by_mem   (run_by_mem),
-      .run_mem      (run_mem),
-      .run_budget   (run_budget),
-      .run_job      (run_job),
-      .run_done     (run_done),
-      .tally        (tally),
-      .diag_valid   (diag_valid),
-      .diag_group   (diag_group),
-      .diag_req     (diag_req),
-      .diag_ready   (diag_ready),
-      .drsp_valid   (drsp_valid),
-      .drsp_group   (drsp_group),
-      .drsp         (drsp),
-      .lost_edge    (lost_edge),
-      .diag_mem     (diag_mem),
-      .diag_outcome (diag_outcome),
-      .repair_ready (repair.ready),
-      .rep_start    (rep_start),
-      .rep_opcode   (rep_opcode),
-      .rep_groups   (rep_groups),
-      .rep_done     (rep_done),
-      .rep_code     (rep_code),
-      .rep_payload  (rep_payload),
-      .rep_rec_valid(rep_rec_valid),
-      .rep_rec      (rep_rec),
-      .rec_valid    (rec_valid),
-      .rec          (rec),
-      .rec_ready    (rec_ready),
-      .busy         (busy),
-      .opcode       (opcode)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_valid       (cmd.cmd_valid),
+      .cmd             (cmd.cmd),
+      .cmd_killed      (cmd.cmd_killed || (fault_kill != '0)),
+      .cmd_ready       (cmd.cmd_ready),
+      .abort           (cmd.abort),
+      .fault_abort     (fault_abort),
+      .word            (word),
+      .killed          (killed),
+      .dcmd            (dcmd),
+      .budget          (budget),
+      .pause           (pause),
+      .cfg_valid       (cfg_valid),
+      .cfg_addr        (cfg_addr),
+      .cfg_data        (cfg_data),
+      .ucode_settled   (ucode_settled),
+      .link_retry      (link_retry),
+      .run_start       (run_start),
+      .run_groups      (run_groups),
+      .run_by_mem      (run_by_mem),
+      .run_mem         (run_mem),
+      .run_budget      (run_budget),
+      .run_job         (run_job),
+      .run_done        (run_done),
+      .tally           (tally),
+      .diag_valid      (diag_valid),
+      .diag_group      (diag_group),
+      .diag_req        (diag_req),
+      .diag_ready      (diag_ready),
+      .drsp_valid      (drsp_valid),
+      .drsp_group      (drsp_group),
+      .drsp            (drsp),
+      .lost_edge       (lost_edge),
+      .diag_mem        (diag_mem),
+      .diag_outcome    (diag_outcome),
+      .infield_start   (infield_start),
+      .infield_window  (infield_window),
+      .infield_word_ops(infield_word_ops),
+      .infield_period  (infield_period),
+      .infield_done    (infield_done),
+      .infield_code    (infield_code),
+      .repair_ready    (repair.ready),
+      .rep_start       (rep_start),
+      .rep_opcode      (rep_opcode),
+      .rep_groups      (rep_groups),
+      .rep_done        (rep_done),
+      .rep_code        (rep_code),
+      .rep_payload     (rep_payload),
+      .rep_rec_valid   (rep_rec_valid),
+      .rep_rec         (rep_rec),
+      .rec_valid       (rec_valid),
+      .rec             (rec),
+      .rec_ready       (rec_ready),
+      .busy            (busy),
+      .opcode          (opcode)
   );
 
   nmb_sched_decode u_decode (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .word    (word),
-      .killed  (killed),
-      .ucode_ok(ucode_ok),
-      .dcmd    (dcmd)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .word             (word),
+      .killed           (killed),
+      .ucode_ok         (ucode_ok),
+      .ucode_transparent(ucode_transparent),
+      .ucode_word_ops   (ucode_word_ops),
+      .infield          (infield),
+      .dcmd             (dcmd)
   );
 
   nmb_sched_regs u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .wr_valid      (regs.wr_valid),
-      .wr_addr       (regs.wr_addr),
-      .wr_data       (regs.wr_data),
-      .wr_error      (regs.wr_error),
-      .rd_valid      (regs.rd_valid),
-      .rd_addr       (regs.rd_addr),
-      .rd_data       (regs.rd_data),
-      .rd_error      (regs.rd_error),
-      .cfg_valid     (cfg_valid),
-      .cfg_addr      (cfg_addr),
-      .cfg_data      (cfg_data),
-      .busy          (busy),
-      .budget        (budget),
-      .pause         (pause),
-      .watchdog      (watchdog),
-      .fuse_prog     (fuse_prog),
-      .fuse_sense    (fuse_sense),
-      .fuse_retry    (fuse_retry),
-      .fuse_status   (fuse_status),
-      .weight        (weight),
-      .weight_written(weight_written),
-      .ucode         (ucode),
-      .ucode_ok      (ucode_ok),
-      .ucode_write   (ucode_write),
-      .ucode_entry   (ucode_entry),
-      .fault         (fault),
-      .fault_code    (fault_code),
-      .fault_clear   (fault_clear),
-      .result_mem    (regs_result_mem),
-      .result        (regs_result)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_valid         (regs.wr_valid),
+      .wr_addr          (regs.wr_addr),
+      .wr_data          (regs.wr_data),
+      .wr_error         (regs.wr_error),
+      .rd_valid         (regs.rd_valid),
+      .rd_addr          (regs.rd_addr),
+      .rd_data          (regs.rd_data),
+      .rd_error         (regs.rd_error),
+      .cfg_valid        (cfg_valid),
+      .cfg_addr         (cfg_addr),
+      .cfg_data         (cfg_data),
+      .busy             (busy),
+      .infield          (infield),
+      .budget           (budget),
+      .pause            (pause),
+      .watchdog         (watchdog),
+      .fuse_prog        (fuse_prog),
+      .fuse_sense       (fuse_sense),
+      .fuse_retry       (fuse_retry),
+      .fuse_status      (fuse_status),
+      .weight           (weight),
+      .weight_written   (weight_written),
+      .ucode            (ucode),
+      .ucode_ok         (ucode_ok),
+      .ucode_transparent(ucode_transparent),
+      .ucode_word_ops   (ucode_word_ops),
+      .ucode_settled    (ucode_settled),
+      .ucode_write      (ucode_write),
+      .ucode_entry      (ucode_entry),
+      .fault            (fault),
+      .fault_code       (fault_code),
+      .fault_clear      (fault_clear),
+      .result_mem       (regs_result_mem),
+      .result           (regs_result)
   );
 
   // Start a RUN, or a re-test pass of REPAIR SOFT under the default budget
@@ -453,6 +490,11 @@ module nmb_sched
       .diag_group     (diag_group),
       .diag_req       (diag_req),
       .diag_ready     (diag_ready),
+      .infield_valid  (frame_valid),
+      .infield_group  (frame_group),
+      .infield        (frame),
+      .infield_ready  (frame_ready),
+      .infield_taken  (frame_taken),
       .ucode_write    (ucode_write),
       .ucode_entry    (ucode_entry),
       .ucode          (ucode),
@@ -463,7 +505,45 @@ module nmb_sched
       .res_ready      (res_ready),
       .drsp_valid     (drsp_valid),
       .drsp_group     (drsp_group),
-      .drsp           (drsp)
+      .drsp           (drsp),
+      .evt_valid      (evt_valid),
+      .evt_group      (evt_group),
+      .evt            (evt)
+  );
+
+  nmb_sched_infield u_infield (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (infield_start),
+      .alg        (run_job.alg),
+      .entry      (run_job.start),
+      .window     (infield_window),
+      .word_ops   (infield_word_ops),
+      .period     (infield_period),
+      .groups     (run_groups),
+      .abort      (abort_any),
+      .active     (infield),
+      .done       (infield_done),
+      .done_code  (infield_code),
+      .frame_valid(frame_valid),
+      .frame_group(frame_group),
+      .frame      (frame),
+      .frame_ready(frame_ready),
+      .frame_taken(frame_taken),
+      .taken_group(ring.dn_group),
+      .dn_ready   (ring.dn_ready),
+      .lost_edge  (lost_edge)
+  );
+
+  nmb_sched_event u_event (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .evt_valid(evt_valid),
+      .evt_group(evt_group),
+      .evt      (evt),
+      .rec_valid(evt_rec_valid),
+      .rec      (evt_rec),
+      .rec_ready(evt_rec_ready)
   );
 
   // Report the status
@@ -472,6 +552,7 @@ module nmb_sched
     status_word.cmd_level = cmd.cmd_level;
     status_word.res_level = cmd.res_level;
     status_word.busy = busy;
+    status_word.infield = infield;
     status_word.repair_ready = repair_ready;
     status_word.repair_error = repair_error;
     status_word.fault = fault;
@@ -482,21 +563,24 @@ module nmb_sched
   end
 
   assign cmd.status.busy = busy;
-  assign cmd.status.infield = 1'b0;
+  assign cmd.status.infield = infield;
   assign cmd.status.opcode = opcode_e'(opcode);
   assign cmd.status.unreachable = ring.unreachable;
 
   nmb_sched_records u_records (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .status_req (cmd.status_req),
-      .status_word(status_word),
-      .rec_valid  (rec_valid),
-      .rec        (rec),
-      .rec_ready  (rec_ready),
-      .res_valid  (cmd.res_valid),
-      .res        (cmd.res),
-      .res_ready  (cmd.res_ready)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .status_req   (cmd.status_req),
+      .status_word  (status_word),
+      .rec_valid    (rec_valid),
+      .rec          (rec),
+      .rec_ready    (rec_ready),
+      .evt_rec_valid(evt_rec_valid),
+      .evt_rec      (evt_rec),
+      .evt_rec_ready(evt_rec_ready),
+      .res_valid    (cmd.res_valid),
+      .res          (cmd.res),
+      .res_ready    (cmd.res_ready)
   );
 
 endmodule

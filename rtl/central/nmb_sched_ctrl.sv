@@ -27,6 +27,7 @@ module nmb_sched_ctrl
     output logic                cfg_valid,
     output logic [ PADDR_W-1:0] cfg_addr,
     output logic [        31:0] cfg_data,
+    input  logic                ucode_settled,
 
     // Ring
     output logic link_retry,
@@ -52,6 +53,14 @@ module nmb_sched_ctrl
     input  logic      [NUM_GROUPS-1:0] lost_edge,
     output logic      [     MEM_W-1:0] diag_mem,
     input  outcome_e                   diag_outcome,
+
+    // INFIELD
+    output logic                    infield_start,
+    output logic   [  WINDOW_W-1:0] infield_window,
+    output logic   [WORD_OPS_W-1:0] infield_word_ops,
+    output logic   [  PERIOD_W-1:0] infield_period,
+    input  logic                    infield_done,
+    input  rcode_e                  infield_code,
 
     // Repair commands
     input  logic                     repair_ready,
@@ -85,6 +94,7 @@ module nmb_sched_ctrl
     ST_DIAG_ENTRY,
     ST_DIAG_MAP,
     ST_REPAIR,
+    ST_INFIELD,
     ST_FINISH,
     ST_ABORT_ACK
   } state_e;
@@ -119,7 +129,7 @@ module nmb_sched_ctrl
   assign abort_seen = abort || fault_abort || (abort_pending != '0);
   assign busy = (state != ST_IDLE);
   assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? word[63:60] : 4'd0;
-  assign cmd_ready = (state == ST_IDLE) && !abort_seen && repair_ready;
+  assign cmd_ready = (state == ST_IDLE) && !abort_seen && repair_ready && ucode_settled;
 
   // Feed the registers and the dispatcher from the decoded word
   assign cfg_valid = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_CONFIG);
@@ -127,8 +137,12 @@ module nmb_sched_ctrl
   assign cfg_data = dcmd.reg_data;
 
   assign run_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_RUN);
+  assign infield_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_INFIELD);
+  assign infield_window = dcmd.window;
+  assign infield_word_ops = dcmd.word_ops;
+  assign infield_period = dcmd.period;
   assign link_retry = (state == ST_EXEC) && !abort_seen &&
-      ((dcmd.action == ACT_RUN) || (dcmd.action == ACT_DIAG) ||
+      ((dcmd.action == ACT_RUN) || (dcmd.action == ACT_DIAG) || (dcmd.action == ACT_INFIELD) ||
        ((dcmd.action == ACT_REPAIR) && (word[63:60] == OP_ANALYZE || word[63:60] == OP_REPAIR_SOFT)));
   assign run_groups = dcmd.groups;
 
@@ -262,7 +276,7 @@ module nmb_sched_ctrl
         ST_IDLE: begin
           if (abort || (abort_pending != '0)) begin
             state <= ST_ABORT_ACK;
-          end else if (cmd_valid && repair_ready && !fault_abort) begin
+          end else if (cmd_valid && repair_ready && ucode_settled && !fault_abort) begin
             word   <= cmd;
             killed <= cmd_killed;
             state  <= ST_DECODE;
@@ -287,6 +301,7 @@ module nmb_sched_ctrl
               end
               ACT_CONFIG: finish_code <= RC_OK;
               ACT_REPAIR: state <= ST_REPAIR;
+              ACT_INFIELD: state <= ST_INFIELD;
               default: ;
             endcase
           end
@@ -304,6 +319,16 @@ module nmb_sched_ctrl
           if (rep_done) begin
             finish_code <= rep_code;
             finish_payload <= rep_payload;
+            state <= ST_FINISH;
+          end
+        end
+
+        ST_INFIELD: begin
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+            state <= ST_FINISH;
+          end else if (infield_done) begin
+            finish_code <= infield_code;
             state <= ST_FINISH;
           end
         end

@@ -5,12 +5,15 @@ module nmb_sched_decode
   import nmb_pkg::*;
   import nmb_sched_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic  [           63:0] word,
-    input  logic                    killed,
-    input  logic  [UCODE_DEPTH-1:0] ucode_ok,
-    output dcmd_t                   dcmd
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic  [           63:0]                 word,
+    input  logic                                    killed,
+    input  logic  [UCODE_DEPTH-1:0]                 ucode_ok,
+    input  logic  [UCODE_DEPTH-1:0]                 ucode_transparent,
+    input  logic  [UCODE_DEPTH-1:0][WORD_OPS_W-1:0] ucode_word_ops,
+    input  logic                                    infield,
+    output dcmd_t                                   dcmd
 );
 
   localparam logic [7:0] ALL_GROUPS = 8'hFF;
@@ -27,6 +30,8 @@ module nmb_sched_decode
   logic [7:0] groups;
   logic [6:0] mem;
   logic [PADDR_W-1:0] reg_addr;
+  logic [WINDOW_W-1:0] window;
+  logic [PERIOD_W-1:0] period;
 
   assign opcode = word[CF_OP_LSB+:4];
   assign by_mem = word[CF_BY_MEM];
@@ -37,6 +42,8 @@ module nmb_sched_decode
   assign groups = word[CF_GROUPS_LSB+:8];
   assign mem = word[CF_MEM_LSB+:7];
   assign reg_addr = word[CF_REG_LSB+:PADDR_W];
+  assign window = word[CF_WINDOW_LSB+:WINDOW_W];
+  assign period = word[CF_PERIOD_LSB+:PERIOD_W];
 
   // Mark the bits each command uses
   logic [59:0] used;
@@ -84,6 +91,36 @@ module nmb_sched_decode
       word[31:0]
   ));
 
+  // Check an in-field start: a transparent algorithm, a window of at least one word, and a
+  // period slice that holds the longest window
+  localparam int unsigned BOUND_W = WINDOW_W + SAVE_WAIT_LOG2 + 1;
+
+  logic [WORD_OPS_W-1:0] word_ops;
+  logic [BOUND_W-1:0] window_bound;
+  logic [PERIOD_W-1:0] period_slice;
+  logic infield_bad;
+
+  assign word_ops = (alg == ALG_USER) ? ucode_word_ops[start] : WORD_OPS_W'(TRANSPARENT_WORD_OPS);
+  assign window_bound = BOUND_W'(window) + (BOUND_W'(window >> 1) << SAVE_WAIT_LOG2) +
+      BOUND_W'(WINDOW_OVERHEAD);
+  assign period_slice = period >> GROUP_SHIFT;
+  assign infield_bad = groups_bad || ((alg != ALG_TRANSPARENT) && (alg != ALG_USER)) ||
+      ((alg == ALG_USER) && !ucode_transparent[start]) ||
+      (window < WINDOW_W'(word_ops)) ||
+      (period_slice < PERIOD_W'(window_bound));
+
+  // Refuse the commands that would disturb the in-field windows
+  logic refused;
+
+  always_comb begin
+    unique case (opcode)
+      OP_RUN, OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD, OP_INFIELD:
+      refused = infield;
+      OP_CONFIG: refused = infield && (target == CR_UCODE);
+      default: refused = 1'b0;
+    endcase
+  end
+
   // Classify the command
   dcmd_t next;
 
@@ -101,6 +138,9 @@ module nmb_sched_decode
     next.pause = word[CF_PAUSE_LSB+:PAUSE_W];
     next.reg_addr = reg_addr;
     next.reg_data = word[CF_DATA_LSB+:32];
+    next.window = window;
+    next.word_ops = word_ops;
+    next.period = period;
 
     if (killed) begin
       next.code = RC_ABORTED;
@@ -118,13 +158,17 @@ module nmb_sched_decode
         end
         OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: next.action = ACT_REPAIR;
         OP_INFIELD: begin
-          if (!alg_bad) next.code = RC_NOT_AVAILABLE;
+          if (!alg_bad && !infield_bad) next.action = ACT_INFIELD;
         end
         OP_CONFIG: begin
           if (!config_bad) next.action = ACT_CONFIG;
         end
         default: next.code = RC_INVALID;
       endcase
+      if (next.action != ACT_FINISH && refused) begin
+        next.action = ACT_FINISH;
+        next.code   = RC_BUSY;
+      end
     end
   end
 

@@ -131,19 +131,19 @@ module nmb_sched_image
 
   // Merge a job result into the entry
   function automatic image_t merged(image_t old, logic failed, logic retest, verdict_e verdict,
-                                    repair_t repair, settings_t settings);
+                                    repair_t alloc, settings_t settings);
     image_t entry;
     entry = old;
     for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
-      entry.rows[i].state.used = repair.rows[i].used;
-      entry.rows[i].state.defective = repair.rows[i].defective;
-      if (repair.rows[i].used && !old.rows[i].state.used) entry.rows[i].row = repair.rows[i].row;
+      entry.rows[i].state.used = alloc.rows[i].used;
+      entry.rows[i].state.defective = alloc.rows[i].defective;
+      if (alloc.rows[i].used && !old.rows[i].state.used) entry.rows[i].row = alloc.rows[i].row;
     end
     for (int unsigned i = 0; i < SPARE_COLS; i++) begin
-      entry.cols[i].state.used = repair.cols[i].used;
-      entry.cols[i].state.defective = repair.cols[i].defective;
-      if (repair.cols[i].used && !old.cols[i].state.used) begin
-        entry.cols[i].bit_index = repair.cols[i].bit_index;
+      entry.cols[i].state.used = alloc.cols[i].used;
+      entry.cols[i].state.defective = alloc.cols[i].defective;
+      if (alloc.cols[i].used && !old.cols[i].state.used) begin
+        entry.cols[i].bit_index = alloc.cols[i].bit_index;
       end
     end
     if (retest) begin

@@ -46,6 +46,12 @@ package nmb_sched_pkg;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned PENDING_W = 8;
 
+  // Operations of one word of transparent March C
+  localparam int unsigned TRANSPARENT_WORD_OPS = 9;
+
+  // Shift that divides the period among the groups
+  localparam int unsigned GROUP_SHIFT = $clog2(NUM_GROUPS);
+
   typedef logic [COLLARS_PER_GROUP-1:0][COLLAR_W-1:0] order_t;
   typedef logic [COLLARS_PER_GROUP-1:0][WORDS_W-1:0] word_list_t;
 
@@ -140,7 +146,8 @@ package nmb_sched_pkg;
     ACT_RUN,
     ACT_DIAG,
     ACT_CONFIG,
-    ACT_REPAIR
+    ACT_REPAIR,
+    ACT_INFIELD
   } action_e;
 
   typedef struct packed {
@@ -156,6 +163,9 @@ package nmb_sched_pkg;
     logic [PAUSE_W-1:0]    pause;
     logic [PADDR_W-1:0]    reg_addr;
     logic [31:0]           reg_data;
+    logic [WINDOW_W-1:0]   window;
+    logic [WORD_OPS_W-1:0] word_ops;
+    logic [PERIOD_W-1:0]   period;
   } dcmd_t;
 
   // One RESULT table entry

@@ -17,6 +17,11 @@ module nmb_sched_records
     input  logic [63:0] rec,
     output logic        rec_ready,
 
+    // EVENT records, written only when nothing else is
+    input  logic        evt_rec_valid,
+    input  logic [63:0] evt_rec,
+    output logic        evt_rec_ready,
+
     // Result FIFO
     output logic        res_valid,
     output logic [63:0] res,
@@ -31,6 +36,8 @@ module nmb_sched_records
   assign out_free = !res_valid || res_ready;
   assign status_load = out_free && (status_pending != '0);
   assign rec_ready = out_free && (status_pending == '0);
+  // Take an event only while the FIFO has room, so that it keeps merging repeats while full
+  assign evt_rec_ready = res_ready && (status_pending == '0) && !rec_valid;
 
   always_comb begin
     status_record = '0;
@@ -57,6 +64,9 @@ module nmb_sched_records
     end else if (rec_valid && rec_ready) begin
       res_valid <= 1'b1;
       res <= rec;
+    end else if (evt_rec_valid && evt_rec_ready) begin
+      res_valid <= 1'b1;
+      res <= evt_rec;
     end else if (res_ready) begin
       res_valid <= 1'b0;
     end

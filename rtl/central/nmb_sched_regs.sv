@@ -25,21 +25,25 @@ module nmb_sched_regs
     input logic [       31:0] cfg_data,
 
     input logic busy,
+    input logic infield,
 
     // Values
-    output logic   [   BUDGET_W-1:0]               budget,
-    output logic   [    PAUSE_W-1:0]               pause,
-    output logic   [           23:0]               watchdog,
-    output logic   [           15:0]               fuse_prog,
-    output logic   [           15:0]               fuse_sense,
-    output logic   [            7:0]               fuse_retry,
-    input  logic   [           31:0]               fuse_status,
-    output logic   [   NUM_MEMS-1:0][WEIGHT_W-1:0] weight,
-    output logic                                   weight_written,
-    output instr_t [UCODE_DEPTH-1:0]               ucode,
-    output logic   [UCODE_DEPTH-1:0]               ucode_ok,
-    output logic                                   ucode_write,
-    output logic   [   UCODE_AW-1:0]               ucode_entry,
+    output logic   [   BUDGET_W-1:0]                 budget,
+    output logic   [    PAUSE_W-1:0]                 pause,
+    output logic   [           23:0]                 watchdog,
+    output logic   [           15:0]                 fuse_prog,
+    output logic   [           15:0]                 fuse_sense,
+    output logic   [            7:0]                 fuse_retry,
+    input  logic   [           31:0]                 fuse_status,
+    output logic   [   NUM_MEMS-1:0][  WEIGHT_W-1:0] weight,
+    output logic                                     weight_written,
+    output instr_t [UCODE_DEPTH-1:0]                 ucode,
+    output logic   [UCODE_DEPTH-1:0]                 ucode_ok,
+    output logic   [UCODE_DEPTH-1:0]                 ucode_transparent,
+    output logic   [UCODE_DEPTH-1:0][WORD_OPS_W-1:0] ucode_word_ops,
+    output logic                                     ucode_settled,
+    output logic                                     ucode_write,
+    output logic   [   UCODE_AW-1:0]                 ucode_entry,
 
     // Safety unit
     input  logic       fault,
@@ -69,7 +73,7 @@ module nmb_sched_regs
     unique case (wr_target)
       CR_NONE, CR_RESULT, CR_FUSE_STATUS: wr_error = 1'b1;
       CR_WEIGHT: wr_error = !weights_nonzero(wr_data);
-      CR_UCODE: wr_error = busy;
+      CR_UCODE: wr_error = busy || infield;
       default: wr_error = 1'b0;
     endcase
   end
@@ -194,6 +198,96 @@ module nmb_sched_regs
     if (!rst_n) ucode_ok <= '0;
     else ucode_ok <= reach[5];
   end
+
+  // Summarize each entry for a transparent run: operations, pause, last write polarity
+  typedef struct packed {
+    logic       ended;
+    logic       clean;
+    logic       wrote;
+    logic       polarity;
+    logic [7:0] ops;
+  } span_t;
+
+  function automatic span_t join_spans(span_t head, span_t tail);
+    span_t joined;
+    if (head.ended) return head;
+    joined.ended = tail.ended;
+    joined.clean = head.clean && tail.clean;
+    joined.wrote = head.wrote || tail.wrote;
+    joined.polarity = tail.wrote ? tail.polarity : head.polarity;
+    joined.ops = head.ops + tail.ops;
+    return joined;
+  endfunction
+
+  span_t early[4][UCODE_DEPTH];
+  span_t late[3][UCODE_DEPTH];
+  span_t early_q[UCODE_DEPTH];
+
+  // Join spans of doubling length, three levels before the register and two after it
+  always_comb begin
+    for (int unsigned e = 0; e < UCODE_DEPTH; e++) begin
+      early[0][e].ended = ucode[e].last;
+      early[0][e].clean = written[e] && !ucode[e].pause;
+      early[0][e].wrote = 1'b0;
+      early[0][e].polarity = 1'b0;
+      for (int unsigned j = 0; j < 4; j++) begin
+        if (j <= 32'(ucode[e].op_count) && ucode[e].ops[j].write) begin
+          early[0][e].wrote = 1'b1;
+          early[0][e].polarity = ucode[e].ops[j].polarity;
+        end
+      end
+      early[0][e].ops = 8'(ucode[e].op_count) + 8'd1;
+    end
+    for (int unsigned k = 0; k < 3; k++) begin
+      for (int unsigned e = 0; e < UCODE_DEPTH; e++) begin
+        if (e + (1 << k) < UCODE_DEPTH) early[k+1][e] = join_spans(early[k][e], early[k][e+(1<<k)]);
+        else early[k+1][e] = early[k][e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < UCODE_DEPTH; e++) early_q[e] <= '0;
+    end else begin
+      for (int unsigned e = 0; e < UCODE_DEPTH; e++) early_q[e] <= early[3][e];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < UCODE_DEPTH; e++) late[0][e] = early_q[e];
+    for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned e = 0; e < UCODE_DEPTH; e++) begin
+        if (e + (8 << k) < UCODE_DEPTH) late[k+1][e] = join_spans(late[k][e], late[k][e+(8<<k)]);
+        else late[k+1][e] = late[k][e];
+      end
+    end
+  end
+
+  // An algorithm runs transparently when it starts with a read, has no pause and its last
+  // write restores polarity 0
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ucode_transparent <= '0;
+      ucode_word_ops <= '0;
+    end else begin
+      for (int unsigned e = 0; e < UCODE_DEPTH; e++) begin
+        ucode_transparent[e] <= late[2][e].ended && late[2][e].clean &&
+            !ucode[e].ops[0].write && !(late[2][e].wrote && late[2][e].polarity);
+        ucode_word_ops[e] <= late[2][e].ops;
+      end
+    end
+  end
+
+  // Hold commands back until a microcode write has passed both stages
+  logic ucode_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ucode_write_q <= 1'b0;
+    else ucode_write_q <= ucode_write;
+  end
+
+  assign ucode_settled = !ucode_write && !ucode_write_q;
 
   // Clear the fault on a write of 1 to bit 0
   assign fault_clear = (apb_write && (wr_target == CR_FAULT) && wr_data[0]) ||

@@ -39,6 +39,13 @@ module nmb_sched_ring
     input  diag_req_t               diag_req,
     output logic                    diag_ready,
 
+    // In-field start frames
+    input  logic                   infield_valid,
+    input  logic     [GROUP_W-1:0] infield_group,
+    input  infield_t               infield,
+    output logic                   infield_ready,
+    output logic                   infield_taken,
+
     // Microcode copies
     input  logic                     ucode_write,
     input  logic   [   UCODE_AW-1:0] ucode_entry,
@@ -52,7 +59,10 @@ module nmb_sched_ring
     input  logic                    res_ready,
     output logic                    drsp_valid,
     output logic      [GROUP_W-1:0] drsp_group,
-    output diag_rsp_t               drsp
+    output diag_rsp_t               drsp,
+    output logic                    evt_valid,
+    output logic      [GROUP_W-1:0] evt_group,
+    output event_t                  evt
 );
 
   // Hold one incoming message
@@ -62,9 +72,13 @@ module nmb_sched_ring
   logic [UP_W-1:0] up_payload_q;
   logic up_done;
 
-  // Results wait for the dispatcher, everything else is taken at once
+  // Results wait for the dispatcher, everything else is taken at once. Events pass beside the
+  // held message, so that a full result FIFO or a waiting result never stalls them.
+  logic up_event;
+
+  assign up_event = up_valid && (up_kind == UP_EVENT);
   assign up_done  = (up_kind_q != UP_RESULT) || res_ready;
-  assign up_ready = !up_held || up_done;
+  assign up_ready = !up_held || up_done || (up_kind == UP_EVENT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,11 +86,25 @@ module nmb_sched_ring
       up_group_q <= '0;
       up_kind_q <= UP_RESULT;
       up_payload_q <= '0;
-    end else if (up_ready) begin
-      up_held <= up_valid;
+    end else if (!up_held || up_done) begin
+      up_held <= up_valid && !up_event;
       up_group_q <= up_group;
       up_kind_q <= up_kind;
       up_payload_q <= up_payload;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+      evt_group <= '0;
+      evt <= '0;
+    end else begin
+      evt_valid <= up_event;
+      if (up_event) begin
+        evt_group <= up_group;
+        evt <= event_t'(up_payload[$bits(event_t)-1:0]);
+      end
     end
   end
 
@@ -136,6 +164,7 @@ module nmb_sched_ring
   logic withdraw;
   logic job_load;
   logic diag_load;
+  logic infield_load;
 
   assign dn_fire = dn_valid && dn_ready[dn_group];
   assign dn_free = !dn_valid || dn_fire;
@@ -144,6 +173,9 @@ module nmb_sched_ring
   assign job_load = job_valid && job_ready;
   assign diag_ready = dn_free && !ucode_valid && !job_valid && !abort;
   assign diag_load = diag_valid && diag_ready;
+  assign infield_ready = dn_free && !ucode_valid && !job_valid && !diag_valid && !abort;
+  assign infield_load = infield_valid && infield_ready;
+  assign infield_taken = dn_fire && (dn_kind == DN_INFIELD);
 
   // Withdraw a job or DIAG request that has not left at ABORT, so that it never runs after the
   // stop. Withdraw any message to a group just lost, as the link takes nothing for it until
@@ -176,6 +208,11 @@ module nmb_sched_ring
       dn_group <= diag_group;
       dn_kind <= DN_DIAG_REQ;
       dn_payload <= DN_W'(diag_req);
+    end else if (infield_load) begin
+      dn_valid <= 1'b1;
+      dn_group <= infield_group;
+      dn_kind <= DN_INFIELD;
+      dn_payload <= DN_W'(infield);
     end else if (dn_fire) begin
       dn_valid <= 1'b0;
     end

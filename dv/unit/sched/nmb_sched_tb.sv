@@ -20,6 +20,14 @@ module nmb_sched_tb;
   always #1 clk = ~clk;
   always @(posedge clk) now <= now + 1;
 
+  // The time base as the specification defines it, zero in the first cycle after rst_n
+  logic [TIME_W-1:0] time_base;
+
+  always @(posedge clk) begin
+    if (!rst_n) time_base <= '0;
+    else time_base <= time_base + 1'b1;
+  end
+
   // Device under test
 
   nmb_cmd_if cmd ();
@@ -82,6 +90,8 @@ module nmb_sched_tb;
   qword_t queue_words[$];
   logic [63:0] push_words[$];
   logic [63:0] records[$];
+  logic [63:0] event_records[$];
+  logic [TIME_W-1:0] pop_time;
   bit verbose = $test$plusargs("verbose");
   int abort_count = 0;
   int status_count = 0;
@@ -100,7 +110,10 @@ module nmb_sched_tb;
       cmd.status_req <= 1'b0;
       cmd.res_ready <= 1'b0;
     end else begin
-      if (cmd.cmd_valid && cmd.cmd_ready) void'(queue_words.pop_front());
+      if (cmd.cmd_valid && cmd.cmd_ready) begin
+        void'(queue_words.pop_front());
+        pop_time = time_base;
+      end
       if (push_words.size() > 0 && queue_words.size() < CMD_DEPTH) begin
         queue_words.push_back('{word: push_words.pop_front(), killed: 0});
       end
@@ -115,7 +128,11 @@ module nmb_sched_tb;
         cmd.status_req <= 1'b1;
       end
       if (cmd.res_valid && cmd.res_ready) begin
-        records.push_back(cmd.res);
+        if (cmd.res[63:60] == REC_EVENT) begin
+          event_records.push_back(cmd.res);
+        end else begin
+          records.push_back(cmd.res);
+        end
         if (verbose) $display("%0d: record %h", now, cmd.res);
       end
       cmd.res_ready <= ($urandom_range(99) < ready_percent);
@@ -244,6 +261,19 @@ module nmb_sched_tb;
   retest_t retests[NUM_MEMS][$];
   int retest_jobs = 0;
 
+  // In-field frames and their acknowledgements
+  typedef struct {
+    int group;
+    infield_t frame;
+    int at;
+  } frame_seen_t;
+
+  frame_seen_t infield_frames[$];
+  int ack_at[NUM_GROUPS];
+  int ack_min = 5;
+  int ack_max = 60;
+  int events_taken = 0;
+
   // Fail log values of every memory, sent with every DIAG answer
   int log_fails[NUM_MEMS];
   bit log_overflow[NUM_MEMS];
@@ -266,6 +296,7 @@ module nmb_sched_tb;
       lose_req[g] = 0;
       quiet_until[g] = 0;
       give_up_at[g] = -1;
+      ack_at[g] = 0;
       for (int e = 0; e < 32; e++) ucode_seen_valid[g][e] = 0;
     end
   end
@@ -391,6 +422,7 @@ module nmb_sched_tb;
 
   // Abort the job on a stop. The collars are functional after the idle delay.
   function automatic void take_stop(int g);
+    ack_at[g] = 0;
     if (job_mem[g] != -1) begin
       stopped[g] = 1;
       stop_at[g] = now;
@@ -442,6 +474,12 @@ module nmb_sched_tb;
             ucode_seen[g][u.entry] = u.instr;
             ucode_seen_valid[g][u.entry] = 1;
           end
+          DN_INFIELD: begin
+            automatic infield_t f = infield_t'(ring.dn_payload[$bits(infield_t)-1:0]);
+            if (verbose) $display("%0d: in-field frame to group %0d, %p", now, g, f);
+            infield_frames.push_back('{group: g, frame: f, at: now});
+            ack_at[g] = broken[g] ? now + TIMEOUT : now + $urandom_range(ack_max, ack_min);
+          end
           default: error("unknown message kind");
         endcase
       end
@@ -453,6 +491,9 @@ module nmb_sched_tb;
         up_offered = 0;
         last_up = now;
         if (verbose) $display("%0d: message up from group %0d kind %0d", now, msg.group, msg.kind);
+        if (msg.kind == UP_EVENT) begin
+          event_taken(msg.group, event_t'(msg.payload[$bits(event_t)-1:0]));
+        end
         if (msg.is_result) begin
           automatic jres_t r = jres_t'(msg.payload[$bits(jres_t)-1:0]);
           model.result(msg.group, r.code, int'(r.fails), r.overflow);
@@ -554,7 +595,7 @@ module nmb_sched_tb;
 
       for (int g = 0; g < NUM_GROUPS; g++) begin
         dn_ready_drive[g] <= ($urandom_range(99) >= ready_random) && !unreachable_drive[g] &&
-            now >= quiet_until[g];
+            now >= quiet_until[g] && now >= ack_at[g];
       end
     end
   end
@@ -849,8 +890,12 @@ module nmb_sched_tb;
     if (only == "" || only == "repair") test_repair();
     if (only == "" || only == "fuse") test_fuse();
     if (only == "" || only == "retry") test_retry();
+    if (only == "" || only == "infield") test_infield();
+    if (only == "" || only == "events") test_events();
 
     if (records.size() != 0) error($sformatf("%0d records left over", records.size()));
+    if (event_records.size() != 0)
+      error($sformatf("%0d EVENT records left over", event_records.size()));
     if (errors == 0) begin
       $display("PASS: scheduler testbench");
       $finish;

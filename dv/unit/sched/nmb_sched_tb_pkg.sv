@@ -27,7 +27,8 @@ package nmb_sched_tb_pkg;
     EXP_CONFIG,
     EXP_ANALYZE,
     EXP_REPAIR,
-    EXP_FUSE
+    EXP_FUSE,
+    EXP_INFIELD
   } expect_e;
 
   class ucode_model;
@@ -47,6 +48,31 @@ package nmb_sched_tb_pkg;
       end
       return 0;
     endfunction
+
+    // Operations of one word: every operation of every element up to the last flag
+    function int word_ops(int start);
+      int ops = 0;
+      for (int e = start; e < 32; e++) begin
+        ops += int'(entry[e][9:8]) + 1;
+        if (entry[e][17]) break;
+      end
+      return ops;
+    endfunction
+
+    // Transparent: first operation a read, no pause element, last write of polarity 0
+    function bit transparent(int start);
+      int last_write_polarity = 0;
+      if (!defined(start)) return 0;
+      if (entry[start][1]) return 0;
+      for (int e = start; e < 32; e++) begin
+        if (entry[e][16]) return 0;
+        for (int j = 0; j <= int'(entry[e][9:8]); j++) begin
+          if (entry[e][2*j+1]) last_write_polarity = int'(entry[e][2*j]);
+        end
+        if (entry[e][17]) break;
+      end
+      return last_write_polarity == 0;
+    endfunction
   endclass
 
   function automatic bit weight_reg(int addr);
@@ -65,6 +91,29 @@ package nmb_sched_tb_pkg;
     if (groups == 8'h00) return 0;
     if (groups == 8'hFF) return 1;
     for (int g = NUM_GROUPS; g < 8; g++) if (groups[g]) return 0;
+    return 1;
+  endfunction
+
+  // Longest in-field window in cycles for a window of w operations
+  function automatic int window_bound(int w);
+    return w + ((w >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD;
+  endfunction
+
+  // The INFIELD rules of the specification, with the mode off
+  function automatic bit infield_valid(logic [63:0] w, ucode_model ucode);
+    int alg = int'(w[58:57]);
+    int start = int'(w[56:52]);
+    int window = int'(w[51:42]);
+    int period = int'(w[25:2]);
+    int ops;
+    if (w[59] || w[33:26] != 0 || w[1:0] != 0) return 0;
+    if (alg != 2 && alg != 3) return 0;
+    if (alg == 2 && start != 0) return 0;
+    if (alg == 3 && !ucode.transparent(start)) return 0;
+    ops = (alg == 2) ? 9 : ucode.word_ops(start);
+    if (window < ops) return 0;
+    if ((period >> $clog2(NUM_GROUPS)) < window_bound(window)) return 0;
+    if (!groups_ok(w[41:34])) return 0;
     return 1;
   endfunction
 
@@ -114,11 +163,9 @@ package nmb_sched_tb_pkg;
         return EXP_FUSE;
       end
       4'h7: begin
-        if (w[59] || w[33:26] != 0 || w[1:0] != 0) return EXP_CODE;
-        if (alg != 3 && start != 0) return EXP_CODE;
-        if (alg == 3 && !ucode.defined(start)) return EXP_CODE;
-        code = RC_NOT_AVAILABLE;
-        return EXP_CODE;
+        if (!infield_valid(w, ucode)) return EXP_CODE;
+        code = RC_OK;
+        return EXP_INFIELD;
       end
       4'hA: begin
         if (w[47:32] != 0) return EXP_CODE;

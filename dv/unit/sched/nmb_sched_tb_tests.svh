@@ -484,6 +484,10 @@ task automatic check_word(logic [63:0] w, string what);
     end
     EXP_REPAIR: repair_and_check(what);
     EXP_FUSE:   fuse_and_check(opcode_e'(w[63:60]), what);
+    EXP_INFIELD: begin
+      start_infield(w, RC_OK, what);
+      end_infield(what);
+    end
     default: begin
       push(w);
       expect_completion(w[63:60], code, '0, what);
@@ -974,12 +978,14 @@ endtask
 
 // STATUS
 
-function automatic logic [51:0] status_payload(int cmd_level, bit busy, int opcode);
+function automatic logic [51:0] status_payload(int cmd_level, bit busy, int opcode,
+                                                bit infield = 0);
   status_word_t s = '0;
   logic [51:0] p = '0;
   s.cmd_level = 4'(cmd_level);
   s.res_level = res_level_drive;
   s.busy = busy;
+  s.infield = infield;
   s.repair_ready = repair_ready;
   s.repair_error = repair_error;
   s.fault = fault;
@@ -1558,4 +1564,414 @@ task automatic test_retry();
             ));
     broken[0] = 0;
   end
+endtask
+
+// In-field mode
+
+function automatic logic [63:0] infield_word(int alg, int start, int window, logic [7:0] groups,
+                                             int period);
+  logic [63:0] w = '0;
+  w[63:60] = OP_INFIELD;
+  w[58:57] = 2'(alg);
+  w[56:52] = 5'(start);
+  w[51:42] = 10'(window);
+  w[41:34] = groups;
+  w[25:2]  = 24'(period);
+  return w;
+endfunction
+
+// Smallest period whose slice holds the window bound
+function automatic int least_period(int window);
+  return window_bound(window) << $clog2(NUM_GROUPS);
+endfunction
+
+function automatic logic [17:0] march_element(bit last, bit pause, int count, logic [7:0] ops);
+  logic [17:0] e = '0;
+  e[17] = last;
+  e[16] = pause;
+  e[9:8] = 2'(count - 1);
+  e[7:0] = ops;
+  return e;
+endfunction
+
+// Start INFIELD, check its completion, its frames and the first window time of every group
+task automatic start_infield(logic [63:0] w, rcode_e code, string what);
+  logic [63:0] rec;
+  logic [NUM_GROUPS-1:0] selected;
+  logic [NUM_GROUPS-1:0] framed = '0;
+  logic [TIME_W-1:0] decoded;
+  int slice;
+  int done_at;
+  int waited = 0;
+  int word_ops;
+  selected = (w[41:34] == 8'hFF) ? '1 : w[34+:NUM_GROUPS];
+  slice = int'(w[25:2]) >> $clog2(NUM_GROUPS);
+  word_ops = (w[58:57] == 2) ? 9 : ucode.word_ops(int'(w[56:52]));
+  infield_frames.delete();
+  push(w);
+  while (records.size() == 0 && waited++ < TIMEOUT) @(posedge clk);
+  done_at = now;
+  next_record(rec);
+  if (rec != {REC_COMPLETION, OP_INFIELD, code, 52'h0})
+    error($sformatf("%s: record %h, expected code %s", what, rec, code.name()));
+  decoded = pop_time + TIME_W'(2);
+  foreach (infield_frames[i]) begin
+    automatic int g = infield_frames[i].group;
+    automatic infield_t f = infield_frames[i].frame;
+    automatic logic [TIME_W-1:0] first = decoded + TIME_W'(INFIELD_START_DELAY) +
+        TIME_W'(g * slice);
+    if (!selected[g] || framed[g]) error($sformatf("%s: frame to group %0d", what, g));
+    framed[g] = 1'b1;
+    if (f.first != first || f.alg != alg_e'(w[58:57]) || f.start != w[56:52] ||
+        f.window != w[51:42] || f.period != w[25:2] || int'(f.word_ops) != word_ops)
+      error($sformatf("%s: frame to group %0d %p, expected first %0d word_ops %0d", what, g, f,
+                      first, word_ops));
+    if (code == RC_OK && done_at <= ack_at[g])
+      error($sformatf("%s: completion at %0d before the acknowledgement of group %0d at %0d",
+                      what, done_at, g, ack_at[g]));
+  end
+  if (code == RC_OK && framed != selected)
+    error($sformatf("%s: frames to groups %b, expected %b", what, framed, selected));
+  if (!cmd.status.infield) error($sformatf("%s: infield bit low", what));
+endtask
+
+// End the mode with ABORT
+task automatic end_infield(string what);
+  abort_count = 1;
+  expect_completion(OP_ABORT, RC_OK, '0, {what, ", ABORT"});
+  wait_cycles(2);
+  if (cmd.status.infield) error($sformatf("%s: infield bit high after ABORT", what));
+  wait_idle();
+endtask
+
+task automatic expect_refused(logic [63:0] w, rcode_e code, string what);
+  push(w);
+  expect_completion(w[63:60], code, '0, what);
+endtask
+
+task automatic test_infield();
+  logic [63:0] accepted[$];
+  logic [63:0] refused[$];
+  logic [63:0] w;
+  bit err;
+  int period;
+  $display("infield: checks, frames and first window times, BUSY while running, ABORT");
+  ready_percent = 100;
+  ready_random = 0;
+  ack_min = 5;
+  ack_max = 300;
+
+  // User algorithms: transparent from 0 (4 operations) and from 9 (reads only, 3 operations),
+  // a write first from 2, a pause from 4, a last write of polarity 1 from 7, none from 31
+  ucode.write(0, march_element(0, 0, 2, 8'b0000_1100));
+  ucode.write(1, march_element(1, 0, 2, 8'b0000_1001));
+  ucode.write(2, march_element(0, 0, 1, 8'b0000_0010));
+  ucode.write(3, march_element(1, 0, 1, 8'b0000_0000));
+  ucode.write(4, march_element(0, 0, 2, 8'b0000_1100));
+  ucode.write(5, march_element(0, 1, 1, 8'b0000_0000));
+  ucode.write(6, march_element(1, 0, 2, 8'b0000_1001));
+  ucode.write(7, march_element(0, 0, 2, 8'b0000_1000));
+  ucode.write(8, march_element(1, 0, 2, 8'b0000_1100));
+  ucode.write(9, march_element(1, 0, 3, 8'b0001_0100));
+  ucode.write(31, march_element(0, 0, 1, 8'b0000_0000));
+  for (int e = 0; e < 10; e++) write_ok('h400 + 4 * e, 32'(ucode.entry[e]));
+  write_ok('h400 + 4 * 31, 32'(ucode.entry[31]));
+
+  // Accepted: the bound met exactly, a slice with a remainder, one word, user algorithms
+  accepted.push_back(infield_word(2, 0, 64, 8'hFF, least_period(64)));
+  accepted.push_back(infield_word(2, 0, 64, 8'h01, least_period(64) + NUM_GROUPS - 1));
+  accepted.push_back(infield_word(2, 0, 9, 8'hFF, 50000));
+  accepted.push_back(infield_word(2, 0, 1023, 8'(1 << (NUM_GROUPS - 1)), 24'hFFFFFF));
+  accepted.push_back(infield_word(3, 0, 4, 8'hFF, least_period(4)));
+  accepted.push_back(infield_word(3, 9, 3, 8'hFF, least_period(3)));
+  accepted.push_back(infield_word(3, 0, 100, 8'(1 << NUM_GROUPS) - 8'd1, 50000));
+  foreach (accepted[i]) begin
+    if (!infield_valid(accepted[i], ucode)) error($sformatf("model refuses case %0d", i));
+    start_infield(accepted[i], RC_OK, $sformatf("accepted INFIELD %0d", i));
+    end_infield($sformatf("accepted INFIELD %0d", i));
+  end
+  $display("  %0d accepted INFIELD words, frames and first window times checked", accepted.size());
+
+  // Refused: one below the bound, a window under one word, other algorithms, bad groups,
+  // algorithms that cannot run transparently, stray bits
+  refused.push_back(infield_word(2, 0, 64, 8'hFF, least_period(64) - 1));
+  refused.push_back(infield_word(2, 0, 8, 8'hFF, 50000));
+  refused.push_back(infield_word(3, 0, 3, 8'hFF, 50000));
+  refused.push_back(infield_word(3, 9, 2, 8'hFF, 50000));
+  refused.push_back(infield_word(0, 0, 64, 8'hFF, 50000));
+  refused.push_back(infield_word(1, 0, 64, 8'hFF, 50000));
+  refused.push_back(infield_word(2, 1, 64, 8'hFF, 50000));
+  refused.push_back(infield_word(2, 0, 64, 8'h00, 50000));
+  if (NUM_GROUPS < 8) refused.push_back(infield_word(2, 0, 64, 8'(1 << NUM_GROUPS), 50000));
+  refused.push_back(infield_word(3, 2, 64, 8'hFF, 50000));
+  refused.push_back(infield_word(3, 4, 64, 8'hFF, 50000));
+  refused.push_back(infield_word(3, 7, 64, 8'hFF, 50000));
+  refused.push_back(infield_word(3, 31, 64, 8'hFF, 50000));
+  refused.push_back(infield_word(2, 0, 64, 8'hFF, 50000) | (64'h1 << 59));
+  refused.push_back(infield_word(2, 0, 64, 8'hFF, 50000) | (64'h1 << 26));
+  refused.push_back(infield_word(2, 0, 64, 8'hFF, 50000) | 64'h1);
+  foreach (refused[i]) begin
+    if (infield_valid(refused[i], ucode)) error($sformatf("model accepts refused case %0d", i));
+    expect_refused(refused[i], RC_INVALID, $sformatf("refused INFIELD %0d", i));
+  end
+  $display("  %0d refused INFIELD words", refused.size());
+
+  // While the mode runs: the refused commands complete with BUSY, an invalid word with
+  // INVALID, STATUS, DIAG and other CONFIG writes work, APB microcode writes are refused
+  period = least_period(200);
+  start_infield(infield_word(2, 0, 200, 8'hFF, period), RC_OK, "INFIELD before BUSY");
+  expect_refused(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), RC_BUSY, "RUN during INFIELD");
+  expect_refused(run_word(1, 1, 0, 2, 0, 1, 0, 0, 0), RC_BUSY, "RUN alg 2 during INFIELD");
+  expect_refused(analyze_word(8'hFF), RC_BUSY, "ANALYZE during INFIELD");
+  expect_refused({OP_REPAIR_SOFT, 60'h0}, RC_BUSY, "REPAIR SOFT during INFIELD");
+  expect_refused({OP_FUSE_PROGRAM, 60'h0}, RC_BUSY, "FUSE PROGRAM during INFIELD");
+  expect_refused({OP_FUSE_LOAD, 60'h0}, RC_BUSY, "FUSE LOAD during INFIELD");
+  expect_refused(infield_word(2, 0, 64, 8'hFF, 50000), RC_BUSY, "INFIELD during INFIELD");
+  expect_refused(config_word('h400 + 4 * 20, 32'(march_element(1, 0, 1, 8'h0))), RC_BUSY,
+                 "microcode CONFIG during INFIELD");
+  expect_refused(run_word(0, 0, 8'h00, 0, 0, 1, 0, 0, 0), RC_INVALID,
+                 "invalid RUN during INFIELD");
+  expect_refused(infield_word(2, 0, 8, 8'hFF, 50000), RC_INVALID,
+                 "invalid INFIELD during INFIELD");
+  status_count = 1;
+  expect_completion(OP_STATUS, RC_OK, status_payload(0, 0, 0, 1), "STATUS during INFIELD");
+  push(diag_word(1));
+  expect_diag(1, RC_OK, "DIAG during INFIELD");
+  push(config_word('h024, 20));
+  expect_completion(OP_CONFIG, RC_OK, '0, "CONFIG of BUDGET during INFIELD");
+  budget_reg = 20;
+  reg_write('h400 + 4 * 20, 32'h1_0000, err);
+  if (!err) error("microcode write by APB accepted during INFIELD");
+  read_expect('h400 + 4 * 20, ucode.written[20] ? {1'b1, 13'd0, ucode.entry[20]} : 0);
+  write_ok('h024, 24);
+  budget_reg = 24;
+  if (infield_frames.size() != NUM_GROUPS) error("frames sent by refused commands");
+  end_infield("INFIELD before BUSY");
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after INFIELD");
+
+  // ABORT while frames wait for their acknowledgements
+  ack_min = 2000;
+  ack_max = 2000;
+  push(infield_word(2, 0, 64, 8'hFF, 50000));
+  while (infield_frames.size() == 0) @(posedge clk);
+  wait_cycles(20);
+  abort_count = 1;
+  expect_completion(OP_INFIELD, RC_ABORTED, '0, "INFIELD stopped while sending");
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT while sending");
+  wait_cycles(2);
+  if (cmd.status.infield) error("infield bit high after ABORT while sending");
+  wait_idle();
+  ack_min = 5;
+  ack_max = 300;
+
+  // A safety fault ends the mode without a record of its own
+  start_infield(infield_word(2, 0, 64, 8'hFF, 50000), RC_OK, "INFIELD before a fault");
+  @(posedge clk);
+  fault_abort <= 1'b1;
+  @(posedge clk);
+  fault_abort <= 1'b0;
+  wait_cycles(4);
+  if (cmd.status.infield) error("infield bit high after a safety fault");
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after a safety fault");
+
+  // A group lost before its acknowledgement gives NOT_TESTED, and the mode runs on until ABORT
+  broken[NUM_GROUPS-1] = 1;
+  start_infield(infield_word(2, 0, 64, 8'hFF, 50000), RC_NOT_TESTED, "INFIELD with a lost group");
+  end_infield("INFIELD with a lost group");
+  broken[NUM_GROUPS-1] = 0;
+  start_infield(infield_word(2, 0, 64, 8'hFF, 50000), RC_OK, "INFIELD after the group came back");
+  end_infield("INFIELD after the group came back");
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+endtask
+
+// In-field events
+
+typedef struct {
+  bit held;
+  event_t first;
+  int count;
+} pending_event_t;
+
+pending_event_t pending_events[NUM_MEMS];
+int pending_order[$];
+event_t frames_of[NUM_MEMS][$];
+int frame_counts_of[NUM_MEMS][$];
+
+function automatic void event_taken(int g, event_t e);
+  int m = g * CPG + int'(e.collar);
+  events_taken++;
+  frames_of[m].push_back(e);
+  frame_counts_of[m].push_back(int'(e.count));
+  if (pending_events[m].held) begin
+    pending_events[m].count = pending_events[m].count + int'(e.count);
+    if (pending_events[m].count > 255) pending_events[m].count = 255;
+  end else begin
+    pending_events[m].held = 1;
+    pending_events[m].first = e;
+    pending_events[m].count = int'(e.count);
+    pending_order.push_back(m);
+  end
+endfunction
+
+function automatic logic [63:0] event_record(int m, event_t e, int count);
+  logic [63:0] r = '0;
+  r[63:60] = REC_EVENT;
+  r[59:53] = 7'(m);
+  r[52:51] = 2'(e.addr.bank);
+  r[50:39] = 12'(e.addr.row);
+  r[38:35] = 4'(e.addr.col);
+  r[34:30] = e.element;
+  r[29:26] = e.bg;
+  r[25:18] = 8'(count);
+  return r;
+endfunction
+
+function automatic void send_event(int m, int count);
+  up_msg_t msg;
+  event_t e = '0;
+  e.collar = COLLAR_W'(m % CPG);
+  e.addr = maddr_t'($urandom);
+  e.element = ELEM_W'($urandom_range(8));
+  e.bg = BG_W'($urandom_range(NUM_BG - 1));
+  e.count = LOG_COUNT_W'(count);
+  msg.group = m / CPG;
+  msg.kind = UP_EVENT;
+  msg.payload = UP_W'(e);
+  msg.ready_at = now;
+  msg.is_result = 0;
+  up_queue.push_back(msg);
+endfunction
+
+task automatic wait_events_taken();
+  int waited = 0;
+  while (up_queue.size() > 0 && waited++ < TIMEOUT) @(posedge clk);
+  if (up_queue.size() > 0) error("event frames not taken");
+endtask
+
+// Every pending event in order, each merged as the model merged it
+task automatic expect_pending_events(string what);
+  int waited = 0;
+  int checked = 0;
+  while (pending_order.size() > 0) begin
+    logic [63:0] rec;
+    int m;
+    while (event_records.size() == 0 && waited++ < TIMEOUT) @(posedge clk);
+    if (event_records.size() == 0) begin
+      error($sformatf("%s: no EVENT record, %0d pending", what, pending_order.size()));
+      return;
+    end
+    rec = event_records.pop_front();
+    m = pending_order.pop_front();
+    if (rec != event_record(m, pending_events[m].first, pending_events[m].count))
+      error($sformatf("%s: record %h, expected memory %0d count %0d", what, rec, m,
+                      pending_events[m].count));
+    pending_events[m].held = 0;
+    frames_of[m].delete();
+    frame_counts_of[m].delete();
+    checked++;
+  end
+  $display("  %s: %0d EVENT records as the model merged them", what, checked);
+endtask
+
+// Under traffic, each record covers the next frames of its memory exactly
+task automatic check_event_traffic(string what);
+  int checked = 0;
+  while (event_records.size() > 0) begin
+    logic [63:0] rec = event_records.pop_front();
+    int m = int'(rec[59:53]);
+    int count = int'(rec[25:18]);
+    int covered = 0;
+    if (frames_of[m].size() == 0) begin
+      error($sformatf("%s: record %h for memory %0d with no frame", what, rec, m));
+      continue;
+    end
+    if (rec != event_record(m, frames_of[m][0], count))
+      error($sformatf("%s: record %h, first frame of memory %0d %p", what, rec, m,
+                      frames_of[m][0]));
+    while (covered < count && frame_counts_of[m].size() > 0) begin
+      covered += frame_counts_of[m].pop_front();
+      void'(frames_of[m].pop_front());
+    end
+    if (covered != count)
+      error($sformatf("%s: record of memory %0d counts %0d, frames %0d", what, m, count, covered));
+    checked++;
+  end
+  $display("  %s: %0d EVENT records, each covering its next frames", what, checked);
+endtask
+
+task automatic test_events();
+  int mems[$];
+  int sent;
+  $display("events: merged per memory, kept while the FIFO is full, written in order");
+  ready_percent = 100;
+  ack_min = 5;
+  ack_max = 40;
+  for (int m = 0; m < NUM_MEMS; m++) pending_events[m].held = 0;
+  pending_order.delete();
+  start_infield(infield_word(2, 0, 64, 8'hFF, 50000), RC_OK, "INFIELD for events");
+
+  // The FIFO full for a long time: frames keep being taken and merged, counts saturate
+  ready_percent = 0;
+  for (int i = 0; i < 12; i++) mems.push_back($urandom_range(NUM_MEMS - 1));
+  for (int i = 0; i < 120; i++) begin
+    send_event(mems[$urandom_range(mems.size() - 1)], $urandom_range(i % 3 == 0 ? 255 : 3, 1));
+    wait_cycles($urandom_range(40));
+  end
+  wait_events_taken();
+  wait_cycles(3000);
+  if (event_records.size() != 0) error("EVENT record written while the FIFO was full");
+  ready_percent = 100;
+  expect_pending_events("FIFO full for a long time");
+
+  // Every memory pending at once, the order of the first frames kept
+  ready_percent = 0;
+  mems.delete();
+  for (int m = 0; m < NUM_MEMS; m++) mems.push_back(m);
+  mems.shuffle();
+  foreach (mems[i]) send_event(mems[i], 1);
+  foreach (mems[i]) send_event(mems[i], 2);
+  wait_events_taken();
+  wait_cycles(50);
+  ready_percent = 100;
+  expect_pending_events("every memory pending");
+
+  // Pending events survive the end of the mode, and wait behind the ABORT record
+  ready_percent = 0;
+  for (int i = 0; i < 20; i++) send_event($urandom_range(NUM_MEMS - 1), $urandom_range(9, 1));
+  wait_events_taken();
+  abort_count = 1;
+  wait_cycles(200);
+  ready_percent = 100;
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT with events pending");
+  expect_pending_events("after the end of the mode");
+  if (cmd.status.infield) error("infield bit high after ABORT");
+
+  // Frames under traffic: a slow FIFO, STATUS and DIAG records between them
+  ready_percent = 30;
+  sent = 0;
+  for (int i = 0; i < 150; i++) begin
+    send_event($urandom_range(NUM_MEMS - 1), $urandom_range(3, 1));
+    sent++;
+    if (i % 25 == 0) status_count = 1;
+    if (i % 50 == 10) push(diag_word($urandom_range(NUM_MEMS - 1)));
+    wait_cycles($urandom_range(12));
+  end
+  wait_events_taken();
+  ready_percent = 100;
+  wait_idle();
+  wait_cycles(400);
+  while (records.size() > 0) begin
+    logic [63:0] rec;
+    next_record(rec);
+    if (rec[63:60] != REC_COMPLETION && rec[63:60] != REC_DIAG_ENTRY &&
+        rec[63:60] != REC_DIAG_MAP)
+      error($sformatf("unexpected record %h", rec));
+  end
+  check_event_traffic("under traffic");
+  for (int m = 0; m < NUM_MEMS; m++) begin
+    if (frames_of[m].size() != 0) error($sformatf("frames of memory %0d never reported", m));
+    pending_events[m].held = 0;
+  end
+  pending_order.delete();
+  wait_idle();
 endtask

@@ -1,0 +1,152 @@
+// In-field mode and start frames
+
+module nmb_sched_infield
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Command
+    input  logic                    start,
+    input  alg_e                    alg,
+    input  logic   [  UCODE_AW-1:0] entry,
+    input  logic   [  WINDOW_W-1:0] window,
+    input  logic   [WORD_OPS_W-1:0] word_ops,
+    input  logic   [  PERIOD_W-1:0] period,
+    input  logic   [NUM_GROUPS-1:0] groups,
+    input  logic                    abort,
+    output logic                    active,
+    output logic                    done,
+    output rcode_e                  done_code,
+
+    // Frames through the ring side
+    output logic                      frame_valid,
+    output logic     [   GROUP_W-1:0] frame_group,
+    output infield_t                  frame,
+    input  logic                      frame_ready,
+    input  logic                      frame_taken,
+    input  logic     [   GROUP_W-1:0] taken_group,
+    input  logic     [NUM_GROUPS-1:0] dn_ready,
+    input  logic     [NUM_GROUPS-1:0] lost_edge
+);
+
+  // Count cycles since the end of reset, as every group does
+  logic [TIME_W-1:0] time_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) time_base <= '0;
+    else time_base <= time_base + 1'b1;
+  end
+
+  // Settings of the running mode
+  infield_t settings;
+  logic [PERIOD_W-1:0] slice;
+  logic [NUM_GROUPS-1:0] selected;
+  logic walking;
+  logic [GROUP_W-1:0] walk_group;
+  logic walk_step;
+  logic walk_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settings <= '0;
+      slice <= '0;
+      selected <= '0;
+    end else if (start) begin
+      settings.alg <= alg;
+      settings.start <= entry;
+      settings.window <= window;
+      settings.word_ops <= word_ops;
+      settings.period <= period;
+      settings.first <= time_base + TIME_W'(INFIELD_START_DELAY);
+      slice <= period >> GROUP_SHIFT;
+      selected <= groups;
+    end else if (walk_step) begin
+      settings.first <= settings.first + TIME_W'(slice);
+    end
+  end
+
+  // Walk the groups in order, one frame each, the first time one slice later per group
+  assign walk_step = walking && (!selected[walk_group] || lost_edge[walk_group] || frame_ready);
+  assign walk_last = (walk_group == GROUP_W'(NUM_GROUPS - 1));
+  assign frame_valid = walking && selected[walk_group] && !lost_edge[walk_group];
+  assign frame_group = walk_group;
+  assign frame = settings;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walking <= 1'b0;
+      walk_group <= '0;
+    end else if (abort) begin
+      walking <= 1'b0;
+    end else if (start) begin
+      walking <= 1'b1;
+      walk_group <= '0;
+    end else if (walk_step) begin
+      walking <= !walk_last;
+      walk_group <= walk_group + 1'b1;
+    end
+  end
+
+  // Follow each frame: queued in the ring side, taken by the link, then acknowledged, which the
+  // link shows by raising dn_ready again
+  logic [NUM_GROUPS-1:0] queued;
+  logic [NUM_GROUPS-1:0] sent;
+  logic [NUM_GROUPS-1:0] lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      sent   <= '0;
+      lost   <= '0;
+    end else if (abort || start) begin
+      queued <= '0;
+      sent   <= '0;
+      lost   <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (lost_edge[g]) begin
+          queued[g] <= 1'b0;
+          sent[g] <= 1'b0;
+          lost[g] <= queued[g] || sent[g] || (walking && walk_group == GROUP_W'(g) && selected[g]);
+        end else begin
+          if (frame_valid && frame_ready && frame_group == GROUP_W'(g)) queued[g] <= 1'b1;
+          if (frame_taken && taken_group == GROUP_W'(g)) begin
+            queued[g] <= 1'b0;
+            sent[g]   <= 1'b1;
+          end else if (sent[g] && dn_ready[g]) begin
+            sent[g] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Complete once every frame is acknowledged or its group lost
+  logic waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      waiting <= 1'b0;
+      done <= 1'b0;
+      done_code <= RC_OK;
+    end else begin
+      done <= 1'b0;
+      if (abort) begin
+        active  <= 1'b0;
+        waiting <= 1'b0;
+      end else if (start) begin
+        active  <= 1'b1;
+        waiting <= 1'b1;
+      end else if (waiting && !walking && (queued == '0) && (sent == '0)) begin
+        waiting <= 1'b0;
+        done <= 1'b1;
+        done_code <= (lost != '0) ? RC_NOT_TESTED : RC_OK;
+      end
+    end
+  end
+
+endmodule
