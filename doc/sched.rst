@@ -356,6 +356,13 @@ in-field frame until a random acknowledgement time, as the link does, and
 reports event frames through the up port. The testbench keeps its own time
 base and its own model of the pending events.
 
+The central safety unit has a small testbench of its own in the same folder
+(``make test-safe_central``). It drives the group fault lines and the
+scheduler comparator and checks ``fault``, ``fault_code`` and ``fault_abort``
+in every cycle against a model of the latching rules: a MEMORY code latched
+without an abort, replaced by any other code, several codes in one cycle, a
+code in the cycle of a clear, and 20,000 random cycles.
+
 The checker ``dv/sva/nmb_sched_chk.sv`` is bound to every ``nmb_sched``. It
 checks that records and messages are held until taken, that every dispatch
 fits the budget, goes to a free group, takes a pending memory and follows its

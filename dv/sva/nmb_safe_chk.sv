@@ -18,8 +18,9 @@ module nmb_safe_chk
     input logic progress,
     input logic give_up,
 
-    // Fault found in this cycle, and the latch of the central unit
+    // Fault found in this cycle, one other than MEMORY, and the latch of the central unit
     input logic   found,
+    input logic   serious,
     input logic   fault,
     input fault_e fault_code,
     input logic   fault_clear,
@@ -49,16 +50,28 @@ module nmb_safe_chk
     a_found_latched :
     assert property (@(posedge clk) disable iff (!rst_n) found |=> fault && fault_code != FAULT_NONE);
 
+    // Abort on every fault but MEMORY
     a_found_aborts :
-    assert property (@(posedge clk) disable iff (!rst_n) found |=> fault_abort);
+    assert property (@(posedge clk) disable iff (!rst_n) serious |=> fault_abort);
 
     a_abort_found :
-    assert property (@(posedge clk) disable iff (!rst_n) fault_abort |-> $past(found));
+    assert property (@(posedge clk) disable iff (!rst_n) fault_abort |-> $past(serious));
 
-    // The first fault holds its code until the clear
+    // The first fault holds its code until the clear, unless a serious one replaces MEMORY
     a_first_wins :
     assert property (@(posedge clk) disable iff (!rst_n)
-      fault && !fault_clear |=> fault && $stable(fault_code));
+      fault && !fault_clear && !(serious && fault_code == FAULT_MEMORY)
+      |=> fault && $stable(
+        fault_code
+    ));
+
+    a_memory_replaced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fault && fault_code == FAULT_MEMORY && serious |=> fault_code != FAULT_MEMORY);
+
+    c_memory_replaced :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      fault && fault_code == FAULT_MEMORY && serious);
 
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +97,7 @@ bind nmb_safe_group nmb_safe_chk #(
     .progress   (progress),
     .give_up    (give_up),
     .found      (fault_now != FAULT_NONE),
+    .serious    (1'b0),
     .fault      (1'b0),
     .fault_code (FAULT_NONE),
     .fault_clear(1'b0),
@@ -101,6 +115,7 @@ bind nmb_safe_central nmb_safe_chk #(
     .progress   (1'b0),
     .give_up    (1'b0),
     .found      (detected),
+    .serious    (serious),
     .fault      (fault),
     .fault_code (fault_code),
     .fault_clear(fault_clear),

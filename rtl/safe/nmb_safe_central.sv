@@ -64,7 +64,10 @@ module nmb_safe_central
     seen[FAULT_NONE] = 1'b0;
   end
 
+  logic serious;
+
   assign detected = |seen;
+  assign serious  = |(seen & ~(CODES'(1) << FAULT_MEMORY));
 
   // Take the lowest code when several arrive together
   always_comb begin
@@ -75,12 +78,14 @@ module nmb_safe_central
   end
 
   // Latch the first fault until software clears it. A fault in the cycle of
-  // the clear is latched after it.
+  // the clear is latched after it. Any other fault replaces a latched MEMORY
+  // code, which only reports a failing memory.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault      <= 1'b0;
       fault_code <= FAULT_NONE;
-    end else if (detected && (!fault || fault_clear)) begin
+    end else if (detected && (!fault || fault_clear || (serious && fault_code == FAULT_MEMORY)))
+    begin
       fault      <= 1'b1;
       fault_code <= first_code;
     end else if (fault_clear) begin
@@ -89,12 +94,12 @@ module nmb_safe_central
     end
   end
 
-  // Abort on every fault, the first and every later one
+  // Abort on every fault but MEMORY, the first and every later one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_abort <= 1'b0;
     end else begin
-      fault_abort <= detected;
+      fault_abort <= serious;
     end
   end
 

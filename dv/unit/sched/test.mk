@@ -11,3 +11,9 @@ sched_large_FILES := dv/unit/sched/sched.f
 sched_large_TOP := nmb_sched_tb
 sched_large_BUILD := large
 sched_large_SEEDS := 4 5
+
+TESTS += safe_central
+safe_central_FILES := dv/unit/sched/safe_central.f
+safe_central_TOP := nmb_safe_central_tb
+safe_central_BUILD := small
+safe_central_SEEDS := 1 2

@@ -1,0 +1,199 @@
+// Central safety unit testbench
+
+module nmb_safe_central_tb;
+
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  localparam int unsigned LOCK_W = 64;
+  localparam int unsigned CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   cycle = 0;
+
+  always #1 clk = ~clk;
+
+  logic [LOCK_W-1:0] primary;
+  logic [LOCK_W-1:0] shadow;
+  logic cmd_start;
+  logic [NUM_GROUPS-1:0][FAULT_W-1:0] group_fault;
+  logic fault_clear;
+  logic fault;
+  fault_e fault_code;
+  logic fault_abort;
+
+  nmb_safe_central #(
+      .LOCK_W(LOCK_W)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .primary    (primary),
+      .shadow     (shadow),
+      .cmd_start  (cmd_start),
+      .group_fault(group_fault),
+      .fault_clear(fault_clear),
+      .fault      (fault),
+      .fault_code (fault_code),
+      .fault_abort(fault_abort)
+  );
+
+  function automatic void error(string msg);
+    errors++;
+    $display("ERROR %0d: %s", cycle, msg);
+  endfunction
+
+  // Model of the latch, written from the fault rules
+  logic expect_fault = 1'b0;
+  fault_e expect_code = FAULT_NONE;
+  logic expect_abort = 1'b0;
+  int memory_replaced = 0;
+  int memory_kept = 0;
+  int memory_latched = 0;
+
+  // The comparator reports a difference three cycles after it is driven
+  bit differ_line[$] = '{0, 0, 0};
+
+  task automatic step(fault_e codes[$], bit clear, bit differ = 1'b0);
+    fault_e lowest = FAULT_NONE;
+    bit serious = 1'b0;
+    logic [NUM_GROUPS-1:0][FAULT_W-1:0] lines;
+    differ_line.push_back(differ);
+    if (differ_line.pop_front()) begin
+      lowest  = FAULT_LOCKSTEP_SCHD;
+      serious = 1'b1;
+    end
+    foreach (codes[i]) begin
+      if (codes[i] != FAULT_NONE && (lowest == FAULT_NONE || codes[i] < lowest)) lowest = codes[i];
+      if (codes[i] != FAULT_NONE && codes[i] != FAULT_MEMORY) serious = 1'b1;
+    end
+
+    // Drive the lines for one cycle
+    lines = '0;
+    foreach (codes[i]) lines[i] = codes[i];
+    group_fault <= lines;
+    fault_clear <= clear;
+    shadow <= differ ? ~primary : primary;
+    @(posedge clk);
+    group_fault <= '0;
+    fault_clear <= 1'b0;
+    shadow <= primary;
+
+    // Work out the next state
+    if (lowest != FAULT_NONE &&
+        (!expect_fault || clear || (serious && expect_code == FAULT_MEMORY))) begin
+      if (expect_fault && !clear && expect_code == FAULT_MEMORY) memory_replaced++;
+      if (lowest == FAULT_MEMORY) memory_latched++;
+      expect_fault = 1'b1;
+      expect_code  = lowest;
+    end else if (clear) begin
+      expect_fault = 1'b0;
+      expect_code  = FAULT_NONE;
+    end else if (lowest == FAULT_MEMORY && expect_fault) begin
+      memory_kept++;
+    end
+    expect_abort = serious;
+
+    @(negedge clk);
+    cycle++;
+    if (fault !== expect_fault || fault_code !== expect_code || fault_abort !== expect_abort)
+      error($sformatf(
+            "fault %0b code %0d abort %0b, expected %0b %0d %0b",
+            fault,
+            fault_code,
+            fault_abort,
+            expect_fault,
+            expect_code,
+            expect_abort
+            ));
+  endtask
+
+  task automatic idle(int n);
+    fault_e none[$];
+    repeat (n) step(none, 1'b0);
+  endtask
+
+  function automatic fault_e random_code();
+    int roll = $urandom_range(99);
+    if (roll < 90) return FAULT_NONE;
+    if (roll < 96) return FAULT_MEMORY;
+    return fault_e'($urandom_range(4, 1));
+  endfunction
+
+  initial begin
+    fault_e codes[$];
+    $display("central safety unit: MEMORY latched without abort, replaced by other codes");
+    primary = '0;
+    shadow = '0;
+    cmd_start = 1'b0;
+    group_fault = '0;
+    fault_clear = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+
+    // MEMORY alone latches and aborts nothing, a second MEMORY changes nothing
+    $display("  MEMORY alone, then again");
+    step('{FAULT_MEMORY}, 1'b0);
+    idle(4);
+    step('{FAULT_NONE, FAULT_MEMORY}, 1'b0);
+    idle(4);
+
+    // Another code replaces MEMORY and aborts, MEMORY then leaves it alone
+    $display("  WATCHDOG over MEMORY, MEMORY over WATCHDOG");
+    step('{FAULT_WATCHDOG}, 1'b0);
+    idle(2);
+    step('{FAULT_MEMORY}, 1'b0);
+    idle(2);
+    step('{FAULT_NONE}, 1'b1);
+    idle(2);
+
+    // Several in one cycle: the lowest code, and an abort if any is not MEMORY
+    $display("  MEMORY and CHECK_MISSED in one cycle");
+    step('{FAULT_MEMORY, FAULT_CHECK_MISSED}, 1'b0);
+    step('{FAULT_NONE}, 1'b1);
+    idle(2);
+
+    // MEMORY in the cycle of the clear is latched after it
+    $display("  MEMORY in the cycle of a clear");
+    step('{FAULT_MEMORY}, 1'b0);
+    step('{FAULT_MEMORY}, 1'b1);
+    idle(2);
+
+    // A scheduler lockstep mismatch replaces MEMORY after the comparator's three cycles
+    $display("  scheduler mismatch over MEMORY");
+    primary = 64'h0123_4567_89AB_CDEF;
+    idle(4);
+    step('{FAULT_MEMORY}, 1'b0);
+    begin
+      fault_e none[$];
+      step(none, 1'b0, 1'b1);
+    end
+    idle(6);
+    if (fault_code != FAULT_LOCKSTEP_SCHD) error("lockstep mismatch did not replace MEMORY");
+    step('{FAULT_NONE}, 1'b1);
+    idle(2);
+
+    // Random codes on every group line and random clears against the model
+    $display("  %0d random cycles", CYCLES);
+    for (int c = 0; c < CYCLES; c++) begin
+      codes.delete();
+      for (int g = 0; g < NUM_GROUPS; g++) codes.push_back(random_code());
+      step(codes, $urandom_range(99) < 3, $urandom_range(999) < 3);
+    end
+    $display("  MEMORY latched %0d times, replaced %0d times, ignored with a fault latched %0d times",
+             memory_latched, memory_replaced, memory_kept);
+    if (memory_latched == 0 || memory_replaced == 0 || memory_kept == 0)
+      error("a MEMORY case was never reached");
+
+    if (errors == 0) begin
+      $display("PASS: central safety unit testbench");
+      $finish;
+    end else begin
+      $display("FAIL: central safety unit testbench, %0d errors", errors);
+      $fatal(1, "central safety unit testbench failed");
+    end
+  end
+
+endmodule
