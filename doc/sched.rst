@@ -278,15 +278,17 @@ from the file list of the build:
 =================== ============
 Figure              Large build
 =================== ============
-Cells               42,368
-Registers           8,989
-Area (um2)          5,822
-Slack at 1,876 ps   9 ps
+Cells               69,604
+Registers           15,292
+Area (um2)          9,631
+Slack at 1,876 ps   11 ps
 =================== ============
 
-The slack is the layout estimate. Without wire delay every path between
-registers meets the clock, the latest (29 ps of slack) running from a lost
-group's request through the count of its pending memories to the RUN tally.
+The slack is the layout estimate. The pending events take about 5,000 of the
+registers. Without wire delay two paths miss the clock: one (-72 ps) runs
+from a lost group's request through the count of its pending memories to the
+RUN tally, and one (-52 ps) from ``fault_abort`` into the not-run flags of the
+repair sequencer. The in-field unit keeps 43 ps and the pending events 70 ps.
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.

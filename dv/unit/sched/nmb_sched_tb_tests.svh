@@ -1901,7 +1901,6 @@ endtask
 
 task automatic test_events();
   int mems[$];
-  int sent;
   $display("events: merged per memory, kept while the FIFO is full, written in order");
   ready_percent = 100;
   ack_min = 5;
@@ -1948,10 +1947,8 @@ task automatic test_events();
 
   // Frames under traffic: a slow FIFO, STATUS and DIAG records between them
   ready_percent = 30;
-  sent = 0;
   for (int i = 0; i < 150; i++) begin
     send_event($urandom_range(NUM_MEMS - 1), $urandom_range(3, 1));
-    sent++;
     if (i % 25 == 0) status_count = 1;
     if (i % 50 == 10) push(diag_word($urandom_range(NUM_MEMS - 1)));
     wait_cycles($urandom_range(12));
@@ -1973,5 +1970,6 @@ task automatic test_events();
     pending_events[m].held = 0;
   end
   pending_order.delete();
+  $display("  %0d event frames taken in all", events_taken);
   wait_idle();
 endtask
