@@ -85,10 +85,12 @@ in every cycle in which it finds a fault, and zero otherwise.
 
 The central unit latches the lowest code found in a cycle when no fault is
 latched, or in the cycle of a clear. It also sends a one-cycle ``fault_abort``
-into the scheduler for every cycle with a fault. The scheduler treats it as
-ABORT without the ABORT completion, and kills every command that is queued at
-that moment. A copy that stays different therefore keeps the scheduler
-aborting, which is the intended safe state.
+into the scheduler for every cycle with a fault other than MEMORY. The
+scheduler treats it as ABORT without the ABORT completion, and kills every
+command that is queued at that moment. A copy that stays different therefore
+keeps the scheduler aborting, which is the intended safe state. MEMORY reports
+a failing memory during INFIELD, so it is latched like any code but aborts
+nothing, and a later fault of any other code replaces it in the latch.
 
 Synthesis
 ---------
