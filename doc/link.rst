@@ -22,7 +22,7 @@ Slots
 -----
 
 The lane is 8 bits wide, with a ``start`` wire that marks the first beat of
-every slot. A slot is a header, a payload and one parity beat. Both fill whole
+every slot. A slot is a header, a payload and one check beat. Both fill whole
 beats.
 
 ============ =========== =========== =============================================
@@ -30,7 +30,7 @@ Part         Small build Large build Contents
 ============ =========== =========== =============================================
 Header       2 beats     2 beats     fields below
 Payload      11 beats    13 beats    message bits
-Parity       1 beat      1 beat      XOR of all header and payload beats
+Check        1 beat      1 beat      CRC-8 of all header and payload beats
 Slot         14 beats    16 beats
 ============ =========== =========== =============================================
 
@@ -50,7 +50,8 @@ epoch      1        epoch of the group when the frame was written
 last       1        last fragment of a message
 ========== ======== ===========================================================
 
-Unused header bits are zero. An empty slot is all zeros, parity included.
+Unused header bits are zero. An empty slot is all zeros, its check beat
+included.
 
 ========= ======== ====== ==================================================
 Frame     Code     From   Meaning
@@ -76,9 +77,15 @@ in the large build is 78 bits, so 8 bits give a 16-beat slot and a ``LAP`` of
 beside the 24 per-group lines of the large build, so a narrower lane would
 save little.
 
-The parity beat finds any single wrong bit in a slot. A frame with bad parity
-is dropped where it is checked and its sender retries. Two wrong bits in the
-same bit position of different beats are not found.
+The check beat is a CRC-8 with the polynomial x^8 + x^4 + x^3 + x^2 + 1,
+computed over the header and payload beats in ring order, most significant bit
+first, starting from zero. The polynomial is primitive, so the check finds
+every error confined to one beat (a lost beat included), every error of two
+bits, and two beats changed by the same value. A parity beat would miss the
+last case, for example two lost beats that each held a single 1 in the same
+bit position. Any other error pattern is missed with a probability of 1 in
+256. A frame that fails its check is dropped where it is checked, and its
+sender retries.
 
 Timing
 ------
@@ -98,7 +105,7 @@ Constant          Small Large Rule
 
 ``LAP`` bounds the time from the first beat of a slot leaving the centre to
 the cycle in which the centre acts on that slot on its return, one cycle after
-its parity beat. The testbench measures 25 cycles (small) and 45 cycles
+its check beat. The testbench measures 25 cycles (small) and 45 cycles
 (large) with its three fault-injector stages in the ring
 (``make test-link_smoke test-link_smoke_large``). ``QUIET`` adds the time the
 stop line takes to reach the last node.
@@ -123,11 +130,11 @@ send by round robin, and sends an acknowledgement before a command of the same
 group. After it sends a command it starts the group's retry timer.
 
 A node takes every slot addressed to it (``CMD`` and ``RACK`` for its group),
-whatever the outcome of the parity check, and in its place writes its own
+whatever the outcome of its check, and in its place writes its own
 pending frame or an empty slot. It also writes its frames into empty slots.
 An acknowledgement goes before a message fragment.
 
-A command with the expected sequence number, the node's epoch and good parity
+A command with the expected sequence number, the node's epoch and a good check beat
 is held in the node and offered to the group on ``job``, ``dreq``, ``ucode`` or
 ``infield`` of ``nmb_job_if``. When the group takes it, the node acknowledges
 it and expects the other sequence number. ``ucode_valid`` and ``infield_valid``
@@ -316,7 +323,7 @@ Protocol model
 
 ``model/link.m`` models the centre, two groups and the ring in Murphi. Each
 direction between the centre and a group is a queue of frames that the ring
-can lose at any place. Corruption is a loss, because parity drops the frame.
+can lose at any place. Corruption is a loss, because the check drops the frame.
 Retries make the only duplicates. The scheduler sends commands, takes
 messages, stops one group or aborts all of them. Each group runs a job for
 every command and answers it with one message.
@@ -407,7 +414,7 @@ The testbench (``dv/unit/link``) connects the centre, one node per group, a
 group model on each node and a scheduler model, with a fault injector after
 the centre, in the middle of the ring and before the centre. An injector can
 empty a slot, flip one bit, copy a slot over the next one, add latency, and
-lose every frame of chosen types for one group (by inverting the parity
+lose every frame of chosen types for one group (by inverting the check
 beat). A scoreboard records every command
 the centre accepts and every message a group offers, with the epoch count at
 each end, and checks that commands run in order, once and never after a stop
@@ -507,8 +514,9 @@ drawn power never exceeds the budget, and the next RUN tries the group again.
 Known limits
 ------------
 
-- Parity misses an even number of wrong bits in one bit position of a slot.
-  The testbench injects bit errors at one hop per run for that reason.
+- The check beat misses 1 in 256 of the error patterns that touch more than
+  one beat with different changes. The unit testbench injects bit errors at
+  one hop per run for that reason.
 - The centre keeps one message and one event per group. Repeats of a memory's
   event are merged in the group before it sends them and in the scheduler's
   pending store after the link, not in the link.

@@ -78,7 +78,7 @@ module nmb_link_central
   // Transmitter
   logic     [    BEAT_W-1:0]              tx_beat;
   logic     [    BODY_W-1:0]              tx_body;
-  logic     [    LANE_W-1:0]              tx_parity;
+  logic     [    LANE_W-1:0]              tx_check;
   logic                                   tx_filled;
   group_t                                 tx_pointer;
 
@@ -86,9 +86,9 @@ module nmb_link_central
   logic     [    LANE_W-1:0]              rx_data;
   logic     [    BEAT_W-1:0]              rx_beat;
   logic     [    BODY_W-1:0]              rx_body;
-  logic     [    LANE_W-1:0]              rx_parity;
+  logic     [    LANE_W-1:0]              rx_check;
 
-  // Check the slot on its parity beat
+  // Check the slot on its check beat
   header_t                                rx_header;
   logic     [ PAYLOAD_W-1:0]              rx_payload;
   logic                                   rx_end;
@@ -100,11 +100,11 @@ module nmb_link_central
     rx_payload = rx_body[PAYLOAD_W-1:0];
     rx_group = rx_header.group;
     rx_end = (rx_beat == BEAT_W'(SLOT_BEATS - 1));
-    rx_ok = rx_end && (rx_parity == rx_data) && rx_header.occupied;
+    rx_ok = rx_end && (rx_check == rx_data) && rx_header.occupied;
   end
 
   // Act on the slot one cycle later, while rx_body still holds it. The register
-  // keeps the parity check and the group decode off the paths into the message
+  // keeps the slot check and the group decode off the paths into the message
   // buffers.
   logic                  frame_ok;
   logic [NUM_GROUPS-1:0] frame_for;
@@ -261,13 +261,13 @@ module nmb_link_central
     if (tx_beat == '0) begin
       ring_out.data <= tx_next[BODY_W-1-:LANE_W];
       tx_body       <= tx_next << LANE_W;
-      tx_parity     <= tx_next[BODY_W-1-:LANE_W];
+      tx_check      <= check_step('0, tx_next[BODY_W-1-:LANE_W]);
     end else if (tx_beat == BEAT_W'(SLOT_BEATS - 1)) begin
-      ring_out.data <= tx_parity;
+      ring_out.data <= tx_check;
     end else begin
       ring_out.data <= tx_body[BODY_W-1-:LANE_W];
       tx_body       <= tx_body << LANE_W;
-      tx_parity     <= tx_parity ^ tx_body[BODY_W-1-:LANE_W];
+      tx_check      <= check_step(tx_check, tx_body[BODY_W-1-:LANE_W]);
     end
 
     if (!rst_n) begin
@@ -293,8 +293,8 @@ module nmb_link_central
   always_ff @(posedge clk) begin
     rx_data <= ring_in.data;
     if (int'(rx_beat) < BODY_BEATS) begin
-      rx_body   <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
-      rx_parity <= (rx_beat == '0) ? rx_data : rx_parity ^ rx_data;
+      rx_body  <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
+      rx_check <= check_step((rx_beat == '0) ? '0 : rx_check, rx_data);
     end
 
     if (!rst_n) begin

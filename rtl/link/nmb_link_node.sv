@@ -64,12 +64,12 @@ module nmb_link_node
   mode_e                       mode;
   logic     [      BEAT_W-1:0] out_beat;
   logic     [      BODY_W-1:0] tx_body;
-  logic     [      LANE_W-1:0] tx_parity;
+  logic     [      LANE_W-1:0] tx_check;
 
   // Receiver
   logic     [      BEAT_W-1:0] rx_beat;
   logic     [      BODY_W-1:0] rx_body;
-  logic     [      LANE_W-1:0] rx_parity;
+  logic     [      LANE_W-1:0] rx_check;
 
   assign stopped   = stop_out[GROUP];
   assign stop_rise = stop_in[GROUP] && !stopped;
@@ -91,7 +91,7 @@ module nmb_link_node
   end
 
   // Decide what to do with the slot whose header has arrived. A slot addressed
-  // here is taken before its parity is known, since a corrupt frame is lost
+  // here is taken before its check beat is known, since a corrupt frame is lost
   // either way.
   // The node steers on the occupied, frame and group fields alone
   // verilator lint_off UNUSEDSIGNAL
@@ -154,8 +154,8 @@ module nmb_link_node
     for (int beat = 1; beat < HEADER_BEATS; beat++) delay[beat].data <= delay[beat-1].data;
 
     if (slot_head) begin
-      tx_body   <= own_body << LANE_W;
-      tx_parity <= own_body[BODY_W-1-:LANE_W];
+      tx_body  <= own_body << LANE_W;
+      tx_check <= check_step('0, own_body[BODY_W-1-:LANE_W]);
       case (head_mode)
         MODE_FILL: ring_out.data <= own_body[BODY_W-1-:LANE_W];
         MODE_FREE: ring_out.data <= '0;
@@ -165,11 +165,11 @@ module nmb_link_node
       case (mode)
         MODE_FILL: begin
           if (out_beat == BEAT_W'(SLOT_BEATS - 1)) begin
-            ring_out.data <= tx_parity;
+            ring_out.data <= tx_check;
           end else begin
             ring_out.data <= tx_body[BODY_W-1-:LANE_W];
             tx_body       <= tx_body << LANE_W;
-            tx_parity     <= tx_parity ^ tx_body[BODY_W-1-:LANE_W];
+            tx_check      <= check_step(tx_check, tx_body[BODY_W-1-:LANE_W]);
           end
         end
         MODE_FREE: ring_out.data <= '0;
@@ -195,14 +195,14 @@ module nmb_link_node
     end
   end
 
-  // Collect every slot and check its parity
+  // Collect every slot and check it
   logic [LANE_W-1:0] rx_data;
 
   always_ff @(posedge clk) begin
     rx_data <= ring_in.data;
     if (int'(rx_beat) < BODY_BEATS) begin
-      rx_body   <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
-      rx_parity <= (rx_beat == '0) ? rx_data : rx_parity ^ rx_data;
+      rx_body  <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
+      rx_check <= check_step((rx_beat == '0) ? '0 : rx_check, rx_data);
     end
 
     if (!rst_n) begin
@@ -225,7 +225,7 @@ module nmb_link_node
   always_comb begin
     rx_header = rx_body[BODY_W-1-:HEADER_W];
     rx_payload = rx_body[PAYLOAD_W-1:0];
-    rx_ok      = (rx_beat == BEAT_W'(SLOT_BEATS - 1)) && (rx_parity == rx_data)
+    rx_ok      = (rx_beat == BEAT_W'(SLOT_BEATS - 1)) && (rx_check == rx_data)
                  && rx_header.occupied && (rx_header.group == ME)
                  && ((rx_header.frame == FT_CMD) || (rx_header.frame == FT_RACK));
     rx_match = rx_ok && !stopped && !stop_rise && !fault && (rx_header.epoch == epoch);

@@ -55,6 +55,22 @@ package nmb_link_pkg;
   localparam int unsigned TIMEOUT = 2 * LAP + 4 * NUM_GROUPS * SLOT_BEATS;
   localparam int unsigned RETRY_LIMIT = 8;
 
+  // Slot check beat: a CRC-8 over the header and payload beats, one beat per
+  // step from zero. The polynomial x^8 + x^4 + x^3 + x^2 + 1 is primitive, so
+  // the check also finds two beats changed by the same value, which a parity
+  // beat misses (two lost beats that each held one bit in the same position).
+  localparam logic [LANE_W-1:0] CHECK_POLY = 8'h1D;
+
+  function automatic logic [LANE_W-1:0] check_step(logic [LANE_W-1:0] check,
+                                                   logic [LANE_W-1:0] beat);
+    logic [LANE_W-1:0] value;
+    value = check ^ beat;
+    for (int step = 0; step < LANE_W; step++) begin
+      value = value[LANE_W-1] ? ((value << 1) ^ CHECK_POLY) : (value << 1);
+    end
+    return value;
+  endfunction
+
   // Build the body of a slot, header in the first beats
   function automatic logic [BODY_W-1:0] slot_body(header_t header, logic [PAYLOAD_W-1:0] payload);
     logic [BODY_W-1:0] body;

@@ -20,7 +20,7 @@ module nmb_link_fault
   int unsigned              delay = 0;
 
   // Directed loss of frames matching a group and a set of frame types. The whole
-  // parity beat is inverted, so that a bit error elsewhere cannot hide the loss.
+  // check beat is inverted, so that a bit error elsewhere cannot hide the loss.
   bit                       filter_on = 0;
   int unsigned              filter_group = 0;
   bit          [       3:0] filter_frames = '0;
@@ -126,7 +126,18 @@ module nmb_link_fault
   // Decode the slots that leave
   int unsigned              out_beat = SLOT_BEATS;
   logic        [BODY_W-1:0] out_body;
-  logic        [LANE_W-1:0] out_parity;
+  logic        [LANE_W-1:0] out_check;
+
+  // CRC-8 with x^8 + x^4 + x^3 + x^2 + 1, fed one bit at a time, most significant first
+  function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] beat);
+    for (int i = LANE_W - 1; i >= 0; i--) begin
+      logic feedback;
+      feedback = crc[LANE_W-1] ^ beat[i];
+      crc = crc << 1;
+      if (feedback) crc = crc ^ 8'b0001_1101;
+    end
+    return crc;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -136,11 +147,11 @@ module nmb_link_fault
       else if (out_beat < SLOT_BEATS) out_beat++;
       if (out_beat < BODY_BEATS) begin
         out_body[(BODY_BEATS-1-out_beat)*LANE_W+:LANE_W] = ring_out.data;
-        out_parity = (out_beat == 0) ? ring_out.data : out_parity ^ ring_out.data;
+        out_check = crc_beat((out_beat == 0) ? '0 : out_check, ring_out.data);
       end else if (out_beat == SLOT_BEATS - 1) begin
         header_t header;
         header = out_body[BODY_W-1-:HEADER_W];
-        if (out_parity != ring_out.data) begin
+        if (out_check != ring_out.data) begin
           bad_slots++;
         end else if (header.occupied && int'(header.group) < NUM_GROUPS) begin
           frames[header.frame][header.group]++;
