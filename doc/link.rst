@@ -454,6 +454,10 @@ Test                   Case
                        results and DIAG entries on a clean ring: no group
                        unreachable, no event frame sent more than four
                        times, every message and event once and in order
+``link_beats``         two payload beats of one command, each a single 1 in
+                       the same bit position, lost at two hops: the check
+                       beat drops the frame and the command runs once,
+                       unchanged, after its retry
 ``link_infield``       in-field starts to every group, with two commands, then
                        three acknowledgements lost, and two starts back to
                        back: each delivered exactly once as a one-cycle pulse

@@ -26,8 +26,15 @@ module nmb_link_fault
   bit          [       3:0] filter_frames = '0;
   int                       filter_left = -1;
 
+  // Directed loss of one payload beat of the next frame of a group and type
+  bit                       beat_on = 0;
+  int unsigned              beat_group = 0;
+  frame_e                   beat_frame = FT_CMD;
+  int unsigned              beat_index = 0;
+  int unsigned              beats_lost = 0;
+
   // What passed, counted at the output
-  int unsigned              frames             [         4] [NUM_GROUPS];
+  int unsigned              frames              [         4] [NUM_GROUPS];
   int unsigned              bad_slots;
   int unsigned              dropped;
   int unsigned              corrupted;
@@ -37,12 +44,12 @@ module nmb_link_fault
   header_t                  seen_header;
 
   // Sends of one event frame, counted while no fault is injected
-  logic        [       2:0] event_key          [NUM_GROUPS];
-  int unsigned              event_sends        [NUM_GROUPS];
+  logic        [       2:0] event_key           [NUM_GROUPS];
+  int unsigned              event_sends         [NUM_GROUPS];
   int unsigned              event_sends_max;
 
   int unsigned              beat;
-  logic        [LANE_W-1:0] record             [SLOT_BEATS];
+  logic        [LANE_W-1:0] record              [SLOT_BEATS];
   bit                       replay;
   bit                       dup_next;
   bit                       act_drop;
@@ -50,7 +57,7 @@ module nmb_link_fault
   int unsigned              corrupt_beat;
   int unsigned              corrupt_bit;
   logic        [BODY_W-1:0] in_body;
-  lane_t                    pipe               [         $];
+  lane_t                    pipe                [         $];
 
   function automatic bit roll(int unsigned rate);
     return $urandom_range(999) < rate;
@@ -105,6 +112,15 @@ module nmb_link_fault
         record[beat] = original;
         if (act_drop) lane.data = '0;
         if (act_corrupt && beat == corrupt_beat) lane.data[corrupt_bit] = !lane.data[corrupt_bit];
+        if (beat_on && beat == beat_index && beat >= HEADER_BEATS) begin
+          header_t header;
+          header = in_body[BODY_W-1-:HEADER_W];
+          if (header.occupied && int'(header.group) == beat_group && header.frame == beat_frame) begin
+            lane.data = '0;
+            beats_lost++;
+            beat_on = 0;
+          end
+        end
         if (beat < BODY_BEATS) in_body[(BODY_BEATS-1-beat)*LANE_W+:LANE_W] = lane.data;
         if (beat == SLOT_BEATS - 1 && filter_on && filter_left != 0) begin
           header_t header;

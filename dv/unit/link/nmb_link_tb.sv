@@ -730,6 +730,46 @@ module nmb_link_tb
     drain();
   endtask
 
+  // Two payload beats of one command, each a single 1 in the same bit position,
+  // lost at two hops: the slot check must drop the frame, so that the command
+  // runs once and unchanged after its retry
+  task automatic test_beats();
+    for (int round = 0; round < 8; round++) begin
+      request_t    request;
+      int unsigned first;
+      int unsigned second;
+      int unsigned ran_before;
+      first  = round % 4;
+      second = first + 1 + (round / 4);
+      wait_until_ready(LAST, 20 * TIMEOUT);
+      request.group                          = LAST;
+      request.kind                           = DN_JOB;
+      request.payload                        = '0;
+      request.payload[first*LANE_W+:LANE_W]  = LANE_W'(1) << (round % LANE_W);
+      request.payload[second*LANE_W+:LANE_W] = LANE_W'(1) << (round % LANE_W);
+      u_fault_out.beat_group                 = LAST;
+      u_fault_out.beat_frame                 = FT_CMD;
+      u_fault_out.beat_index                 = BODY_BEATS - 1 - first;
+      u_fault_out.beat_on                    = 1;
+      u_fault_mid.beat_group                 = LAST;
+      u_fault_mid.beat_frame                 = FT_CMD;
+      u_fault_mid.beat_index                 = BODY_BEATS - 1 - second;
+      u_fault_mid.beat_on                    = 1;
+      ran_before                             = executed_by[LAST];
+      queue.push_back(request);
+      waiting[LAST] = WAIT_QUEUED;
+      wait_cycles(2);
+      wait_until_ready(LAST, 20 * TIMEOUT);
+      if (executed_by[LAST] != ran_before + 1 || sb_pending(LAST) != 0) begin
+        fail("command with two lost beats did not run exactly once");
+      end
+    end
+    $display("[%0d] %0d and %0d beats lost at two hops", cycle, u_fault_out.beats_lost,
+             u_fault_mid.beats_lost);
+    if (u_fault_out.beats_lost != 8 || u_fault_mid.beats_lost != 8) fail("beats were not lost");
+    drain();
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("cycles=%d", cycles));
@@ -771,6 +811,7 @@ module nmb_link_tb
       "reset":        test_reset();
       "backpressure": test_backpressure();
       "infield":      test_infield();
+      "beats":        test_beats();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -109,6 +109,18 @@ link_backpressure_large_TOP := nmb_link_tb
 link_backpressure_large_BUILD := large
 link_backpressure_large_ARGS := +test=backpressure +cycles=30000 +events=10 +traffic=30
 
+TESTS += link_beats
+link_beats_FILES := dv/unit/link/link.f
+link_beats_TOP := nmb_link_tb
+link_beats_BUILD := small
+link_beats_ARGS := +test=beats
+
+TESTS += link_beats_large
+link_beats_large_FILES := dv/unit/link/link.f
+link_beats_large_TOP := nmb_link_tb
+link_beats_large_BUILD := large
+link_beats_large_ARGS := +test=beats
+
 # Proof that mutant row 16 is equivalent to the link node in both builds, and
 # a control mutant that the same proof must refuse (outside CI)
 LINK_PROOF_DIR := $(BUILD_DIR)/link_proof
