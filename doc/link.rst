@@ -68,8 +68,8 @@ A command fills the payload from bit 0 and always fits one slot. A message
 longer than the payload (a DIAG entry) is sent as fragments of the payload
 width, lowest bits first, and the centre joins them again. In both builds a
 job result and an in-field event take one slot each, and a DIAG entry takes
-two. The payload is sized by the largest command, which in the small build is
-the in-field start (81 bits).
+two. The payload is sized by the largest command, which is the job (97 bits)
+in the large build and the in-field start (81 bits) in the small build.
 
 The lane width follows from the slot length and the round trip. A job result
 in the large build is 78 bits, so 8 bits give a 16-beat slot and a ``LAP`` of
