@@ -488,14 +488,17 @@ Window times
 ^^^^^^^^^^^^
 
 The central unit and every group count ``clk`` cycles in a 32-bit time base
-that starts at zero when ``rst_n`` ends, so all of them hold the same value in
-every cycle. When INFIELD is decoded at time t, group g has its first window
+that is zero in the first cycle after ``rst_n`` ends and wraps at 2^32, so all
+of them hold the same value in every cycle. When INFIELD is decoded at time t, group g has its first window
 time at ``t + INFIELD_START_DELAY + g x (P >> log2(NUM_GROUPS))``, with
 ``INFIELD_START_DELAY`` = 4096, and a window time every P cycles after it. The
 central unit sends each selected group an in-field frame that carries the
 algorithm, W, the operations of one word, P and the group's first window time.
-A frame that arrives after that time, because the link retried it, starts the
-group at its next window time. Windows of different groups never overlap,
+A frame that arrives late, because the link retried it, starts the group at a
+later window time of its phase. A group that takes the frame in cycle c steps
+past the window times it has missed at one period every two cycles, and starts
+at the first window time ``first + k x P`` (k = 0, 1, ...) that is later than
+``c + 2k + 5``. Windows of different groups never overlap,
 because a window never lasts longer than the window bound and the groups'
 window times are at least one bound apart.
 
@@ -506,10 +509,21 @@ At each window time the group takes the next memory of its group, round robin
 over the group's memories starting at its memory 0, through the collar's enter
 handshake. A refusal ends the window with nothing tested, and the next window
 takes the next memory. After a grant, the engine runs the comparator check of a
-job start, then tests whole words in the order of RUN with alg 2, starting
-where the memory's last window stopped. It starts a word only while the window's remaining operations cover
-the operations of one word. The window also ends after the memory's last word,
-and the memory's next window starts again at its word 0. Then the collar writes
+job start (no status read), then tests whole words in the order of RUN with
+alg 2, starting where the memory's last window stopped. It starts a word only
+while both of these hold:
+
+- the window's remaining operations cover the operations of one word (each
+  word started takes its operations from the window's count W),
+- at most ``B - 2 x word_ops - 40`` cycles have passed since the window time,
+  where B is the window bound, in the cycle of the last operation of the word
+  before. The first word of a window is always started.
+
+The second rule keeps a window inside its bound when the save waits are long
+compared with the operations, as they can be for a user algorithm with short
+elements. For algorithm 2 it never ends a window before the first rule does, so
+the words of a window follow from W alone. The window also ends after the
+memory's last word, and the memory's next window starts again at its word 0. Then the collar writes
 back any word left inverted and returns to functional mode. A memory's weight
 is not reserved for in-field windows, and no redundancy analysis runs.
 
@@ -523,9 +537,11 @@ A fail during INFIELD is logged like a fail in a RUN. INFIELD does not clear
 the log, and the next RUN does. The group also reports the fail as an in-field
 event. It keeps one pending event per memory: the address, element and
 background of the memory's first fail since its last event frame, and the
-number of fails merged into it. It sends one event frame at a time, and a
-memory's later fails merge into its pending event while the frame is on the
-ring.
+number of fails merged into it, saturating at 255. It sends one event frame at
+a time and takes the memories with a pending event round robin. An event that
+the group has offered to the link no longer merges, so a memory's later fails
+open a new pending event while the frame waits or is on the ring. Pending
+events of the group are kept when the mode ends and are still sent.
 
 The centre always acknowledges an event frame. It keeps one pending event per
 memory, adds the count of every frame into it, saturating at 255, and keeps
@@ -1156,14 +1172,17 @@ Code Name                    Detected when
                              comparator or by a collar's comparator
 0x4  WATCHDOG                A group's engine made no progress for
                              ``WATCHDOG`` cycles during a job
-0x5  MEMORY                  An in-field read failed. Nothing is aborted
+0x5  MEMORY                  An in-field read failed. The group reports it
+                             on its fault line for one cycle per failing
+                             read. Nothing is aborted
 ==== ======================= =================================================
 
 Forced mismatches
 ~~~~~~~~~~~~~~~~~
 
-When a group's engine takes a job, the group safety unit flips one bit of the
-second copy's side of its lockstep comparator for one cycle. The bit moves on
+When a group's engine takes a job or opens an in-field window, the group safety
+unit flips one bit of the second copy's side of its lockstep comparator for one
+cycle. The bit moves on
 by one comparator lane at every job, so the whole comparator is exercised over
 successive jobs. The comparator must report that cycle as a mismatch, and the
 safety unit does not treat it as a fault. The central safety unit does the same
