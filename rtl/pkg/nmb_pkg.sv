@@ -409,6 +409,25 @@ package nmb_pkg;
     logic [5:0]         inflight;
   } engine_state_t;
 
+  // In-field window state that the lockstep comparator sees besides the engine state
+  localparam int unsigned WINDOW_CYCLES_W = 16;
+
+  typedef struct packed {
+    logic                           mode;
+    infield_t                       setup;
+    logic [TIME_W-1:0]              now;
+    logic [TIME_W-1:0]              next_time;
+    logic [TIME_W-1:0]              following;
+    logic [TIME_W-1:0]              now_lead;
+    logic [5:0]                     compare;
+    logic [COLLAR_W-1:0]            pointer;
+    maddr_t                         resume;
+    logic [WINDOW_W-1:0]            ops_left;
+    logic [WINDOW_CYCLES_W-1:0]     elapsed;
+    logic [2:0]                     word;
+    maddr_t [COLLARS_PER_GROUP-1:0] progress;
+  } window_state_t;
+
   // Per-memory outcome in the result table
   typedef enum logic [3:0] {
     MO_NONE        = 4'h0,
