@@ -22,6 +22,10 @@ module nmb_agen
     input logic next_col_fast,
     input logic next_complement,
 
+    // Transparent walk from a saved word
+    input logic   resume,
+    input maddr_t resume_addr,
+
     // Current element
     input  logic   start,
     input  logic   advance,
@@ -154,7 +158,7 @@ module nmb_agen
         next_complement, next_down
       })
         2'b00: begin
-          next_first  <= '0;
+          next_first  <= resume ? resume_addr : '0;
           next_mirror <= '0;
           next_term   <= span.limit;
         end

@@ -22,6 +22,7 @@ module nmb_group
 
   nmb_rbus_if merged_bus ();
   nmb_fail_if fail_bus ();
+  nmb_fail_if analysis_bus ();
   nmb_diag_if diag_bus ();
   nmb_bira_if bira_bus ();
 
@@ -34,6 +35,9 @@ module nmb_group
   logic engine_check_error;
   logic engine_give_up;
   engine_state_t engine_state;
+  logic engine_window_start;
+  logic engine_fail_infield;
+  window_state_t engine_window;
 
   logic diag_open;
   logic diag_discard;
@@ -59,26 +63,31 @@ module nmb_group
   nmb_march #(
       .GROUP(GROUP)
   ) u_march (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .job_valid  (job.job_valid),
-      .job        (job.job),
-      .job_ready  (engine_job_ready),
-      .res_valid  (engine_res_valid),
-      .res        (engine_res),
-      .res_ready  (engine_res_ready),
-      .stop       (job.stop),
-      .idle       (job.idle),
-      .ucode_valid(job.ucode_valid),
-      .ucode      (job.ucode),
-      .tbus       (tbus),
-      .rbus       (merged_bus.group),
-      .fail       (fail_bus.engine),
-      .bira       (bira_bus.engine),
-      .give_up    (engine_give_up),
-      .progress   (engine_progress),
-      .check_error(engine_check_error),
-      .lockstep   (engine_state)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_valid      (job.job_valid),
+      .job            (job.job),
+      .job_ready      (engine_job_ready),
+      .res_valid      (engine_res_valid),
+      .res            (engine_res),
+      .res_ready      (engine_res_ready),
+      .stop           (job.stop),
+      .idle           (job.idle),
+      .ucode_valid    (job.ucode_valid),
+      .ucode          (job.ucode),
+      .infield_valid  (job.infield_valid),
+      .infield        (job.infield),
+      .window_start   (engine_window_start),
+      .fail_infield   (engine_fail_infield),
+      .window_lockstep(engine_window),
+      .tbus           (tbus),
+      .rbus           (merged_bus.group),
+      .fail           (fail_bus.engine),
+      .bira           (bira_bus.engine),
+      .give_up        (engine_give_up),
+      .progress       (engine_progress),
+      .check_error    (engine_check_error),
+      .lockstep       (engine_state)
   );
 
   // Second engine in lockstep, its outputs seen only by the safety unit
@@ -97,37 +106,45 @@ module nmb_group
   logic shadow_progress;
   logic shadow_check_error;
   engine_state_t shadow_state;
+  logic shadow_window_start;
+  logic shadow_fail_infield;
+  window_state_t shadow_window;
 
   nmb_march #(
       .GROUP(GROUP)
   ) u_march_shadow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .job_valid  (job.job_valid),
-      .job        (job.job),
-      .job_ready  (shadow_job_ready),
-      .res_valid  (shadow_res_valid),
-      .res        (shadow_res),
-      .res_ready  (engine_res_ready),
-      .stop       (job.stop),
-      .idle       (shadow_idle),
-      .ucode_valid(job.ucode_valid),
-      .ucode      (job.ucode),
-      .tbus       (tbus_shadow.group),
-      .rbus       (merged_bus.group),
-      .fail       (fail_shadow.engine),
-      .bira       (bira_shadow.engine),
-      .give_up    (engine_give_up),
-      .progress   (shadow_progress),
-      .check_error(shadow_check_error),
-      .lockstep   (shadow_state)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_valid      (job.job_valid),
+      .job            (job.job),
+      .job_ready      (shadow_job_ready),
+      .res_valid      (shadow_res_valid),
+      .res            (shadow_res),
+      .res_ready      (engine_res_ready),
+      .stop           (job.stop),
+      .idle           (shadow_idle),
+      .ucode_valid    (job.ucode_valid),
+      .ucode          (job.ucode),
+      .infield_valid  (job.infield_valid),
+      .infield        (job.infield),
+      .window_start   (shadow_window_start),
+      .fail_infield   (shadow_fail_infield),
+      .window_lockstep(shadow_window),
+      .tbus           (tbus_shadow.group),
+      .rbus           (merged_bus.group),
+      .fail           (fail_shadow.engine),
+      .bira           (bira_shadow.engine),
+      .give_up        (engine_give_up),
+      .progress       (shadow_progress),
+      .check_error    (shadow_check_error),
+      .lockstep       (shadow_state)
   );
 
   // Group safety unit. Result and fail words count only while valid, so that
   // the copies agree again once an upset job has ended.
   localparam int unsigned LOCK_W = 5 + $bits(jres_t) + $bits(engine_state_t) + 1 + COLLAR_W +
       $bits(top_e) + $bits(maddr_t) + $bits(desc_t) + $bits(tag_t) + 2 + $bits(fail_t) + 2 +
-      COLLAR_W + 2 * $bits(repair_t);
+      COLLAR_W + 2 * $bits(repair_t) + 2 + $bits(window_state_t);
 
   logic [LOCK_W-1:0] lock_primary;
   logic [LOCK_W-1:0] lock_shadow;
@@ -151,7 +168,10 @@ module nmb_group
     fail_bus.valid ? fail_bus.fail : '0,
     bira_bus.start,
     bira_bus.finish,
-    bira_bus.start ? {bira_bus.collar, bira_bus.loaded, bira_bus.kept} : '0
+    bira_bus.start ? {bira_bus.collar, bira_bus.loaded, bira_bus.kept} : '0,
+    engine_window_start,
+    engine_fail_infield,
+    engine_window
   };
 
   assign lock_shadow = {
@@ -173,7 +193,10 @@ module nmb_group
     fail_shadow.valid ? fail_shadow.fail : '0,
     bira_shadow.start,
     bira_shadow.finish,
-    bira_shadow.start ? {bira_shadow.collar, bira_shadow.loaded, bira_shadow.kept} : '0
+    bira_shadow.start ? {bira_shadow.collar, bira_shadow.loaded, bira_shadow.kept} : '0,
+    shadow_window_start,
+    shadow_fail_infield,
+    shadow_window
   };
 
   nmb_safe_group #(
@@ -184,10 +207,11 @@ module nmb_group
       .rst_n      (rst_n),
       .primary    (lock_primary),
       .shadow     (lock_shadow),
-      .job_start  (job.job_valid && engine_job_ready),
+      .job_start  ((job.job_valid && engine_job_ready) || engine_window_start),
       .job_open   (!job.idle),
       .progress   (engine_progress),
       .check_error(engine_check_error),
+      .memory_fail(fail_bus.valid && engine_fail_infield),
       .watchdog   (watchdog),
       .give_up    (engine_give_up),
       .fault_in   (fault_in),
@@ -204,13 +228,18 @@ module nmb_group
   );
 
   // Redundancy analysis, fed by the fail stream ahead of the log so that a
-  // full log never hides a fail from it
+  // full log never hides a fail from it. In-field fails are kept from it,
+  // because an aborted job can leave it collecting.
+  assign analysis_bus.valid = fail_bus.valid && !engine_fail_infield;
+  assign analysis_bus.fail  = fail_bus.fail;
+  assign analysis_bus.clear = fail_bus.clear;
+
   nmb_bira #(
       .GROUP(GROUP)
   ) u_bira (
       .clk    (clk),
       .rst_n  (rst_n),
-      .fail_in(fail_bus.analysis),
+      .fail_in(analysis_bus.analysis),
       .ctl    (bira_bus.bira)
   );
 
@@ -268,11 +297,15 @@ module nmb_group
   assign job.drsp_valid = answer_valid;
   assign job.drsp = answer;
 
-  // In-field start and events
-  logic unused_infield;
-
-  assign unused_infield = ^{job.infield_valid, job.infield, job.evt_ready};
-  assign job.evt_valid = 1'b0;
-  assign job.evt = '0;
+  // In-field events, one pending per memory
+  nmb_event u_event (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fail_in  (fail_bus.analysis),
+      .infield  (engine_fail_infield),
+      .evt_valid(job.evt_valid),
+      .evt      (job.evt),
+      .evt_ready(job.evt_ready)
+  );
 
 endmodule

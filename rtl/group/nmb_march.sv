@@ -25,6 +25,13 @@ module nmb_march
     input logic      ucode_valid,
     input ucode_wr_t ucode,
 
+    // In-field mode
+    input  logic          infield_valid,
+    input  infield_t      infield,
+    output logic          window_start,
+    output logic          fail_infield,
+    output window_state_t window_lockstep,
+
     // Collars, fail log and analysis
     nmb_tbus_if.group  tbus,
     nmb_rbus_if.group  rbus,
@@ -67,6 +74,21 @@ module nmb_march
   logic    [JOB_FAILS_W-1:0] fails;
   logic    [ INFLIGHT_W-1:0] inflight;
 
+  // In-field windows
+  logic                      window_q;
+  logic                      window_mode;
+  alg_e                      window_alg;
+  logic    [   UCODE_AW-1:0] window_alg_start;
+  logic                      window_due;
+  logic    [   COLLAR_W-1:0] window_collar;
+  maddr_t                    window_resume;
+  logic                      take_job;
+  logic                      take_window;
+  logic                      word_begin;
+  logic                      word_end;
+  logic                      more_words;
+  logic                      window_close;
+
   // Address generator
   word_t                     width_mask;
   maddr_t                    agen_addr;
@@ -91,6 +113,8 @@ module nmb_march
       .next_down      (next_down),
       .next_col_fast  (next_col_fast),
       .next_complement(next_complement),
+      .resume         (window_q),
+      .resume_addr    (window_resume),
       .start          (agen_start),
       .advance        (agen_advance),
       .addr           (agen_addr),
@@ -130,6 +154,8 @@ module nmb_march
       .alg_ok         (alg_ok),
       .transparent    (transparent),
       .saved          (saved),
+      .word_stop      (window_q && !more_words),
+      .word_end       (word_end),
       .ucode_valid    (ucode_valid),
       .ucode          (ucode),
       .next_load      (next_load),
@@ -149,6 +175,33 @@ module nmb_march
       .op_index       (op_index),
       .pausing        (pausing),
       .done           (alg_done)
+  );
+
+  // Window timer, memory pointer and progress
+  assign word_begin   = op_valid && op_save && window_q;
+  assign window_close = (state == S_DONE) && window_q;
+  assign window_start = take_window;
+
+  nmb_march_window u_window (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (infield_valid),
+      .setup     (infield),
+      .stop      (stop),
+      .active    (window_mode),
+      .alg       (window_alg),
+      .alg_start (window_alg_start),
+      .due       (window_due),
+      .open      (take_window),
+      .collar    (window_collar),
+      .resume    (window_resume),
+      .word_begin(word_begin),
+      .word_end  (word_end && window_q),
+      .word_last (agen_last),
+      .more_words(more_words),
+      .close     (window_close),
+      .next_word (agen_addr),
+      .lockstep  (window_lockstep)
   );
 
   // Answers from the job's collar in this job's epoch
@@ -171,8 +224,8 @@ module nmb_march
   assign read_back = answer && (rbus.kind == RK_READ) && testing;
   assign saved = answer && (rbus.kind == RK_SAVED) && testing;
 
-  // Algorithm 2 runs word by word on the saved data
-  assign transparent = (job_q.alg == ALG_TRANSPARENT);
+  // Algorithm 2 and every in-field window run word by word on the saved data
+  assign transparent = (job_q.alg == ALG_TRANSPARENT) || window_q;
   assign check_miss = (state == S_CHECK_WAIT) && !abort && answer && (rbus.kind == RK_CHECK) &&
       !check_ok;
 
@@ -195,12 +248,14 @@ module nmb_march
       state <= S_EXIT;
     end else begin
       case (state)
-        S_IDLE:      if (job_valid && !stop) state <= S_SETUP;
+        S_IDLE:      if (take_job || take_window) state <= S_SETUP;
         S_SETUP:     state <= (stop || job_bad) ? S_DONE : S_ENTER;
         S_ENTER:     state <= stop ? S_DONE : S_ENTER_WAIT;
         S_ENTER_WAIT: begin
-          if (answer && rbus.kind == RK_GRANT) state <= (stopped || stop) ? S_EXIT : S_STATUS;
-          else if (answer && rbus.kind == RK_REFUSE) state <= S_DONE;
+          if (answer && rbus.kind == RK_GRANT) begin
+            if (stopped || stop) state <= S_EXIT;
+            else state <= window_q ? S_CHECK : S_STATUS;
+          end else if (answer && rbus.kind == RK_REFUSE) state <= S_DONE;
         end
         S_STATUS:    state <= abort ? S_EXIT : S_STATUS_WAIT;
         S_STATUS_WAIT: begin
@@ -222,16 +277,21 @@ module nmb_march
         end
         S_EXIT:      state <= S_EXIT_WAIT;
         S_EXIT_WAIT: if (answer && rbus.kind == RK_EXITED) state <= S_DONE;
-        S_DONE:      if (res_ready && res_valid) state <= S_IDLE;
+        S_DONE:      if (window_q || (res_ready && res_valid)) state <= S_IDLE;
         default:     state <= S_IDLE;
       endcase
     end
   end
 
+  // Jobs are taken only outside in-field mode, windows only inside it
+  assign take_job    = (state == S_IDLE) && job_valid && !stop && !window_mode;
+  assign take_window = (state == S_IDLE) && window_due && !stop;
+
   // Job, epoch and outcome
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_q     <= '0;
+      window_q  <= 1'b0;
       epoch     <= '0;
       stopped   <= 1'b0;
       invalid   <= 1'b0;
@@ -239,14 +299,27 @@ module nmb_march
       check_bad <= 1'b0;
       repair    <= '0;
     end else begin
-      if (state == S_IDLE && job_valid && !stop) begin
-        job_q     <= job;
+      if (take_job || take_window) begin
         epoch     <= epoch + 1'b1;
         stopped   <= 1'b0;
         invalid   <= 1'b0;
         refused   <= 1'b0;
         check_bad <= 1'b0;
         repair    <= '0;
+      end
+
+      if (take_job) begin
+        job_q    <= job;
+        window_q <= 1'b0;
+      end else if (take_window) begin
+        job_q.collar    <= window_collar;
+        job_q.alg       <= window_alg;
+        job_q.start     <= window_alg_start;
+        job_q.bg_mask   <= '0;
+        job_q.pause     <= '0;
+        job_q.clear_log <= 1'b0;
+        job_q.kept      <= '0;
+        window_q        <= 1'b1;
       end
 
       if ((stop || give_up) && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
@@ -370,15 +443,17 @@ module nmb_march
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fail_valid  <= 1'b0;
-      fail_clear  <= 1'b0;
-      progress    <= 1'b0;
-      check_error <= 1'b0;
+      fail_valid   <= 1'b0;
+      fail_infield <= 1'b0;
+      fail_clear   <= 1'b0;
+      progress     <= 1'b0;
+      check_error  <= 1'b0;
     end else begin
-      fail_valid  <= read_back && rbus.fail;
-      fail_clear  <= (state == S_SETUP) && !stop && !job_bad && job_q.clear_log;
-      progress    <= issue || pausing;
-      check_error <= check_miss;
+      fail_valid   <= read_back && rbus.fail;
+      fail_infield <= read_back && rbus.fail && window_q;
+      fail_clear   <= (state == S_SETUP) && !stop && !job_bad && job_q.clear_log;
+      progress     <= issue || pausing;
+      check_error  <= check_miss;
     end
   end
 
@@ -411,7 +486,7 @@ module nmb_march
       bira_finish <= 1'b0;
     end else begin
       bira_start  <= (state == S_STATUS_WAIT) && !abort && answer && (rbus.kind == RK_STATUS);
-      bira_finish <= (state == S_DRAIN) && !abort && (inflight == '0);
+      bira_finish <= (state == S_DRAIN) && !abort && (inflight == '0) && !window_q;
     end
   end
 
@@ -424,10 +499,10 @@ module nmb_march
   // Job handshake, a tested job's result waiting for its analysis
   logic analysed;
 
-  assign analysed   = (res.code == JR_PASS) || (res.code == JR_FAIL);
-  assign job_ready  = (state == S_IDLE) && !stop;
-  assign res_valid  = (state == S_DONE) && (!analysed || bira.done);
-  assign idle       = (state == S_IDLE) || (state == S_DONE);
+  assign analysed  = (res.code == JR_PASS) || (res.code == JR_FAIL);
+  assign job_ready = (state == S_IDLE) && !stop && !window_mode;
+  assign res_valid = (state == S_DONE) && !window_q && (!analysed || bira.done);
+  assign idle      = (state == S_IDLE) || (state == S_DONE);
 
   always_comb begin
     res          = '0;

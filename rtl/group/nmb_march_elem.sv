@@ -18,8 +18,10 @@ module nmb_march_elem
     output logic                alg_ok,
 
     // Transparent mode
-    input logic transparent,
-    input logic saved,
+    input  logic transparent,
+    input  logic saved,
+    input  logic word_stop,
+    output logic word_end,
 
     // Microcode load
     input logic      ucode_valid,
@@ -136,11 +138,12 @@ module nmb_march_elem
   logic   [     BG_W:0] bg_next;
   logic   [     BG_W:0] bg_first;
 
-  // A transparent element covers one word, and the pass ends after the last word
+  // A transparent element covers one word. The pass ends after the last word,
+  // or after any word when no further word may start.
   assign current_end = !active || (current.pause ? (pause_left[PAUSE_W-1:1] == '0) :
                                    (op_step == current.op_count && (transparent || agen_last)));
   assign pass_end = transparent && active && current.last && !current.pause &&
-      op_step == current.op_count && agen_last;
+      op_step == current.op_count && (agen_last || word_stop);
 
   // Hold a transparent write until the collar has saved the word
   assign held = save_pending && active && !current.pause && current.ops[op_step].write;
@@ -294,6 +297,7 @@ module nmb_march_elem
 
   // The first operation of a transparent word is its save read
   assign op_save = transparent && (current_elem == '0) && (op_step == '0);
+  assign word_end = op_valid && transparent && current.last && (op_step == current.op_count);
 
   // Track the pass and the save read of the word in progress
   always_ff @(posedge clk) begin

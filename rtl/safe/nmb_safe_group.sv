@@ -17,6 +17,7 @@ module nmb_safe_group
     input  logic              job_open,
     input  logic              progress,
     input  logic              check_error,
+    input  logic              memory_fail,
     input  logic [      23:0] watchdog,
     output logic              give_up,
 
@@ -86,6 +87,8 @@ module nmb_safe_group
       fault_now = FAULT_CHECK_MISSED;
     end else if (expire) begin
       fault_now = FAULT_WATCHDOG;
+    end else if (memory_fail) begin
+      fault_now = FAULT_MEMORY;
     end else begin
       fault_now = FAULT_NONE;
     end

@@ -1,0 +1,249 @@
+// In-field window timer
+
+module nmb_march_window
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Mode
+    input  logic                    start,
+    input  infield_t                setup,
+    input  logic                    stop,
+    output logic                    active,
+    output alg_e                    alg,
+    output logic     [UCODE_AW-1:0] alg_start,
+
+    // Window
+    output logic                  due,
+    input  logic                  open,
+    output logic   [COLLAR_W-1:0] collar,
+    output maddr_t                resume,
+
+    // Words
+    input  logic word_begin,
+    input  logic word_end,
+    input  logic word_last,
+    output logic more_words,
+
+    // Window end
+    input logic   close,
+    input maddr_t next_word,
+
+    output window_state_t lockstep
+);
+
+  localparam int unsigned BOUND_W = WINDOW_CYCLES_W;
+  localparam logic [COLLAR_W-1:0] LAST_COLLAR = COLLAR_W'(COLLARS_PER_GROUP - 1);
+
+  // Cycles after the last operation of a word that the next word and the
+  // window end may still need, besides the next word's own operations
+  localparam int unsigned WORD_TAIL = 40;
+
+  // Cycles from the window time to the first state of the window
+  localparam logic [WINDOW_CYCLES_W-1:0] OPEN_DELAY = 2;
+
+  // A late frame steps past every window time less than this far ahead
+  localparam int unsigned CATCH_LEAD = 4;
+
+  logic                           mode;
+  infield_t                       cfg;
+  logic     [         TIME_W-1:0] now;
+  logic     [         TIME_W-1:0] now_lead;
+  logic     [         TIME_W-1:0] next_time;
+  logic     [         TIME_W-1:0] following;
+  logic     [         TIME_W-1:0] lag;
+  logic     [         TIME_W-1:0] lead_lag;
+  logic                           settled;
+  logic                           catching;
+  logic                           hit;
+  logic                           passed;
+  logic                           near;
+  logic                           step;
+
+  logic     [       COLLAR_W-1:0] pointer;
+  maddr_t                         resume_q;
+  maddr_t                         progress  [COLLARS_PER_GROUP];
+  logic     [       WINDOW_W-1:0] ops_left;
+  logic     [       WORD_OPS_W:0] two_words;
+  logic                           another;
+  logic     [WINDOW_CYCLES_W-1:0] elapsed;
+  logic     [        BOUND_W-1:0] bound;
+  logic     [        BOUND_W-1:0] word_cost;
+  logic     [        BOUND_W-1:0] limit;
+  logic                           time_ok;
+  logic                           walked;
+  logic                           wrapped;
+
+  // Count cycles from the end of rst_n, as the central unit does. A second
+  // count runs ahead by the catch-up lead, so that no compare needs two adds.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now      <= '0;
+      now_lead <= TIME_W'(CATCH_LEAD);
+    end else begin
+      now      <= now + 1'b1;
+      now_lead <= now_lead + 1'b1;
+    end
+  end
+
+  // Mode and its settings
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode <= 1'b0;
+      cfg  <= '0;
+    end else if (stop) begin
+      mode <= 1'b0;
+    end else if (start) begin
+      mode <= 1'b1;
+      cfg  <= setup;
+    end
+  end
+
+  assign active    = mode;
+  assign alg       = cfg.alg;
+  assign alg_start = cfg.start;
+
+  // Compare the time base with the next window time, one cycle late. The
+  // compares and the following time are valid only while the next time has
+  // not changed in the cycle before (settled).
+  assign lag       = now - next_time;
+  assign lead_lag  = now_lead - next_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit       <= 1'b0;
+      passed    <= 1'b0;
+      near      <= 1'b0;
+      following <= '0;
+    end else begin
+      hit       <= (now == next_time);
+      passed    <= !lag[TIME_W-1];
+      near      <= !lead_lag[TIME_W-1];
+      following <= next_time + TIME_W'(cfg.period);
+    end
+  end
+
+  // Step to the following window time once the current one has passed. A
+  // new frame first steps, one period every second cycle, past every window
+  // time that is not at least the catch-up lead ahead, so that it never
+  // races the time base.
+  assign step = mode && settled && (catching ? near : passed);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_time <= '0;
+      settled   <= 1'b0;
+      catching  <= 1'b0;
+    end else if (start && !stop) begin
+      next_time <= setup.first;
+      settled   <= 1'b0;
+      catching  <= 1'b1;
+    end else if (step) begin
+      next_time <= following;
+      settled   <= 1'b0;
+    end else begin
+      settled <= 1'b1;
+      if (settled) catching <= 1'b0;
+    end
+  end
+
+  assign due = mode && settled && !catching && hit;
+
+  // Take the next memory round robin and resume it where it stopped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointer <= '0;
+      for (int i = 0; i < COLLARS_PER_GROUP; i++) progress[i] <= '0;
+    end else if (start && !stop) begin
+      pointer <= '0;
+      for (int i = 0; i < COLLARS_PER_GROUP; i++) progress[i] <= '0;
+    end else if (close) begin
+      pointer <= (pointer == LAST_COLLAR) ? '0 : pointer + 1'b1;
+      if (walked) progress[pointer] <= wrapped ? '0 : next_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resume_q <= '0;
+    end else if (open) begin
+      resume_q <= progress[pointer];
+    end
+  end
+
+  assign collar = pointer;
+  assign resume = resume_q;
+
+  // Precompute the window bound less the worst cost of one more word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bound     <= '0;
+      word_cost <= '0;
+      limit     <= '0;
+      two_words <= '0;
+    end else begin
+      bound <= BOUND_W'(cfg.window) + (BOUND_W'(cfg.window >> 1) << SAVE_WAIT_LOG2) +
+          BOUND_W'(WINDOW_OVERHEAD);
+      word_cost <= (BOUND_W'(cfg.word_ops) << 1) + BOUND_W'(WORD_TAIL);
+      limit <= (bound > word_cost) ? bound - word_cost : '0;
+      two_words <= {cfg.word_ops, 1'b0};
+    end
+  end
+
+  // Cycles since the window time, saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      elapsed <= '0;
+      time_ok <= 1'b0;
+    end else begin
+      if (open) elapsed <= OPEN_DELAY;
+      else if (elapsed != '1) elapsed <= elapsed + 1'b1;
+      time_ok <= (elapsed < limit);
+    end
+  end
+
+  // Operations left in the window, charged a whole word at its save read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ops_left <= '0;
+      another  <= 1'b0;
+      walked   <= 1'b0;
+      wrapped  <= 1'b0;
+    end else if (open) begin
+      ops_left <= cfg.window;
+      another  <= 1'b0;
+      walked   <= 1'b0;
+      wrapped  <= 1'b0;
+    end else begin
+      if (word_begin) begin
+        ops_left <= ops_left - WINDOW_W'(cfg.word_ops);
+        another  <= ({1'b0, ops_left} >= (WINDOW_W + 1)'(two_words));
+        walked   <= 1'b1;
+      end
+      if (word_end) wrapped <= word_last;
+    end
+  end
+
+  assign more_words = another && time_ok;
+
+  // State for the lockstep comparator
+  always_comb begin
+    lockstep           = '0;
+    lockstep.mode      = mode;
+    lockstep.setup     = cfg;
+    lockstep.now       = now;
+    lockstep.next_time = next_time;
+    lockstep.following = following;
+    lockstep.now_lead  = now_lead;
+    lockstep.compare   = {settled, catching, hit, passed, near, time_ok};
+    lockstep.pointer   = pointer;
+    lockstep.resume    = resume_q;
+    lockstep.ops_left  = ops_left;
+    lockstep.elapsed   = elapsed;
+    lockstep.word      = {another, walked, wrapped};
+    for (int i = 0; i < COLLARS_PER_GROUP; i++) lockstep.progress[i] = progress[i];
+  end
+
+endmodule
