@@ -11,6 +11,7 @@ rtl/group/nmb_agen.sv
 rtl/group/nmb_march_rom.sv
 rtl/group/nmb_march_ucode.sv
 rtl/group/nmb_march_elem.sv
+rtl/group/nmb_march_window.sv
 rtl/group/nmb_march.sv
 rtl/group/nmb_diag.sv
 rtl/group/nmb_bira_pkg.sv
@@ -19,6 +20,7 @@ rtl/group/nmb_bira_core.sv
 rtl/group/nmb_bira_solve.sv
 rtl/group/nmb_bira.sv
 rtl/group/nmb_rbus_merge.sv
+rtl/group/nmb_event.sv
 rtl/safe/nmb_safe_compare.sv
 rtl/safe/nmb_safe_group.sv
 rtl/safe/nmb_safe_central.sv

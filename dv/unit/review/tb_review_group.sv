@@ -112,6 +112,11 @@ module tb_review_group;
     assign job_if.ucode_valid = ucode_valid[g];
     assign job_if.ucode       = ucode[g];
     assign job_if.stop        = stop[g];
+
+    // No in-field mode here
+    assign job_if.infield_valid = 1'b0;
+    assign job_if.infield       = '0;
+    assign job_if.evt_ready     = 1'b1;
     assign job_ready[g]       = job_if.job_ready;
     assign res_valid[g]       = job_if.res_valid;
     assign res[g]             = job_if.res;
