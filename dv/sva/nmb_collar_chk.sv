@@ -28,6 +28,8 @@ module nmb_collar_chk
     input logic               acc_ce,
     input logic               test_q,
     input logic               dirty_q,
+    input logic               restore_now,
+    input desc_t              in_desc,
     input logic  [ADDR_W-1:0] save_addr_q,
     input word_t              save_q,
 
@@ -279,6 +281,26 @@ module nmb_collar_chk
   assert property (disable iff (!por_n) $onehot0({chain_capture, chain_shift, chain_update}))
   else $error("collar %0d: more than one chain command at once", MEM);
 
+  // Only a transparent write of polarity 1 leaves the saved word inverted
+  a_dirty_set :
+  assert property (disable iff (!ctrl_rst_n)
+      $rose(dirty_q) && $past(ctrl_rst_n) |->
+      $past(in_hit && in_op == TOP_WRITE && test_q && in_desc.transparent && in_desc.polarity))
+  else $error("collar %0d: dirty flag set without an inverting write", MEM);
+
+  // The flag clears by a save read, a write of polarity 0 or the write-back
+  a_dirty_clear :
+  assert property (disable iff (!por_n)
+      $fell(dirty_q) && $past(por_n) |->
+      $past(restore_now || (in_hit && test_q &&
+                            (in_op == TOP_SAVE || (in_op == TOP_WRITE && !in_desc.polarity)))))
+  else $error("collar %0d: dirty flag cleared without a write of the saved word", MEM);
+
+  // func_busy never falls with a word left inverted
+  a_dirty_busy :
+  assert property (disable iff (!por_n) $fell(func_busy) && $past(por_n) |-> !$past(dirty_q))
+  else $error("collar %0d: functional mode with the saved word inverted", MEM);
+
   a_repair_port_stable :
   assert property (disable iff (!por_n) (repair_port != repair_port_q) |-> update_seen_q)
   else $error("collar %0d: repair port changed without an update", MEM);
@@ -306,6 +328,8 @@ bind nmb_collar nmb_collar_chk #(
     .acc_ce       (acc_ce),
     .test_q       (test_q),
     .dirty_q      (dirty_q),
+    .restore_now  (restore_now),
+    .in_desc      (in_desc),
     .save_addr_q  (save_addr_q),
     .save_q       (save_q),
     .ret_valid    (ret_valid),

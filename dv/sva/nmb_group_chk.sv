@@ -30,7 +30,15 @@ module nmb_group_chk
     input rkind_e                rbus_kind,
 
     input logic log_busy,
-    input logic give_up
+    input logic give_up,
+
+    input logic   evt_valid,
+    input event_t evt,
+    input logic   evt_ready,
+    input logic   fail_valid,
+    input logic   fail_infield,
+    input logic   analysis_valid,
+    input logic   memory_fail
 );
 
   logic diag_open;
@@ -105,6 +113,23 @@ module nmb_group_chk
   a_enter_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !(tbus_valid && entering[tbus_target]));
 
+  // An offered event holds until the node takes it
+  a_evt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_valid && !evt_ready |=> evt_valid && $stable(evt));
+
+  a_evt_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_valid |-> evt.count != '0 && 32'(evt.collar) < COLLARS_PER_GROUP);
+
+  // In-field fails reach the MEMORY fault and never the analysis
+  a_infield_not_analysed :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_infield |-> !analysis_valid);
+
+  a_infield_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    memory_fail == (fail_valid && fail_infield));
+
 endmodule
 
 bind nmb_group nmb_group_chk u_group_chk (
@@ -130,5 +155,12 @@ bind nmb_group nmb_group_chk u_group_chk (
     .rbus_source(merged_bus.source),
     .rbus_kind  (merged_bus.kind),
     .log_busy   (log_busy),
-    .give_up    (engine_give_up)
+    .give_up    (engine_give_up),
+    .evt_valid  (job.evt_valid),
+    .evt        (job.evt),
+    .evt_ready  (job.evt_ready),
+    .fail_valid (fail_bus.valid),
+    .fail_infield(engine_fail_infield),
+    .analysis_valid(analysis_bus.valid),
+    .memory_fail(u_safe.memory_fail)
 );

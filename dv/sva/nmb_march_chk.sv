@@ -36,7 +36,21 @@ module nmb_march_chk
     input logic                    running,
     input logic                    element_op,
     input logic   [INFLIGHT_W-1:0] inflight,
-    input logic                    fail_valid
+    input logic                    fail_valid,
+
+    // In-field windows
+    input logic                        window_mode,
+    input logic                        window_time,
+    input logic                        take_window,
+    input logic                        window_q,
+    input logic                        window_close,
+    input logic                        word_begin,
+    input logic [        WINDOW_W-1:0] ops_left,
+    input logic [      WORD_OPS_W-1:0] word_ops,
+    input logic [ WINDOW_CYCLES_W-1:0] window_bound,
+    input logic                        fail_infield,
+    input logic                        bira_start,
+    input logic                        bira_finish
 );
 
   // Failures, read by testbenches for their final verdict
@@ -208,6 +222,82 @@ module nmb_march_chk
   c_job_taken :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready);
 
+  // Count the cycles of a window from its window time, the cycle before it opens
+  logic [WINDOW_CYCLES_W-1:0] window_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_cycles <= '0;
+    end else if (take_window) begin
+      window_cycles <= WINDOW_CYCLES_W'(2);
+    end else if (window_cycles != '1) begin
+      window_cycles <= window_cycles + 1'b1;
+    end
+  end
+
+  // Windows open only at a window time, in in-field mode, and jobs only outside it
+  a_window_at_time :
+  assert property (@(posedge clk) disable iff (!rst_n) take_window |-> window_mode && window_time)
+  else begin
+    failures++;
+    $error("%m: a_window_at_time");
+  end
+
+  a_no_job_in_field :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |-> !window_mode)
+  else begin
+    failures++;
+    $error("%m: a_no_job_in_field");
+  end
+
+  // A stop ends the mode at once
+  a_stop_ends_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |=> !window_mode)
+  else begin
+    failures++;
+    $error("%m: a_stop_ends_mode");
+  end
+
+  // A word starts only while the window's operations cover it
+  a_word_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) word_begin |-> ops_left >= WINDOW_W'(word_ops))
+  else begin
+    failures++;
+    $error("%m: a_word_covered");
+  end
+
+  // The window has ended, collar answer included, within its bound
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_close && !stop && window_mode |-> window_cycles <= window_bound)
+  else begin
+    failures++;
+    $error("%m: a_window_bound");
+  end
+
+  // A window gives no result and starts no analysis
+  a_window_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_q |-> !res_valid && !bira_start && !bira_finish)
+  else begin
+    failures++;
+    $error("%m: a_window_quiet");
+  end
+
+  a_fail_infield :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_infield |-> fail_valid)
+  else begin
+    failures++;
+    $error("%m: a_fail_infield");
+  end
+
+  c_window :
+  cover property (@(posedge clk) disable iff (!rst_n) take_window);
+
+  c_window_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    window_q && answer && kind == RK_REFUSE);
+
 endmodule
 
 bind nmb_march nmb_march_chk #(
@@ -237,5 +327,17 @@ bind nmb_march nmb_march_chk #(
     .running   (state == S_RUN),
     .element_op(u_elem.active && !u_elem.current.pause && !u_elem.finished && !u_elem.transparent),
     .inflight  (inflight),
-    .fail_valid(fail_valid)
+    .fail_valid(fail_valid),
+    .window_mode(window_mode),
+    .window_time(u_window.hit),
+    .take_window(take_window),
+    .window_q(window_q),
+    .window_close(window_close),
+    .word_begin(word_begin),
+    .ops_left(u_window.ops_left),
+    .word_ops(u_window.cfg.word_ops),
+    .window_bound(u_window.bound),
+    .fail_infield(fail_infield),
+    .bira_start(bira.start),
+    .bira_finish(bira.finish)
 );
