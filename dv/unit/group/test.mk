@@ -5,3 +5,10 @@ group_FILES := dv/unit/group/group.f
 group_TOP := tb_group
 group_BUILD := small
 group_SEEDS := 1 2
+
+# In-field windows, events and the MEMORY fault on the same group
+TESTS += group_infield
+group_infield_FILES := dv/unit/group/group_infield.f
+group_infield_TOP := tb_group_infield
+group_infield_BUILD := small
+group_infield_SEEDS := 1 2

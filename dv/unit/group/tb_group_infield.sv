@@ -1,0 +1,782 @@
+// Group in-field window testbench
+
+module tb_group_infield;
+
+  import nmb_geom_pkg::*;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+  import nmb_fault_pkg::*;
+  import nmb_ref_pkg::*;
+
+  localparam int unsigned GROUP = 0;
+  localparam int unsigned COLLARS = COLLARS_PER_GROUP;
+  localparam int unsigned FIRST_MEM = GROUP * COLLARS_PER_GROUP;
+  localparam int unsigned STOP_LIMIT = 64;
+  localparam longint unsigned SEED = 64'h696E_6669_656C_6430;
+
+  typedef struct {
+    longint cycle;
+    bit     write;
+    int     address;
+    word_t  data;
+  } access_t;
+
+  // Functional traffic around a window time
+  typedef enum int {
+    TRAFFIC_NONE,
+    TRAFFIC_BURST,
+    TRAFFIC_REFUSE
+  } traffic_e;
+
+  logic clk;
+  logic rst_n;
+  logic por_n;
+  longint cycle;
+  longint now;
+
+  logic [COLLARS-1:0] func_req;
+  logic [COLLARS-1:0] func_we;
+  logic [COLLARS-1:0][ADDR_W-1:0] func_addr;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] func_wdata;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] func_rdata;
+  logic [COLLARS-1:0] func_busy;
+
+  logic [COLLARS-1:0] mem_ce;
+  logic [COLLARS-1:0] mem_we;
+  logic [COLLARS-1:0][ADDR_W-1:0] mem_addr;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] mem_wdata;
+  logic [COLLARS-1:0][MAX_WIDTH-1:0] mem_rdata;
+
+  nmb_job_if job_if ();
+  nmb_tbus_if tbus ();
+  nmb_rbus_if rbus[COLLARS] ();
+
+  // Reference state
+  ref_memory memories[COLLARS];
+  fail_log expected_log;
+  ref_fail_t fails[COLLARS][$];
+  int unsigned progress[COLLARS];
+  access_t accesses[COLLARS][$];
+  event_t events[COLLARS][$];
+  longint busy_rise[COLLARS][$];
+  longint busy_fall[COLLARS][$];
+
+  int unsigned errors;
+  int unsigned windows_checked;
+  int unsigned words_checked;
+  int unsigned refusals;
+  int unsigned memory_faults;
+  int unsigned fail_total;
+  int worst_margin;
+  longint worst_length[int unsigned];
+  int unsigned ready_percent;
+  bit in_field;
+
+  // Operations of one word of the running algorithm, and whether the cycle
+  // rule may end a window before the operation count does
+  alg_e word_alg;
+  int unsigned word_start;
+  bit word_write[$];
+  bit word_polarity[$];
+  int unsigned word_element[$];
+  bit loose_words;
+  int unsigned loose_windows;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Time base of the specification: zero in the first cycle after rst_n
+  always @(posedge clk) begin
+    if (!rst_n) now <= 0;
+    else now <= now + 1;
+  end
+
+  // Place the group under test
+  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out;
+
+  nmb_group #(
+      .GROUP(GROUP)
+  ) u_group (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job      (job_if.group),
+      .tbus     (tbus.group),
+      .rbus     (rbus),
+      .watchdog (24'd65535),
+      .fault_in ('0),
+      .fault_out(fault_out)
+  );
+
+  // Place a collar and a memory model at every memory of the group
+  for (genvar c = 0; c < COLLARS; c++) begin : g_mem
+    logic [SPARE_ROWS-1:0] rep_row_en;
+    logic [SPARE_ROWS-1:0][RADDR_W-1:0] rep_row_addr;
+    logic [SPARE_COLS-1:0] rep_col_en;
+    logic [SPARE_COLS-1:0][BIT_W-1:0] rep_col_bit;
+    logic chain_out;
+    logic busy_before;
+
+    nmb_collar #(
+        .MEM(FIRST_MEM + c)
+    ) u_collar (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .por_n        (por_n),
+        .tbus         (tbus.collar),
+        .rbus         (rbus[c].collar),
+        .func_req     (func_req[c]),
+        .func_we      (func_we[c]),
+        .func_addr    (func_addr[c]),
+        .func_wdata   (func_wdata[c]),
+        .func_rdata   (func_rdata[c]),
+        .func_busy    (func_busy[c]),
+        .mem_ce       (mem_ce[c]),
+        .mem_we       (mem_we[c]),
+        .mem_addr     (mem_addr[c]),
+        .mem_wdata    (mem_wdata[c]),
+        .mem_rdata    (mem_rdata[c]),
+        .rep_row_en   (rep_row_en),
+        .rep_row_addr (rep_row_addr),
+        .rep_col_en   (rep_col_en),
+        .rep_col_bit  (rep_col_bit),
+        .chain_capture(1'b0),
+        .chain_shift  (1'b0),
+        .chain_update (1'b0),
+        .chain_in     (1'b0),
+        .chain_out    (chain_out)
+    );
+
+    nmb_sram_model #(
+        .MEM(FIRST_MEM + c)
+    ) u_sram (
+        .clk         (clk),
+        .mem_ce      (mem_ce[c]),
+        .mem_we      (mem_we[c]),
+        .mem_addr    (mem_addr[c]),
+        .mem_wdata   (mem_wdata[c]),
+        .mem_rdata   (mem_rdata[c]),
+        .rep_row_en  (rep_row_en),
+        .rep_row_addr(rep_row_addr),
+        .rep_col_en  (rep_col_en),
+        .rep_col_bit (rep_col_bit)
+    );
+
+    // Record test accesses and the edges of func_busy, stamped with the time base
+    always @(posedge clk) begin
+      if (rst_n !== 1'b1) begin
+        busy_before <= 1'b0;
+      end else begin
+        busy_before <= func_busy[c];
+        if (func_busy[c] && !busy_before) busy_rise[c].push_back(now);
+        if (!func_busy[c] && busy_before) busy_fall[c].push_back(now);
+        if (func_busy[c] && mem_ce[c] === 1'b1) begin
+          access_t access;
+          access.cycle = now;
+          access.write = mem_we[c];
+          access.address = int'(mem_addr[c]);
+          access.data = mem_wdata[c];
+          accesses[c].push_back(access);
+        end
+      end
+    end
+  end
+
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "FAIL tb_group_infield: time-out");
+  end
+
+  function automatic void error(string text);
+    errors++;
+    $display("ERROR at cycle %0d (time base %0d): %s", cycle, now, text);
+  endfunction
+
+  function automatic mem_geom_t geom_of(int unsigned collar);
+    return cfg_geom(FIRST_MEM + collar);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+
+  // Fault lines: MEMORY for in-field fails only, nothing else
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (g == GROUP && fault_out[g] == FAULT_MEMORY) memory_faults++;
+        else if (fault_out[g] !== FAULT_NONE)
+          error($sformatf("group %0d reports fault code %0h", g, fault_out[g]));
+      end
+    end
+  end
+
+  // Event frames, taken with a random ready
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && job_if.evt_valid && job_if.evt_ready) begin
+      if (int'(job_if.evt.collar) >= COLLARS) error("event for a collar outside the group");
+      else events[job_if.evt.collar].push_back(job_if.evt);
+    end
+  end
+
+  always @(posedge clk) begin
+    job_if.evt_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // No analysis and no job result during in-field mode
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && in_field) begin
+      if (u_group.bira_bus.start) error("redundancy analysis started in a window");
+      if (job_if.res_valid) error("job result offered in a window");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_time(longint t);
+    while (now < t) @(posedge clk);
+  endtask
+
+  // Send the in-field frame, and return the time base of the cycle in which it is valid
+  task automatic send_infield(int unsigned window, int unsigned period, longint first_offset,
+                              output longint arrival, output longint first);
+    arrival = now + 1;
+    first = arrival + first_offset;
+    job_if.infield_valid <= 1'b1;
+    job_if.infield.alg <= word_alg;
+    job_if.infield.start <= UCODE_AW'(word_start);
+    job_if.infield.window <= WINDOW_W'(window);
+    job_if.infield.word_ops <= WORD_OPS_W'(word_write.size());
+    job_if.infield.period <= PERIOD_W'(period);
+    job_if.infield.first <= TIME_W'(first);
+    @(posedge clk);
+    job_if.infield_valid <= 1'b0;
+    in_field = 1'b1;
+  endtask
+
+  task automatic pulse_stop();
+    job_if.stop <= 1'b1;
+    @(posedge clk);
+    job_if.stop <= 1'b0;
+    in_field = 1'b0;
+  endtask
+
+  // Functional reads held on one memory from shortly before a window time
+  task automatic functional_request(int unsigned collar, longint start, int unsigned length);
+    wait_time(start);
+    func_req[collar] <= 1'b1;
+    func_we[collar] <= 1'b0;
+    func_addr[collar] <= ADDR_W'(word_address(geom_of(collar),
+                                              $urandom_range(word_count(geom_of(collar)) - 1)));
+    repeat (length) @(posedge clk);
+    func_req[collar] <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned bound_of(int unsigned window);
+    return window + ((window >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD;
+  endfunction
+
+  // First window time of a frame taken in cycle arrival
+  function automatic longint first_window(longint first, int unsigned period, longint arrival);
+    longint k;
+    k = 0;
+    while (first + k * period <= arrival + 2 * k + 5) k++;
+    return first + k * period;
+  endfunction
+
+  function automatic int unsigned word_address(mem_geom_t geom, int unsigned index);
+    return pack_address(geom, element_address(geom, march_element(ORD_UP, "r0"), index));
+  endfunction
+
+  // Take the word's operations from an algorithm, as a transparent pass applies them
+  function automatic void use_algorithm(alg_e alg, int unsigned start, algorithm_t elements);
+    word_alg = alg;
+    word_start = start;
+    word_write.delete();
+    word_polarity.delete();
+    word_element.delete();
+    foreach (elements[e]) begin
+      for (int op = 0; op <= int'(elements[e].op_count); op++) begin
+        word_write.push_back(elements[e].ops[op].write);
+        word_polarity.push_back(elements[e].ops[op].polarity);
+        word_element.push_back(e);
+      end
+    end
+  endfunction
+
+  // Predict one transparent word and compare it with the port
+  function automatic bit check_word(int unsigned collar, int unsigned index, ref int unsigned position,
+                                    string label);
+    mem_geom_t geom = geom_of(collar);
+    word_t mask = width_mask(geom.width);
+    int unsigned address = word_address(geom, index);
+    word_t saved;
+    for (int op = 0; op < word_write.size(); op++) begin
+      bit writes = word_write[op];
+      word_t value = word_polarity[op] ? saved ^ mask : saved;
+      access_t access;
+      if (position >= accesses[collar].size()) begin
+        error($sformatf("%s: memory %0d word %0d operation %0d missing at the port", label,
+                        FIRST_MEM + collar, index, op));
+        return 0;
+      end
+      access = accesses[collar][position];
+      position++;
+      if (access.write != writes || access.address != int'(address) ||
+          (writes && (access.data & mask) != value)) begin
+        error($sformatf("%s: memory %0d word %0d operation %0d is %s %s data %0h, expected %s %s data %0h",
+                        label, FIRST_MEM + collar, index, op, access.write ? "write" : "read",
+                        address_text(geom, access.address), access.data,
+                        writes ? "write" : "read", address_text(geom, address), value));
+        return 0;
+      end
+      if (op == 0) begin
+        saved = memories[collar].read(address);
+      end else if (writes) begin
+        memories[collar].write(address, value);
+      end else begin
+        word_t read_word = memories[collar].read(address);
+        if (read_word != value) begin
+          ref_fail_t fail;
+          fail.collar = collar;
+          fail.address = address;
+          fail.map = (read_word ^ value) & mask;
+          fail.element = word_element[op];
+          fail.bg = 0;
+          fails[collar].push_back(fail);
+          expected_log.add(fail);
+          fail_total++;
+        end
+      end
+    end
+    words_checked++;
+    return 1;
+  endfunction
+
+  // Check one window on the port and advance the model
+  function automatic void check_window(int unsigned collar, longint window_time,
+                                       int unsigned window, bit refused, string label);
+    mem_geom_t geom = geom_of(collar);
+    int unsigned bound = bound_of(window);
+    int unsigned words;
+    int unsigned position;
+
+    // Only this memory may have left functional mode
+    for (int c = 0; c < COLLARS; c++) begin
+      if (c == int'(collar)) continue;
+      if (busy_rise[c].size() != 0 || accesses[c].size() != 0)
+        error($sformatf("%s: memory %0d entered test mode in the window of memory %0d", label,
+                        FIRST_MEM + c, FIRST_MEM + collar));
+      busy_rise[c].delete();
+      busy_fall[c].delete();
+      accesses[c].delete();
+    end
+    if (refused) begin
+      refusals++;
+      if (busy_rise[collar].size() != 0 || accesses[collar].size() != 0)
+        error($sformatf("%s: memory %0d entered test mode although refused", label,
+                        FIRST_MEM + collar));
+      busy_rise[collar].delete();
+      busy_fall[collar].delete();
+      accesses[collar].delete();
+      return;
+    end
+
+    // One stay in test mode, inside the bound
+    if (busy_rise[collar].size() != 1 || busy_fall[collar].size() != 1) begin
+      error($sformatf("%s: memory %0d entered test mode %0d times and left %0d times", label,
+                      FIRST_MEM + collar, busy_rise[collar].size(), busy_fall[collar].size()));
+    end else begin
+      longint length = busy_fall[collar][0] - window_time;
+      if (busy_rise[collar][0] <= window_time)
+        error($sformatf("%s: func_busy rose at %0d, window time %0d", label, busy_rise[collar][0],
+                        window_time));
+      if (length > bound)
+        error($sformatf("%s: window of %0d cycles, bound %0d", label, length, bound));
+      if (int'(bound - length) < worst_margin) worst_margin = int'(bound - length);
+      if (!worst_length.exists(window) || length > worst_length[window])
+        worst_length[window] = length;
+    end
+
+    // Whole words from the progress, as many as the operations cover
+    words = window / word_write.size();
+    if (progress[collar] + words > word_count(geom)) words = word_count(geom) - progress[collar];
+
+    // Where the cycle rule can end the window first, take the words seen, but never none
+    if (loose_words && accesses[collar].size() < words * word_write.size()) begin
+      words = accesses[collar].size() / word_write.size();
+      if (words == 0) error($sformatf("%s: no word tested", label));
+      loose_windows++;
+    end
+    position = 0;
+    for (int w = 0; w < words; w++) begin
+      if (!check_word(collar, progress[collar] + w, position, label)) break;
+    end
+    if (position != accesses[collar].size())
+      error($sformatf("%s: memory %0d saw %0d accesses, expected %0d", label, FIRST_MEM + collar,
+                      accesses[collar].size(), position));
+    progress[collar] += words;
+    if (progress[collar] == word_count(geom)) progress[collar] = 0;
+    windows_checked++;
+    busy_rise[collar].delete();
+    busy_fall[collar].delete();
+    accesses[collar].delete();
+  endfunction
+
+  // Every event must start at the next unreported fail and cover its count
+  function automatic void check_events(string label);
+    for (int c = 0; c < COLLARS; c++) begin
+      mem_geom_t geom = geom_of(c);
+      int unsigned position = 0;
+      bit saturated = 0;
+      for (int i = 0; i < events[c].size(); i++) begin
+        event_t seen = events[c][i];
+        if (saturated) begin
+          while (position < fails[c].size() &&
+                 (to_maddr(geom, fails[c][position].address) != seen.addr ||
+                  fails[c][position].element != int'(seen.element)))
+            position++;
+        end
+        if (position >= fails[c].size()) begin
+          error($sformatf("%s: memory %0d event %0d has no fail left to report", label,
+                          FIRST_MEM + c, i));
+          break;
+        end
+        if (seen.addr != to_maddr(geom, fails[c][position].address) ||
+            int'(seen.element) != fails[c][position].element || seen.bg != '0 || seen.count == '0) begin
+          error($sformatf("%s: memory %0d event %0d at %s element %0d bg %0d count %0d, expected %s element %0d",
+                          label, FIRST_MEM + c, i, address_text(geom, from_maddr(geom, seen.addr)),
+                          seen.element, seen.bg, seen.count,
+                          address_text(geom, fails[c][position].address),
+                          fails[c][position].element));
+          break;
+        end
+        saturated = (seen.count == '1);
+        position += int'(seen.count);
+      end
+      if (!saturated && position != fails[c].size())
+        error($sformatf("%s: memory %0d events cover %0d of %0d fails", label, FIRST_MEM + c,
+                        position, fails[c].size()));
+      if (saturated && position > fails[c].size())
+        error($sformatf("%s: memory %0d events cover more than its %0d fails", label,
+                        FIRST_MEM + c, fails[c].size()));
+      fails[c].delete();
+      events[c].delete();
+    end
+    if (memory_faults != fail_total)
+      error($sformatf("%s: %0d MEMORY fault cycles for %0d in-field fails", label, memory_faults,
+                      fail_total));
+    memory_faults = 0;
+    fail_total = 0;
+  endfunction
+
+  // Read one log entry through the read-out port
+  task automatic diag_read(int unsigned collar, int unsigned from, output diag_rsp_t rsp);
+    job_if.dreq_valid  <= 1'b1;
+    job_if.dreq.collar <= COLLAR_W'(collar);
+    job_if.dreq.from   <= LOG_AW'(from);
+    do @(posedge clk); while (!job_if.dreq_ready);
+    job_if.dreq_valid <= 1'b0;
+    job_if.drsp_ready <= 1'b1;
+    do @(posedge clk); while (!job_if.drsp_valid);
+    rsp = job_if.drsp;
+    job_if.drsp_ready <= 1'b0;
+  endtask
+
+  // The log keeps every in-field fail, merged by address
+  task automatic check_log(int unsigned collar);
+    int unsigned indices[$];
+    diag_rsp_t rsp;
+    int unsigned from = 0;
+    mem_geom_t geom = geom_of(collar);
+    expected_log.indices_of(collar, indices);
+    foreach (indices[i]) begin
+      ref_entry_t entry = expected_log.entries[indices[i]];
+      diag_read(collar, from, rsp);
+      if (!rsp.found || rsp.index != LOG_AW'(indices[i]) ||
+          rsp.entry.addr != to_maddr(geom, entry.address) || rsp.entry.map != entry.map ||
+          int'(rsp.entry.count) != entry.count || int'(rsp.entry.element) != entry.element) begin
+        error($sformatf("log of memory %0d, index %0d: found %0d index %0d count %0d, expected count %0d",
+                        FIRST_MEM + collar, indices[i], rsp.found, rsp.index, rsp.entry.count,
+                        entry.count));
+        return;
+      end
+      from = indices[i] + 1;
+    end
+    if (int'(rsp.overflow) != int'(expected_log.overflow(collar)) && indices.size() != 0)
+      error($sformatf("log of memory %0d: overflow %0d", FIRST_MEM + collar, rsp.overflow));
+    $display("[%0d] log of memory %0d: %0d entries match", cycle, FIRST_MEM + collar,
+             indices.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  function automatic void reset_memory(int unsigned collar, longint unsigned seed);
+    memories[collar].clear_faults();
+    sram_registry[FIRST_MEM+collar].clear_faults();
+    memories[collar].fill(seed);
+    sram_registry[FIRST_MEM+collar].fill(seed);
+  endfunction
+
+  function automatic void inject(int unsigned collar, fault_t fault);
+    if (memories[collar].inject(fault)) sram_registry[FIRST_MEM+collar].inject(fault);
+  endfunction
+
+  // Run windows from one frame and check each against the model
+  task automatic run_windows(string label, int unsigned window, int unsigned period,
+                             longint first_offset, int unsigned count, traffic_e plan[$]);
+    longint arrival;
+    longint first;
+    longint window_time;
+    int unsigned pointer = 0;
+    int unsigned bound = bound_of(window);
+    foreach (progress[c]) progress[c] = 0;
+    send_infield(window, period, first_offset, arrival, first);
+    window_time = first_window(first, period, arrival);
+    $display("[%0d] %s: frame at %0d, first %0d, first window at %0d, W %0d, period %0d", cycle,
+             label, arrival, first, window_time, window, period);
+    for (int unsigned k = 0; k < count; k++) begin
+      traffic_e traffic = (k < plan.size()) ? plan[k] : TRAFFIC_NONE;
+      case (traffic)
+        TRAFFIC_BURST: begin
+          automatic int unsigned collar = pointer;
+          automatic longint start = window_time - 3;
+          automatic int unsigned length = 2 + $urandom_range(16);
+          fork
+            functional_request(collar, start, length);
+          join_none
+        end
+        TRAFFIC_REFUSE: begin
+          automatic int unsigned collar = pointer;
+          automatic longint start = window_time - 3;
+          fork
+            functional_request(collar, start, ENTER_WAIT + 60);
+          join_none
+        end
+        default: ;
+      endcase
+      wait_time(window_time + bound + 4);
+      check_window(pointer, window_time, window, traffic == TRAFFIC_REFUSE,
+                   $sformatf("%s, window %0d", label, k));
+      pointer = (pointer + 1) % COLLARS;
+      window_time += period;
+    end
+
+    // End the mode between two windows and check that none follows
+    pulse_stop();
+    wait_time(window_time + bound + 4);
+    for (int c = 0; c < COLLARS; c++) begin
+      if (busy_rise[c].size() != 0) error($sformatf("%s: window after the stop", label));
+      busy_rise[c].delete();
+      busy_fall[c].delete();
+      accesses[c].delete();
+    end
+  endtask
+
+  // Several rounds over every memory with stuck bits, refusals and late grants
+  task automatic scenario_rounds();
+    traffic_e plan[$];
+    for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + c);
+    inject(1, stuck_at(word_address(geom_of(1), 3), 5, 1'b1));
+    inject(1, stuck_at(word_address(geom_of(1), 40), 0, 1'b0));
+    inject(5, stuck_at(word_address(geom_of(5), 0), 2, 1'b0));
+    inject(5, stuck_at(word_address(geom_of(5), 63), 7, 1'b1));
+    inject(5, stuck_at(word_address(geom_of(5), 30), 1, 1'b1));
+    for (int k = 0; k < 30; k++) begin
+      if (k == 3 || k == 17) plan.push_back(TRAFFIC_REFUSE);
+      else if (k == 9 || k == 12 || $urandom_range(4) == 0) plan.push_back(TRAFFIC_BURST);
+      else plan.push_back(TRAFFIC_NONE);
+    end
+    ready_percent = 50;
+    run_windows("rounds", 260, 3000, INFIELD_START_DELAY, 30, plan);
+    ready_percent = 100;
+    repeat (20) @(posedge clk);
+    check_events("rounds");
+  endtask
+
+  // A frame late by several periods, windows of one word
+  task automatic scenario_late();
+    traffic_e plan[$];
+    for (int k = 0; k < 20; k++) plan.push_back((k % 3 == 1) ? TRAFFIC_BURST : TRAFFIC_NONE);
+    ready_percent = 30;
+    run_windows("late frame", 9, 240, -1000, 20, plan);
+    run_windows("frame just in time", 9, 240, 6, 4, plan);
+    run_windows("frame one cycle too late", 9, 240, 5, 4, plan);
+    ready_percent = 100;
+    repeat (20) @(posedge clk);
+    check_events("late frame");
+  endtask
+
+  // Stop at points across a window, then check the contents and that no window follows
+  task automatic scenario_stop();
+    int unsigned offsets[$] = '{3, 9, 30, 31 + $urandom_range(40), 100 + $urandom_range(100),
+                                200 + $urandom_range(300), 400 + $urandom_range(150)};
+    mem_geom_t geom = geom_of(0);
+    word_t snapshot[];
+    snapshot = new[address_span(geom)];
+    foreach (offsets[i]) begin
+      longint arrival;
+      longint first;
+      longint window_time;
+      longint stop_time;
+      reset_memory(0, SEED + 100 + i);
+      foreach (snapshot[a]) snapshot[a] = sram_registry[FIRST_MEM].peek(a);
+      send_infield(260, 3000, 100, arrival, first);
+      window_time = first_window(first, 3000, arrival);
+      wait_time(window_time + offsets[i]);
+      stop_time = now;
+      pulse_stop();
+      wait_time(stop_time + STOP_LIMIT);
+      if (func_busy != '0) error($sformatf("stop %0d: still in test mode after %0d cycles", i,
+                                           STOP_LIMIT));
+      wait_time(window_time + 3000 + bound_of(260) + 4);
+      for (int c = 0; c < COLLARS; c++) begin
+        if (c != 0 && busy_rise[c].size() != 0) error($sformatf("stop %0d: window after the stop", i));
+        busy_rise[c].delete();
+        busy_fall[c].delete();
+        accesses[c].delete();
+      end
+      foreach (snapshot[a]) begin
+        if (address_valid(geom, a) && sram_registry[FIRST_MEM].peek(a) != snapshot[a]) begin
+          error($sformatf("stop %0d at window cycle %0d: word %s changed", i, offsets[i],
+                          address_text(geom, a)));
+          break;
+        end
+      end
+      $display("[%0d] stop %0d, %0d cycles into the window: contents kept", cycle, i, offsets[i]);
+    end
+  endtask
+
+  // Many fails on one memory while the node takes no event, so the count saturates
+  task automatic scenario_saturate();
+    traffic_e plan[$];
+    mem_geom_t geom = geom_of(0);
+    for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 200 + c);
+    for (int w = 0; w < 132; w++) inject(0, stuck_at(word_address(geom, w), w % geom.width, w % 2));
+    ready_percent = 0;
+    run_windows("saturation", 600, 3200, 200, 9, plan);
+    if (events[0].size() != 0) error("saturation: an event left while ready was low");
+    ready_percent = 100;
+    repeat (20) @(posedge clk);
+    if (events[0].size() != 2 || events[0][0].count != 8'd1 || events[0][1].count != 8'd255)
+      error($sformatf("saturation: %0d events on memory 0", events[0].size()));
+    check_events("saturation");
+  endtask
+
+  // User algorithms from the microcode store: one that the operation count
+  // ends, and one of short words that the cycle rule ends
+  task automatic write_ucode(int unsigned entry, instr_t instr);
+    job_if.ucode_valid <= 1'b1;
+    job_if.ucode.entry <= UCODE_AW'(entry);
+    job_if.ucode.instr <= instr;
+    @(posedge clk);
+    job_if.ucode_valid <= 1'b0;
+  endtask
+
+  task automatic scenario_user();
+    traffic_e plan[$];
+    algorithm_t three;
+    algorithm_t short_word;
+    three.push_back(march_element(ORD_UP, "r0w1"));
+    three.push_back(march_element(ORD_DOWN, "r1"));
+    three.push_back(march_element(ORD_UP, "w0r0"));
+    three[2].last = 1'b1;
+    short_word.push_back(march_element(ORD_UP, "r0w0"));
+    short_word[0].last = 1'b1;
+    foreach (three[e]) write_ucode(4 + e, three[e]);
+    write_ucode(12, short_word[0]);
+    for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 300 + c);
+    inject(2, stuck_at(word_address(geom_of(2), 7), 3, 1'b1));
+    inject(6, stuck_at(word_address(geom_of(6), 2), 38, 1'b0));
+    ready_percent = 60;
+    use_algorithm(ALG_USER, 4, three);
+    run_windows("user algorithm", 50, 700, 300, 12, plan);
+    use_algorithm(ALG_USER, 12, short_word);
+    loose_words = 1;
+    run_windows("short words", 200, 1200, 300, 10, plan);
+    loose_words = 0;
+    use_algorithm(ALG_TRANSPARENT, 0, rom_algorithm(ALG_TRANSPARENT));
+    ready_percent = 100;
+    repeat (20) @(posedge clk);
+    check_events("user algorithms");
+  endtask
+
+  initial begin
+    errors = 0;
+    loose_words = 0;
+    loose_windows = 0;
+    windows_checked = 0;
+    words_checked = 0;
+    refusals = 0;
+    memory_faults = 0;
+    fail_total = 0;
+    worst_margin = 1 << 30;
+    ready_percent = 100;
+    in_field = 1'b0;
+    expected_log = new();
+    for (int c = 0; c < COLLARS; c++) memories[c] = new(geom_of(c));
+    use_algorithm(ALG_TRANSPARENT, 0, rom_algorithm(ALG_TRANSPARENT));
+
+    // The memories see random enables until the first reset edge
+    foreach (sram_registry[m]) sram_registry[m].quiet = 1'b1;
+    rst_n = 1'b0;
+    por_n = 1'b0;
+    func_req = '0;
+    func_we = '0;
+    func_addr = '0;
+    func_wdata = '0;
+    job_if.job_valid = 1'b0;
+    job_if.job = '0;
+    job_if.res_ready = 1'b0;
+    job_if.dreq_valid = 1'b0;
+    job_if.dreq = '0;
+    job_if.drsp_ready = 1'b0;
+    job_if.ucode_valid = 1'b0;
+    job_if.ucode = '0;
+    job_if.infield_valid = 1'b0;
+    job_if.infield = '0;
+    job_if.stop = 1'b0;
+    repeat (4) @(posedge clk);
+    por_n <= 1'b1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    foreach (sram_registry[m]) begin
+      sram_registry[m].quiet  = 1'b0;
+      sram_registry[m].errors = 0;
+    end
+    $display("[%0d] reset released", cycle);
+
+    scenario_rounds();
+    scenario_late();
+    scenario_stop();
+    scenario_saturate();
+    scenario_user();
+    for (int c = 0; c < COLLARS; c++) check_log(c);
+
+    foreach (sram_registry[m]) begin
+      if (sram_registry[m].errors != 0) error($sformatf("memory model %0d flagged errors", m));
+    end
+    $display("[%0d] %0d windows, %0d refused, %0d ended by the cycle rule, %0d words checked",
+             cycle, windows_checked, refusals, loose_windows, words_checked);
+    $display("window bound: smallest margin %0d cycles", worst_margin);
+    foreach (worst_length[w])
+      $display("window bound: W %0d, longest window %0d cycles, bound %0d", w, worst_length[w],
+               bound_of(w));
+    if (errors != 0) $fatal(1, "FAIL tb_group_infield: %0d errors", errors);
+    $display("PASS tb_group_infield");
+    $finish;
+  end
+
+endmodule
