@@ -40,6 +40,14 @@ Port             Type                    Description
 ``idle``         out                     No collar is held in test mode
 ``ucode_valid``  in                      Write one microcode entry
 ``ucode``        in ``ucode_wr_t``       Entry index and instruction
+``infield_valid`` in                     One-cycle pulse: start in-field mode
+``infield``      in ``infield_t``        Algorithm, W, word operations,
+                                         period and first window time
+``window_start`` out                     One-cycle pulse: a window opens
+``fail_infield`` out                     The fail on ``fail`` in this cycle
+                                         comes from a window
+``window_lockstep`` out                  Window timer state, for the
+                ``window_state_t``       lockstep comparator
 ``tbus``         ``nmb_tbus_if.group``   Forward bus, registered
 ``rbus``         ``nmb_rbus_if.group``   Merged return bus
 ``fail``         ``nmb_fail_if.engine``  Fail stream and log clear, registered
@@ -74,6 +82,9 @@ Port                Type                   Description
 ``next_col_fast``   in                     Next element is column-fast
 ``next_complement`` in                     Next element uses address
                                            complement
+``resume``          in                     An up element without complement
+                                           starts at ``resume_addr``
+``resume_addr``     in ``maddr_t``         First word of a window's walk
 ``start``           in                     Begin the prepared element
 ``advance``         in                     Step to the next address
 ``addr``            out ``maddr_t``        Address of the current step
@@ -227,6 +238,63 @@ returns no fail and is not counted among the reads in flight.
 A stop between a save read and its write issues no write, and the exit step
 lets the collar write back a word left inverted.
 
+In-field windows
+----------------
+
+In-field mode starts with ``infield_valid`` and ends with ``stop`` or
+``rst_n``. Its timer, memory pointer and progress sit in
+``nmb_march_window``, inside each engine copy, so both copies and the lockstep
+comparator see them. While the mode is on, ``job_ready`` stays low.
+
+The timer is the specification's time base: a 32-bit count that is zero in the
+first cycle after ``rst_n``. It compares the count with the next window time in
+a register stage and precomputes the following time (next plus the period) in
+another, so no compare or add is chained with a second one. A window time T
+is seen in cycle T+1, which is also the cycle in which the next time moves on
+by one period. A new frame first steps past every window time that is not at
+least four cycles ahead, one period every two cycles, so a late frame never
+races the count.
+
+If the engine is idle at T+1, it opens a window on the memory under the
+pointer, round robin from collar 0. A window runs the job steps without the
+status read and without the redundancy analysis:
+
+#. ``TOP_ENTER``. A refusal ends the window.
+#. ``TOP_CHECK``, judged as at a job start.
+#. Transparent words from the memory's progress, in the order of algorithm 2
+   with the window's algorithm (2, or a user algorithm from its ``start``
+   entry). The walk begins at the saved word through ``resume``, which costs
+   no cycle.
+#. The wait for the last read, then ``TOP_EXIT`` and ``RK_EXITED``.
+
+After the exit answer (or the refusal) the engine saves the progress and moves
+the pointer on, in one cycle of ``S_DONE``, then returns to idle. No job result
+is offered. Every failing read goes to the fail stream with ``fail_infield``
+set, which the group uses for the event store and the MEMORY fault and to keep
+the fail from the redundancy analysis.
+
+Each word is charged W's count at its save read. At the last operation of a
+word the engine starts another only if the remaining count covers one more word
+and the cycles since the window time are at most
+``B - 2 x word_ops - 40`` (B the window bound). The count test is a registered
+compare made at the save read, and the cycle test a registered compare against
+a limit precomputed from the settings. The progress saved is the address
+generator's next word, or word 0 when the last word of the memory was tested.
+
+The longest windows of ``make test-group_infield`` (small build, group 0,
+latencies 1 to 3, seeds 1 and 2), from the window time to ``func_busy``
+falling:
+
+=============================== ======== ================ ==============
+Algorithm                       W        Longest window   Window bound
+=============================== ======== ================ ==============
+2, one word per window          9        69 cycles        105 cycles
+2, 28 words per window          260      608 cycles       1364 cycles
+2, 66 words per window          600      1359 cycles      3064 cycles
+User, 5 operations a word       50       200 cycles       314 cycles
+User, r0 w0 (cycle rule binds)  200      1030 cycles      1064 cycles
+=============================== ======== ================ ==============
+
 Address orders
 --------------
 
@@ -302,6 +370,8 @@ Test                   Contents
 ``march``              Small build, seeds 1 to 3
 ``march_large``        Large build, seeds 4 and 5
 ``march_pause``        Small build, the 9N March with pauses of 2,000,000 cycles
+``group_infield``      Small build, group 0 with its collars and memory models,
+                       in-field windows, seeds 1 and 2
 ====================== =========================================================
 
 Each lane runs a job on every memory of its table with a random algorithm and
@@ -312,6 +382,17 @@ between a read and its write and during the enter wait, transparent passes
 (also stopped at random and between a save read and its write), a reset in mid-job
 followed by a job in the first cycle after it, and random user algorithms of
 one to six elements.
+
+``group_infield`` runs four frames and checks every window against a model of
+the specification: rounds over all memories with stuck bits, progress across
+windows and a wrap of the smallest memory, refusals and late grants by
+functional requests around the window time, a frame late by several periods
+and frames just in and just out of time, windows of one word, a stop at points
+across a window (contents kept, no window after it), an event count that
+saturates while the link takes no event, and two user algorithms, one with
+words so short that the cycle rule ends its windows. Each window is compared operation by
+operation at the memory port, events against the fails they merge, the
+MEMORY fault cycles against the fails, and the log through DIAG reads.
 
 On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both
