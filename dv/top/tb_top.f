@@ -19,5 +19,6 @@ dv/top/tb_top_model_pkg.sv
 dv/top/tb_apb_if.sv
 dv/top/tb_jtag_if.sv
 dv/top/tb_top_env_pkg.sv
++incdir+dv/top
 +incdir+dv/top/tests
 dv/top/tb_top.sv

@@ -24,6 +24,7 @@ package tb_top_env_pkg;
   import tb_top_model_pkg::*;
 
   typedef class tb_env;
+  typedef class infield_model;
 
   // Error count shared by every class
   int unsigned error_count = 0;
@@ -474,6 +475,7 @@ package tb_top_env_pkg;
     int unsigned     addr;
     word_t           wdata;
     bit              paused;
+    bit              scripted;
     longint unsigned ops_checked;
     longint unsigned reads_checked;
     longint unsigned func_reads;
@@ -531,6 +533,7 @@ package tb_top_env_pkg;
       addr         = 0;
       wdata        = '0;
       paused       = 0;
+      scripted     = 0;
       prev_busy    = 0;
       prev_req     = 0;
       busy         = 0;
@@ -575,6 +578,16 @@ package tb_top_env_pkg;
     function void next_request();
       int unsigned pick;
       req = 0;
+
+      // One request placed by a test on a chosen cycle
+      if (scripted) begin
+        scripted = 0;
+        req   = 1;
+        addr  = hot_addrs[$urandom_range(hot_addrs.size() - 1)];
+        we    = !shadow.exists(addr) || ($urandom_range(1) == 0);
+        wdata = random_word();
+        return;
+      end
       if (paused || mode == FM_IDLE) return;
       if (mode == FM_HOLD) begin
         req   = 1;
@@ -709,6 +722,7 @@ package tb_top_env_pkg;
         tb_error($sformatf("mem %0d: memory operation in test mode with no job", mem));
         return;
       end
+      if (run == null) env.infield.operation(this, mem_we, int'(maddr));
       if (iter.write_back(mem_we, int'(maddr), mwdata)) begin
         shadow[int'(maddr)] = mwdata & mask;
         refmem.write(int'(maddr), mwdata);
@@ -867,6 +881,10 @@ package tb_top_env_pkg;
     bit              allow_unreachable;
     bit              light;
 
+    // In-field mode, checked once its unit is built
+    infield_model    infield;
+    bit              infield_built;
+
     // Register shadows
     int unsigned     weights[NUM_MEMS];
     int unsigned     budget_reg;
@@ -935,6 +953,8 @@ package tb_top_env_pkg;
       check_port_in_reset = 0;
       allow_unreachable   = 0;
       light               = 0;
+      infield             = new(this);
+      infield_built       = 0;
       next_run_id         = 0;
       status_pending      = 0;
       collector_on        = 0;
@@ -992,6 +1012,7 @@ package tb_top_env_pkg;
       soft_running   = 0;
       soft_runs.delete();
       if (efuse_registry != null) efuse_registry.allowed = 0;
+      infield.reset();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1032,7 +1053,8 @@ package tb_top_env_pkg;
         end
         OP_INFIELD: begin
           if (!algorithm_valid(alg, start)) return RC_INVALID;
-          return RC_NOT_AVAILABLE;
+          if (!infield_built) return RC_NOT_AVAILABLE;
+          return infield.command_valid(word) ? RC_OK : RC_INVALID;
         end
         OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD:
         return repair_built ? RC_OK : RC_NOT_AVAILABLE;
@@ -1123,9 +1145,10 @@ package tb_top_env_pkg;
       cmd_rec cmd = new(word);
       rcode_e kind;
       cmd.push_cycle = cycle;
-      kind = classify(word);
+      kind = infield.busy_filter(word, classify(word));
       if (cmd.opcode == OP_STATUS && kind == RC_OK) begin
         status_pending++;
+        infield.status_pushed();
         return cmd;
       end
       if (cmd.opcode == OP_ABORT && kind == RC_OK) begin
@@ -1133,12 +1156,14 @@ package tb_top_env_pkg;
         abort_cycle  = cycle + abort_delay;
         aborts_pending++;
         foreach (runs[i]) if (!runs[i].done) runs[i].aborted = 1;
+        infield.abort();
         cmd_q.push_back(cmd);
         return cmd;
       end
       cmd.code = kind;
       if (kind == RC_OK && cmd.opcode == OP_RUN) cmd.run = new_run(word);
       if (kind == RC_OK && cmd.opcode == OP_DIAG) cmd.diag_mem = int'(word[CF_MEM_LSB+:7]);
+      if (kind == RC_OK && cmd.opcode == OP_INFIELD) infield.begin_mode(word);
       if (kind == RC_OK && cmd.opcode inside {OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM,
                                               OP_FUSE_LOAD})
         repair_issue(cmd);
@@ -1253,6 +1278,10 @@ package tb_top_env_pkg;
       run_rec      run = null;
       int unsigned m = agent.mem;
       int unsigned g = agent.group;
+      if (infield.owns_entry(agent)) begin
+        infield.window_started(agent);
+        return;
+      end
       foreach (runs[i]) begin
         if (!runs[i].done && runs[i].selected[m] && !runs[i].started[m]) begin
           run = runs[i];
@@ -1292,6 +1321,10 @@ package tb_top_env_pkg;
     function void job_ended(mem_agent agent);
       int unsigned m = agent.mem;
       run_rec run = agent.run;
+      if (infield.in_window[m]) begin
+        infield.window_ended(agent);
+        return;
+      end
       if (run == null) return;
       run.finished[m] = 1;
       run.complete[m] = (agent.iter != null) && agent.iter.done();
@@ -1312,6 +1345,7 @@ package tb_top_env_pkg;
     function void add_fail(mem_agent agent, int unsigned addr, word_t map, int unsigned element,
                            int unsigned bg);
       logs[agent.group].add(agent.collar, addr, map, element, bg);
+      if (agent.run == null) infield.fail(agent, addr, element, bg);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1423,6 +1457,7 @@ package tb_top_env_pkg;
         REC_COMPLETION: completion_record(rec);
         REC_DIAG_ENTRY, REC_DIAG_MAP: diag_record(rec);
         REC_VERDICT, REC_SPARE: repair_record(rec);
+        REC_EVENT: infield.event_record(rec);
         default: tb_error($sformatf("unexpected record %s", rec_text(rec)));
       endcase
     endfunction
@@ -1433,6 +1468,7 @@ package tb_top_env_pkg;
       if (rec_opcode(rec) == OP_STATUS && rec_code(rec) == RC_OK && status_pending > 0) begin
         status_pending--;
         status_records.push_back(rec);
+        infield.status_taken();
         check_status_word(rec[51:20], "STATUS record");
         if (rec[19:0] != 0) tb_error($sformatf("STATUS record with payload bits 19:0 set: %s", rec_text(rec)));
         return;
@@ -1495,6 +1531,7 @@ package tb_top_env_pkg;
         tb_error($sformatf("command 0x%016h completed as %s, expected %s", cmd.word, rec_text(rec),
                            code_name(cmd.code)));
       if (cmd.config_apply) apply_config(cmd.config_addr, cmd.config_data);
+      if (cmd.opcode == OP_INFIELD && cmd.code == RC_OK) infield.completed(rec_code(rec) == RC_OK);
     endfunction
 
     function bit cmd_has_abort_after(cmd_rec cmd);
@@ -1679,10 +1716,12 @@ package tb_top_env_pkg;
           tb_error($sformatf("%s: repair_error %0d, expected %0d", where, status.repair_error,
                              rep.load_failed));
       end
-      if (status.fault !== 1'b0) tb_error($sformatf("%s: fault set", where));
+      if (status.fault !== 1'b0 && !(infield.fault_expected && status.fault_code == FAULT_MEMORY))
+        tb_error($sformatf("%s: fault set", where));
       if (status.res_level > RES_DEPTH) tb_error($sformatf("%s: res_level %0d", where, status.res_level));
       if (status.cmd_level > CMD_DEPTH) tb_error($sformatf("%s: cmd_level %0d", where, status.cmd_level));
-      if (status.infield !== 1'b0) tb_error($sformatf("%s: infield set", where));
+      if (!infield.status_matches(status.infield))
+        tb_error($sformatf("%s: infield %0d, expected %0d", where, status.infield, infield.engaged));
       if (!status.busy && status.opcode != 0)
         tb_error($sformatf("%s: opcode %0d while not busy", where, status.opcode));
       if (status.busy && !(status.opcode inside {[1 : 10]}))
@@ -2233,5 +2272,7 @@ package tb_top_env_pkg;
     $display("TARGET %s: %s (limit %s) %s", name, value, limit, pass ? "PASS" : "FAIL");
     if (!pass) error_count++;
   endfunction
+
+`include "tb_top_infield.svh"
 
 endpackage
