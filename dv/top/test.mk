@@ -88,3 +88,21 @@ top_infield_TOP := tb_top
 top_infield_BUILD := small
 top_infield_ARGS := +test=infield
 top_infield_SEEDS := 1 2
+
+# In-field mode: windows, events and commands during the mode, small build
+TOP_INFIELD_TESTS := infield_traffic infield_edges infield_abort infield_reset infield_bound \
+  infield_events infield_busy
+$(foreach t,$(TOP_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1))
+
+# One short in-field run on the large build, in Verilator alone
+TESTS += top_infield_large
+top_infield_large_FILES := $(TOP_TB_FILES)
+top_infield_large_TOP := tb_top
+top_infield_large_BUILD := large
+top_infield_large_ARGS := +test=infield_large
+top_infield_large_SEEDS := 1
+top_infield_large_VL_ONLY := yes
+
+# INFIELD completes NOT_AVAILABLE until its unit is built
+$(foreach t,$(TOP_INFIELD_TESTS) infield_large,$(eval top_$(t)_KNOWN_ISSUE := INFIELD is not built yet and completes with NOT_AVAILABLE))

@@ -13,6 +13,7 @@
 `include "test_fuse.svh"
 `include "test_safety.svh"
 `include "test_infield.svh"
+`include "test_infield_mode.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -59,6 +60,14 @@ task automatic run_test(string name);
     "safety_watchdog":        test_safety_watchdog();
     "safety_second_fault":    test_safety_second_fault();
     "infield":          test_infield();
+    "infield_traffic":  test_infield_traffic();
+    "infield_edges":    test_infield_edges();
+    "infield_abort":    test_infield_abort();
+    "infield_reset":    test_infield_reset();
+    "infield_bound":    test_infield_bound();
+    "infield_events":   test_infield_events();
+    "infield_busy":     test_infield_busy();
+    "infield_large":    test_infield_large();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
