@@ -67,6 +67,7 @@
     // Range of the decode time t, narrowed by every window
     longint          decode_lo;
     longint          decode_hi;
+    longint          latest_end;
 
     // Windows
     int              last_index[NUM_GROUPS];
@@ -219,6 +220,7 @@
       words_per_window = window / word_ops;
       decode_lo     = longint'(cycle) - 8;
       decode_hi     = longint'(cycle) + 1_000_000_000;
+      latest_end    = -1;
       change_cycle  = cycle;
       foreach (last_index[g]) last_index[g] = -1;
 
@@ -241,8 +243,16 @@
       if (!ok) engaged = 0;
     endfunction
 
+    // Longest window from its window time, once the decode range has closed
+    function void report_bound();
+      if (latest_end < 0) return;
+      tb_note($sformatf("infield: longest window %0d cycles from its latest possible window time, bound %0d",
+                        latest_end - decode_hi, bound));
+    endfunction
+
     function void abort();
       if (!engaged) return;
+      report_bound();
       engaged      = 0;
       end_cycle    = cycle;
       change_cycle = cycle;
@@ -436,12 +446,13 @@
 
       // A window lasts at most the bound from its window time. func_busy
       // fell in the cycle before the edge that first samples it low.
-      limit = longint'(cycle) - 1 - bound - offset;
+      limit = longint'(cycle) - 1 - longint'(bound) - offset;
       if (limit > decode_lo) decode_lo = limit;
       if (decode_lo > decode_hi)
         tb_error($sformatf("window %0d of group %0d (mem %0d) ended at %0d, later than the window bound %0d allows (decode time range %0d to %0d)",
                            window_index[m], g, m, cycle, bound, decode_lo, decode_hi));
       if (length > longint'(longest_window)) longest_window = length;
+      if (longint'(cycle) - 1 - offset > latest_end) latest_end = longint'(cycle) - 1 - offset;
 
       // Whole words, from where the memory stopped
       if (agent.iter == null) return;

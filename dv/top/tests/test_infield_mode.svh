@@ -175,6 +175,7 @@ task automatic test_infield_edges();
   tb_note("infield_edges: group 0 alone, window 27, period 600, no traffic");
   infield_start(8'h01, 27, period);
   wait_busy(0);
+  @(negedge clk);
   anchor = env.infield.window_rise[0];
   infield_wait_periods(COLLARS_PER_GROUP + 1);
 
@@ -281,7 +282,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic infield_reset_in_window(int unsigned mem, longint unsigned offset);
-  infield_start(8'h01, 27, 600);
+  infield_start(8'h01, 18, 600);
   wait_busy(mem, 100_000);
   env.collector_on = 0;
   wait_cycles(offset);
@@ -303,8 +304,8 @@ task automatic test_infield_reset();
   traffic(10);
   env.agents[0].set_mode(FM_RANDOM, 5);
 
-  tb_note("infield_reset: length of mem 0's first window");
-  infield_start(8'h01, 27, 600);
+  tb_note("infield_reset: length of mem 0's first window of two words");
+  infield_start(8'h01, 18, 600);
   infield_wait_window(0);
   length = env.infield.last_length[0];
   infield_stop("after the first window");
@@ -316,7 +317,7 @@ task automatic test_infield_reset();
   if (env.infield.stops_inverted == 0) tb_error("no rst_n found a word inverted");
 
   tb_note("infield_reset: rst_n at random points of mem 2's window, read latency 3");
-  for (int i = 0; i < 8; i++) infield_reset_in_window(2, $urandom_range(60));
+  for (int i = 0; i < 8; i++) infield_reset_in_window(2, $urandom_range(40));
 
   tb_note("infield_reset: the mode again with traffic");
   traffic(20);
@@ -455,9 +456,9 @@ task automatic test_infield_events();
 
   tb_note("infield_events: clear the fault, the next fail raises it again");
   env.apb.write_ok(REG_FAULT, 32'h1);
-  env.infield.fault_cleared();
   wait_cycles(2);
   if (fault !== 1'b0) tb_error("fault still set after the clear");
+  env.infield.fault_cleared();
   infield_wait_periods(100);
   if (fault !== 1'b1) tb_error("fault not raised again by a later in-field fail");
   infield_stop("after the stuck bit");
