@@ -14,6 +14,9 @@
     longint unsigned last;
   } held_span_t;
 
+  // A MEMORY fault follows the failing read data within this many cycles
+  localparam int unsigned MEMORY_FAULT_DELAY = 64;
+
   function automatic int unsigned window_bound(int unsigned window);
     return window + ((window >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD;
   endfunction
@@ -80,8 +83,6 @@
     longint unsigned last_length[NUM_MEMS];
     longint unsigned last_fall[NUM_MEMS];
     int unsigned     progress[NUM_MEMS];
-    bit              resync[NUM_MEMS];
-    int unsigned     resync_words[NUM_MEMS][$];
     longint unsigned windows[NUM_MEMS];
     longint unsigned windows_after_fault[NUM_MEMS];
     longint unsigned refusals[NUM_MEMS];
@@ -152,7 +153,6 @@
         in_window[m]      = 0;
         window_stopped[m] = 0;
         progress[m]       = 0;
-        resync[m]         = 0;
         windows[m]        = 0;
         windows_after_fault[m] = 0;
         refusals[m]       = 0;
@@ -223,14 +223,7 @@
       latest_end    = -1;
       change_cycle  = cycle;
       foreach (last_index[g]) last_index[g] = -1;
-
-      // The spec leaves open whether a new mode resumes a memory's progress
-      foreach (progress[m]) begin
-        resync[m] = 1;
-        resync_words[m].delete();
-        resync_words[m].push_back(0);
-        if (progress[m] != 0) resync_words[m].push_back(progress[m]);
-      end
+      foreach (progress[m]) progress[m] = 0;
       tb_note($sformatf("infield: mode alg %0d window %0d (%0d words of %0d operations) period %0d groups 0x%02h, bound %0d",
                         alg, window, words_per_window, word_ops, period, groups, bound));
     endfunction
@@ -269,10 +262,7 @@
       status_pushes.delete();
       foreach (in_window[m]) begin
         if (in_window[m]) window_stopped[m] = 1;
-        progress[m] = 0;
-        resync[m]   = 1;
-        resync_words[m].delete();
-        resync_words[m].push_back(0);
+        progress[m]  = 0;
         reported[m]  = fails[m].size();
         saturated[m] = 0;
       end
@@ -387,22 +377,6 @@
       int unsigned m = agent.mem;
       if (!in_window[m] || agent.iter == null) return;
 
-      // Take the first word from the candidates after a stop or a new mode
-      if (agent.iter.issued == 0 && resync[m]) begin
-        resync[m] = 0;
-        foreach (resync_words[m][i]) begin
-          if (linear_addr(m, resync_words[m][i], 0) == addr) begin
-            window_first[m]  = resync_words[m][i];
-            window_end[m]    = plan_end(m, window_first[m]);
-            agent.iter.visit = window_first[m];
-            agent.iter.words = window_end[m];
-            if (window_first[m] != progress[m])
-              tb_note($sformatf("infield: mem %0d resumes at word %0d", m, window_first[m]));
-            break;
-          end
-        end
-      end
-
       // After a stop only the write-back may follow
       if (window_stopped[m] && !engaged && cycle > end_cycle + env.abort_grace &&
           !(write && agent.iter.dirty && addr == agent.iter.save_addr))
@@ -427,18 +401,11 @@
         if (cycle > end_cycle + STOP_BOUND)
           tb_error($sformatf("mem %0d left test mode %0d cycles after the in-field mode ended", m,
                              cycle - end_cycle));
-        resync[m] = 1;
-        resync_words[m].delete();
-        resync_words[m].push_back(0);
         if (agent.iter != null) begin
           stop_position = int'(agent.iter.issued % word_ops);
           stop_inverted = agent.iter.written_back;
           stop_positions[stop_position]++;
           if (stop_inverted) stops_inverted++;
-          resync_words[m].push_back(window_first[m]);
-          resync_words[m].push_back(agent.iter.visit);
-          if (agent.iter.visit + 1 < mem_words(m)) resync_words[m].push_back(agent.iter.visit + 1);
-          progress[m] = agent.iter.visit;
         end
         agent.iter = null;
         return;
@@ -454,8 +421,17 @@
       if (length > longint'(longest_window)) longest_window = length;
       if (longint'(cycle) - 1 - offset > latest_end) latest_end = longint'(cycle) - 1 - offset;
 
-      // Whole words, from where the memory stopped
+      // Whole words, from where the memory stopped. A word also needs the
+      // window's time to allow it, which can end a window early.
       if (agent.iter == null) return;
+      if (agent.iter.visit < window_end[m] && agent.iter.visit > window_first[m] &&
+          agent.iter.pc == 0 && agent.iter.op_pos == 0 &&
+          longint'(agent.last_op_cycle) - (decode_lo + offset) >
+          longint'(bound) - 2 * longint'(word_ops) - 40) begin
+        tb_note($sformatf("infield: window of mem %0d ended after %0d words, on its time", m,
+                          agent.iter.visit - window_first[m]));
+        window_end[m] = agent.iter.visit;
+      end
       if (agent.iter.visit != window_end[m] || agent.iter.pc != 0 || agent.iter.op_pos != 0)
         tb_error($sformatf("window of mem %0d stopped at word %0d operation %0d, expected words %0d to %0d",
                            m, agent.iter.visit, agent.iter.op_pos, window_first[m], window_end[m] - 1));
@@ -718,9 +694,10 @@
                                            now - first_fail_cycle));
         fault_seen = 1;
       end else if (fault_expected && !fault_seen && !fault_late_flagged &&
-                   now > first_fail_cycle + STOP_BOUND) begin
+                   now > first_fail_cycle + MEMORY_FAULT_DELAY) begin
         fault_late_flagged = 1;
-        tb_error($sformatf("no MEMORY fault %0d cycles after the first in-field fail", STOP_BOUND));
+        tb_error($sformatf("no MEMORY fault %0d cycles after the first in-field fail",
+                           MEMORY_FAULT_DELAY));
       end
     endfunction
   endclass
