@@ -1469,7 +1469,7 @@ package tb_top_env_pkg;
         status_pending--;
         status_records.push_back(rec);
         infield.status_taken();
-        check_status_word(rec[51:20], "STATUS record");
+        check_status_word(infield.status_view(rec[51:20]), "STATUS record");
         if (rec[19:0] != 0) tb_error($sformatf("STATUS record with payload bits 19:0 set: %s", rec_text(rec)));
         return;
       end
@@ -1716,8 +1716,7 @@ package tb_top_env_pkg;
           tb_error($sformatf("%s: repair_error %0d, expected %0d", where, status.repair_error,
                              rep.load_failed));
       end
-      if (status.fault !== 1'b0 && !(infield.fault_expected && status.fault_code == FAULT_MEMORY))
-        tb_error($sformatf("%s: fault set", where));
+      if (status.fault !== 1'b0) tb_error($sformatf("%s: fault set", where));
       if (status.res_level > RES_DEPTH) tb_error($sformatf("%s: res_level %0d", where, status.res_level));
       if (status.cmd_level > CMD_DEPTH) tb_error($sformatf("%s: cmd_level %0d", where, status.cmd_level));
       if (!infield.status_matches(status.infield))

@@ -571,6 +571,16 @@
       status_reference   = (status_pushes.size() > 0) ? status_pushes.pop_front() : cycle;
     endfunction
 
+    // Hide a MEMORY fault that an in-field fail allows
+    function logic [31:0] status_view(logic [31:0] bits);
+      status_word_t status = status_of(bits);
+      if (fault_expected && status.fault && status.fault_code == 4'(FAULT_MEMORY)) begin
+        status.fault      = 1'b0;
+        status.fault_code = '0;
+      end
+      return 32'(status);
+    endfunction
+
     // The infield bit is checked only where the mode did not change
     // meanwhile, because the model cannot time the change exactly
     function bit status_matches(bit value);

@@ -477,6 +477,7 @@ task automatic test_infield_busy();
   cmd_rec       cmd;
   status_word_t status;
   program_t     prog;
+  bit           error;
   infield_setup();
   traffic(10);
   prog.push_back(element(ORD_UP, '{R0}));
@@ -504,6 +505,11 @@ task automatic test_infield_busy();
   env.issue(op_word(OP_FUSE_LOAD), cmd);
   env.issue(config_word(REG_UCODE_BASE + 12'(4 * 21), 32'h1), cmd);
   env.drain(40_000, "queued commands");
+
+  tb_note("infield_busy: an APB write to the microcode is refused");
+  env.apb.write(REG_UCODE_BASE + 12'(4 * 22), 32'h1, error);
+  if (!error) tb_error("APB write to UCODE during INFIELD answered without pslverr");
+  env.apb.expect_read(REG_UCODE_BASE + 12'(4 * 22), 32'h0);
 
   tb_note("infield_busy: STATUS, DIAG and other CONFIG writes work");
   read_status(status);
