@@ -94,13 +94,14 @@ TOP_INFIELD_TESTS := infield_traffic infield_edges infield_abort infield_reset i
   infield_events infield_busy
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1))
+$(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=2000000))
 
 # One short in-field run on the large build, in Verilator alone
 TESTS += top_infield_large
 top_infield_large_FILES := $(TOP_TB_FILES)
 top_infield_large_TOP := tb_top
 top_infield_large_BUILD := large
-top_infield_large_ARGS := +test=infield_large
+top_infield_large_ARGS := +test=infield_large +timeout=400000
 top_infield_large_SEEDS := 1
 top_infield_large_VL_ONLY := yes
 

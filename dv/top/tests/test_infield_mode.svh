@@ -190,7 +190,7 @@ task automatic test_infield_edges();
     request_at(mem, anchor + index * period + longint'(offset));
     infield_wait_window(mem);
     tb_note($sformatf("infield_edges: mem %0d, request %0d cycles from the expected start, entered %0d cycles late",
-                      mem, offset, env.infield.window_rise[mem] - (anchor + index * period)));
+                      mem, offset, longint'(env.infield.window_rise[mem]) - longint'(anchor + index * period)));
   end
 
   tb_note("infield_edges: one request on each edge from 4 before to 1 after a window's end");
