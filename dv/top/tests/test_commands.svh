@@ -142,6 +142,7 @@ task automatic test_invalid();
   logic [11:0] targets[$];
   program_t prog;
   env.collector_on = 1;
+  env.infield_built = 1;
   traffic(10);
 
   // Microcode for the user algorithm rules
@@ -219,8 +220,10 @@ task automatic test_invalid();
   cases.push_back('{config_word(REG_WEIGHT_BASE, 32'h1111_0111), RC_INVALID, "CONFIG zero weight"});
   cases.push_back('{config_word(REG_FAULT, 32'h1), RC_OK, "CONFIG clearing FAULT"});
 
-  // Units not built yet
-  cases.push_back('{infield_word(1, 64, 50000), RC_NOT_AVAILABLE, "INFIELD"});
+  // INFIELD, ended by ABORT once accepted
+  cases.push_back('{infield_word(1, 64, 512), RC_INVALID, "INFIELD period below the window bound"});
+  cases.push_back('{infield_word(1, 8, 50000), RC_INVALID, "INFIELD window shorter than one word"});
+  cases.push_back('{infield_word(1, 64, 50000), RC_OK, "INFIELD"});
 
   tb_note($sformatf("invalid: %0d commands", cases.size()));
   foreach (cases[i]) begin
@@ -228,12 +231,15 @@ task automatic test_invalid();
     if (model != cases[i].code)
       tb_error($sformatf("model classifies %s as %s", cases[i].why, code_name(model)));
     command_expect(cases[i].word);
+    if (rec_opcode(cases[i].word) == OP_INFIELD && cases[i].code == RC_OK)
+      command_expect(op_word(OP_ABORT));
   end
 
   tb_note("invalid: the same commands queued back to back through JTAG");
   for (int i = 0; i < cases.size(); i += 3) begin
     cmd_rec cmd;
     if (rec_opcode(cases[i].word) inside {OP_STATUS, OP_ABORT}) continue;
+    if (rec_opcode(cases[i].word) == OP_INFIELD && cases[i].code == RC_OK) continue;
     env.issue(cases[i].word, cmd, 1);
   end
   env.drain(100_000, "queued invalid commands");
