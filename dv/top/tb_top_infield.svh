@@ -89,6 +89,7 @@
     longint unsigned words_tested[NUM_MEMS];
     longint unsigned wraps[NUM_MEMS];
     longint unsigned stopped_windows;
+    longint unsigned mode_windows;
     int unsigned     stop_position;
     bit              stop_inverted;
     int unsigned     stop_positions[int unsigned];
@@ -221,6 +222,7 @@
       decode_lo     = longint'(cycle) - 8;
       decode_hi     = longint'(cycle) + 1_000_000_000;
       latest_end    = -1;
+      mode_windows  = 0;
       change_cycle  = cycle;
       foreach (last_index[g]) last_index[g] = -1;
       foreach (progress[m]) progress[m] = 0;
@@ -246,6 +248,9 @@
     function void abort();
       if (!engaged) return;
       report_bound();
+      if (mode_windows == 0 && accepted_seen &&
+          longint'(cycle) > decode_hi + group_offset(NUM_GROUPS, 1))
+        tb_error($sformatf("no window opened in %0d cycles of the in-field mode", longint'(cycle) - decode_hi));
       engaged      = 0;
       end_cycle    = cycle;
       change_cycle = cycle;
@@ -298,6 +303,7 @@
       int unsigned bgs[$];
 
       busy_rise[m] = cycle;
+      if (engaged) mode_windows++;
       if (!engaged) begin
         if (cycle > end_cycle + env.abort_grace)
           tb_error($sformatf("mem %0d entered test mode %0d cycles after the in-field mode ended", m,
