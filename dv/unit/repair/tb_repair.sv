@@ -11,6 +11,7 @@ module tb_repair;
   localparam int unsigned CHAIN_LENGTH = NUM_MEMS * REPAIR_W + NUM_GROUPS;
   localparam int unsigned SPARES = SPARE_ROWS + SPARE_COLS;
   localparam int unsigned OP_TIMEOUT = 2_000_000;
+  localparam longint unsigned TEST_TIMEOUT = 4_000_000;
 
   typedef logic [31:0] record_t;
 
@@ -24,6 +25,12 @@ module tb_repair;
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // End a stuck run with its error count, about ten times the large build's length
+  always @(posedge clk) begin
+    if (cycle == TEST_TIMEOUT)
+      $fatal(1, "repair: cycle watchdog, %0d cycles reached with %0d errors", cycle, errors);
+  end
 
   assign clk_rst_n = rst_n && por_n;
 
@@ -1004,7 +1011,14 @@ module tb_repair;
     bus.op = RO_FUSE_PROGRAM;
     @(negedge clk);
     bus.op_valid = 1'b0;
-    while (efuse.prog_pulses < pulses_before + count + 1) @(negedge clk);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (efuse.prog_pulses < pulses_before + count + 1) begin
+        @(negedge clk);
+        if (++waited > OP_TIMEOUT) $fatal(1, "repair: the header of the mid-program segment was never burned");
+      end
+    end
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
