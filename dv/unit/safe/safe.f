@@ -1,0 +1,2 @@
+dv/sva/nmb_safe_chk.sv
+dv/unit/safe/tb_safe_group.sv

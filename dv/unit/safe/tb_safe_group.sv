@@ -1,0 +1,289 @@
+// Group safety unit testbench
+
+module tb_safe_group;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  localparam int unsigned GROUP = NUM_GROUPS - 1;
+  localparam int unsigned LOCK_W = 64;
+  localparam int unsigned MISMATCH_DELAY = 3;
+  localparam int unsigned RANDOM_CYCLES = 40_000;
+  localparam longint unsigned TEST_TIMEOUT = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Design
+  logic [LOCK_W-1:0] primary;
+  logic [LOCK_W-1:0] shadow;
+  logic job_start;
+  logic job_open;
+  logic progress;
+  logic check_error;
+  logic [23:0] watchdog;
+  logic give_up;
+  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in;
+  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out;
+
+  nmb_safe_group #(
+      .GROUP (GROUP),
+      .LOCK_W(LOCK_W)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .primary    (primary),
+      .shadow     (shadow),
+      .job_start  (job_start),
+      .job_open   (job_open),
+      .progress   (progress),
+      .check_error(check_error),
+      .watchdog   (watchdog),
+      .give_up    (give_up),
+      .fault_in   (fault_in),
+      .fault_out  (fault_out)
+  );
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model, written from the specification
+  // ---------------------------------------------------------------------------
+
+  // Cycles without progress of the open job. Until two cycles without a stall
+  // have passed after a reset, the count has no defined start and only an
+  // early give-up is an error.
+  int unsigned stalled = 0;
+  bit count_known = 1'b1;
+  int unsigned settle = 0;
+  int unsigned limit = 0;
+  logic [MISMATCH_DELAY-1:0] lockstep_due = '0;
+  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_expected = '0;
+  int unsigned give_ups = 0;
+  bit out_of_reset = 1'b0;
+  int unsigned faults_seen[fault_e];
+
+  function automatic fault_e lowest(bit lockstep, bit check_missed, bit expired);
+    if (lockstep) return FAULT_LOCKSTEP_ENG;
+    if (check_missed) return FAULT_CHECK_MISSED;
+    if (expired) return FAULT_WATCHDOG;
+    return FAULT_NONE;
+  endfunction
+
+  // Compare with the model at every edge, with the inputs and outputs just before it
+  always @(posedge clk) begin
+    bit expired;
+    bit lockstep_now;
+
+    if (out_of_reset && fault_out !== fault_expected)
+      fail($sformatf("fault lines %h, expected %h", fault_out, fault_expected));
+
+    if (!rst_n) begin
+      out_of_reset   = 1'b1;
+      stalled        = 0;
+      count_known    = 1'b0;
+      settle         = 2;
+      lockstep_due   = '0;
+      fault_expected = '0;
+      limit          = watchdog;
+      if (give_up !== 1'b0) fail("give_up during reset");
+    end else begin
+      // Watchdog count
+      expired = 1'b0;
+      if (job_open && !progress) begin
+        stalled++;
+        if (count_known && stalled == limit) expired = 1'b1;
+      end else begin
+        stalled = 0;
+        limit   = watchdog;
+        if (settle > 0) settle--;
+        count_known = (settle == 0);
+      end
+      if (give_up !== expired) begin
+        if (count_known || give_up !== 1'b1 || stalled < limit)
+          fail($sformatf("give_up %b after %0d cycles without progress, limit %0d", give_up,
+                         stalled, limit));
+      end
+      if (give_up === 1'b1) begin
+        give_ups++;
+        stalled = 0;
+        if (settle == 0) count_known = 1'b1;
+      end
+
+      // Lockstep difference, hidden in the cycle of a forced mismatch
+      lockstep_now = lockstep_due[MISMATCH_DELAY-1];
+      lockstep_due = {lockstep_due[MISMATCH_DELAY-2:0], (primary !== shadow) && !job_start};
+
+      // Fault lines one cycle later
+      fault_expected        = fault_in;
+      fault_expected[GROUP] = lowest(lockstep_now, check_error, give_up === 1'b1);
+      if (fault_expected[GROUP] != FAULT_NONE) faults_seen[fault_e'(fault_expected[GROUP])]++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle == TEST_TIMEOUT) $fatal(1, "safe_group: cycle watchdog, %0d cycles", cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus, driven at the falling edge
+  // ---------------------------------------------------------------------------
+
+  task automatic quiet();
+    primary     = '0;
+    shadow      = '0;
+    job_start   = 1'b0;
+    job_open    = 1'b0;
+    progress    = 1'b0;
+    check_error = 1'b0;
+    fault_in    = '0;
+  endtask
+
+  task automatic reset(int unsigned cycles);
+    @(negedge clk);
+    quiet();
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Open a job and hold it without progress for a number of cycles
+  task automatic stall(int unsigned cycles);
+    for (int unsigned c = 0; c < cycles; c++) begin
+      job_open = 1'b1;
+      progress = 1'b0;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    job_open = 1'b0;
+    progress = 1'b0;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic expect_give_ups(string step, int unsigned first, int unsigned count);
+    if (give_ups != first + count)
+      fail($sformatf("%s: %0d give-ups, expected %0d", step, give_ups - first, count));
+  endtask
+
+  initial begin
+    int unsigned first;
+
+    rst_n    = 1'b0;
+    watchdog = 24'd100;
+    quiet();
+    reset(4);
+
+    // Job open from the first cycle after reset
+    $display("safe_group: job open in the first cycle after reset, WATCHDOG 100");
+    reset(4);
+    first = give_ups;
+    stall(99);
+    expect_give_ups("open after reset", first, 0);
+    idle(2);
+    stall(100);
+    expect_give_ups("open after reset, then idle", first, 1);
+
+    // Count restarts at every give-up and at every progress
+    $display("safe_group: give-up and restart");
+    idle(2);
+    first = give_ups;
+    stall(250);
+    expect_give_ups("250 cycles stalled", first, 2);
+    idle(1);
+    first = give_ups;
+    for (int unsigned round = 0; round < 5; round++) begin
+      stall(99);
+      progress = 1'b1;
+      @(negedge clk);
+    end
+    expect_give_ups("progress every 100 cycles", first, 0);
+    idle(1);
+
+    // New limit at the next count
+    $display("safe_group: WATCHDOG 64");
+    watchdog = 24'd64;
+    idle(2);
+    first = give_ups;
+    stall(64);
+    expect_give_ups("WATCHDOG 64", first, 1);
+    idle(1);
+
+    // Reset in the middle of a stalled job, job still open after it
+    $display("safe_group: reset in mid-job");
+    stall(40);
+    reset(3);
+    first = give_ups;
+    stall(63);
+    expect_give_ups("stalled after reset in mid-job", first, 0);
+    idle(1);
+
+    // Lockstep difference, comparator check error and the other groups' lines
+    $display("safe_group: lockstep difference, check error and fault lines");
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+    job_open  = 1'b1;
+    progress  = 1'b1;
+    repeat (6) @(negedge clk);
+    shadow[17] = 1'b1;
+    @(negedge clk);
+    shadow[17] = 1'b0;
+    repeat (6) @(negedge clk);
+    check_error = 1'b1;
+    @(negedge clk);
+    check_error = 1'b0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) fault_in[g] = FAULT_W'(g + 1);
+    @(negedge clk);
+    fault_in = '0;
+    repeat (6) @(negedge clk);
+    idle(1);
+
+    // Random traffic with rare differences, checks, stalls and resets
+    $display("safe_group: %0d random cycles", RANDOM_CYCLES);
+    for (int unsigned c = 0; c < RANDOM_CYCLES; c++) begin
+      if ($urandom_range(4999) == 0) begin
+        reset($urandom_range(1, 4));
+        if ($urandom_range(1)) watchdog = 24'($urandom_range(64, 160));
+      end
+      if (!job_open && $urandom_range(9) == 0) begin
+        job_open  = 1'b1;
+        job_start = 1'b1;
+      end else begin
+        job_start = 1'b0;
+        if (job_open && $urandom_range(299) == 0) job_open = 1'b0;
+      end
+      if (!job_open && $urandom_range(19) == 0) begin
+        watchdog = 24'($urandom_range(64, 160));
+        idle(2);
+      end
+      progress    = job_open && ($urandom_range(199) < 2);
+      check_error = ($urandom_range(999) == 0);
+      primary     = {$urandom, $urandom};
+      shadow      = primary;
+      if (!job_start && $urandom_range(499) == 0) shadow[$urandom_range(LOCK_W-1)] ^= 1'b1;
+      fault_in = '0;
+      if ($urandom_range(99) == 0)
+        fault_in[$urandom_range(NUM_GROUPS - 1)] = FAULT_W'($urandom_range(1, 5));
+      @(negedge clk);
+    end
+    quiet();
+    repeat (4) @(negedge clk);
+
+    foreach (faults_seen[code]) $display("safe_group: %0d cycles with %s", faults_seen[code], code.name());
+    if (give_ups < 20) fail($sformatf("only %0d give-ups in the whole run", give_ups));
+    if (errors != 0) $fatal(1, "safe_group tb failed with %0d errors", errors);
+    $display("PASS: safe_group tb, %0d cycles, %0d give-ups", cycle, give_ups);
+    $finish;
+  end
+
+endmodule
