@@ -4,9 +4,11 @@
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -161,11 +163,50 @@ def copy_tree(root, target):
     shutil.copytree(root, target, ignore=ignore)
 
 
+def run_bounded(command, timeout, cwd=None):
+    # Run in a session of its own, so that a time-out ends the simulator under make too
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, output
+
+
+def proofs_of(root, row):
+    return sorted(glob.glob(os.path.join(root, "dv", "mutants", "eqy", f"mutant_{row['id']}_*.eqy")))
+
+
+def prove(args, row, work, tag):
+    # Prove a waived row equivalent with each of its eqy files, the copy as gate
+    proofs = proofs_of(args.root, row)
+    if not proofs:
+        return "broken", f"{tag}: waived with no proof in dv/mutants/eqy"
+    proof_dir = work + "-proof"
+    if os.path.exists(proof_dir):
+        shutil.rmtree(proof_dir)
+    os.makedirs(proof_dir)
+    copy_tree(args.root, os.path.join(proof_dir, "gold"))
+    os.rename(work, os.path.join(proof_dir, "gate"))
+    for proof in proofs:
+        name = os.path.splitext(os.path.basename(proof))[0]
+        shutil.copy(proof, proof_dir)
+        status, output = run_bounded(["eqy", "-f", os.path.basename(proof)], args.timeout, cwd=proof_dir)
+        if status is None or status != 0 or "DONE (PASS" not in output:
+            return "broken", f"{tag}: proof {name} did not pass (log {proof_dir}/{name})"
+        print(f"mutant {row['id']}: {name} proved equivalent", flush=True)
+    shutil.rmtree(proof_dir, ignore_errors=True)
+    return "equivalent", f"{tag}: proved equivalent ({row['waiver']})"
+
+
 def run_one(args, row):
     test = row["test"]
     tag = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']})"
     marker = os.path.join(args.build_dir, "..", test, "PASSED")
-    if not os.path.exists(marker):
+    if not row.get("waiver") and not os.path.exists(marker):
         return "skipped", f"{tag}: not run, the unit's own test {test} has not passed in this run"
     work = os.path.join(args.build_dir, row["id"])
     copy_tree(args.root, work)
@@ -184,15 +225,15 @@ def run_one(args, row):
              "--top-module", "nmb_top"], cwd=work, capture_output=True, text=True)
         if check.returncode != 0:
             return "broken", f"{tag}: does not build"
+    if row.get("waiver"):
+        return prove(args, row, work, tag)
+    print(f"{tag}: running {test}", flush=True)
     command = ["make", "-s", "-C", work, f"sim-{test}", "BUILD_DIR=build", f"{test}_SEEDS={args.seed}"]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        return "survived", f"{tag}: survived (a wall-clock time-out is no kill)"
-    finally:
-        pass
+    status, _ = run_bounded(command, args.timeout)
+    if status is None:
+        return "survived", f"{tag}: survived (a wall-clock time-out is no kill, copy kept in {work})"
     shutil.rmtree(work, ignore_errors=True)
-    if result.returncode == 0:
+    if status == 0:
         return "survived", f"{tag}: survived"
     return "killed", f"{tag}: killed by {test}"
 
@@ -204,27 +245,28 @@ def run(args):
         print("mutants: the table is empty")
         return 1
     os.makedirs(args.build_dir, exist_ok=True)
-    outcome = {"killed": [], "survived": [], "skipped": [], "broken": []}
-    workers = max(1, os.cpu_count() or 1)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+    outcome = {"killed": [], "equivalent": [], "survived": [], "skipped": [], "broken": []}
+    waived = [row for row in rows if row.get("waiver")]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows waived, at most two are allowed")
+        return 1
+    print(f"mutants: {len(rows)} rows, {args.jobs} at a time", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, args, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             kind, message = future.result()
             print(message, flush=True)
             outcome[kind].append(futures[future])
-    print(f"mutants: {len(outcome['killed'])} killed, {len(outcome['survived'])} survived,"
-          f" {len(outcome['broken'])} not building or stale, {len(outcome['skipped'])} not run,"
-          f" of {len(rows)}")
+    print(f"mutants: {len(outcome['killed'])} killed, {len(outcome['equivalent'])} proved equivalent,"
+          f" {len(outcome['survived'])} survived, {len(outcome['broken'])} not building, stale or unproved,"
+          f" {len(outcome['skipped'])} not run, of {len(rows)}")
     # Survivors are reported for the known-issues list, and rows that cannot run fail the step
-    failing = outcome["broken"]
-    waived = {row["id"] for row in rows if row.get("waiver")}
-    for row in outcome["survived"]:
-        note = f" (waived: {row['waiver']})" if row["id"] in waived else ""
-        print(f"mutants: survivor {row['id']}: {row['file']}:{row['line']} {row['old']} -> {row['new']}{note}")
+    for row in sorted(outcome["survived"], key=lambda row: int(row["id"])):
+        print(f"mutants: survivor {row['id']}: {row['file']}:{row['line']} {row['old']} -> {row['new']}")
     if not outcome["killed"] and not outcome["survived"]:
         print("mutants: no mutant could run")
         return 1
-    return 1 if failing else 0
+    return 1 if outcome["broken"] else 0
 
 
 def relocate(args):
@@ -276,6 +318,7 @@ def main():
     p_run.add_argument("--table", required=True)
     p_run.add_argument("--build-dir", required=True)
     p_run.add_argument("--timeout", type=int, default=300)
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     p_run.add_argument("--seed", type=int, default=1)
     p_run.add_argument("--root", default=".")
     p_relocate = sub.add_parser("relocate")
