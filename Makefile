@@ -46,40 +46,45 @@ LONG_TESTS ?=
 test: $(addprefix test-,$(filter-out $(LONG_TESTS),$(TESTS)))
 	@echo "test: $(words $(filter-out $(LONG_TESTS),$(TESTS))) tests run, known issues are listed above"
 
-# Test rule template: $(1) is the test name
+# Test rule template: $(1) is the test name. Each seed in each simulator is a
+# target of its own, so that make -j runs them side by side.
 define TEST_RULE
-.PHONY: test-$(1) sim-$(1) vl-$(1)
-test-$(1): $$(if $$($(1)_VL_ONLY),,sim-$(1)) $$(if $$($(1)_SIM_ONLY),,vl-$(1))
-	@if [ ! -e $(BUILD_DIR)/$(1)/sim.failed ] && [ ! -e $(BUILD_DIR)/$(1)/vl.failed ]; then \
-	  touch $(BUILD_DIR)/$(1)/PASSED; else rm -f $(BUILD_DIR)/$(1)/PASSED; fi
+$(1)_SEED_LIST := $$(or $$($(1)_SEEDS),$(SEED))
+$(1)_SIM_RUNS := $$(if $$($(1)_VL_ONLY),,$$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)))
+$(1)_VL_RUNS := $$(if $$($(1)_SIM_ONLY),,$$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)))
 
-sim-$(1):
-	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/sim.failed
-	@for seed in $$(or $$($(1)_SEEDS),$(SEED)); do \
-	  echo "test $(1): simulator, seed $$$$seed"; \
-	  $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$$$seed,$$($(1)_ARGS),$(BUILD_DIR)/$(1)) \
-	    > $(BUILD_DIR)/$(1)/sim_$$$$seed.log 2>&1; \
-	  status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$$$seed.log; \
-	  if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/sim_$$$$seed.log; then \
-	    echo "test $(1): FAILED in the simulator, seed $$$$seed (log $(BUILD_DIR)/$(1)/sim_$$$$seed.log)"; \
-	    touch $(BUILD_DIR)/$(1)/sim.failed; \
-	    $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi; \
-	done
+.PHONY: test-$(1) sim-$(1) vl-$(1) $$($(1)_SIM_RUNS) $$($(1)_VL_RUNS)
+test-$(1): $$($(1)_SIM_RUNS) $$($(1)_VL_RUNS)
+	@failed=""; for run in $$(subst -$(1)/,_,$$^); do \
+	  [ -e $(BUILD_DIR)/$(1)/$$$$run.failed ] && failed=yes; done; \
+	if [ -z "$$$$failed" ]; then touch $(BUILD_DIR)/$(1)/PASSED; else rm -f $(BUILD_DIR)/$(1)/PASSED; fi
 
-vl-$(1): $$(call VL_BIN,$(1))
+sim-$(1): $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST))
+vl-$(1): $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST))
+
+$$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%:
 	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/vl.failed
-	@for seed in $$(or $$($(1)_SEEDS),$(SEED)); do \
-	  echo "test $(1): Verilator, seed $$$$seed"; \
-	  $$(call VL_BIN,$(1)) +verilator+seed+$$$$seed +verilator+rand+reset+2 $$($(1)_ARGS) \
-	    > $(BUILD_DIR)/$(1)/vl_$$$$seed.log 2>&1; \
-	  status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/vl_$$$$seed.log; \
-	  if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/vl_$$$$seed.log; then \
-	    echo "test $(1): FAILED in Verilator, seed $$$$seed (log $(BUILD_DIR)/$(1)/vl_$$$$seed.log)"; \
-	    touch $(BUILD_DIR)/$(1)/vl.failed; \
-	    $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi; \
-	done
+	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed
+	@echo "test $(1): simulator, seed $$*"
+	@$$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(BUILD_DIR)/$(1)/sim_$$*) \
+	  > $(BUILD_DIR)/$(1)/sim_$$*.log 2>&1; \
+	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$*.log; \
+	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/sim_$$*.log; then \
+	  echo "test $(1): FAILED in the simulator, seed $$* (log $(BUILD_DIR)/$(1)/sim_$$*.log)"; \
+	  touch $(BUILD_DIR)/$(1)/sim_$$*.failed; \
+	  $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi
+
+$$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1))
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/vl_$$*.failed
+	@echo "test $(1): Verilator, seed $$*"
+	@$$(call VL_BIN,$(1)) +verilator+seed+$$* +verilator+rand+reset+2 $$($(1)_ARGS) \
+	  > $(BUILD_DIR)/$(1)/vl_$$*.log 2>&1; \
+	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/vl_$$*.log; \
+	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/vl_$$*.log; then \
+	  echo "test $(1): FAILED in Verilator, seed $$* (log $(BUILD_DIR)/$(1)/vl_$$*.log)"; \
+	  touch $(BUILD_DIR)/$(1)/vl_$$*.failed; \
+	  $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi
 endef
 
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
@@ -88,17 +93,22 @@ SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/d
 VL_KEY = $($(1)_TOP)-$(or $($(1)_BUILD),none)-$(basename $(notdir $($(1)_FILES)))
 VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 
-# A failed build leaves no binary, so every test that needs it fails. NAME_VL_FLAGS
-# of the first test of a binary adds build options, such as a C++ optimization
-# level for a large build.
+# A failed build leaves no binary, so every test that needs it fails. The C++
+# is compiled by a make below this one, which shares the job slots of make -j.
+# NAME_VL_FLAGS of the first test of a binary adds Verilator options, and
+# NAME_VL_CFLAGS C++ options, such as an optimization level for a large build.
 define VL_RULE
 $(call VL_BIN,$(1)): $(SOURCES)
 	@mkdir -p $$(dir $$@)
+	@rm -f $$@ $$(dir $$@)V$($(1)_TOP).mk
 	@echo "verilator: building $(call VL_KEY,$(1))"
-	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) -j 0 \
+	@verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) \
 	  $($(1)_VL_FLAGS) --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
 	  $(if $($(1)_BUILD),-f rtl/$($(1)_BUILD).f) -f $($(1)_FILES) \
 	  > $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
+	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; }
+	+@[ ! -e $$(dir $$@)V$($(1)_TOP).mk ] || $(MAKE) -s -C $$(dir $$@) -f V$($(1)_TOP).mk \
+	  $($(1)_VL_CFLAGS) >> $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }
 endef
 
@@ -108,12 +118,14 @@ $(foreach t,$(TESTS),$(if $(filter $(call VL_KEY,$(t)),$(VL_KEYS)),,\
 
 $(foreach t,$(TESTS),$(eval $(call TEST_RULE,$(t))))
 
-# Run the mutants of every unit whose own tests pass
-# Wait only for the catching tests, so that the long target runs go on beside
+# Run the mutants of every unit whose own tests pass, MUTANT_JOBS at a time.
+# Wait only for the catching tests, so that the long target runs go on beside.
 MUTANT_TESTS := $(sort $(shell tail -n +2 dv/mutants/table.tsv | cut -f9))
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants: $(addprefix test-,$(MUTANT_TESTS))
-	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build-dir $(BUILD_DIR)/mutants
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build-dir $(BUILD_DIR)/mutants \
+	  --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

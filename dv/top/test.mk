@@ -50,7 +50,8 @@ top_keyon_BUILD := large
 top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
 top_keyon_VL_ONLY := yes
-top_keyon_VL_FLAGS := --output-groups 32 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+top_keyon_VL_FLAGS := --output-groups 32
+top_keyon_VL_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 
 # Redundancy analysis, soft repair and fuses. The fuse timing is written
 # short (20 and 4 cycles) except in fuse_power_up, which burns its first
