@@ -43,8 +43,13 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 # run by name.
 LONG_TESTS ?=
 
-test: $(addprefix test-,$(filter-out $(LONG_TESTS),$(TESTS)))
-	@echo "test: $(words $(filter-out $(LONG_TESTS),$(TESTS))) tests run, known issues are listed above"
+# Make starts prerequisites in their order, so the tests with the longest
+# build and run are listed first to keep them off the end of a make -j run.
+FIRST_TESTS ?= top_keyon top_fuse_retire top_campaign_0 top_campaign_32 top_campaign_63 top_campaign_94
+RUN_TESTS := $(filter-out $(LONG_TESTS),$(filter $(TESTS),$(FIRST_TESTS)) $(filter-out $(FIRST_TESTS),$(TESTS)))
+
+test: $(addprefix test-,$(RUN_TESTS))
+	@echo "test: $(words $(RUN_TESTS)) tests run, known issues are listed above"
 
 # Test rule template: $(1) is the test name. Each seed in each simulator is a
 # target of its own, so that make -j runs them side by side.
