@@ -71,9 +71,11 @@ $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%:
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed
 	@echo "test $(1): simulator, seed $$*"
-	@$$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(BUILD_DIR)/$(1)/sim_$$*) \
+	@start=$$$$(date +%s); \
+	$$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(BUILD_DIR)/$(1)/sim_$$*) \
 	  > $(BUILD_DIR)/$(1)/sim_$$*.log 2>&1; \
 	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$*.log; \
+	echo "test $(1): simulator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s"; \
 	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/sim_$$*.log; then \
 	  echo "test $(1): FAILED in the simulator, seed $$* (log $(BUILD_DIR)/$(1)/sim_$$*.log)"; \
 	  touch $(BUILD_DIR)/$(1)/sim_$$*.failed; \
@@ -83,9 +85,11 @@ $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1))
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/vl_$$*.failed
 	@echo "test $(1): Verilator, seed $$*"
-	@$$(call VL_BIN,$(1)) +verilator+seed+$$* +verilator+rand+reset+2 $$($(1)_ARGS) \
+	@start=$$$$(date +%s); \
+	$$(call VL_BIN,$(1)) +verilator+seed+$$* +verilator+rand+reset+2 $$($(1)_ARGS) \
 	  > $(BUILD_DIR)/$(1)/vl_$$*.log 2>&1; \
 	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/vl_$$*.log; \
+	echo "test $(1): Verilator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s"; \
 	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/vl_$$*.log; then \
 	  echo "test $(1): FAILED in Verilator, seed $$* (log $(BUILD_DIR)/$(1)/vl_$$*.log)"; \
 	  touch $(BUILD_DIR)/$(1)/vl_$$*.failed; \
@@ -107,6 +111,7 @@ $(call VL_BIN,$(1)): $(SOURCES)
 	@mkdir -p $$(dir $$@)
 	@rm -f $$@ $$(dir $$@)V$($(1)_TOP).mk
 	@echo "verilator: building $(call VL_KEY,$(1))"
+	@date +%s > $$(dir $$@)build.start
 	@verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) \
 	  $($(1)_VL_FLAGS) --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
 	  $(if $($(1)_BUILD),-f rtl/$($(1)_BUILD).f) -f $($(1)_FILES) \
@@ -115,6 +120,7 @@ $(call VL_BIN,$(1)): $(SOURCES)
 	+@[ ! -e $$(dir $$@)V$($(1)_TOP).mk ] || $(MAKE) -s -C $$(dir $$@) -f V$($(1)_TOP).mk \
 	  $($(1)_VL_CFLAGS) >> $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }
+	@[ ! -e $$@ ] || echo "verilator: built $(call VL_KEY,$(1)) in $$$$(( $$$$(date +%s) - $$$$(cat $$(dir $$@)build.start) )) s"
 endef
 
 VL_KEYS :=

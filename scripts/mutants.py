@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 # Unit of each RTL file prefix and the test that owns it
 UNITS = {
@@ -238,6 +239,12 @@ def run_one(args, row):
     return "killed", f"{tag}: killed by {test}"
 
 
+def timed(function, *args):
+    started = time.monotonic()
+    kind, message = function(*args)
+    return kind, message, time.monotonic() - started
+
+
 def run(args):
     with open(args.table) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
@@ -251,12 +258,14 @@ def run(args):
         print(f"mutants: {len(waived)} rows waived, at most two are allowed")
         return 1
     print(f"mutants: {len(rows)} rows, {args.jobs} at a time", flush=True)
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, args, row): row for row in rows}
+        futures = {pool.submit(timed, run_one, args, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
-            kind, message = future.result()
-            print(message, flush=True)
+            kind, message, seconds = future.result()
+            print(f"{message} [{seconds:.0f} s]", flush=True)
             outcome[kind].append(futures[future])
+    print(f"mutants: all rows done after {time.monotonic() - started:.0f} s")
     print(f"mutants: {len(outcome['killed'])} killed, {len(outcome['equivalent'])} proved equivalent,"
           f" {len(outcome['survived'])} survived, {len(outcome['broken'])} not building, stale or unproved,"
           f" {len(outcome['skipped'])} not run, of {len(rows)}")
