@@ -52,7 +52,8 @@ test: $(addprefix test-,$(RUN_TESTS))
 	@echo "test: $(words $(RUN_TESTS)) tests run, known issues are listed above"
 
 # Test rule template: $(1) is the test name. Each seed in each simulator is a
-# target of its own, so that make -j runs them side by side.
+# target of its own, so that make -j runs them side by side. NAME_DEPS lists
+# files that every run of a test needs first.
 define TEST_RULE
 $(1)_SEED_LIST := $$(or $$($(1)_SEEDS),$(SEED))
 $(1)_SIM_RUNS := $$(if $$($(1)_VL_ONLY),,$$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)))
@@ -67,7 +68,7 @@ test-$(1): $$($(1)_SIM_RUNS) $$($(1)_VL_RUNS)
 sim-$(1): $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST))
 vl-$(1): $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST))
 
-$$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%:
+$$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed
 	@echo "test $(1): simulator, seed $$*"
@@ -81,7 +82,7 @@ $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%:
 	  touch $(BUILD_DIR)/$(1)/sim_$$*.failed; \
 	  $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi
 
-$$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1))
+$$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1)) $$($(1)_DEPS)
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/vl_$$*.failed
 	@echo "test $(1): Verilator, seed $$*"
