@@ -28,7 +28,7 @@ bira_target_BUILD := large
 bira_target_ARGS := +test=target +maps=$(BIRA_TARGET_DIR)/maps.txt \
   +expected=$(BIRA_TARGET_DIR)/expected.txt
 
-sim-bira_target vl-bira_target: $(BIRA_TARGET_DIR)/expected.txt
+bira_target_DEPS := $(BIRA_TARGET_DIR)/expected.txt
 
 $(BIRA_TARGET_DIR)/expected.txt: scripts/bira_maps.py scripts/bira_search.py
 	@mkdir -p $(BIRA_TARGET_DIR)
