@@ -22,8 +22,7 @@ module tb_rbus_merge_case
     tag_t                tag;
   } result_t;
 
-  // Registers from the collars to the engine: one per stage, as many stages as
-  // it takes to reduce the buses to one, and at least one
+  // Count the merge stages down to one bus, at least one stage
   function automatic int unsigned expected_stages();
     int unsigned nodes = INPUTS;
     int unsigned stages = 0;
