@@ -12,3 +12,10 @@ group_infield_FILES := dv/unit/group/group_infield.f
 group_infield_TOP := tb_group_infield
 group_infield_BUILD := small
 group_infield_SEEDS := 1 2
+
+# Return bus merge alone: latency and contents for several arities and widths
+TESTS += rbus_merge
+rbus_merge_FILES := dv/unit/group/rbus_merge.f
+rbus_merge_TOP := tb_rbus_merge
+rbus_merge_BUILD := small
+rbus_merge_SEEDS := 1 2
