@@ -1671,6 +1671,10 @@ package tb_top_env_pkg;
     // Status
     // -------------------------------------------------------------------------
 
+    // Fault that the status word must show while a safety test holds one
+    bit          status_fault      = 0;
+    logic [3:0]  status_fault_code = '0;
+
     function void check_status_word(logic [31:0] bits, string where);
       status_word_t status = status_of(bits);
       if (!repair_busy && !repair_settling) begin
@@ -1679,7 +1683,9 @@ package tb_top_env_pkg;
           tb_error($sformatf("%s: repair_error %0d, expected %0d", where, status.repair_error,
                              rep.load_failed));
       end
-      if (status.fault !== 1'b0) tb_error($sformatf("%s: fault set", where));
+      if (status.fault !== status_fault || (status_fault && status.fault_code !== status_fault_code))
+        tb_error($sformatf("%s: fault %b code %0d, expected %0d code %0d", where, status.fault,
+                           status.fault_code, status_fault, status_fault_code));
       if (status.res_level > RES_DEPTH) tb_error($sformatf("%s: res_level %0d", where, status.res_level));
       if (status.cmd_level > CMD_DEPTH) tb_error($sformatf("%s: cmd_level %0d", where, status.cmd_level));
       if (status.infield !== 1'b0) tb_error($sformatf("%s: infield set", where));
