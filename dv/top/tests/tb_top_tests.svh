@@ -58,6 +58,9 @@ task automatic run_test(string name);
     "safety_check_missed":    test_safety_check_missed();
     "safety_watchdog":        test_safety_watchdog();
     "safety_second_fault":    test_safety_second_fault();
+    "safety_fuse_engine":     test_safety_fuse_engine();
+    "safety_fuse_sched":      test_safety_fuse_sched();
+    "safety_sched_hold":      test_safety_sched_hold();
     "infield":          test_infield();
     default: begin
       tb_error($sformatf("no test named %s", name));
