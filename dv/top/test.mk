@@ -89,7 +89,7 @@ top_infield_BUILD := small
 top_infield_ARGS := +test=infield
 top_infield_SEEDS := 1 2
 
-# Safety faults in mid-FUSE PROGRAM and a scheduler difference held over many
-# cycles, small build
-TOP_SAFETY_HOLD_TESTS := safety_fuse_engine safety_fuse_sched safety_sched_hold
+# Safety faults in mid-FUSE PROGRAM and a difference between two copies held
+# over many cycles, small build
+TOP_SAFETY_HOLD_TESTS := safety_fuse_engine safety_fuse_sched safety_sched_hold safety_engine_hold
 $(foreach t,$(TOP_SAFETY_HOLD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

@@ -61,6 +61,7 @@ task automatic run_test(string name);
     "safety_fuse_engine":     test_safety_fuse_engine();
     "safety_fuse_sched":      test_safety_fuse_sched();
     "safety_sched_hold":      test_safety_sched_hold();
+    "safety_engine_hold":     test_safety_engine_hold();
     "infield":          test_infield();
     default: begin
       tb_error($sformatf("no test named %s", name));

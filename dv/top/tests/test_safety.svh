@@ -429,11 +429,13 @@ task automatic wait_completed(cmd_rec cmd, longint unsigned limit, string what);
   tb_note($sformatf("%s complete after %0d cycles", what, cycle - start));
 endtask
 
-// Stop line 0 of the second scheduler held inverted for HOLD_CYCLES with
-// commands queued, then released. The queued commands may only end as
-// aborted, and they do not have to end before the release.
-task automatic test_safety_sched_hold();
-  string name = "safety_sched_hold";
+// A difference between two copies held for HOLD_CYCLES with commands queued,
+// then released: stop line 0 of the second scheduler inverted, or the reads
+// in flight of the second engine of group 0 held at 1 while the first engine
+// is idle. The queued commands may only end as aborted, and they do not have
+// to end before the release.
+task automatic safety_hold(bit scheduler, string name);
+  fault_e code = scheduler ? FAULT_LOCKSTEP_SCHD : FAULT_LOCKSTEP_ENG;
   cmd_rec cmd;
   cmd_rec run_cmd;
   longint unsigned seen;
@@ -450,15 +452,19 @@ task automatic test_safety_sched_hold();
   env.issue(diag_word(3), cmd);
   env.issue(config_word(REG_PAUSE, 32'd99), cmd);
 
-  tb_note($sformatf("%s: hold stop line 0 of the second scheduler inverted", name));
+  tb_note($sformatf("%s: hold a state bit of the second copy", name));
   expect_fault_abort();
   @(negedge clk);
-  forced_lines = dut.u_sched_shadow.u_ring.stop ^ NUM_GROUPS'(1);
-  force dut.u_sched_shadow.u_ring.stop = forced_lines;
+  if (scheduler) begin
+    forced_lines = dut.u_sched_shadow.u_ring.stop ^ NUM_GROUPS'(1);
+    force dut.u_sched_shadow.u_ring.stop = forced_lines;
+  end else begin
+    force dut.g_group[0].u_group.u_march_shadow.inflight = 6'd1;
+  end
   start = cycle;
-  wait_fault(FAULT_LOCKSTEP_SCHD, FAULT_BOUND, name, seen);
+  wait_fault(code, FAULT_BOUND, name, seen);
   env.status_fault      = 1;
-  env.status_fault_code = 4'(FAULT_LOCKSTEP_SCHD);
+  env.status_fault_code = 4'(code);
   wait_all_idle(STOP_BOUND, name);
   wait_completed(run_cmd, 20_000, "running RUN");
 
@@ -469,7 +475,7 @@ task automatic test_safety_sched_hold();
       while (holding) begin
         @(posedge clk);
         if (holding && func_busy != '0) begin
-          tb_error($sformatf("%s: func_busy 0x%0h while the scheduler copies differ", name,
+          tb_error($sformatf("%s: func_busy 0x%0h while the copies differ", name,
                              func_busy));
           break;
         end
@@ -499,23 +505,24 @@ task automatic test_safety_sched_hold();
   wait_completed(cmd, 20_000, "ABORT");
 
   tb_note($sformatf("%s: FAULT reads the code, and a clear is followed by the same fault", name));
-  env.apb.expect_read(REG_FAULT, {24'd0, 4'(FAULT_LOCKSTEP_SCHD), 3'd0, 1'b1}, 0, 32'hFF);
+  env.apb.expect_read(REG_FAULT, {24'd0, 4'(code), 3'd0, 1'b1}, 0, 32'hFF);
   env.apb.write_ok(REG_FAULT, 32'h1);
   @(posedge clk);
-  wait_fault(FAULT_LOCKSTEP_SCHD, FAULT_BOUND, name, seen);
+  wait_fault(code, FAULT_BOUND, name, seen);
   env.apb.read_ok(REG_IRQ_STATUS, bits);
   if (bits[2] !== 1'b1) tb_error($sformatf("%s: IRQ_STATUS 0x%08h without the fault bit", name, bits));
 
   wait_cycles(HOLD_CYCLES > cycle - start ? HOLD_CYCLES - (cycle - start) : 0);
-  tb_note($sformatf("%s: release the stop line after %0d cycles, %0d commands outstanding", name,
+  tb_note($sformatf("%s: release after %0d cycles, %0d commands outstanding", name,
                     cycle - start, env.cmd_q.size()));
-  release dut.u_sched_shadow.u_ring.stop;
+  if (scheduler) release dut.u_sched_shadow.u_ring.stop;
+  else release dut.g_group[0].u_group.u_march_shadow.inflight;
   holding = 0;
 
   tb_note($sformatf("%s: the queued commands end aborted and the queue moves", name));
   env.drain(20_000, "commands queued while the copies differ");
   wait_cycles(4 * FAULT_BOUND);
-  if (fault !== 1'b1 || fault_code !== 4'(FAULT_LOCKSTEP_SCHD))
+  if (fault !== 1'b1 || fault_code !== 4'(code))
     tb_error($sformatf("%s: fault %b code %0d after the release", name, fault, fault_code));
   env.issue(config_word(REG_PAUSE, 32'd99), cmd);
   env.issue_run(run_mem(3, 0, 0, 'b1), cmd);
@@ -526,8 +533,16 @@ task automatic test_safety_sched_hold();
   env.apb.expect_read(REG_PAUSE, 32'd99, 0, 32'hFF_FFFF);
 
   env.status_fault = 0;
-  fault_aftermath(FAULT_LOCKSTEP_SCHD, 0, name);
+  fault_aftermath(code, 0, name);
   env.forget_all();
   traffic(0);
   finish(name);
+endtask
+
+task automatic test_safety_sched_hold();
+  safety_hold(1, "safety_sched_hold");
+endtask
+
+task automatic test_safety_engine_hold();
+  safety_hold(0, "safety_engine_hold");
 endtask
