@@ -71,7 +71,9 @@ already fixed in the specification.
      - Wrong result
      - Header first, commit mark last, uncommitted segments skipped.
      - ``make test-top_fuse_cut`` (verify failure and ABORT in mid-program,
-       FUSE LOAD, FUSE PROGRAM again)
+       FUSE LOAD, FUSE PROGRAM again), ``make test-top_safety_fuse_engine``
+       and ``make test-top_safety_fuse_sched`` (lockstep fault in the header,
+       the records, the CRC and the read-back before the commit mark)
    * - DR-8
      - A group marked unreachable kept testing while its weight was released.
      - Budget exceeded
