@@ -117,3 +117,48 @@ mutants: $(addprefix test-,$(MUTANT_TESTS))
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ---------------------------------------------------------------------------
+# Coverage and formal proofs, outside CI
+# ---------------------------------------------------------------------------
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+# Every test that Verilator runs, except the key-on run, which alone takes
+# longer than all the others together and reaches no line they miss
+COVERAGE_TESTS ?= $(filter-out top_keyon,$(foreach t,$(TESTS),$(if $($(t)_SIM_ONLY),,$(t))))
+
+.PHONY: coverage coverage-run formal
+
+# Build and run with line coverage in a folder of its own, then merge and report
+coverage:
+	@echo "coverage: $(words $(COVERAGE_TESTS)) tests in Verilator with line coverage"
+	@status=0; \
+	$(MAKE) -k --no-print-directory BUILD_DIR=$(COVERAGE_DIR) COVERAGE_RUN=1 \
+	  VL_COVERAGE="--coverage-line --build-jobs 2" coverage-run || status=1; \
+	python3 scripts/coverage.py --exclusions dv/coverage/exclusions.tsv \
+	  --out $(COVERAGE_DIR)/merged.dat --uncovered $(COVERAGE_DIR)/uncovered.txt \
+	  $(foreach t,$(COVERAGE_TESTS),$(foreach s,$(or $($(t)_SEEDS),$(SEED)),$(COVERAGE_DIR)/$(t)/coverage_$(s).dat)) \
+	  || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
+
+# Give every seed its own coverage file
+ifdef COVERAGE_RUN
+$(foreach t,$(TESTS),$(eval $(t)_ARGS += +verilator+coverage+file+$(BUILD_DIR)/$(t)/coverage_$$$$seed.dat))
+endif
+
+coverage-run: $(addprefix vl-,$(COVERAGE_TESTS))
+
+# SymbiYosys proofs, one harness per unit
+FORMAL_UNITS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+
+formal: $(addprefix formal-,$(FORMAL_UNITS))
+	@echo "formal: $(words $(FORMAL_UNITS)) units proved"
+
+formal-%: dv/formal/%.sby
+	@mkdir -p $(BUILD_DIR)/formal
+	@echo "formal: $*"
+	@sby -f -j 2 --prefix $(BUILD_DIR)/formal/$* $< > $(BUILD_DIR)/formal/$*.log 2>&1; status=$$?; \
+	  grep -E '(summary: +(engine|reached|failed|Elapsed clock))|DONE' $(BUILD_DIR)/formal/$*.log; \
+	  if [ $$status -ne 0 ] || grep 'DONE' $(BUILD_DIR)/formal/$*.log | grep -qv 'DONE (PASS'; then \
+	    echo "formal: $* FAILED (log $(BUILD_DIR)/formal/$*.log)"; exit 1; fi
