@@ -9,6 +9,7 @@ dv/sva/nmb_safe_chk.sv
 dv/sva/nmb_host_chk.sv
 dv/sva/nmb_host_bind.sv
 dv/sva/nmb_host_fifo_chk.sv
+dv/sva/nmb_host_cdc_chk.sv
 dv/sva/nmb_sched_chk.sv
 dv/sva/nmb_link_chk.sv
 dv/sva/nmb_link_node_chk.sv
