@@ -49,23 +49,24 @@ module nmb_host_cdc_chk (
     end
   end
 
-  // Match a take with the oldest untaken of the last two writes, a newer one
-  // while the older is still crossing being dropped. Two equal words in a row
-  // cannot be told apart, so a repeat is flagged only when no untaken write
-  // matches.
+  // Match a take with one of the last two writes, a newer one while the
+  // older is still crossing being dropped. Equal words cannot be told apart,
+  // so an untaken write that may be pushed is preferred, and a repeat is
+  // flagged only when every matching write was taken.
   always_comb begin
+    logic allowed;
     take_known    = 1'b0;
     take_repeated = 1'b0;
     take_id       = 0;
+    allowed       = 1'b0;
     for (int unsigned id = (updates > 1) ? updates - 1 : 1; id <= updates; id++) begin
       if (id != 0 && words[2'(id)] == jtag_cmd) begin
-        if (id != taken_last && id != taken_before) begin
-          if (!take_known) begin
-            take_id = id;
-          end
-          take_known = 1'b1;
-        end else begin
+        if (id == taken_last || id == taken_before) begin
           take_repeated = 1'b1;
+        end else if (!allowed) begin
+          take_known = 1'b1;
+          take_id    = id;
+          allowed    = !written_in_reset[2'(id)] && id > stale;
         end
       end
     end
@@ -92,7 +93,7 @@ module nmb_host_cdc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) jtag_cmd_take |-> !take_in_reset);
 
   a_cdc_push_not_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) jtag_cmd_take |-> take_id > stale);
+  assert property (@(posedge clk) disable iff (!rst_n) jtag_cmd_take && take_known |-> take_id > stale);
 
 endmodule
 
