@@ -300,6 +300,7 @@ module tb_group_infield;
 
   // Take the word's operations from an algorithm, as a transparent pass applies them
   function automatic void use_algorithm(alg_e alg, int unsigned start, algorithm_t elements);
+    string text;
     word_alg = alg;
     word_start = start;
     word_write.delete();
@@ -312,6 +313,10 @@ module tb_group_infield;
         word_element.push_back(e);
       end
     end
+    text = "";
+    foreach (word_write[op]) text = {text, $sformatf(" %s%0d", word_write[op] ? "w" : "r",
+                                                   word_polarity[op])};
+    $display("[%0d] algorithm %0d from entry %0d, words of%s", cycle, alg, start, text);
   endfunction
 
   // Predict one transparent word and compare it with the port
@@ -332,6 +337,10 @@ module tb_group_infield;
       end
       access = accesses[collar][position];
       position++;
+      if (errors < 3 && (access.write != writes || access.address != int'(address)))
+        for (int i = 0; i < 12 && i < accesses[collar].size(); i++)
+          $display("  access %0d: %s %0d", i, accesses[collar][i].write ? "write" : "read",
+                   accesses[collar][i].address);
       if (access.write != writes || access.address != int'(address) ||
           (writes && (access.data & mask) != value)) begin
         error($sformatf("%s: memory %0d word %0d operation %0d is %s %s data %0h, expected %s %s data %0h",
@@ -689,14 +698,21 @@ module tb_group_infield;
     traffic_e plan[$];
     algorithm_t three;
     algorithm_t short_word;
-    three.push_back(march_element(ORD_UP, "r0w1"));
-    three.push_back(march_element(ORD_DOWN, "r1"));
-    three.push_back(march_element(ORD_UP, "w0r0"));
-    three[2].last = 1'b1;
-    short_word.push_back(march_element(ORD_UP, "r0w0"));
-    short_word[0].last = 1'b1;
-    foreach (three[e]) write_ucode(4 + e, three[e]);
-    write_ucode(12, short_word[0]);
+    instr_t element;
+    element = march_element(ORD_UP, "r0w1");
+    three.push_back(element);
+    write_ucode(4, element);
+    element = march_element(ORD_DOWN, "r1");
+    three.push_back(element);
+    write_ucode(5, element);
+    element = march_element(ORD_UP, "w0r0");
+    element.last = 1'b1;
+    three.push_back(element);
+    write_ucode(6, element);
+    element = march_element(ORD_UP, "r0w0");
+    element.last = 1'b1;
+    short_word.push_back(element);
+    write_ucode(12, element);
     for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 300 + c);
     inject(2, stuck_at(word_address(geom_of(2), 7), 3, 1'b1));
     inject(6, stuck_at(word_address(geom_of(6), 2), 38, 1'b0));
