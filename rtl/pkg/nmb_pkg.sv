@@ -419,7 +419,7 @@ package nmb_pkg;
     logic [TIME_W-1:0]              next_time;
     logic [TIME_W-1:0]              following;
     logic [TIME_W-1:0]              now_lead;
-    logic [5:0]                     compare;
+    logic [7:0]                     compare;
     logic [COLLAR_W-1:0]            pointer;
     maddr_t                         resume;
     logic [WINDOW_W-1:0]            ops_left;
