@@ -496,9 +496,9 @@ central unit sends each selected group an in-field frame that carries the
 algorithm, W, the operations of one word, P and the group's first window time.
 A frame that arrives late, because the link retried it, starts the group at a
 later window time of its phase. A group that takes the frame in cycle c steps
-past the window times it has missed at one period every two cycles, and starts
-at the first window time ``first + k x P`` (k = 0, 1, ...) that is later than
-``c + 2k + 5``. Windows of different groups never overlap,
+past the window times it has missed at one period every three cycles, and
+starts at the first window time ``first + k x P`` (k = 0, 1, ...) that is later
+than ``c + 3k + 6``. Windows of different groups never overlap,
 because a window never lasts longer than the window bound and the groups'
 window times are at least one bound apart.
 
