@@ -61,6 +61,9 @@ module nmb_march_window
   logic                           passed;
   logic                           near;
   logic                           step;
+  logic     [         PERIOD_W:0] low_sum;
+  logic                           carry;
+  logic                           ready;
 
   logic     [       COLLAR_W-1:0] pointer;
   maddr_t                         resume_q;
@@ -106,46 +109,64 @@ module nmb_march_window
   assign alg_start = cfg.start;
 
   // Compare the time base with the next window time, one cycle late. The
-  // compares and the following time are valid only while the next time has
-  // not changed in the cycle before (settled).
+  // compares are valid once the next time has held for a cycle (settled).
   assign lag       = now - next_time;
   assign lead_lag  = now_lead - next_time;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hit       <= 1'b0;
-      passed    <= 1'b0;
-      near      <= 1'b0;
-      following <= '0;
+      hit    <= 1'b0;
+      passed <= 1'b0;
+      near   <= 1'b0;
     end else begin
-      hit       <= (now == next_time);
-      passed    <= !lag[TIME_W-1];
-      near      <= !lead_lag[TIME_W-1];
-      following <= next_time + TIME_W'(cfg.period);
+      hit    <= (now == next_time);
+      passed <= !lag[TIME_W-1];
+      near   <= !lead_lag[TIME_W-1];
+    end
+  end
+
+  // Add the period in two stages, the low bits first and the high bits by
+  // their carry a cycle later, because a 32-bit add in one cycle missed the
+  // clock at the slow corner. The following time is valid once the next time
+  // has held for two cycles (ready).
+  assign low_sum = {1'b0, next_time[PERIOD_W-1:0]} + {1'b0, cfg.period};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      following <= '0;
+      carry     <= 1'b0;
+    end else begin
+      following[PERIOD_W-1:0] <= low_sum[PERIOD_W-1:0];
+      carry <= low_sum[PERIOD_W];
+      following[TIME_W-1:PERIOD_W] <= next_time[TIME_W-1:PERIOD_W] + (TIME_W - PERIOD_W)'(carry);
     end
   end
 
   // Step to the following window time once the current one has passed. A
-  // new frame first steps, one period every second cycle, past every window
+  // new frame first steps, one period every third cycle, past every window
   // time that is not at least the catch-up lead ahead, so that it never
   // races the time base.
-  assign step = mode && settled && (catching ? near : passed);
+  assign step = mode && ready && (catching ? near : passed);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_time <= '0;
       settled   <= 1'b0;
+      ready     <= 1'b0;
       catching  <= 1'b0;
     end else if (start && !stop) begin
       next_time <= setup.first;
       settled   <= 1'b0;
+      ready     <= 1'b0;
       catching  <= 1'b1;
     end else if (step) begin
       next_time <= following;
       settled   <= 1'b0;
+      ready     <= 1'b0;
     end else begin
       settled <= 1'b1;
-      if (settled) catching <= 1'b0;
+      ready   <= settled;
+      if (ready) catching <= 1'b0;
     end
   end
 
@@ -237,7 +258,7 @@ module nmb_march_window
     lockstep.next_time = next_time;
     lockstep.following = following;
     lockstep.now_lead  = now_lead;
-    lockstep.compare   = {settled, catching, hit, passed, near, time_ok};
+    lockstep.compare   = {settled, ready, catching, carry, hit, passed, near, time_ok};
     lockstep.pointer   = pointer;
     lockstep.resume    = resume_q;
     lockstep.ops_left  = ops_left;
