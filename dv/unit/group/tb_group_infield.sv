@@ -290,7 +290,7 @@ module tb_group_infield;
   function automatic longint first_window(longint first, int unsigned period, longint arrival);
     longint k;
     k = 0;
-    while (first + k * period <= arrival + 2 * k + 5) k++;
+    while (first + k * period <= arrival + 3 * k + 6) k++;
     return first + k * period;
   endfunction
 
@@ -621,8 +621,8 @@ module tb_group_infield;
     for (int k = 0; k < 20; k++) plan.push_back((k % 3 == 1) ? TRAFFIC_BURST : TRAFFIC_NONE);
     ready_percent = 30;
     run_windows("late frame", 9, 240, -1000, 20, plan);
-    run_windows("frame just in time", 9, 240, 6, 4, plan);
-    run_windows("frame one cycle too late", 9, 240, 5, 4, plan);
+    run_windows("frame just in time", 9, 240, 7, 4, plan);
+    run_windows("frame one cycle too late", 9, 240, 6, 4, plan);
     ready_percent = 100;
     repeat (20) @(posedge clk);
     check_events("late frame");
@@ -665,6 +665,57 @@ module tb_group_infield;
         end
       end
       $display("[%0d] stop %0d, %0d cycles into the window: contents kept", cycle, i, offsets[i]);
+    end
+  endtask
+
+  // rst_n at points across a window: the collar restores the word and no window follows
+  task automatic scenario_reset();
+    mem_geom_t geom = geom_of(3);
+    word_t snapshot[];
+    snapshot = new[address_span(geom)];
+    for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 400 + c);
+    for (int i = 0; i < 8; i++) begin
+      longint arrival;
+      longint first;
+      longint window_time;
+      int unsigned offset;
+      reset_memory(3, SEED + 410 + i);
+      foreach (snapshot[a]) snapshot[a] = sram_registry[FIRST_MEM+3].peek(a);
+      send_infield(260, 3000, 100, arrival, first);
+      window_time = first_window(first, 3000, arrival);
+
+      // Let the first three windows pass, then reset inside the fourth
+      wait_time(window_time + 3 * 3000 - 10);
+      offset = 20 + i * 9 + $urandom_range(8);
+      wait_time(window_time + 3 * 3000 + offset);
+      rst_n <= 1'b0;
+      repeat (2 + $urandom_range(1)) @(posedge clk);
+      rst_n <= 1'b1;
+      in_field = 1'b0;
+      expected_log.clear();
+      repeat (4) @(posedge clk);
+      if (func_busy != '0) error($sformatf("reset %0d: still in test mode after the reset", i));
+      for (int c = 0; c < COLLARS; c++) begin
+        busy_rise[c].delete();
+        busy_fall[c].delete();
+        accesses[c].delete();
+      end
+      repeat (3000 + bound_of(260)) @(posedge clk);
+      for (int c = 0; c < COLLARS; c++) begin
+        if (busy_rise[c].size() != 0) error($sformatf("reset %0d: window after the reset", i));
+        busy_rise[c].delete();
+        busy_fall[c].delete();
+        accesses[c].delete();
+      end
+      foreach (snapshot[a]) begin
+        if (address_valid(geom, a) && sram_registry[FIRST_MEM+3].peek(a) != snapshot[a]) begin
+          error($sformatf("reset %0d at window cycle %0d: word %s changed", i, offset,
+                          address_text(geom, a)));
+          break;
+        end
+      end
+      $display("[%0d] reset %0d, %0d cycles into a window of memory %0d: contents kept", cycle, i,
+               offset, FIRST_MEM + 3);
     end
   endtask
 
@@ -777,6 +828,7 @@ module tb_group_infield;
     scenario_rounds();
     scenario_late();
     scenario_stop();
+    scenario_reset();
     scenario_saturate();
     scenario_user();
     for (int c = 0; c < COLLARS; c++) check_log(c);
