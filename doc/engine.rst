@@ -248,12 +248,12 @@ comparator see them. While the mode is on, ``job_ready`` stays low.
 
 The timer is the specification's time base: a 32-bit count that is zero in the
 first cycle after ``rst_n``. It compares the count with the next window time in
-a register stage and precomputes the following time (next plus the period) in
-another, so no compare or add is chained with a second one. A window time T
-is seen in cycle T+1, which is also the cycle in which the next time moves on
-by one period. A new frame first steps past every window time that is not at
-least four cycles ahead, one period every two cycles, so a late frame never
-races the count.
+a register stage, and precomputes the following time (next plus the period) in
+two more, the low 24 bits and then the high 8 bits by their carry, so no
+compare or add is chained with a second one. A window time T is seen in cycle
+T+1, which is also the cycle in which the next time moves on by one period. A
+new frame first steps past every window time that is not at least four cycles
+ahead, one period every three cycles, so a late frame never races the count.
 
 If the engine is idle at T+1, it opens a window on the memory under the
 pointer, round robin from collar 0. A window runs the job steps without the
@@ -282,13 +282,13 @@ a limit precomputed from the settings. The progress saved is the address
 generator's next word, or word 0 when the last word of the memory was tested.
 
 The longest windows of ``make test-group_infield`` (small build, group 0,
-latencies 1 to 3, seeds 1 and 2), from the window time to ``func_busy``
-falling:
+latencies 1 to 3, seeds 1 and 2, both simulators), from the window time to
+``func_busy`` falling:
 
 =============================== ======== ================ ==============
 Algorithm                       W        Longest window   Window bound
 =============================== ======== ================ ==============
-2, one word per window          9        69 cycles        105 cycles
+2, one word per window          9        70 cycles        105 cycles
 2, 28 words per window          260      608 cycles       1364 cycles
 2, 66 words per window          600      1359 cycles      3064 cycles
 User, 5 operations a word       50       200 cycles       314 cycles
@@ -397,6 +397,7 @@ MEMORY fault cycles against the fails, and the log through DIAG reads.
 On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both
 simulators), so the margin of 8 cycles of the specification is unused here. By
-synthesis at the slow corner, the engine meets 533 MHz with a margin of about
-115 ps. Its worst path runs from the address pointer through the terminal
-compare to the element change.
+synthesis at the slow corner (``make synth-unit UNIT=nmb_march``, large
+build), the engine with its window timer meets 533 MHz with a margin of about
+205 ps. Its worst path is the window timer's compare of the time base with the
+next window time.
