@@ -24,45 +24,45 @@ Ports
 ``GROUP * COLLARS_PER_GROUP + collar`` of the table is the memory of a job's
 collar. Only testbenches set ``GEOM_TABLE``.
 
-================ ======================= ======================================
-Port             Type                    Description
-================ ======================= ======================================
-``clk``          in                      Clock
-``rst_n``        in                      Synchronous active-low reset
-``job_valid``    in                      A job is offered
-``job``          in ``job_t``            The job
-``job_ready``    out                     The job is taken at this edge
-``res_valid``    out                     The job result is ready, held until
-                                         taken
-``res``          out ``jres_t``          The job result
-``res_ready``    in                      The result is taken at this edge
-``stop``         in                      Abort the job, sampled every cycle
-``idle``         out                     No collar is held in test mode
-``ucode_valid``  in                      Write one microcode entry
-``ucode``        in ``ucode_wr_t``       Entry index and instruction
-``infield_valid`` in                     One-cycle pulse: start in-field mode
-``infield``      in ``infield_t``        Algorithm, W, word operations,
-                                         period and first window time
-``window_start`` out                     One-cycle pulse: a window opens
-``fail_infield`` out                     The fail on ``fail`` in this cycle
-                                         comes from a window
-``window_lockstep`` out                  Window timer state, for the
-                ``window_state_t``       lockstep comparator
-``tbus``         ``nmb_tbus_if.group``   Forward bus, registered
-``rbus``         ``nmb_rbus_if.group``   Merged return bus
-``fail``         ``nmb_fail_if.engine``  Fail stream and log clear, registered
-``bira``         ``nmb_bira_if.engine``  Start, finish and result of the job's
-                                         redundancy analysis
-``give_up``      in                      One-cycle pulse from the watchdog:
-                                         leave the current wait (see
-                                         doc/safety.rst)
-``progress``     out                     An operation was issued or a pause
-                                         cycle counted, for the watchdog
-``check_error``  out                     One-cycle pulse: the comparator check
-                                         came back wrong
-``lockstep``     out ``engine_state_t``  Job step, epoch and reads in flight,
-                                         for the lockstep comparator
-================ ======================= ======================================
+=================== ======================= ======================================
+Port                Type                    Description
+=================== ======================= ======================================
+``clk``             in                      Clock
+``rst_n``           in                      Synchronous active-low reset
+``job_valid``       in                      A job is offered
+``job``             in ``job_t``            The job
+``job_ready``       out                     The job is taken at this edge
+``res_valid``       out                     The job result is ready, held until
+                                            taken
+``res``             out ``jres_t``          The job result
+``res_ready``       in                      The result is taken at this edge
+``stop``            in                      Abort the job, sampled every cycle
+``idle``            out                     No collar is held in test mode
+``ucode_valid``     in                      Write one microcode entry
+``ucode``           in ``ucode_wr_t``       Entry index and instruction
+``infield_valid``   in                      One-cycle pulse: start in-field mode
+``infield``         in ``infield_t``        Algorithm, W, word operations,
+                                            period and first window time
+``window_start``    out                     One-cycle pulse: a window opens
+``fail_infield``    out                     The fail on ``fail`` in this cycle
+                                            comes from a window
+``window_lockstep`` out ``window_state_t``  Window timer state, for the
+                                            lockstep comparator
+``tbus``            ``nmb_tbus_if.group``   Forward bus, registered
+``rbus``            ``nmb_rbus_if.group``   Merged return bus
+``fail``            ``nmb_fail_if.engine``  Fail stream and log clear, registered
+``bira``            ``nmb_bira_if.engine``  Start, finish and result of the job's
+                                            redundancy analysis
+``give_up``         in                      One-cycle pulse from the watchdog:
+                                            leave the current wait (see
+                                            doc/safety.rst)
+``progress``        out                     An operation was issued or a pause
+                                            cycle counted, for the watchdog
+``check_error``     out                     One-cycle pulse: the comparator check
+                                            came back wrong
+``lockstep``        out ``engine_state_t``  Job step, epoch and reads in flight,
+                                            for the lockstep comparator
+=================== ======================= ======================================
 
 ``job_ready`` is high only while the engine is idle, has no result waiting and
 ``stop`` is low. ``idle`` is high before a job is taken and while its result
