@@ -290,7 +290,7 @@ module tb_group_infield;
   function automatic longint first_window(longint first, int unsigned period, longint arrival);
     longint k;
     k = 0;
-    while (first + k * period <= arrival + 2 * k + 5) k++;
+    while (first + k * period <= arrival + 3 * k + 6) k++;
     return first + k * period;
   endfunction
 
@@ -300,6 +300,7 @@ module tb_group_infield;
 
   // Take the word's operations from an algorithm, as a transparent pass applies them
   function automatic void use_algorithm(alg_e alg, int unsigned start, algorithm_t elements);
+    string text;
     word_alg = alg;
     word_start = start;
     word_write.delete();
@@ -312,6 +313,10 @@ module tb_group_infield;
         word_element.push_back(e);
       end
     end
+    text = "";
+    foreach (word_write[op]) text = {text, $sformatf(" %s%0d", word_write[op] ? "w" : "r",
+                                                   word_polarity[op])};
+    $display("[%0d] algorithm %0d from entry %0d, words of%s", cycle, alg, start, text);
   endfunction
 
   // Predict one transparent word and compare it with the port
@@ -332,6 +337,10 @@ module tb_group_infield;
       end
       access = accesses[collar][position];
       position++;
+      if (errors < 3 && (access.write != writes || access.address != int'(address)))
+        for (int i = 0; i < 12 && i < accesses[collar].size(); i++)
+          $display("  access %0d: %s %0d", i, accesses[collar][i].write ? "write" : "read",
+                   accesses[collar][i].address);
       if (access.write != writes || access.address != int'(address) ||
           (writes && (access.data & mask) != value)) begin
         error($sformatf("%s: memory %0d word %0d operation %0d is %s %s data %0h, expected %s %s data %0h",
@@ -612,8 +621,8 @@ module tb_group_infield;
     for (int k = 0; k < 20; k++) plan.push_back((k % 3 == 1) ? TRAFFIC_BURST : TRAFFIC_NONE);
     ready_percent = 30;
     run_windows("late frame", 9, 240, -1000, 20, plan);
-    run_windows("frame just in time", 9, 240, 6, 4, plan);
-    run_windows("frame one cycle too late", 9, 240, 5, 4, plan);
+    run_windows("frame just in time", 9, 240, 7, 4, plan);
+    run_windows("frame one cycle too late", 9, 240, 6, 4, plan);
     ready_percent = 100;
     repeat (20) @(posedge clk);
     check_events("late frame");
@@ -659,6 +668,57 @@ module tb_group_infield;
     end
   endtask
 
+  // rst_n at points across a window: the collar restores the word and no window follows
+  task automatic scenario_reset();
+    mem_geom_t geom = geom_of(3);
+    word_t snapshot[];
+    snapshot = new[address_span(geom)];
+    for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 400 + c);
+    for (int i = 0; i < 8; i++) begin
+      longint arrival;
+      longint first;
+      longint window_time;
+      int unsigned offset;
+      reset_memory(3, SEED + 410 + i);
+      foreach (snapshot[a]) snapshot[a] = sram_registry[FIRST_MEM+3].peek(a);
+      send_infield(260, 3000, 100, arrival, first);
+      window_time = first_window(first, 3000, arrival);
+
+      // Let the first three windows pass, then reset inside the fourth
+      wait_time(window_time + 3 * 3000 - 10);
+      offset = 20 + i * 9 + $urandom_range(8);
+      wait_time(window_time + 3 * 3000 + offset);
+      rst_n <= 1'b0;
+      repeat (2 + $urandom_range(1)) @(posedge clk);
+      rst_n <= 1'b1;
+      in_field = 1'b0;
+      expected_log.clear();
+      repeat (4) @(posedge clk);
+      if (func_busy != '0) error($sformatf("reset %0d: still in test mode after the reset", i));
+      for (int c = 0; c < COLLARS; c++) begin
+        busy_rise[c].delete();
+        busy_fall[c].delete();
+        accesses[c].delete();
+      end
+      repeat (3000 + bound_of(260)) @(posedge clk);
+      for (int c = 0; c < COLLARS; c++) begin
+        if (busy_rise[c].size() != 0) error($sformatf("reset %0d: window after the reset", i));
+        busy_rise[c].delete();
+        busy_fall[c].delete();
+        accesses[c].delete();
+      end
+      foreach (snapshot[a]) begin
+        if (address_valid(geom, a) && sram_registry[FIRST_MEM+3].peek(a) != snapshot[a]) begin
+          error($sformatf("reset %0d at window cycle %0d: word %s changed", i, offset,
+                          address_text(geom, a)));
+          break;
+        end
+      end
+      $display("[%0d] reset %0d, %0d cycles into a window of memory %0d: contents kept", cycle, i,
+               offset, FIRST_MEM + 3);
+    end
+  endtask
+
   // Many fails on one memory while the node takes no event, so the count saturates
   task automatic scenario_saturate();
     traffic_e plan[$];
@@ -689,14 +749,21 @@ module tb_group_infield;
     traffic_e plan[$];
     algorithm_t three;
     algorithm_t short_word;
-    three.push_back(march_element(ORD_UP, "r0w1"));
-    three.push_back(march_element(ORD_DOWN, "r1"));
-    three.push_back(march_element(ORD_UP, "w0r0"));
-    three[2].last = 1'b1;
-    short_word.push_back(march_element(ORD_UP, "r0w0"));
-    short_word[0].last = 1'b1;
-    foreach (three[e]) write_ucode(4 + e, three[e]);
-    write_ucode(12, short_word[0]);
+    instr_t element;
+    element = march_element(ORD_UP, "r0w1");
+    three.push_back(element);
+    write_ucode(4, element);
+    element = march_element(ORD_DOWN, "r1");
+    three.push_back(element);
+    write_ucode(5, element);
+    element = march_element(ORD_UP, "w0r0");
+    element.last = 1'b1;
+    three.push_back(element);
+    write_ucode(6, element);
+    element = march_element(ORD_UP, "r0w0");
+    element.last = 1'b1;
+    short_word.push_back(element);
+    write_ucode(12, element);
     for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 300 + c);
     inject(2, stuck_at(word_address(geom_of(2), 7), 3, 1'b1));
     inject(6, stuck_at(word_address(geom_of(6), 2), 38, 1'b0));
@@ -761,6 +828,7 @@ module tb_group_infield;
     scenario_rounds();
     scenario_late();
     scenario_stop();
+    scenario_reset();
     scenario_saturate();
     scenario_user();
     for (int c = 0; c < COLLARS; c++) check_log(c);
