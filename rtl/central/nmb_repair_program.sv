@@ -152,6 +152,8 @@ module nmb_repair_program
   logic [FUSE_DW-1:0] crc_word;
   logic [15:0] crc;
   logic [POS_W-1:0] segment_end;
+  // Address of the CRC word, held so that the read-back compare needs no adder
+  logic [POS_W-1:0] crc_addr_q;
   logic [POS_W-1:0] walk_next;
   logic issue_read;
 
@@ -182,8 +184,7 @@ module nmb_repair_program
     crc_clear  = state_q == ST_CHECK || state_q == ST_CRC;
     crc_update = state_q == ST_WORD && crc_pending_q;
     crc_word   = word_q;
-    if (state_q == ST_VERIFY_WAIT && fuse_done && !fuse_failed
-        && word_addr_q != segment_end - POS_W'(2)) begin
+    if (state_q == ST_VERIFY_WAIT && fuse_done && !fuse_failed && word_addr_q != crc_addr_q) begin
       crc_update = 1'b1;
       crc_word   = fuse_rdata;
     end
@@ -206,6 +207,7 @@ module nmb_repair_program
       base_q        <= '0;
       count_q       <= '0;
       word_addr_q   <= '0;
+      crc_addr_q    <= '0;
       word_q        <= '0;
       bit_q         <= '0;
       left_q        <= '0;
@@ -318,6 +320,7 @@ module nmb_repair_program
           end else begin
             in_header_q <= 1'b1;
             word_addr_q <= base_q;
+            crc_addr_q <= segment_end - POS_W'(2);
             word_q <= {1'b1, (FUSE_DW - 1 - FUSE_RECORDS_W)'(0), count_q[FUSE_RECORDS_W-1:0]};
             crc_pending_q <= 1'b1;
             bit_q <= '0;
@@ -370,7 +373,7 @@ module nmb_repair_program
         // Walk the image for records
         ST_FETCH: begin
           if (left_q == '0) begin
-            word_addr_q <= segment_end - POS_W'(2);
+            word_addr_q <= crc_addr_q;
             word_q      <= crc;
             bit_q       <= '0;
             return_q    <= ST_CRC;
@@ -443,7 +446,7 @@ module nmb_repair_program
             if (fuse_failed) begin
               code    <= RC_FUSE_ERROR;
               state_q <= ST_FINISH;
-            end else if (word_addr_q == segment_end - POS_W'(2)) begin
+            end else if (word_addr_q == crc_addr_q) begin
               if (fuse_rdata != crc) begin
                 code    <= RC_FUSE_ERROR;
                 state_q <= ST_FINISH;
