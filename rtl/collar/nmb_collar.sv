@@ -61,8 +61,7 @@ module nmb_collar
     rkind_e kind;
     logic access;
     desc_t desc;
-    logic row_lsb;
-    logic col_lsb;
+    logic invert;
     tag_t tag;
   } stage_t;
 
@@ -75,6 +74,19 @@ module nmb_collar
     row  = 32'(address.row) & ((32'd1 << ROW_BITS) - 1);
     col  = 32'(address.col) & ((32'd1 << COL_BITS) - 1);
     return ADDR_W'((bank << (ROW_BITS + COL_BITS)) | (row << COL_BITS) | col);
+  endfunction
+
+  // Whether the expected word is the inverse of its background or saved word
+  function automatic logic word_invert(pattern_e pattern, logic polarity, logic transparent,
+                                       logic row_lsb, logic col_lsb);
+    logic flip;
+    unique case (pattern)
+      PAT_CHECKER: flip = row_lsb ^ col_lsb;
+      PAT_ROW:     flip = row_lsb;
+      PAT_COL:     flip = col_lsb;
+      default:     flip = 1'b0;
+    endcase
+    return polarity ^ (flip && !transparent);
   endfunction
 
   logic ctrl_rst_n;
@@ -119,6 +131,7 @@ module nmb_collar
   stage_t issue;
   stage_t stage_q[LATENCY+1];
   stage_t head;
+  desc_t expect_desc;
   word_t expected;
   word_t compare_data;
   logic compare;
@@ -310,12 +323,12 @@ module nmb_collar
       issue.kind  = grant ? RK_GRANT : RK_REFUSE;
       issue.tag   = enter_wait_q ? enter_tag_q : in_tag;
     end else if (is_read || is_save || is_check || is_status || is_exit) begin
-      issue.valid   = 1'b1;
-      issue.access  = test_q;
-      issue.desc    = in_desc;
-      issue.row_lsb = in_addr.row[0];
-      issue.col_lsb = in_addr.col[0];
-      issue.tag     = in_tag;
+      issue.valid = 1'b1;
+      issue.access = test_q;
+      issue.desc = in_desc;
+      issue.invert = word_invert(in_desc.pattern, in_desc.polarity, in_desc.transparent,
+                                 in_addr.row[0], in_addr.col[0]);
+      issue.tag = in_tag;
       unique case (1'b1)
         is_read:   issue.kind = RK_READ;
         is_save:   issue.kind = RK_SAVED;
@@ -342,13 +355,21 @@ module nmb_collar
 
   assign head = stage_q[LATENCY];
 
-  // Generate the expected word
+  // Generate the expected word. The pattern bit and the polarity are folded
+  // into one inversion flag at issue, so that the address bits do not fan out
+  // to every data bit in the compare cycle.
+  always_comb begin
+    expect_desc          = head.desc;
+    expect_desc.pattern  = PAT_SOLID;
+    expect_desc.polarity = head.invert;
+  end
+
   nmb_dgen #(
       .WIDTH(WIDTH)
   ) u_expect_gen (
-      .desc   (head.desc),
-      .row_lsb(head.row_lsb),
-      .col_lsb(head.col_lsb),
+      .desc   (expect_desc),
+      .row_lsb(1'b0),
+      .col_lsb(1'b0),
       .save   (save_q),
       .word   (expected)
   );
