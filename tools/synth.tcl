@@ -185,7 +185,9 @@ puts "synth: $summary"
 
 # Find the worst endpoint of every unit, named by its instance path
 proc unit_of {pin} {
-  set cell [lindex [split $pin /] 0]
+  # Drop the pin, and read a kept module's border (u_sched/u_repair) as a level
+  regsub {/[^/]*$} $pin {} cell
+  set cell [string map {/ .} $cell]
   regsub -all {\[[0-9]+\]} $cell {} cell
   set instances {}
   foreach part [lrange [split $cell .] 0 end-1] {
