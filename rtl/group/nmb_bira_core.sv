@@ -41,7 +41,25 @@ module nmb_bira_core
   logic [QUEUE_AW:0] level;
   logic have_word;
   logic take_word;
+  logic [QUEUE_AW-1:0] next_read_ptr;
+  pword_t next_head;
   pword_t head;
+
+  // Compares of the head word with the held lines, one cycle ahead
+  logic line_repeat;
+  logic [WORD_POINTS-1:0][WORD_POINTS-1:0] bit_repeat;
+  logic [CAM_DEPTH-1:0] row_match_next;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] col_match_next;
+  logic [SPARE_ROWS-1:0] taken_row_match_next;
+  logic [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_match_next;
+  logic [CAM_DEPTH-1:0] row_equal_next;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] col_equal_next;
+  logic [SPARE_ROWS-1:0] taken_row_equal_next;
+  logic [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal_next;
+  logic [CAM_DEPTH-1:0] row_equal;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] col_equal;
+  logic [SPARE_ROWS-1:0] taken_row_equal;
+  logic [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal;
 
   // Cascade from the registered CAM
   logic [CAM_DEPTH-1:0][POINT_CNT_W-1:0] row_count;
@@ -77,6 +95,8 @@ module nmb_bira_core
   logic [RADDR_W-1:0] alloc_line;
   logic [SPARE_CNT_W-1:0] alloc_cols;
   logic [WORD_POINTS-1:0][BIT_W-1:0] alloc_bit;
+  logic [WORD_POINTS-1:0][WORD_POINTS-1:0] alloc_repeat;
+  logic [CAM_DEPTH-1:0] word_clear;
   logic [CAM_DEPTH-1:0] clear_mask;
   logic [CAM_DEPTH-1:0] free_slots;
   logic [WORD_POINTS-1:0] ins_valid;
@@ -84,6 +104,9 @@ module nmb_bira_core
   logic [WORD_POINTS-1:0][RADDR_W-1:0] ins_row;
   logic [WORD_POINTS-1:0][BIT_W-1:0] ins_col;
   logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] ins_col_hit;
+  logic [WORD_POINTS-1:0][WORD_POINTS-1:0] ins_repeat;
+  logic [SPARE_ROWS-1:0] row_write;
+  logic [WORD_POINTS-1:0][SPARE_COLS-1:0] col_write;
   logic no_room;
   logic short_rows;
   logic short_cols;
@@ -100,7 +123,6 @@ module nmb_bira_core
 
   // Queue the words
   assign have_word = (level != '0);
-  assign head = queue[read_ptr];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -116,6 +138,72 @@ module nmb_bira_core
 
   always_ff @(posedge clk) begin
     if (in_valid) queue[write_ptr] <= in_word;
+  end
+
+  // Copy the oldest word into a register of its own, so that the read pointer
+  // does not fan out into the compare with the CAM. A word that arrives at an
+  // empty queue is copied from the input.
+  assign next_read_ptr = take_word ? read_ptr + 1'b1 : read_ptr;
+  assign next_head = (level == (QUEUE_AW + 1)'(take_word)) ? in_word : queue[next_read_ptr];
+
+  always_ff @(posedge clk) begin
+    head <= next_head;
+  end
+
+  // Compare the next head word with every held line and with the lines that
+  // this cycle may write, then keep the matches that apply after the writes.
+  // The must-repair decision thus starts from registered matches.
+  always_comb begin
+    line_repeat = (head.line == next_head.line);
+    for (int a = 0; a < WORD_POINTS; a++) begin
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        bit_repeat[a][j] = (head.bits[a] == next_head.bits[j]);
+      end
+    end
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      row_match_next[i] = (cam_row[i] == next_head.line);
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        col_match_next[j][i] = (cam_col[i] == next_head.bits[j]);
+      end
+    end
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      taken_row_match_next[k] = (mr_row_line[k] == next_head.line);
+    end
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        taken_col_match_next[j][k] = (mr_col_bit[k] == next_head.bits[j]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      row_equal_next[i] = (ins_slot[0][i] || ins_slot[1][i]) ? line_repeat : row_match_next[i];
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        if (ins_slot[0][i]) col_equal_next[j][i] = ins_repeat[0][j];
+        else if (ins_slot[1][i]) col_equal_next[j][i] = ins_repeat[1][j];
+        else col_equal_next[j][i] = col_match_next[j][i];
+      end
+    end
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (!row_write[k]) taken_row_equal_next[k] = taken_row_match_next[k];
+      else if (check) taken_row_equal_next[k] = ((over_pick & row_match_next) != '0);
+      else taken_row_equal_next[k] = line_repeat;
+    end
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        if (col_write[0][k]) taken_col_equal_next[j][k] = alloc_repeat[0][j];
+        else if (col_write[1][k]) taken_col_equal_next[j][k] = alloc_repeat[1][j];
+        else taken_col_equal_next[j][k] = taken_col_match_next[j][k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_equal       <= row_equal_next;
+    col_equal       <= col_equal_next;
+    taken_row_equal <= taken_row_equal_next;
+    taken_col_equal <= taken_col_equal_next;
   end
 
   // Find lines that must take a spare after an allocation
@@ -161,30 +249,20 @@ module nmb_bira_core
 
   // Drop the word or its bits on lines taken in this job
   always_comb begin
-    row_taken = 1'b0;
-    for (int k = 0; k < SPARE_ROWS; k++) begin
-      if (mr_row_used[k] && mr_row_line[k] == head.line) row_taken = 1'b1;
-    end
+    row_taken = ((mr_row_used & taken_row_equal) != '0);
     for (int j = 0; j < WORD_POINTS; j++) begin
-      bit_taken[j] = 1'b0;
-      for (int k = 0; k < SPARE_COLS; k++) begin
-        if (mr_col_used[k] && mr_col_bit[k] == head.bits[j]) bit_taken[j] = 1'b1;
-      end
+      bit_taken[j] = ((mr_col_used & taken_col_equal[j]) != '0);
       live[j] = head.bit_valid[j] && !bit_taken[j];
     end
   end
 
-  // Compare the word's line and bits with the held points
+  // Match the word's line and bits with the held points
   always_comb begin
-    for (int i = 0; i < CAM_DEPTH; i++) begin
-      row_hit[i] = cam_valid[i] && (cam_row[i] == head.line);
-    end
+    row_hit = cam_valid & row_equal;
     for (int j = 0; j < WORD_POINTS; j++) begin
-      for (int i = 0; i < CAM_DEPTH; i++) begin
-        col_hit[j][i] = cam_valid[i] && (cam_col[i] == head.bits[j]);
-      end
-      known[j] = ((row_hit & col_hit[j]) != '0);
-      fresh[j] = live[j] && !known[j];
+      col_hit[j] = cam_valid & col_equal[j];
+      known[j]   = ((row_hit & col_hit[j]) != '0);
+      fresh[j]   = live[j] && !known[j];
     end
   end
 
@@ -201,13 +279,22 @@ module nmb_bira_core
     end
   end
 
+  // Clear the points on the lines that the word takes
+  always_comb begin
+    word_clear = need_row ? row_hit : '0;
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      if (need_col[j]) word_clear = word_clear | col_hit[j];
+    end
+  end
+
   // Choose the allocations of this cycle
   always_comb begin
-    alloc_row  = 1'b0;
-    alloc_line = head.line;
-    alloc_cols = '0;
-    alloc_bit  = '0;
-    clear_mask = '0;
+    alloc_row    = 1'b0;
+    alloc_line   = head.line;
+    alloc_cols   = '0;
+    alloc_bit    = '0;
+    alloc_repeat = '0;
+    clear_mask   = '0;
     if (check) begin
       if (pending && cascade_row) begin
         alloc_row  = 1'b1;
@@ -215,17 +302,21 @@ module nmb_bira_core
       end else if (pending) begin
         alloc_cols   = SPARE_CNT_W'(1);
         alloc_bit[0] = cascade_bit;
+        for (int j = 0; j < WORD_POINTS; j++) begin
+          alloc_repeat[0][j] = ((over_pick & col_match_next[j]) != '0);
+        end
       end
       if (pending) clear_mask = cascade_clear;
     end else if (use_word) begin
-      alloc_row = need_row;
-      if (need_row) clear_mask = row_hit;
+      alloc_row  = need_row;
+      clear_mask = word_clear;
       for (int j = WORD_POINTS - 1; j >= 0; j--) begin
         if (need_col[j]) begin
-          alloc_bit[1] = alloc_bit[0];
-          alloc_bit[0] = head.bits[j];
-          alloc_cols   = alloc_cols + 1'b1;
-          clear_mask   = clear_mask | col_hit[j];
+          alloc_bit[1]    = alloc_bit[0];
+          alloc_bit[0]    = head.bits[j];
+          alloc_repeat[1] = alloc_repeat[0];
+          alloc_repeat[0] = bit_repeat[j];
+          alloc_cols      = alloc_cols + 1'b1;
         end
       end
     end
@@ -234,22 +325,26 @@ module nmb_bira_core
   assign short_rows = alloc_row && (rows_left == '0);
   assign short_cols = (alloc_cols > cols_left);
 
-  // Place new points in free slots, counting slots freed in this cycle
-  assign free_slots = ~cam_valid | clear_mask;
+  // Place new points in free slots, counting slots that the word frees. A
+  // cascade cycle inserts nothing, so its clear is left out of this path.
+  assign free_slots = ~cam_valid | word_clear;
 
   always_comb begin
     ins_valid   = '0;
     ins_row     = '0;
     ins_col     = '0;
     ins_col_hit = '0;
+    ins_repeat  = '0;
     for (int j = WORD_POINTS - 1; j >= 0; j--) begin
       if (use_word && insert[j]) begin
         ins_valid[1]   = ins_valid[0];
         ins_col[1]     = ins_col[0];
         ins_col_hit[1] = ins_col_hit[0];
+        ins_repeat[1]  = ins_repeat[0];
         ins_valid[0]   = 1'b1;
         ins_col[0]     = head.bits[j];
         ins_col_hit[0] = col_hit[j];
+        ins_repeat[0]  = bit_repeat[j];
       end
     end
     ins_row[0]  = head.line;
@@ -269,7 +364,23 @@ module nmb_bira_core
     end
   end
 
-  assign commit = (pending || use_word) && !short_rows && !short_cols && !no_room;
+  // Update the state in every cycle that takes a word or a cascade step. After
+  // a failure the state is never read again, so the update is not held back
+  // for the failure test, which is the latest signal of the stage.
+  assign commit = pending || use_word;
+
+  always_comb begin
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      row_write[k] = commit && alloc_row &&
+          (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_row_used)));
+    end
+    for (int k = 0; k < SPARE_COLS; k++) begin
+      col_write[0][k] = commit && (alloc_cols != '0) &&
+          (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used)));
+      col_write[1][k] = commit && (alloc_cols > SPARE_CNT_W'(1)) &&
+          (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used)) + 1'b1);
+    end
+  end
 
   // Take spares
   always_ff @(posedge clk) begin
@@ -304,19 +415,12 @@ module nmb_bira_core
   end
 
   always_ff @(posedge clk) begin
-    if (commit) begin
-      for (int k = 0; k < SPARE_ROWS; k++) begin
-        if (alloc_row && SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_row_used))) begin
-          mr_row_line[k] <= alloc_line;
-        end
-      end
-      for (int k = 0; k < SPARE_COLS; k++) begin
-        if (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used))) begin
-          mr_col_bit[k] <= alloc_bit[0];
-        end else if (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used)) + 1'b1) begin
-          mr_col_bit[k] <= alloc_bit[1];
-        end
-      end
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (row_write[k]) mr_row_line[k] <= alloc_line;
+    end
+    for (int k = 0; k < SPARE_COLS; k++) begin
+      if (col_write[0][k]) mr_col_bit[k] <= alloc_bit[0];
+      else if (col_write[1][k]) mr_col_bit[k] <= alloc_bit[1];
     end
   end
 
@@ -329,14 +433,14 @@ module nmb_bira_core
     end
   end
 
+  // Write the new points. A slot is chosen only for a word that is taken, so
+  // the writes need not wait for the cascade's share of commit.
   always_ff @(posedge clk) begin
-    if (commit) begin
-      for (int s = 0; s < CAM_DEPTH; s++) begin
-        for (int n = 0; n < WORD_POINTS; n++) begin
-          if (ins_slot[n][s]) begin
-            cam_row[s] <= ins_row[n];
-            cam_col[s] <= ins_col[n];
-          end
+    for (int s = 0; s < CAM_DEPTH; s++) begin
+      for (int n = 0; n < WORD_POINTS; n++) begin
+        if (ins_slot[n][s]) begin
+          cam_row[s] <= ins_row[n];
+          cam_col[s] <= ins_col[n];
         end
       end
     end
@@ -345,16 +449,14 @@ module nmb_bira_core
   // Keep the pairwise line matches of the points, written for every pair
   // that includes a new point
   always_ff @(posedge clk) begin
-    if (commit) begin
-      for (int s = 0; s < CAM_DEPTH; s++) begin
-        for (int x = 0; x < CAM_DEPTH; x++) begin
-          if (ins_slot[0][s] || ins_slot[1][s]) begin
-            same_row[s][x] <= row_hit[x] || ins_slot[0][x] || ins_slot[1][x];
-            same_col[s][x] <= (ins_slot[0][s] ? ins_col_hit[0][x] : ins_col_hit[1][x]) || (s == x);
-          end else if (ins_slot[0][x] || ins_slot[1][x]) begin
-            same_row[s][x] <= row_hit[s];
-            same_col[s][x] <= ins_slot[0][x] ? ins_col_hit[0][s] : ins_col_hit[1][s];
-          end
+    for (int s = 0; s < CAM_DEPTH; s++) begin
+      for (int x = 0; x < CAM_DEPTH; x++) begin
+        if (ins_slot[0][s] || ins_slot[1][s]) begin
+          same_row[s][x] <= row_hit[x] || ins_slot[0][x] || ins_slot[1][x];
+          same_col[s][x] <= (ins_slot[0][s] ? ins_col_hit[0][x] : ins_col_hit[1][x]) || (s == x);
+        end else if (ins_slot[0][x] || ins_slot[1][x]) begin
+          same_row[s][x] <= row_hit[s];
+          same_col[s][x] <= ins_slot[0][x] ? ins_col_hit[0][s] : ins_col_hit[1][s];
         end
       end
     end
