@@ -49,7 +49,15 @@ module nmb_bira_chk
     input logic [ SPARE_ROWS-1:0]                mr_row_used,
     input logic [ SPARE_ROWS-1:0][  RADDR_W-1:0] mr_row_line,
     input logic [ SPARE_COLS-1:0]                mr_col_used,
-    input logic [ SPARE_COLS-1:0][    BIT_W-1:0] mr_col_bit
+    input logic [ SPARE_COLS-1:0][    BIT_W-1:0] mr_col_bit,
+
+    // Head word and its registered matches with the held lines
+    input logic                                     have_word,
+    input pword_t                                   head,
+    input logic   [  CAM_DEPTH-1:0]                 row_equal,
+    input logic   [WORD_POINTS-1:0][ CAM_DEPTH-1:0] col_equal,
+    input logic   [ SPARE_ROWS-1:0]                 taken_row_equal,
+    input logic   [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal
 );
 
   // Failures, read by testbenches for their final verdict
@@ -255,6 +263,36 @@ module nmb_bira_chk
     $error("%m: a_cascade_ends");
   end
 
+  // The registered matches of the head word agree with the held lines
+  logic equal_ok;
+
+  always_comb begin
+    equal_ok = 1'b1;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      if (cam_valid[i] && row_equal[i] != (cam_row[i] == head.line)) equal_ok = 1'b0;
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        if (cam_valid[i] && col_equal[j][i] != (cam_col[i] == head.bits[j])) equal_ok = 1'b0;
+      end
+    end
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (mr_row_used[k] && taken_row_equal[k] != (mr_row_line[k] == head.line)) equal_ok = 1'b0;
+    end
+    for (int k = 0; k < SPARE_COLS; k++) begin
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        if (mr_col_used[k] && taken_col_equal[j][k] != (mr_col_bit[k] == head.bits[j])) begin
+          equal_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_head_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) have_word && !a_failed |-> equal_ok)
+  else begin
+    failures++;
+    $error("%m: a_head_matches");
+  end
+
   // A repair never condemns a kept or new spare, and keeps every spare in use
   logic alloc_ok;
 
@@ -293,41 +331,47 @@ module nmb_bira_chk
 endmodule
 
 bind nmb_bira nmb_bira_chk u_bira_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .fail_valid (fail_in.valid),
-    .fail_collar(fail_in.fail.collar),
-    .start      (ctl.start),
-    .collar     (ctl.collar),
-    .finish     (ctl.finish),
-    .done       (ctl.done),
-    .verdict    (ctl.verdict),
-    .alloc      (ctl.alloc),
-    .row_loaded (row_loaded),
-    .row_kept   (row_kept),
-    .row_free   (row_free),
-    .col_loaded (col_loaded),
-    .kept_bits  (kept_bits),
-    .col_free   (col_free),
-    .start_alloc(start_alloc),
-    .a_push     (u_core_a.in_valid),
-    .a_pop      (u_core_a.take_word),
-    .a_level    (u_core_a.level),
-    .b_push     (u_core_b.in_valid),
-    .b_pop      (u_core_b.take_word),
-    .b_level    (u_core_b.level),
-    .a_failed   (u_core_a.failed),
-    .a_check    (u_core_a.check),
-    .a_over     ((u_core_a.row_over != '0) || (u_core_a.col_over != '0)),
-    .cam_valid  (u_core_a.cam_valid),
-    .cam_row    (u_core_a.cam_row),
-    .cam_col    (u_core_a.cam_col),
-    .same_row   (u_core_a.same_row),
-    .same_col   (u_core_a.same_col),
-    .rows_left  (u_core_a.rows_left),
-    .cols_left  (u_core_a.cols_left),
-    .mr_row_used(u_core_a.mr_row_used),
-    .mr_row_line(u_core_a.mr_row_line),
-    .mr_col_used(u_core_a.mr_col_used),
-    .mr_col_bit (u_core_a.mr_col_bit)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fail_valid     (fail_in.valid),
+    .fail_collar    (fail_in.fail.collar),
+    .start          (ctl.start),
+    .collar         (ctl.collar),
+    .finish         (ctl.finish),
+    .done           (ctl.done),
+    .verdict        (ctl.verdict),
+    .alloc          (ctl.alloc),
+    .row_loaded     (row_loaded),
+    .row_kept       (row_kept),
+    .row_free       (row_free),
+    .col_loaded     (col_loaded),
+    .kept_bits      (kept_bits),
+    .col_free       (col_free),
+    .start_alloc    (start_alloc),
+    .a_push         (u_core_a.in_valid),
+    .a_pop          (u_core_a.take_word),
+    .a_level        (u_core_a.level),
+    .b_push         (u_core_b.in_valid),
+    .b_pop          (u_core_b.take_word),
+    .b_level        (u_core_b.level),
+    .a_failed       (u_core_a.failed),
+    .a_check        (u_core_a.check),
+    .a_over         ((u_core_a.row_over != '0) || (u_core_a.col_over != '0)),
+    .cam_valid      (u_core_a.cam_valid),
+    .cam_row        (u_core_a.cam_row),
+    .cam_col        (u_core_a.cam_col),
+    .same_row       (u_core_a.same_row),
+    .same_col       (u_core_a.same_col),
+    .rows_left      (u_core_a.rows_left),
+    .cols_left      (u_core_a.cols_left),
+    .mr_row_used    (u_core_a.mr_row_used),
+    .mr_row_line    (u_core_a.mr_row_line),
+    .mr_col_used    (u_core_a.mr_col_used),
+    .mr_col_bit     (u_core_a.mr_col_bit),
+    .have_word      (u_core_a.have_word),
+    .head           (u_core_a.head),
+    .row_equal      (u_core_a.row_equal),
+    .col_equal      (u_core_a.col_equal),
+    .taken_row_equal(u_core_a.taken_row_equal),
+    .taken_col_equal(u_core_a.taken_col_equal)
 );
