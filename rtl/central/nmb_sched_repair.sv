@@ -108,6 +108,7 @@ module nmb_sched_repair
   image_t entry;
   logic [SPARE_W-1:0] spare;
   logic [ROUND_W-1:0] round;
+  logic rt_any;
   logic chain_error;
   rcode_e op_code_q;
   logic [31:0] op_info_q;
@@ -263,14 +264,57 @@ module nmb_sched_repair
 
   assign done = (state == S_DONE);
 
-  // Select the memories of the next re-test pass
+  // Select the memories of the next re-test pass. The scan ends at least
+  // NUM_MEMS cycles after part or failed last changed, so a registered test
+  // for a failed memory in the round is exact there and keeps the 128-bit
+  // reduction off the scan set's select.
   logic [NUM_MEMS-1:0] pass_set;
   logic [NUM_MEMS-1:0] round_end_passed;
+  logic any_failed;
   logic more_rounds;
 
   assign pass_set = part & ~failed & ~not_run;
   assign round_end_passed = passed | (part & ~failed & ~not_run);
-  assign more_rounds = (round < ROUND_W'(REPAIR_ROUNDS)) && ((part & failed) != '0);
+  assign more_rounds = (round < ROUND_W'(REPAIR_ROUNDS)) && any_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_failed <= 1'b0;
+    end else begin
+      any_failed <= ((part & failed) != '0);
+    end
+  end
+
+  // Register the outcome writes of a re-test pass, and its end with them, so
+  // that the memory decode starts from flops. The pass waits one cycle longer.
+  logic                             pass_end;
+  logic                             tw_en_q;
+  logic     [            MEM_W-1:0] tw_mem_q;
+  outcome_e                         tw_outcome_q;
+  logic                             tc_en_q;
+  logic     [          GROUP_W-1:0] tc_group_q;
+  logic     [COLLARS_PER_GROUP-1:0] tc_mask_q;
+  outcome_e                         tc_outcome_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_end <= 1'b0;
+      tw_en_q  <= 1'b0;
+      tc_en_q  <= 1'b0;
+    end else begin
+      pass_end <= (state == S_PASS_WAIT) && rt_done;
+      tw_en_q  <= (state == S_PASS_WAIT) && tw_en;
+      tc_en_q  <= (state == S_PASS_WAIT) && tc_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tw_mem_q     <= tw_mem;
+    tw_outcome_q <= tw_outcome;
+    tc_group_q   <= tc_group;
+    tc_mask_q    <= tc_mask;
+    tc_outcome_q <= tc_outcome;
+  end
 
   // Note the outcome of each re-test as the dispatcher writes it
   logic [NUM_MEMS-1:0] outcome_fail;
@@ -280,11 +324,20 @@ module nmb_sched_repair
     logic single;
     logic cleared;
 
-    assign single = tw_en && (tw_mem == MEM_W'(m));
-    assign cleared = tc_en && (tc_group == GROUP_W'(m / CPG)) && tc_mask[m%CPG];
-    assign outcome_fail[m] = single && (tw_outcome == MO_FAIL);
-    assign outcome_missed[m] = (single && (tw_outcome != MO_FAIL) && (tw_outcome != MO_PASS)) ||
-        (cleared && (tc_outcome != MO_PASS) && (tc_outcome != MO_FAIL));
+    assign single = tw_en_q && (tw_mem_q == MEM_W'(m));
+    assign cleared = tc_en_q && (tc_group_q == GROUP_W'(m / CPG)) && tc_mask_q[m%CPG];
+    assign outcome_fail[m] = single && (tw_outcome_q == MO_FAIL);
+    assign outcome_missed[m] = (single && (tw_outcome_q != MO_FAIL) && (tw_outcome_q != MO_PASS))
+        || (cleared && (tc_outcome_q != MO_PASS) && (tc_outcome_q != MO_FAIL));
+  end
+
+  // Add the memory's word count to its group's work while its entry is read.
+  // The sum is registered in every cycle, and neither the memory nor the work
+  // changes between the read request and the read data.
+  logic [WORK_W-1:0] work_sum;
+
+  always_ff @(posedge clk) begin
+    work_sum <= rt_work[mem_group] + WORK_W'(MEM_WORDS[mem]);
   end
 
   // Step to the algorithm after alg, or to the end of the round
@@ -320,6 +373,7 @@ module nmb_sched_repair
       counts <= '0;
       rt_alg <= ALG_MARCH_C;
       rt_mask <= '0;
+      rt_any <= 1'b0;
       rt_work <= '0;
     end else begin
       if (abort && (state != S_IDLE)) aborting <= 1'b1;
@@ -384,6 +438,7 @@ module nmb_sched_repair
               scan <= SC_PASS;
               scan_set <= pass_set;
               rt_mask <= '0;
+              rt_any <= 1'b0;
               rt_work <= '0;
               index <= '0;
               state <= S_SCAN;
@@ -410,7 +465,7 @@ module nmb_sched_repair
                 end
               end
               SC_PASS: begin
-                if (rt_mask != '0) begin
+                if (rt_any) begin
                   state <= S_PASS;
                 end else if (!last_alg(rt_alg)) begin
                   rt_alg <= next_alg(rt_alg);
@@ -462,7 +517,8 @@ module nmb_sched_repair
               SC_PASS: begin
                 if (rd_data.failing.algs[rt_alg]) begin
                   rt_mask[mem] <= 1'b1;
-                  rt_work[mem_group] <= rt_work[mem_group] + WORK_W'(MEM_WORDS[mem]);
+                  rt_any <= 1'b1;
+                  rt_work[mem_group] <= work_sum;
                 end
               end
               default: begin
@@ -524,8 +580,9 @@ module nmb_sched_repair
         end
 
         S_PASS_WAIT: begin
-          if (rt_done) begin
+          if (pass_end) begin
             rt_mask <= '0;
+            rt_any <= 1'b0;
             rt_work <= '0;
             scan <= SC_PASS;
             index <= '0;
