@@ -253,17 +253,24 @@ Timing
 
 Every stage is built for the 533 MHz clock at the slow corner. The front end
 splits the 144-bit count and bit search into a chunk stage and a combine stage.
-The must-repair stage compares one 14-bit line and two 8-bit indices with 8
-entries, counts up to 10 matches and updates the CAM. The cascade count reads
-the registered matrix in its own cycle. Each solve stage does one priority pick
-over 8 entries and one masked update per order. The order choice has a scoring
-stage and a selection stage of its own.
+The oldest queued word is held in a head register of its own. Its compares with
+the 8 CAM entries and with the lines taken in the job are made one cycle early,
+against the next head word and against every line that the current cycle may
+write, and the matches that hold after the writes are registered. The
+must-repair stage therefore starts from registered matches, counts up to 10 of
+them and updates the CAM. The cascade count reads the registered matrix in its
+own cycle. New points are placed only in slots that are free or that the word
+itself clears, because a cascade cycle takes no word. The stage state is
+written in every cycle that takes a word or a cascade step, also in the cycle
+that fails, because the state of a failed analysis is never read. Each solve
+stage does one priority pick over 8 entries and one masked update per order.
+The order choice has a scoring stage and a selection stage of its own.
 
 Synthesized alone for speed at the slow corner, the large build's unit reaches
-a period of about 1240 ps against the 1876 ps clock, with about 20,800 cells and
-3,400 registers (``make synth-unit UNIT=nmb_bira SYNTH_FREE_PERIOD=1``). The
-latest path runs from the word queue's read pointer through the CAM compare to
-the pair matrix.
+a period of about 990 ps against the 1876 ps clock, with about 20,200 cells and
+3,500 registers (``make synth-unit UNIT=nmb_bira SYNTH_FREE_PERIOD=1``). The
+latest path then runs from the start allocation into the scoring stage of the
+solve, and the must-repair stage is within a few picoseconds of it.
 
 Checks
 ------
@@ -271,7 +278,8 @@ Checks
 The bound checker ``nmb_bira_chk`` asserts the protocol above (a fail outside
 a job is allowed, as the unit ignores it), the done bound, that the word queues
 never overflow, that CAM points are distinct and never lie on a covered line,
-that the matrix agrees with the CAM, that the spare counts add up, that no line
+that the matrix and the registered matches of the head word agree with the
+CAM and the lines taken, that the spare counts add up, that no line
 is above its limit outside the cycles after an allocation, that a cascade ends
 within ``SPARE_ROWS + SPARE_COLS + 2`` cycles, and that an allocation never
 changes a kept or new spare's flags or the line of a spare that was in use.
