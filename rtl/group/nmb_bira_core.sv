@@ -66,7 +66,10 @@ module nmb_bira_core
   logic [CAM_DEPTH-1:0][POINT_CNT_W-1:0] col_count;
   logic [CAM_DEPTH-1:0] row_over;
   logic [CAM_DEPTH-1:0] col_over;
-  logic [CAM_DEPTH-1:0] over_pick;
+  logic [CAM_DEPTH-1:0] row_pick;
+  logic [CAM_DEPTH-1:0] col_pick;
+  logic [CAM_DEPTH-1:0] row_clear;
+  logic [CAM_DEPTH-1:0] col_clear;
   logic check;
   logic pending;
   logic cascade_row;
@@ -187,7 +190,7 @@ module nmb_bira_core
     end
     for (int k = 0; k < SPARE_ROWS; k++) begin
       if (!row_write[k]) taken_row_equal_next[k] = taken_row_match_next[k];
-      else if (check) taken_row_equal_next[k] = ((over_pick & row_match_next) != '0);
+      else if (check) taken_row_equal_next[k] = ((row_pick & row_match_next) != '0);
       else taken_row_equal_next[k] = line_repeat;
     end
     for (int j = 0; j < WORD_POINTS; j++) begin
@@ -218,19 +221,29 @@ module nmb_bira_core
 
   assign pending     = check && !failed && ((row_over != '0) || (col_over != '0));
   assign cascade_row = (row_over != '0);
-  assign over_pick   = first_one(cascade_row ? row_over : col_over);
+
+  // Pick the first row and the first column above the limit apart, so that
+  // the choice between them selects only the cleared points and not the wide
+  // CAM multiplexers
+  assign row_pick    = first_one(row_over);
+  assign col_pick    = first_one(col_over);
 
   always_comb begin
-    cascade_line  = '0;
-    cascade_bit   = '0;
-    cascade_clear = '0;
+    cascade_line = '0;
+    cascade_bit  = '0;
+    row_clear    = '0;
+    col_clear    = '0;
     for (int i = 0; i < CAM_DEPTH; i++) begin
-      if (over_pick[i]) begin
-        cascade_line  = cam_row[i];
-        cascade_bit   = cam_col[i];
-        cascade_clear = cam_valid & (cascade_row ? same_row[i] : same_col[i]);
+      if (row_pick[i]) begin
+        cascade_line = cam_row[i];
+        row_clear    = same_row[i];
+      end
+      if (col_pick[i]) begin
+        cascade_bit = cam_col[i];
+        col_clear   = same_col[i];
       end
     end
+    cascade_clear = cam_valid & (cascade_row ? row_clear : col_clear);
   end
 
   // Look for lines above the limit in the cycle after every allocation, and
@@ -303,7 +316,7 @@ module nmb_bira_core
         alloc_cols   = SPARE_CNT_W'(1);
         alloc_bit[0] = cascade_bit;
         for (int j = 0; j < WORD_POINTS; j++) begin
-          alloc_repeat[0][j] = ((over_pick & col_match_next[j]) != '0);
+          alloc_repeat[0][j] = ((col_pick & col_match_next[j]) != '0);
         end
       end
       if (pending) clear_mask = cascade_clear;
