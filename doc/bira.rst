@@ -259,18 +259,20 @@ against the next head word and against every line that the current cycle may
 write, and the matches that hold after the writes are registered. The
 must-repair stage therefore starts from registered matches, counts up to 10 of
 them and updates the CAM. The cascade count reads the registered matrix in its
-own cycle. New points are placed only in slots that are free or that the word
-itself clears, because a cascade cycle takes no word. The stage state is
-written in every cycle that takes a word or a cascade step, also in the cycle
-that fails, because the state of a failed analysis is never read. Each solve
+own cycle, and picks the first row and the first column above the limit apart,
+so that the choice between them selects only the points to clear. New points
+are placed only in slots that are free or that the word itself clears, because
+a cascade cycle takes no word. The stage state is written in every cycle that
+takes a word or a cascade step, also in the cycle that fails, because the state
+of a failed analysis is never read. Each solve
 stage does one priority pick over 8 entries and one masked update per order.
 The order choice has a scoring stage and a selection stage of its own.
 
 Synthesized alone for speed at the slow corner, the large build's unit reaches
-a period of about 990 ps against the 1876 ps clock, with about 20,200 cells and
+a period of about 915 ps against the 1876 ps clock, with about 20,700 cells and
 3,500 registers (``make synth-unit UNIT=nmb_bira SYNTH_FREE_PERIOD=1``). The
-latest path then runs from the start allocation into the scoring stage of the
-solve, and the must-repair stage is within a few picoseconds of it.
+latest path runs from the CAM's valid flags through the must-repair decision to
+the pair matrix.
 
 Checks
 ------
