@@ -97,7 +97,7 @@ a `TARGET` line.
 | Element cost at the memory port, group 0 of the small build, latencies 1 to 3, non-power-of-two rows | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
 | Element cost at the top level | at most N x k + 8 cycles | N x k + 0 | `make test-top_element_cost` |
 | Fault location, 2,000 single faults (stuck-at, transition, coupling within and between words, address decoder), March C with all backgrounds, campaign build of small geometries in four processes | at least 98% located to exact address and bit | 100.00% (2,000 of 2,000) | `make test-top_campaign_0 test-top_campaign_32 test-top_campaign_63 test-top_campaign_94` |
-| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, in Verilator, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,401 cycles), peak 24 | `make test-top_keyon` |
+| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, in Verilator, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,410 cycles), peak 24 | `make test-top_keyon` |
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
@@ -109,11 +109,12 @@ and `make synth-large`, outside CI), described in [syn/README.rst](syn/README.rs
 | large | 914,442 | 141,380 um2 | -26 ps, the clock is missed | -291 ps (redundancy analysis) |
 
 Mutants (`make mutants`, the 40 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs): in one run of this version, 34 were killed by their
-unit's own test and 6 survived: rows 7 and 8 (return-bus merge elaboration
-bounds), 13 (link centre output load), 16 (link node fragment count), 37
-(repair unit, a wall-clock time-out, which is no kill) and 45 (watchdog
-reload value).
+deliberate test bugs): in the last full run, 34 were killed by their unit's
+own test and 6 survived. Of those six, row 7 (return-bus merge stage count)
+is now killed by `rbus_merge`, row 37 (repair unit) by the repair
+testbench's cycle watchdog and row 45 (watchdog counter reset value) by
+`safe_group`, and row 8 (return-bus merge node bound) is proved equivalent
+with eqy on both builds and waived. Rows 13 and 16 (link) still survive.
 
 ## Not yet built
 
@@ -130,9 +131,15 @@ reload value).
   untested. The engine keeps making progress, so the watchdog does not fire.
   `nmb_top` resets the whole clk domain on `por_n`, so the top never drives
   this case.
-- `top_keyon` needs about 19 minutes of one core to run in Verilator (1,128 s
-  in one run of this version), plus its compile, over CI's ten-minute aim. `top_fuse_retire` (large
-  build, simulator only) takes about 5 minutes.
+- `top_keyon` sets the CI time. Its large build takes 361 s to verilate and
+  816 s of CPU time to compile at `-O1` (996 s on two cores), and its run
+  took 1,814 s of CPU time in one run of this version (`make test-top_keyon`,
+  on a shared machine where it got 41% of a core, so 4,330 s of wall time).
+  The same run took 1,128 s on a quiet machine. About a sixth of the run is
+  the simulator library's assertion-control lookups, which every concurrent
+  assertion of the bound checkers makes in every cycle, and about a tenth is
+  the testbench's own monitors. `top_fuse_retire` (large build, simulator
+  only) takes about 5 minutes.
 - The campaign and `top_fuse_retire` run in the simulator alone, because the
   large and campaign builds take Verilator longer to compile than the
   simulator takes to run them.
@@ -164,11 +171,24 @@ reload value).
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
-- Six mutants survive their unit's own test (rows 7, 8, 13, 16, 37 and 45 of
-  `dv/mutants/table.tsv`). Each needs a new test or a proof that it is
-  equivalent.
-- CI took about 41 minutes in one run of this version on 8 cores, mostly the
-  key-on run and the mutants, far over its ten-minute aim.
+- Rows 13 and 16 of `dv/mutants/table.tsv` (link centre output load, link
+  node fragment count) still survive `link_random`. Each needs a new test or a
+  proof that it is equivalent.
+- Group safety unit: a job that is already open within two cycles after
+  `rst_n` ends counts down from 2^24 - 1 instead of from `WATCHDOG`, because
+  the counter and the registered limit reset to all ones. An engine is idle
+  after reset, so the top never drives this case, and `safe_group` checks only
+  that no give-up comes early there.
+- CI took 1,940 s in the last full run on 8 cores, mostly the key-on run and
+  the mutants, far over its ten-minute aim. Since then, every seed runs as a
+  make target of its own, Verilator's C++ is compiled inside the make job
+  slots instead of on every core for each binary, the longest tests start
+  first, and a mutant that times out is ended with its simulator. Row 37 now
+  fails in about 2 s by the repair testbench's cycle watchdog, where it used
+  to hold a core for the 300 s time-out. A full CI run of this version was not
+  measured, because the shared machine allowed two cores. The key-on path
+  (verilation, compile and run, about 55 minutes of one core) keeps CI over
+  its aim.
 
 ## Testing
 
@@ -182,10 +202,21 @@ every unit and top-level test in the simulator and in Verilator, except the
 tests marked for one simulator in `doc/verification.rst`. `make elab`
 elaborates both builds in synthesis and refuses latches, combinational loops
 and undriven or multiply driven nets. `make mutants` runs the mutants of
-`dv/mutants/table.tsv` for every unit whose own tests passed. `make model`
-runs the Murphi model of the link protocol and is not part of CI. The BIRA
-target needs Python 3 with NumPy. The tools behind each step are listed in
-[tools/README.rst](tools/README.rst).
+`dv/mutants/table.tsv` for every unit whose own tests passed, and proves the
+waived rows equivalent with eqy (see [dv/mutants/README.rst](dv/mutants/README.rst)).
+`make model` runs the Murphi model of the link protocol and is not part of
+CI. The BIRA target needs Python 3 with NumPy. The tools behind each step are
+listed in [tools/README.rst](tools/README.rst).
+
+Each seed of a test is a target of its own in each simulator (`sim-NAME/SEED`
+and `vl-NAME/SEED`), so `make -j` runs them side by side, and `test-NAME`
+collects them. You can run one seed alone, for example
+`make vl-top_smoke/2`. Tests that share a testbench, top and build share one
+Verilator binary, and its C++ is compiled by a make below yours that shares
+the job slots of your `-j`. The key-on, fuse and campaign tests start first,
+because they take longest. Every build, run and mutant row prints its wall
+time, so a CI log shows where the time goes. `make mutants` runs
+`MUTANT_JOBS` rows at a time, the number of cores by default.
 
 ## Layout
 
