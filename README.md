@@ -187,7 +187,7 @@ with eqy on both builds and waived. Rows 13 and 16 (link) still survive.
   fails in about 2 s by the repair testbench's cycle watchdog, where it used
   to hold a core for the 300 s time-out. A full CI run of this version was not
   measured, because the shared machine allowed two cores. The key-on path
-  (verilation, compile and run, about 55 minutes of one core) keeps CI over
+  (verilation, compile and run, about 50 minutes of one core) keeps CI over
   its aim.
 
 ## Testing
