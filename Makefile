@@ -70,7 +70,7 @@ vl-$(1): $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST))
 
 $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed
+	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed $(BUILD_DIR)/$(1)/PASSED
 	@echo "test $(1): simulator, seed $$*"
 	@start=$$$$(date +%s); \
 	$$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(BUILD_DIR)/$(1)/sim_$$*) \
@@ -84,7 +84,7 @@ $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 
 $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1)) $$($(1)_DEPS)
 	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/vl_$$*.failed
+	@rm -f $(BUILD_DIR)/$(1)/vl_$$*.failed $(BUILD_DIR)/$(1)/PASSED
 	@echo "test $(1): Verilator, seed $$*"
 	@start=$$$$(date +%s); \
 	$$(call VL_BIN,$(1)) +verilator+seed+$$* +verilator+rand+reset+2 $$($(1)_ARGS) \
