@@ -109,12 +109,14 @@ and `make synth-large`, outside CI), described in [syn/README.rst](syn/README.rs
 | large | 914,442 | 141,380 um2 | -26 ps, the clock is missed | -291 ps (redundancy analysis) |
 
 Mutants (`make mutants`, the 40 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs): in the last full run, 34 were killed by their unit's
-own test and 6 survived. Of those six, row 7 (return-bus merge stage count)
-is now killed by `rbus_merge`, row 37 (repair unit) by the repair
-testbench's cycle watchdog and row 45 (watchdog counter reset value) by
-`safe_group`, and row 8 (return-bus merge node bound) is proved equivalent
-with eqy on both builds and waived. Rows 13 and 16 (link) still survive.
+deliberate test bugs): in one run of this version, 35 were killed by their
+unit's own test, row 8 (return-bus merge node bound) was proved equivalent
+with eqy on both builds and is waived, rows 13 (link centre output load) and
+14 (link node group match) survived, and rows 15 and 16 no longer match their
+lines, because the in-field frames moved them in the link node. Row 7
+(return-bus merge stage count) is killed by `rbus_merge`, row 37 (repair
+unit) by the repair testbench's cycle watchdog and row 45 (watchdog counter
+reset value) by `safe_group`. The rows took 1,620 s on one core.
 
 ## Not yet built
 
@@ -138,7 +140,9 @@ with eqy on both builds and waived. Rows 13 and 16 (link) still survive.
   The same run took 1,128 s on a quiet machine. About a sixth of the run is
   the simulator library's assertion-control lookups, which every concurrent
   assertion of the bound checkers makes in every cycle, and about a tenth is
-  the testbench's own monitors. `top_fuse_retire` (large build, simulator
+  the testbench's own monitors. Built with `--threads 2`, the same run took
+  3,623 s of wall time and 3,253 s of CPU time on the same machine, so the
+  key-on build stays on one thread. `top_fuse_retire` (large build, simulator
   only) takes about 5 minutes.
 - The campaign and `top_fuse_retire` run in the simulator alone, because the
   large and campaign builds take Verilator longer to compile than the
@@ -171,9 +175,10 @@ with eqy on both builds and waived. Rows 13 and 16 (link) still survive.
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
-- Rows 13 and 16 of `dv/mutants/table.tsv` (link centre output load, link
-  node fragment count) still survive `link_random`. Each needs a new test or a
-  proof that it is equivalent.
+- Rows 13 and 14 of `dv/mutants/table.tsv` (link centre output load, link
+  node group match) survive `link_random`, and rows 15 and 16 must follow
+  their lines in the link node (`python3 scripts/mutants.py relocate`), so
+  `make mutants` fails until the link rows are brought up to date.
 - Group safety unit: a job that is already open within two cycles after
   `rst_n` ends counts down from 2^24 - 1 instead of from `WATCHDOG`, because
   the counter and the registered limit reset to all ones. An engine is idle
