@@ -189,8 +189,9 @@ reset value) by `safe_group`. The rows took 1,620 s on one core.
   make target of its own, Verilator's C++ is compiled inside the make job
   slots instead of on every core for each binary, the longest tests start
   first, and a mutant that times out is ended with its simulator. Row 37 now
-  fails in about 2 s by the repair testbench's cycle watchdog, where it used
-  to hold a core for the 300 s time-out. A full CI run of this version was not
+  fails by the repair testbench's cycle watchdog after 2 s of simulation
+  (8 s for the whole row), where it used to hold a core for the 300 s
+  time-out. A full CI run of this version was not
   measured, because the shared machine allowed two cores. The key-on path
   (verilation, compile and run, about 50 minutes of one core) keeps CI over
   its aim.
