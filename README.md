@@ -137,7 +137,7 @@ reset value) by `safe_group`. The rows took 1,620 s on one core.
   816 s of CPU time to compile at `-O1` (996 s on two cores), and its run
   took 1,814 s of CPU time in one run of this version (`make test-top_keyon`,
   on a shared machine where it got 41% of a core, so 4,330 s of wall time).
-  The same run took 1,128 s on a quiet machine. About a sixth of the run is
+  An earlier run on a quieter machine took 1,128 s. About a sixth of the run is
   the simulator library's assertion-control lookups, which every concurrent
   assertion of the bound checkers makes in every cycle, and about a tenth is
   the testbench's own monitors. Built with `--threads 2`, the same run took
@@ -191,10 +191,9 @@ reset value) by `safe_group`. The rows took 1,620 s on one core.
   first, and a mutant that times out is ended with its simulator. Row 37 now
   fails by the repair testbench's cycle watchdog after 2 s of simulation
   (8 s for the whole row), where it used to hold a core for the 300 s
-  time-out. A full CI run of this version was not
-  measured, because the shared machine allowed two cores. The key-on path
-  (verilation, compile and run, about 50 minutes of one core) keeps CI over
-  its aim.
+  time-out. A full CI run of this version was not measured, because the
+  shared machine allowed two cores. The key-on path (verilation, compile and
+  run, about 50 minutes of one core) keeps CI over its aim.
 
 ## Testing
 
