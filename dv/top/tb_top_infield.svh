@@ -463,9 +463,9 @@
         total_words    += words_tested[m];
         total_wraps    += wraps[m];
       end
-      $display("test %s: %0d windows (%0d stopped), %0d refusals, %0d words, %0d wraps, longest window %0d cycles from entry, bound %0d",
+      $display("test %s: %0d windows (%0d stopped), %0d refusals, %0d words, %0d wraps, longest window %0d cycles from entry",
                name, total_windows, stopped_windows, total_refusals, total_words, total_wraps,
-               longest_window, bound);
+               longest_window);
       $display("test %s: %0d in-field fails, %0d EVENT records, %0d content checks, %0d requests in a window's last cycle",
                name, total_fails(), event_records, content_checks, last_cycle_requests);
     endfunction

@@ -245,15 +245,19 @@ task automatic test_infield_abort();
   traffic(10);
   env.agents[0].set_mode(FM_IDLE);
 
-  tb_note("infield_abort: ABORT at 24 points of the second word of mem 0's first window");
-  for (int offset = 0; offset < 24; offset++) begin
+  tb_note("infield_abort: ABORT at 32 points of the second word of mem 0's first window");
+  for (int offset = 0; offset < 32; offset++) begin
     infield_start(8'h01, 27, 600);
+
+    // Keep the APB bus free, so that the ABORT push lands on its cycle
+    env.collector_on = 0;
     wait_busy(0);
     while (env.agents[0].iter == null || env.agents[0].iter.issued < env.infield.word_ops + 1)
       @(posedge clk);
     wait_cycles(offset);
     env.issue(op_word(OP_ABORT), cmd);
     wait_all_idle(STOP_BOUND, "ABORT of INFIELD");
+    env.collector_on = 1;
     env.drain(40_000, "ABORT of INFIELD");
     tb_note($sformatf("infield_abort: offset %0d stopped after operation %0d of the word%s", offset,
                       env.infield.stop_position, env.infield.stop_inverted ? ", word written back" : ""));
