@@ -489,6 +489,17 @@
       fault_expected = 1;
     endfunction
 
+    // A stop just before a restoring write looks at the port like a stop
+    // after it, because the write-back writes the same word
+    function bit stop_visible(int unsigned position);
+      mop_t ops[$];
+      bit   dirty = 0;
+      foreach (prog[i]) for (int j = 0; j <= int'(prog[i].op_count); j++) ops.push_back(prog[i].ops[j]);
+      if (position == 0 || position >= ops.size()) return 1;
+      for (int unsigned i = 0; i < position; i++) if (ops[i].write) dirty = ops[i].polarity;
+      return !(ops[position].write && !ops[position].polarity && dirty);
+    endfunction
+
     // Software cleared the fault, and the next fail raises it again
     function void fault_cleared();
       fault_expected     = 0;

@@ -241,6 +241,7 @@ endtask
 task automatic test_infield_abort();
   cmd_rec cmd;
   int unsigned positions = 0;
+  int unsigned visible = 0;
   infield_setup();
   traffic(10);
   env.agents[0].set_mode(FM_IDLE);
@@ -263,11 +264,15 @@ task automatic test_infield_abort();
                       env.infield.stop_position, env.infield.stop_inverted ? ", word written back" : ""));
     infield_check_contents($sformatf("after ABORT at offset %0d", offset));
   end
-  foreach (env.infield.stop_positions[p]) positions++;
-  tb_note($sformatf("infield_abort: %0d of %0d positions in a word met, %0d stops with the word inverted",
-                    positions, env.infield.word_ops, env.infield.stops_inverted));
+  for (int unsigned p = 0; p < env.infield.word_ops; p++) begin
+    if (!env.infield.stop_visible(p)) continue;
+    visible++;
+    if (env.infield.stop_positions.exists(p)) positions++;
+    else tb_error($sformatf("no ABORT stopped a word after its operation %0d", p));
+  end
+  tb_note($sformatf("infield_abort: %0d of the %0d points of a word that the port tells apart met, %0d stops with the word inverted",
+                    positions, visible, env.infield.stops_inverted));
   if (!env.infield.stop_positions.exists(1)) tb_error("no ABORT came between a save read and its write");
-  if (positions < env.infield.word_ops) tb_error("ABORT did not meet every point of a word");
   if (env.infield.stops_inverted == 0) tb_error("no ABORT found a word inverted");
 
   tb_note("infield_abort: RUN alg=2 on mem 0 and on every group");
