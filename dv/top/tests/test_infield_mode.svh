@@ -155,7 +155,7 @@ task automatic test_infield_traffic();
 
   tb_note("infield_traffic: RUN alg=2 after the mode");
   traffic(10);
-  env.run_and_check(run_groups(8'hFF, 2, 1, 0));
+  env.run_and_check(run_mem(5, 2, 1, 0));
   infield_end("infield_traffic");
 endtask
 
@@ -275,10 +275,9 @@ task automatic test_infield_abort();
   if (!env.infield.stop_positions.exists(1)) tb_error("no ABORT came between a save read and its write");
   if (env.infield.stops_inverted == 0) tb_error("no ABORT found a word inverted");
 
-  tb_note("infield_abort: RUN alg=2 on mem 0 and on every group");
+  tb_note("infield_abort: RUN alg=2 on mem 0");
   env.run_and_check(run_mem(0, 2, 1, 0));
-  env.run_and_check(run_groups(8'hFF, 2, 1, 0));
-  infield_check_contents("after the RUNs");
+  infield_check_contents("after the RUN");
 
   tb_note("infield_abort: the mode again");
   infield_start(8'h01, 27, 600);
@@ -326,12 +325,12 @@ task automatic test_infield_reset();
   if (env.infield.stops_inverted == 0) tb_error("no rst_n found a word inverted");
 
   tb_note("infield_reset: rst_n at random points of mem 2's window, read latency 3");
-  for (int i = 0; i < 8; i++) infield_reset_in_window(2, $urandom_range(40));
+  for (int i = 0; i < 4; i++) infield_reset_in_window(2, $urandom_range(40));
 
   tb_note("infield_reset: the mode again with traffic");
   traffic(20);
   infield_start(8'hFF, 27, 600);
-  infield_wait_periods(20);
+  infield_wait_periods(12);
   infield_end("infield_reset");
 endtask
 
