@@ -45,8 +45,11 @@ already fixed in the specification.
      - Data corruption or hang
      - The collar grants or refuses test mode through an enter handshake.
      - ``make test-collar`` (functional requests in every cycle around entry
-       and exit, refusal), ``make test-review_group`` (enter scenario). The
-       in-field window part is not yet covered (in-field test not built)
+       and exit, refusal), ``make test-review_group`` (enter scenario),
+       ``make test-top_infield_edges`` (a functional request on each edge
+       from 10 before to 4 after an in-field window's start and from 4 before
+       to 1 after its end, a memory held busy refused while the round robin
+       moves on)
    * - DR-4
      - ABORT while a command's acknowledgement was on the ring made the next
        RUN reuse a sequence number, so the group dropped it as a duplicate.
@@ -88,14 +91,19 @@ already fixed in the specification.
        is set.
      - ``make test-collar`` (``rst_n`` at each cycle offset of a transparent
        word) and ``make test-top_infield`` (``rst_n`` at 24 points of a
-       transparent word of RUN alg=2). The in-field window part is not yet
-       covered
+       transparent word of RUN alg=2), ``make test-top_infield_reset``
+       (``rst_n`` at each cycle of an in-field window and at random points of
+       a window with read latency 3, then every word and every functional
+       read checked)
    * - DR-10
      - The INFIELD acceptance check compared operations with cycles, and a
        window shorter than one word never advanced.
      - Wrong result
      - A bound in cycles, and a window shorter than one word is refused.
-     - Not yet covered (in-field test not built)
+     - ``make test-top_infield_bound`` (the period one below the bound, 512
+       with window 64 and windows shorter than one word refused, the period
+       at the bound accepted, and a period one group share above it running
+       80 periods with traffic and no overlap)
    * - DR-11
      - The fault campaign and the large-build schedule needed far more
        simulated cycles than CI allows.
@@ -149,4 +157,7 @@ already fixed in the specification.
      - Loss of test
      - Event frames are always acknowledged, with one pending event per
        memory at the centre.
-     - Not yet covered (in-field test not built)
+     - ``make test-top_infield_events`` (a stuck bit under INFIELD with the
+       result FIFO full for 140 periods: every memory keeps its windows, no
+       group becomes unreachable, the fault is MEMORY, nothing is aborted,
+       and EVENT records report every fail once the FIFO is read)

@@ -68,6 +68,7 @@ task automatic run_test(string name);
     "infield_events":   test_infield_events();
     "infield_busy":     test_infield_busy();
     "infield_large":    test_infield_large();
+    "infield_repair_reset": test_infield_repair_reset();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end

@@ -564,3 +564,51 @@ task automatic test_infield_large();
         tb_error($sformatf("mem %0d never had a window", g * COLLARS_PER_GROUP + c));
   infield_end("infield_large");
 endtask
+
+// -----------------------------------------------------------------------------
+// rst_n in a window on a row held by a soft repair (R2-1)
+// -----------------------------------------------------------------------------
+
+task automatic test_infield_repair_reset();
+  int unsigned mem = 5;
+  repair_setup();
+  traffic(10);
+
+  tb_note("infield_repair_reset: soft repair of row 3 in mem 5");
+  fail_row(mem, 0, 3, 2, 5);
+  repair_cycle(run_mem(mem, 0, 0, 'b1));
+  expect_port(mem, 1, line_of(0, 3), 0, 0);
+  infield_setup();
+  traffic(10);
+  env.agents[mem].set_mode(FM_IDLE);
+
+  tb_note("infield_repair_reset: rst_n at 9 points of word 3, which the spare row holds");
+  for (int offset = 0; offset < 9; offset++) begin
+    infield_start(8'h01, 64, 800);
+    wait_busy(mem, 100_000);
+    while (env.agents[mem].iter == null || env.agents[mem].iter.issued < 3 * env.infield.word_ops + 1)
+      @(posedge clk);
+    env.collector_on = 0;
+    wait_cycles(offset);
+    tb_note($sformatf("infield_repair_reset: rst_n after operation %0d of word 3",
+                      env.agents[mem].iter.issued - 3 * env.infield.word_ops));
+    rst_n <= 1'b0;
+    env.lose_commands();
+    wait_cycles(1);
+    release_rst_with_access();
+    @(posedge clk);
+    if (func_busy != '0) tb_error($sformatf("func_busy 0x%0h after rst_n", func_busy));
+    env.collector_on = 1;
+    while (repair_ready !== 1'b1) @(posedge clk);
+    expect_port(mem, 1, line_of(0, 3), 0, 0);
+    infield_check_contents($sformatf("after rst_n %0d cycles into word 3", offset));
+  end
+
+  tb_note("infield_repair_reset: functional traffic on the repaired row, then the mode again");
+  env.agents[mem].hot_addrs.delete();
+  for (int unsigned c = 0; c < 4; c++) env.agents[mem].hot_addrs.push_back(pack_addr(mem, 0, 3, c));
+  env.agents[mem].set_mode(FM_RANDOM, 30);
+  infield_start(8'hFF, 64, 800);
+  infield_wait_periods(20);
+  infield_end("infield_repair_reset");
+endtask
