@@ -582,16 +582,14 @@ task automatic test_infield_repair_reset();
   traffic(10);
   env.agents[mem].set_mode(FM_IDLE);
 
-  tb_note("infield_repair_reset: rst_n at 9 points of word 3, which the spare row holds");
-  for (int offset = 0; offset < 9; offset++) begin
+  tb_note("infield_repair_reset: rst_n at 12 points of word 3, which the spare row holds");
+  for (int offset = 0; offset < 24; offset += 2) begin
     infield_start(8'h01, 64, 800);
     wait_busy(mem, 100_000);
     while (env.agents[mem].iter == null || env.agents[mem].iter.issued < 3 * env.infield.word_ops + 1)
       @(posedge clk);
     env.collector_on = 0;
     wait_cycles(offset);
-    tb_note($sformatf("infield_repair_reset: rst_n after operation %0d of word 3",
-                      env.agents[mem].iter.issued - 3 * env.infield.word_ops));
     rst_n <= 1'b0;
     env.lose_commands();
     wait_cycles(1);
@@ -601,8 +599,11 @@ task automatic test_infield_repair_reset();
     env.collector_on = 1;
     while (repair_ready !== 1'b1) @(posedge clk);
     expect_port(mem, 1, line_of(0, 3), 0, 0);
+    tb_note($sformatf("infield_repair_reset: rst_n stopped word 3 after operation %0d%s",
+                      env.infield.stop_position, env.infield.stop_inverted ? ", word written back" : ""));
     infield_check_contents($sformatf("after rst_n %0d cycles into word 3", offset));
   end
+  if (env.infield.stops_inverted == 0) tb_error("no rst_n found word 3 inverted");
 
   tb_note("infield_repair_reset: functional traffic on the repaired row, then the mode again");
   env.agents[mem].hot_addrs.delete();
