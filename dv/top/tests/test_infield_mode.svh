@@ -582,8 +582,8 @@ task automatic test_infield_repair_reset();
   traffic(10);
   env.agents[mem].set_mode(FM_IDLE);
 
-  tb_note("infield_repair_reset: rst_n at 12 points of word 3, which the spare row holds");
-  for (int offset = 0; offset < 24; offset += 2) begin
+  tb_note("infield_repair_reset: rst_n at 16 points of word 3, which the spare row holds");
+  for (int offset = 6; offset < 22; offset++) begin
     infield_start(8'h01, 64, 800);
     wait_busy(mem, 100_000);
     while (env.agents[mem].iter == null || env.agents[mem].iter.issued < 3 * env.infield.word_ops + 1)
