@@ -122,7 +122,9 @@ already fixed in the specification.
      - ``make test-collar`` (``por_n`` behaviour of the repair register),
        ``make test-top_repair_reset`` (``rst_n`` alone in mid-traffic on a
        soft-repaired row), ``make test-top_fuse_reset`` (the same on a row
-       repaired from the fuses). The in-field window part is not yet covered
+       repaired from the fuses), ``make test-top_infield_repair_reset``
+       (``rst_n`` at 16 points of an in-field word on a soft-repaired row,
+       then the repair port, every word and every functional read checked)
    * - R2-2
      - A later RUN without the failing test's settings replaced an earlier
        failing verdict, so a found fault was never repaired.
