@@ -451,7 +451,7 @@
       agent.iter = null;
     endfunction
 
-    // Slack of the bound, known once the decode range has closed
+    // Print the totals of the test
     function void summary(string name);
       longint unsigned total_windows = 0;
       longint unsigned total_refusals = 0;
