@@ -22,16 +22,16 @@ Slots
 -----
 
 The lane is 8 bits wide, with a ``start`` wire that marks the first beat of
-every slot. A slot is a header, a payload and one parity beat. Both fill whole
+every slot. A slot is a header, a payload and one check beat. Both fill whole
 beats.
 
 ============ =========== =========== =============================================
 Part         Small build Large build Contents
 ============ =========== =========== =============================================
 Header       2 beats     2 beats     fields below
-Payload      9 beats     13 beats    message bits
-Parity       1 beat      1 beat      XOR of all header and payload beats
-Slot         12 beats    16 beats
+Payload      11 beats    13 beats    message bits
+Check        1 beat      1 beat      CRC-8 of all header and payload beats
+Slot         14 beats    16 beats
 ============ =========== =========== =============================================
 
 The header fills the first beats from their most significant bit, so
@@ -50,22 +50,26 @@ epoch      1        epoch of the group when the frame was written
 last       1        last fragment of a message
 ========== ======== ===========================================================
 
-Unused header bits are zero. An empty slot is all zeros, parity included.
+Unused header bits are zero. An empty slot is all zeros, its check beat
+included.
 
 ========= ======== ====== ==================================================
 Frame     Code     From   Meaning
 ========= ======== ====== ==================================================
-``CMD``   0        centre a command (job, DIAG request or microcode write)
+``CMD``   0        centre a command (job, DIAG request, microcode write or
+                          in-field start)
 ``CACK``  1        group  acknowledges the command with the given ``seq``
-``RES``   2        group  one fragment of a message (job result, DIAG entry)
+``RES``   2        group  one fragment of a message (job result, DIAG entry or
+                          in-field event)
 ``RACK``  3        centre acknowledges the fragment with the given ``seq``
 ========= ======== ====== ==================================================
 
 A command fills the payload from bit 0 and always fits one slot. A message
 longer than the payload (a DIAG entry) is sent as fragments of the payload
 width, lowest bits first, and the centre joins them again. In both builds a
-job result takes one slot and a DIAG entry two. In-field event messages
-(``UP_EVENT``) will use the same ``RES`` frame.
+job result and an in-field event take one slot each, and a DIAG entry takes
+two. The payload is sized by the largest command, which is the job (97 bits)
+in the large build and the in-field start (81 bits) in the small build.
 
 The lane width follows from the slot length and the round trip. A job result
 in the large build is 78 bits, so 8 bits give a 16-beat slot and a ``LAP`` of
@@ -73,9 +77,15 @@ in the large build is 78 bits, so 8 bits give a 16-beat slot and a ``LAP`` of
 beside the 24 per-group lines of the large build, so a narrower lane would
 save little.
 
-The parity beat finds any single wrong bit in a slot. A frame with bad parity
-is dropped where it is checked and its sender retries. Two wrong bits in the
-same bit position of different beats are not found.
+The check beat is a CRC-8 with the polynomial x^8 + x^4 + x^3 + x^2 + 1,
+computed over the header and payload beats in ring order, most significant bit
+first, starting from zero. The polynomial is primitive, so the check finds
+every error confined to one beat (a lost beat included), every error of two
+bits, and two beats changed by the same value. A parity beat would miss the
+last case, for example two lost beats that each held a single 1 in the same
+bit position. Any other error pattern is missed with a probability of 1 in
+256. A frame that fails its check is dropped where it is checked, and its
+sender retries.
 
 Timing
 ------
@@ -86,17 +96,19 @@ All figures are clock cycles.
 Constant          Small Large Rule
 ================= ===== ===== ====================================================
 ``NODE_DELAY``    3     3     header beats + 1
-``LAP``           34    60    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
-``RING_MARGIN``   12    16    one slot, for repeater flops added in layout
-``QUIET``         40    72    ``LAP`` + N + 4, the ring round trip
-``TIMEOUT``       164   632   2 x ``LAP`` + 4 x N x slot
+``LAP``           38    60    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
+``RING_MARGIN``   14    16    one slot, for repeater flops added in layout
+``QUIET``         44    72    ``LAP`` + N + 4, the ring round trip
+``TIMEOUT``       188   632   2 x ``LAP`` + 4 x N x slot
 ``RETRY_LIMIT``   8     8     retries before a group is unreachable
 ================= ===== ===== ====================================================
 
 ``LAP`` bounds the time from the first beat of a slot leaving the centre to
-the end of that slot being checked on its return. The testbench measures 22
-cycles (small) and 44 cycles (large) with its three fault-injector stages in
-the ring (``make test-link_smoke test-link_smoke_large``). ``QUIET`` adds the time the stop line takes to reach the last node.
+the cycle in which the centre acts on that slot on its return, one cycle after
+its check beat. The testbench measures 25 cycles (small) and 45 cycles
+(large) with its three fault-injector stages in the ring
+(``make test-link_smoke test-link_smoke_large``). ``QUIET`` adds the time the
+stop line takes to reach the last node.
 ``TIMEOUT`` covers a lap each way plus the wait for a free slot at the centre
 and at the node when every group is busy, so a clean ring never retries.
 
@@ -118,23 +130,31 @@ send by round robin, and sends an acknowledgement before a command of the same
 group. After it sends a command it starts the group's retry timer.
 
 A node takes every slot addressed to it (``CMD`` and ``RACK`` for its group),
-whatever the outcome of the parity check, and in its place writes its own
+whatever the outcome of its check, and in its place writes its own
 pending frame or an empty slot. It also writes its frames into empty slots.
 An acknowledgement goes before a message fragment.
 
-A command with the expected sequence number, the node's epoch and good parity
-is held in the node and offered to the group on ``job``, ``dreq`` or ``ucode``
-of ``nmb_job_if``. When the group takes it (``ucode_valid`` is one cycle and
-needs no ready), the node acknowledges it and expects the other sequence
-number. A duplicate of the command still held is dropped, and a duplicate of
-the previous command is acknowledged again without being run.
+A command with the expected sequence number, the node's epoch and a good check beat
+is held in the node and offered to the group on ``job``, ``dreq``, ``ucode`` or
+``infield`` of ``nmb_job_if``. When the group takes it, the node acknowledges
+it and expects the other sequence number. ``ucode_valid`` and ``infield_valid``
+are one-cycle pulses that need no ready, so a microcode write or an in-field
+start is taken in the cycle after it arrives. A duplicate of the command still
+held is dropped, and a duplicate of the previous command is acknowledged again
+without being run.
 
 Messages
 ~~~~~~~~
 
-A node takes one message at a time from the group, a job result (``res``)
-before a DIAG entry (``drsp``). It sends the fragments one by one, each with
-the next sequence number, and each waits for its acknowledgement.
+A node takes one message at a time from the group: a job result (``res``), a
+DIAG entry (``drsp``) or an in-field event (``evt``). A job result goes before
+a DIAG entry. When an event is offered together with either of them, the two
+sides take turns. After the node has taken a result or DIAG entry, a waiting
+event goes next, and after an event, a waiting result or DIAG entry goes next.
+Neither side can therefore hold the other off for more than one message. The
+node sends the fragments of a message one by one, each with the next sequence
+number, and each waits for its acknowledgement. Events share the sequence
+numbers, the timeout and the retry limit of the other messages.
 
 The centre has a message buffer for each group. A fragment with the expected
 sequence number is stored there and acknowledged. Once the last fragment is
@@ -150,6 +170,36 @@ has taken the first. The scheduler meets this by sending a group its next job
 or DIAG request only after it has taken the answer to the last one. DIAG
 entries are pulled one request at a time, so the result FIFO provides the
 flow control.
+
+An event frame goes to the group's event register, which is separate from the
+message buffer, so a result or DIAG entry that waits for the up port never
+holds back an event of its group. An event with the expected sequence number is
+stored and acknowledged when the register is empty, and is dropped without an
+acknowledgement otherwise. The event registers go to the up port ahead of the
+message buffers, by round robin among the groups, with ``up_kind`` set to
+``UP_EVENT`` and the event zero-extended.
+
+Event acknowledgement bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A group sends its next event only after the centre has acknowledged the last
+one, so at most one event per group waits at the centre. An event register is
+loaded into the up port within N cycles in which the up port is free, because
+events go first and the scheduler takes every message other than a job result
+in the cycle it is offered. If the scheduler holds ``up_ready`` low for at
+most S cycles at a time (while a job result waits for its dispatcher), a
+stored event reaches the scheduler within 2 x S + N + 2 cycles. The message
+already in the up port register can wait one stretch, and the event one more
+when that message is a job result. Only a frame that arrives within that time
+after the previous event of its group is refused.
+
+The scheduler must keep S at or below ``TIMEOUT`` (188 cycles in the small
+build, 632 in the large). Every retry of a refused frame comes at least
+``TIMEOUT`` cycles after the last send, so an event frame is acknowledged by
+its fourth send at the latest, against the nine sends that make a group
+unreachable. A full result FIFO therefore never makes a group unreachable
+through its events, as long as the scheduler keeps events flowing while it
+waits for room.
 
 Retries and unreachable groups
 ------------------------------
@@ -183,18 +233,24 @@ centre then:
 - drops the group's command and its retry state, clears its sequence numbers
   to 0, and drops its stored message and any pending acknowledgement,
 - withdraws the group's message from the up port unless it is taken in the
-  same cycle as the request,
+  same cycle as the request, and does not offer a message of the group that
+  it picks for the up port in that cycle,
 - sends the group no frame, drops every frame from it and holds
   ``dn_ready[g]`` and ``idle[g]`` low while the stop line is high.
 
 A stop request while the stop line is still high is merged into the stop in
 progress: the epoch is not toggled again, and the quiet period restarts.
 
-A node sees its stop line rise a few cycles later. It toggles its epoch,
-clears its sequence numbers and pending acknowledgement, drops the command it
-holds and its message, clears its fault line, and raises ``stop`` of
-``nmb_job_if``. While the line is high it drops every frame and takes and
-drops every message the group offers.
+A stop keeps the group's event register and an event in the up port. The
+group let the event go when its node took it, and the centre has acknowledged
+it, so the event is still delivered.
+
+The node of group g sees its stop line rise g + 2 cycles after the cycle of the
+request, and raises ``stop`` of ``nmb_job_if`` in that cycle (at most 9 cycles
+in the large build). It toggles its epoch, clears its sequence numbers and
+pending acknowledgement, drops the command it holds and its message (an event
+included), and clears its fault line. While the line is high it drops every
+frame and takes and drops every message the group offers.
 
 The group must abort its job on ``stop`` without a result, and must keep
 ``idle`` low while any of its collars is in test mode. A command that reached
@@ -267,12 +323,15 @@ Protocol model
 
 ``model/link.m`` models the centre, two groups and the ring in Murphi. Each
 direction between the centre and a group is a queue of frames that the ring
-can lose at any place. Corruption is a loss, because parity drops the frame.
+can lose at any place. Corruption is a loss, because the check drops the frame.
 Retries make the only duplicates. The scheduler sends commands, takes
 messages, stops one group or aborts all of them. Each group runs a job for
 every command and answers it with one message.
 
-Time is left out. A frame may stay on the ring for any time, except that a
+In-field events use the ``RES`` frame with the sequence numbers, retries and
+stops of the other messages, and only where the centre stores them differs.
+The model's messages therefore stand for events too: a refused event frame is
+a lost frame to the model. Time is left out. A frame may stay on the ring for any time, except that a
 sender retries only when neither its frame nor the answer is on the ring, and
 a quiet period ends only when the ring holds no frame of its group. The RTL
 gets both from ``TIMEOUT`` and ``QUIET`` being longer than a round trip, which
@@ -355,12 +414,14 @@ The testbench (``dv/unit/link``) connects the centre, one node per group, a
 group model on each node and a scheduler model, with a fault injector after
 the centre, in the middle of the ring and before the centre. An injector can
 empty a slot, flip one bit, copy a slot over the next one, add latency, and
-lose every frame of chosen types for one group (by inverting the parity
+lose every frame of chosen types for one group (by inverting the check
 beat). A scoreboard records every command
 the centre accepts and every message a group offers, with the epoch count at
 each end, and checks that commands run in order, once and never after a stop
 of their group, and that messages arrive in order, once and never after a
-stop. After each test all traffic drains and everything of the current epoch
+stop. Events are checked on their own: each arrives once and in order, and
+only a stop that reaches its group before the centre has the event may drop
+it. After each test all traffic drains and everything of the current epoch
 must have arrived. The bound checkers (``dv/sva/nmb_link_chk.sv`` and
 ``dv/sva/nmb_link_node_chk.sv``) check the handshakes, the quiet period, the
 idle mask, the retry limit, that no frame of an old epoch arrives outside a
@@ -386,10 +447,31 @@ Test                   Case
                        acknowledgements arrive late, then random traffic
 ``link_reset``         resets in mid-traffic, a command in the first cycle
                        after each
+``link_events``        as ``link_random``, with in-field events from every
+                       group and in-field starts among the commands
+``link_backpressure``  a scheduler model that holds each job result for up to
+                       ``TIMEOUT`` cycles, while every group sends events,
+                       results and DIAG entries on a clean ring: no group
+                       unreachable, no event frame sent more than four
+                       times, every message and event once and in order
+``link_beats``         two payload beats of one command, each a single 1 in
+                       the same bit position, lost at two hops: the check
+                       beat drops the frame and the command runs once,
+                       unchanged, after its retry
+``link_infield``       in-field starts to every group, with two commands, then
+                       three acknowledgements lost, and two starts back to
+                       back: each delivered exactly once as a one-cycle pulse
 ``*_large``            the same cases in the large build
+                       (``link_directed_large`` runs ``link_dr5``)
 ====================== ======================================================
 
 Run one with ``make test-link_dr4``, or all tests with ``make test``.
+
+Mutant row 16 of ``dv/mutants/table.tsv`` changes the fragment count of a DIAG
+entry from ``FRAGMENTS - 1`` to ``FRAGMENTS + 1``, which truncates to the same
+bit in both builds. ``make link-proof-row16`` proves the node and the mutated
+copy equivalent in Yosys for each build, and checks that the same proof
+refuses a control mutant (``FRAGMENTS - 2``).
 
 Ring hops in the top-level testbench
 ------------------------------------
@@ -436,8 +518,11 @@ drawn power never exceeds the budget, and the next RUN tries the group again.
 Known limits
 ------------
 
-- Parity misses an even number of wrong bits in one bit position of a slot.
-  The testbench injects bit errors at one hop per run for that reason.
-- The centre keeps one message per group. The planned in-field events must
-  always be acknowledged, with one event kept per memory and repeats merged,
-  and that store is not built yet.
+- The check beat misses 1 in 256 of the error patterns that touch more than
+  one beat with different changes. The unit testbench injects bit errors at
+  one hop per run for that reason.
+- The centre keeps one message and one event per group. Repeats of a memory's
+  event are merged in the group before it sends them and in the scheduler's
+  pending store after the link, not in the link.
+- The event bound above holds only while the scheduler keeps ``up_ready`` low
+  for at most ``TIMEOUT`` cycles at a time.

@@ -50,7 +50,8 @@ top_keyon_BUILD := large
 top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
 top_keyon_VL_ONLY := yes
-top_keyon_VL_FLAGS := --output-groups 32 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+top_keyon_VL_FLAGS := --output-groups 32
+top_keyon_VL_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 
 # Redundancy analysis, soft repair and fuses. The fuse timing is written
 # short (20 and 4 cycles) except in fuse_power_up, which burns its first
@@ -107,3 +108,8 @@ top_infield_large_VL_ONLY := yes
 
 # INFIELD completes NOT_AVAILABLE until its unit is built
 $(foreach t,$(TOP_INFIELD_TESTS) infield_large,$(eval top_$(t)_KNOWN_ISSUE := INFIELD is not built yet and completes with NOT_AVAILABLE))
+
+# Safety faults in mid-FUSE PROGRAM and a difference between two copies held
+# over many cycles, small build
+TOP_SAFETY_HOLD_TESTS := safety_fuse_engine safety_fuse_sched safety_sched_hold safety_engine_hold
+$(foreach t,$(TOP_SAFETY_HOLD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

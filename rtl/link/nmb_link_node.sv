@@ -57,18 +57,19 @@ module nmb_link_node
   logic     [      FRAG_W-1:0] up_last;
   logic     [     TIMER_W-1:0] up_timer;
   logic     [     RETRY_W-1:0] up_retries;
+  logic                        event_turn;
 
   // Ring path
   lane_t    [HEADER_BEATS-1:0] delay;
   mode_e                       mode;
   logic     [      BEAT_W-1:0] out_beat;
   logic     [      BODY_W-1:0] tx_body;
-  logic     [      LANE_W-1:0] tx_parity;
+  logic     [      LANE_W-1:0] tx_check;
 
   // Receiver
   logic     [      BEAT_W-1:0] rx_beat;
   logic     [      BODY_W-1:0] rx_body;
-  logic     [      LANE_W-1:0] rx_parity;
+  logic     [      LANE_W-1:0] rx_check;
 
   assign stopped   = stop_out[GROUP];
   assign stop_rise = stop_in[GROUP] && !stopped;
@@ -90,7 +91,7 @@ module nmb_link_node
   end
 
   // Decide what to do with the slot whose header has arrived. A slot addressed
-  // here is taken before its parity is known, since a corrupt frame is lost
+  // here is taken before its check beat is known, since a corrupt frame is lost
   // either way.
   // The node steers on the occupied, frame and group fields alone
   // verilator lint_off UNUSEDSIGNAL
@@ -153,8 +154,8 @@ module nmb_link_node
     for (int beat = 1; beat < HEADER_BEATS; beat++) delay[beat].data <= delay[beat-1].data;
 
     if (slot_head) begin
-      tx_body   <= own_body << LANE_W;
-      tx_parity <= own_body[BODY_W-1-:LANE_W];
+      tx_body  <= own_body << LANE_W;
+      tx_check <= check_step('0, own_body[BODY_W-1-:LANE_W]);
       case (head_mode)
         MODE_FILL: ring_out.data <= own_body[BODY_W-1-:LANE_W];
         MODE_FREE: ring_out.data <= '0;
@@ -164,11 +165,11 @@ module nmb_link_node
       case (mode)
         MODE_FILL: begin
           if (out_beat == BEAT_W'(SLOT_BEATS - 1)) begin
-            ring_out.data <= tx_parity;
+            ring_out.data <= tx_check;
           end else begin
             ring_out.data <= tx_body[BODY_W-1-:LANE_W];
             tx_body       <= tx_body << LANE_W;
-            tx_parity     <= tx_parity ^ tx_body[BODY_W-1-:LANE_W];
+            tx_check      <= check_step(tx_check, tx_body[BODY_W-1-:LANE_W]);
           end
         end
         MODE_FREE: ring_out.data <= '0;
@@ -194,14 +195,14 @@ module nmb_link_node
     end
   end
 
-  // Collect every slot and check its parity
+  // Collect every slot and check it
   logic [LANE_W-1:0] rx_data;
 
   always_ff @(posedge clk) begin
     rx_data <= ring_in.data;
     if (int'(rx_beat) < BODY_BEATS) begin
-      rx_body   <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
-      rx_parity <= (rx_beat == '0) ? rx_data : rx_parity ^ rx_data;
+      rx_body  <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
+      rx_check <= check_step((rx_beat == '0) ? '0 : rx_check, rx_data);
     end
 
     if (!rst_n) begin
@@ -224,7 +225,7 @@ module nmb_link_node
   always_comb begin
     rx_header = rx_body[BODY_W-1-:HEADER_W];
     rx_payload = rx_body[PAYLOAD_W-1:0];
-    rx_ok      = (rx_beat == BEAT_W'(SLOT_BEATS - 1)) && (rx_parity == rx_data)
+    rx_ok      = (rx_beat == BEAT_W'(SLOT_BEATS - 1)) && (rx_check == rx_data)
                  && rx_header.occupied && (rx_header.group == ME)
                  && ((rx_header.frame == FT_CMD) || (rx_header.frame == FT_RACK));
     rx_match = rx_ok && !stopped && !stop_rise && !fault && (rx_header.epoch == epoch);
@@ -248,21 +249,26 @@ module nmb_link_node
                       || job.ucode_valid || job.infield_valid || cmd_unknown;
   end
 
-  // In-field events, not yet sent
-  logic unused_event;
-
-  assign unused_event = ^{job.evt_valid, job.evt};
-
-  // Take messages from the group, and drop them while stopped
+  // Take messages from the group, and drop them while stopped. An event and a
+  // result or DIAG answer offered together take turns, so that neither side
+  // can hold the other off.
+  logic up_free;
+  logic hold_other;
+  logic hold_event;
   logic res_take;
   logic drsp_take;
+  logic evt_take;
 
   always_comb begin
-    job.res_ready  = stopped || (!up_busy && !fault);
-    job.drsp_ready = stopped || (!up_busy && !fault && !job.res_valid);
-    job.evt_ready  = 1'b0;
-    res_take       = !stopped && !up_busy && !fault && job.res_valid;
-    drsp_take      = !stopped && !up_busy && !fault && !job.res_valid && job.drsp_valid;
+    up_free        = !stopped && !up_busy && !fault;
+    hold_other     = job.evt_valid && event_turn;
+    hold_event     = !event_turn && (job.res_valid || job.drsp_valid);
+    job.res_ready  = stopped || (!up_busy && !fault && !hold_other);
+    job.drsp_ready = stopped || (!up_busy && !fault && !hold_other && !job.res_valid);
+    job.evt_ready  = stopped || (!up_busy && !fault && !hold_event);
+    res_take       = up_free && !hold_other && job.res_valid;
+    drsp_take      = up_free && !hold_other && !job.res_valid && job.drsp_valid;
+    evt_take       = up_free && !hold_event && job.evt_valid;
   end
 
   // Protocol state
@@ -286,6 +292,7 @@ module nmb_link_node
       up_last        <= '0;
       up_timer       <= '0;
       up_retries     <= '0;
+      event_turn     <= 1'b0;
       protocol_error <= 1'b0;
     end else begin
       protocol_error <= 1'b0;
@@ -319,6 +326,14 @@ module nmb_link_node
         up_frag    <= '0;
         up_last    <= res_take ? '0 : FRAG_W'(FRAGMENTS - 1);
         up_retries <= '0;
+        event_turn <= 1'b1;
+      end else if (evt_take) begin
+        up_busy    <= 1'b1;
+        up_due     <= 1'b1;
+        up_frag    <= '0;
+        up_last    <= '0;
+        up_retries <= '0;
+        event_turn <= 1'b0;
       end
 
       // Act on a frame for this group
@@ -371,6 +386,7 @@ module nmb_link_node
         up_busy    <= 1'b0;
         up_due     <= 1'b0;
         up_seq     <= 1'b0;
+        event_turn <= 1'b0;
       end
     end
   end
@@ -387,6 +403,9 @@ module nmb_link_node
     end else if (drsp_take) begin
       up_kind <= UP_DIAG;
       up_msg  <= MSG_W'(job.drsp);
+    end else if (evt_take) begin
+      up_kind <= UP_EVENT;
+      up_msg  <= MSG_W'(job.evt);
     end
   end
 

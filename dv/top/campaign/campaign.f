@@ -11,6 +11,7 @@ rtl/group/nmb_agen.sv
 rtl/group/nmb_march_rom.sv
 rtl/group/nmb_march_ucode.sv
 rtl/group/nmb_march_elem.sv
+rtl/group/nmb_march_window.sv
 rtl/group/nmb_march.sv
 rtl/group/nmb_diag.sv
 rtl/group/nmb_bira_pkg.sv
@@ -19,6 +20,7 @@ rtl/group/nmb_bira_core.sv
 rtl/group/nmb_bira_solve.sv
 rtl/group/nmb_bira.sv
 rtl/group/nmb_rbus_merge.sv
+rtl/group/nmb_event.sv
 rtl/safe/nmb_safe_compare.sv
 rtl/safe/nmb_safe_group.sv
 rtl/safe/nmb_safe_central.sv
@@ -40,6 +42,8 @@ rtl/central/nmb_sched_records.sv
 rtl/central/nmb_sched_pick.sv
 rtl/central/nmb_sched_dispatch.sv
 rtl/central/nmb_sched_ring.sv
+rtl/central/nmb_sched_infield.sv
+rtl/central/nmb_sched_event.sv
 rtl/central/nmb_sched_image.sv
 rtl/central/nmb_sched_repair.sv
 rtl/central/nmb_sched_ctrl.sv

@@ -20,14 +20,21 @@ module nmb_link_fault
   int unsigned              delay = 0;
 
   // Directed loss of frames matching a group and a set of frame types. The whole
-  // parity beat is inverted, so that a bit error elsewhere cannot hide the loss.
+  // check beat is inverted, so that a bit error elsewhere cannot hide the loss.
   bit                       filter_on = 0;
   int unsigned              filter_group = 0;
   bit          [       3:0] filter_frames = '0;
   int                       filter_left = -1;
 
+  // Directed loss of one payload beat of the next frame of a group and type
+  bit                       beat_on = 0;
+  int unsigned              beat_group = 0;
+  frame_e                   beat_frame = FT_CMD;
+  int unsigned              beat_index = 0;
+  int unsigned              beats_lost = 0;
+
   // What passed, counted at the output
-  int unsigned              frames             [         4] [NUM_GROUPS];
+  int unsigned              frames              [         4] [NUM_GROUPS];
   int unsigned              bad_slots;
   int unsigned              dropped;
   int unsigned              corrupted;
@@ -36,8 +43,13 @@ module nmb_link_fault
   event                     frame_seen;
   header_t                  seen_header;
 
+  // Sends of one event frame, counted while no fault is injected
+  logic        [       2:0] event_key           [NUM_GROUPS];
+  int unsigned              event_sends         [NUM_GROUPS];
+  int unsigned              event_sends_max;
+
   int unsigned              beat;
-  logic        [LANE_W-1:0] record             [SLOT_BEATS];
+  logic        [LANE_W-1:0] record              [SLOT_BEATS];
   bit                       replay;
   bit                       dup_next;
   bit                       act_drop;
@@ -45,7 +57,7 @@ module nmb_link_fault
   int unsigned              corrupt_beat;
   int unsigned              corrupt_bit;
   logic        [BODY_W-1:0] in_body;
-  lane_t                    pipe               [         $];
+  lane_t                    pipe                [         $];
 
   function automatic bit roll(int unsigned rate);
     return $urandom_range(999) < rate;
@@ -58,6 +70,11 @@ module nmb_link_fault
     corrupted  = 0;
     duplicated = 0;
     filtered   = 0;
+    event_sends_max = 0;
+    foreach (event_sends[g]) begin
+      event_sends[g] = 0;
+      event_key[g]   = '1;
+    end
   endfunction
 
   initial clear_counts();
@@ -95,6 +112,15 @@ module nmb_link_fault
         record[beat] = original;
         if (act_drop) lane.data = '0;
         if (act_corrupt && beat == corrupt_beat) lane.data[corrupt_bit] = !lane.data[corrupt_bit];
+        if (beat_on && beat == beat_index && beat >= HEADER_BEATS) begin
+          header_t header;
+          header = in_body[BODY_W-1-:HEADER_W];
+          if (header.occupied && int'(header.group) == beat_group && header.frame == beat_frame) begin
+            lane.data = '0;
+            beats_lost++;
+            beat_on = 0;
+          end
+        end
         if (beat < BODY_BEATS) in_body[(BODY_BEATS-1-beat)*LANE_W+:LANE_W] = lane.data;
         if (beat == SLOT_BEATS - 1 && filter_on && filter_left != 0) begin
           header_t header;
@@ -116,7 +142,18 @@ module nmb_link_fault
   // Decode the slots that leave
   int unsigned              out_beat = SLOT_BEATS;
   logic        [BODY_W-1:0] out_body;
-  logic        [LANE_W-1:0] out_parity;
+  logic        [LANE_W-1:0] out_check;
+
+  // CRC-8 with x^8 + x^4 + x^3 + x^2 + 1, fed one bit at a time, most significant first
+  function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] beat);
+    for (int i = LANE_W - 1; i >= 0; i--) begin
+      logic feedback;
+      feedback = crc[LANE_W-1] ^ beat[i];
+      crc = crc << 1;
+      if (feedback) crc = crc ^ 8'b0001_1101;
+    end
+    return crc;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -126,15 +163,27 @@ module nmb_link_fault
       else if (out_beat < SLOT_BEATS) out_beat++;
       if (out_beat < BODY_BEATS) begin
         out_body[(BODY_BEATS-1-out_beat)*LANE_W+:LANE_W] = ring_out.data;
-        out_parity = (out_beat == 0) ? ring_out.data : out_parity ^ ring_out.data;
+        out_check = crc_beat((out_beat == 0) ? '0 : out_check, ring_out.data);
       end else if (out_beat == SLOT_BEATS - 1) begin
         header_t header;
         header = out_body[BODY_W-1-:HEADER_W];
-        if (out_parity != ring_out.data) begin
+        if (out_check != ring_out.data) begin
           bad_slots++;
         end else if (header.occupied && int'(header.group) < NUM_GROUPS) begin
           frames[header.frame][header.group]++;
           seen_header = header;
+          if (header.frame == FT_RES && header.kind == 2'(UP_EVENT)) begin
+            logic [2:0] key;
+            key = {1'b0, header.epoch, header.seq};
+            event_sends[header.group] = (key == event_key[header.group])
+                                        ? event_sends[header.group] + 1 : 1;
+            event_key[header.group] = key;
+            if (event_sends[header.group] > event_sends_max) begin
+              event_sends_max = event_sends[header.group];
+            end
+          end else if (header.frame == FT_RES) begin
+            event_key[header.group] = '1;
+          end
           ->frame_seen;
         end
       end

@@ -75,3 +75,75 @@ link_giveup_large_FILES := dv/unit/link/link.f
 link_giveup_large_TOP := nmb_link_short_tb
 link_giveup_large_BUILD := large
 link_giveup_large_ARGS := +test=giveup
+
+TESTS += link_events
+link_events_FILES := dv/unit/link/link.f
+link_events_TOP := nmb_link_tb
+link_events_BUILD := small
+link_events_ARGS := +test=random +cycles=40000 +drop=20 +corrupt=20 +dup=10 +events=20 +infield=1
+link_events_SEEDS := 1 2
+
+TESTS += link_backpressure
+link_backpressure_FILES := dv/unit/link/link.f
+link_backpressure_TOP := nmb_link_tb
+link_backpressure_BUILD := small
+link_backpressure_ARGS := +test=backpressure +cycles=30000 +events=20 +traffic=60
+link_backpressure_SEEDS := 1 2
+
+TESTS += link_infield
+link_infield_FILES := dv/unit/link/link.f
+link_infield_TOP := nmb_link_tb
+link_infield_BUILD := small
+link_infield_ARGS := +test=infield
+
+TESTS += link_events_large
+link_events_large_FILES := dv/unit/link/link.f
+link_events_large_TOP := nmb_link_tb
+link_events_large_BUILD := large
+link_events_large_ARGS := +test=random +cycles=40000 +drop=20 +corrupt=20 +dup=10 +events=10 +infield=1
+link_events_large_SEEDS := 6
+
+TESTS += link_backpressure_large
+link_backpressure_large_FILES := dv/unit/link/link.f
+link_backpressure_large_TOP := nmb_link_tb
+link_backpressure_large_BUILD := large
+link_backpressure_large_ARGS := +test=backpressure +cycles=30000 +events=10 +traffic=30
+
+TESTS += link_beats
+link_beats_FILES := dv/unit/link/link.f
+link_beats_TOP := nmb_link_tb
+link_beats_BUILD := small
+link_beats_ARGS := +test=beats
+
+TESTS += link_beats_large
+link_beats_large_FILES := dv/unit/link/link.f
+link_beats_large_TOP := nmb_link_tb
+link_beats_large_BUILD := large
+link_beats_large_ARGS := +test=beats
+
+# Proof that mutant row 16 is equivalent to the link node in both builds, and
+# a control mutant that the same proof must refuse (outside CI)
+LINK_PROOF_DIR := $(BUILD_DIR)/link_proof
+LINK_ROW16_OLD := FRAG_W'(FRAGMENTS - 1)
+LINK_ROW16_NEW := FRAG_W'(FRAGMENTS + 1)
+LINK_CONTROL_NEW := FRAG_W'(FRAGMENTS - 2)
+
+.PHONY: link-proof-row16
+link-proof-row16:
+	@for build in small large; do \
+	  for kind in row16 control; do \
+	    dir=$(LINK_PROOF_DIR)/$$kind-$$build; mkdir -p $$dir; \
+	    new="$(LINK_ROW16_NEW)"; [ $$kind = control ] && new="$(LINK_CONTROL_NEW)"; \
+	    sed "s/$(LINK_ROW16_OLD)/$$new/" rtl/link/nmb_link_node.sv > $$dir/nmb_link_node.sv; \
+	    if cmp -s rtl/link/nmb_link_node.sv $$dir/nmb_link_node.sv; then \
+	      echo "link-proof-row16: $$kind not applied, FAILED"; exit 1; fi; \
+	    sed -e "s#@BUILD@#$$build#g" -e "s#@MUTANT@#$$dir#g" dv/unit/link/proof/node_mutant.ys > $$dir/proof.ys; \
+	    echo "link-proof-row16: $$kind, $$build build"; \
+	    yosys -q -l $$dir/proof.log -s $$dir/proof.ys > /dev/null 2>&1; status=$$?; \
+	    grep -E "^Found [0-9]+ .equiv cells|are proven" $$dir/proof.log | tail -2; \
+	    if [ $$kind = row16 ] && [ $$status -ne 0 ]; then \
+	      echo "link-proof-row16: row 16 not proved equivalent, FAILED (log $$dir/proof.log)"; exit 1; fi; \
+	    if [ $$kind = control ] && [ $$status -eq 0 ]; then \
+	      echo "link-proof-row16: control mutant passed, the proof is vacuous, FAILED"; exit 1; fi; \
+	  done; \
+	done; echo "link-proof-row16: PASS"
