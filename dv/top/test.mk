@@ -106,9 +106,6 @@ top_infield_large_ARGS := +test=infield_large +timeout=400000
 top_infield_large_SEEDS := 1
 top_infield_large_VL_ONLY := yes
 
-# INFIELD completes NOT_AVAILABLE until its unit is built
-$(foreach t,$(TOP_INFIELD_TESTS) infield_large,$(eval top_$(t)_KNOWN_ISSUE := INFIELD is not built yet and completes with NOT_AVAILABLE))
-
 # Safety faults in mid-FUSE PROGRAM and a difference between two copies held
 # over many cycles, small build
 TOP_SAFETY_HOLD_TESTS := safety_fuse_engine safety_fuse_sched safety_sched_hold safety_engine_hold
