@@ -451,7 +451,7 @@
       agent.iter = null;
     endfunction
 
-    // Slack of the bound, known once the decode range has closed
+    // Print the totals of the test
     function void summary(string name);
       longint unsigned total_windows = 0;
       longint unsigned total_refusals = 0;
@@ -463,9 +463,9 @@
         total_words    += words_tested[m];
         total_wraps    += wraps[m];
       end
-      $display("test %s: %0d windows (%0d stopped), %0d refusals, %0d words, %0d wraps, longest window %0d cycles from entry, bound %0d",
+      $display("test %s: %0d windows (%0d stopped), %0d refusals, %0d words, %0d wraps, longest window %0d cycles from entry",
                name, total_windows, stopped_windows, total_refusals, total_words, total_wraps,
-               longest_window, bound);
+               longest_window);
       $display("test %s: %0d in-field fails, %0d EVENT records, %0d content checks, %0d requests in a window's last cycle",
                name, total_fails(), event_records, content_checks, last_cycle_requests);
     endfunction
@@ -487,6 +487,17 @@
       if (item.optional) return;
       if (!fault_expected) first_fail_cycle = cycle;
       fault_expected = 1;
+    endfunction
+
+    // A stop just before a restoring write looks at the port like a stop
+    // after it, because the write-back writes the same word
+    function bit stop_visible(int unsigned position);
+      mop_t ops[$];
+      bit   dirty = 0;
+      foreach (prog[i]) for (int j = 0; j <= int'(prog[i].op_count); j++) ops.push_back(prog[i].ops[j]);
+      if (position == 0 || position >= ops.size()) return 1;
+      for (int unsigned i = 0; i < position; i++) if (ops[i].write) dirty = ops[i].polarity;
+      return !(ops[position].write && !ops[position].polarity && dirty);
     endfunction
 
     // Software cleared the fault, and the next fail raises it again

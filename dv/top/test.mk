@@ -92,7 +92,7 @@ top_infield_SEEDS := 1 2
 
 # In-field mode: windows, events and commands during the mode, small build
 TOP_INFIELD_TESTS := infield_traffic infield_edges infield_abort infield_reset infield_bound \
-  infield_events infield_busy
+  infield_events infield_busy infield_repair_reset
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=2000000))
@@ -105,9 +105,6 @@ top_infield_large_BUILD := large
 top_infield_large_ARGS := +test=infield_large +timeout=400000
 top_infield_large_SEEDS := 1
 top_infield_large_VL_ONLY := yes
-
-# INFIELD completes NOT_AVAILABLE until its unit is built
-$(foreach t,$(TOP_INFIELD_TESTS) infield_large,$(eval top_$(t)_KNOWN_ISSUE := INFIELD is not built yet and completes with NOT_AVAILABLE))
 
 # Safety faults in mid-FUSE PROGRAM and a difference between two copies held
 # over many cycles, small build

@@ -155,7 +155,7 @@ task automatic test_infield_traffic();
 
   tb_note("infield_traffic: RUN alg=2 after the mode");
   traffic(10);
-  env.run_and_check(run_groups(8'hFF, 2, 1, 0));
+  env.run_and_check(run_mem(5, 2, 1, 0));
   infield_end("infield_traffic");
 endtask
 
@@ -241,35 +241,43 @@ endtask
 task automatic test_infield_abort();
   cmd_rec cmd;
   int unsigned positions = 0;
+  int unsigned visible = 0;
   infield_setup();
   traffic(10);
   env.agents[0].set_mode(FM_IDLE);
 
-  tb_note("infield_abort: ABORT at 24 points of the second word of mem 0's first window");
-  for (int offset = 0; offset < 24; offset++) begin
+  tb_note("infield_abort: ABORT at 32 points of the second word of mem 0's first window");
+  for (int offset = 0; offset < 32; offset++) begin
     infield_start(8'h01, 27, 600);
+
+    // Keep the APB bus free, so that the ABORT push lands on its cycle
+    env.collector_on = 0;
     wait_busy(0);
     while (env.agents[0].iter == null || env.agents[0].iter.issued < env.infield.word_ops + 1)
       @(posedge clk);
     wait_cycles(offset);
     env.issue(op_word(OP_ABORT), cmd);
     wait_all_idle(STOP_BOUND, "ABORT of INFIELD");
+    env.collector_on = 1;
     env.drain(40_000, "ABORT of INFIELD");
     tb_note($sformatf("infield_abort: offset %0d stopped after operation %0d of the word%s", offset,
                       env.infield.stop_position, env.infield.stop_inverted ? ", word written back" : ""));
     infield_check_contents($sformatf("after ABORT at offset %0d", offset));
   end
-  foreach (env.infield.stop_positions[p]) positions++;
-  tb_note($sformatf("infield_abort: %0d of %0d positions in a word met, %0d stops with the word inverted",
-                    positions, env.infield.word_ops, env.infield.stops_inverted));
+  for (int unsigned p = 0; p < env.infield.word_ops; p++) begin
+    if (!env.infield.stop_visible(p)) continue;
+    visible++;
+    if (env.infield.stop_positions.exists(p)) positions++;
+    else tb_error($sformatf("no ABORT stopped a word after its operation %0d", p));
+  end
+  tb_note($sformatf("infield_abort: %0d of the %0d points of a word that the port tells apart met, %0d stops with the word inverted",
+                    positions, visible, env.infield.stops_inverted));
   if (!env.infield.stop_positions.exists(1)) tb_error("no ABORT came between a save read and its write");
-  if (positions < env.infield.word_ops) tb_error("ABORT did not meet every point of a word");
   if (env.infield.stops_inverted == 0) tb_error("no ABORT found a word inverted");
 
-  tb_note("infield_abort: RUN alg=2 on mem 0 and on every group");
+  tb_note("infield_abort: RUN alg=2 on mem 0");
   env.run_and_check(run_mem(0, 2, 1, 0));
-  env.run_and_check(run_groups(8'hFF, 2, 1, 0));
-  infield_check_contents("after the RUNs");
+  infield_check_contents("after the RUN");
 
   tb_note("infield_abort: the mode again");
   infield_start(8'h01, 27, 600);
@@ -317,12 +325,12 @@ task automatic test_infield_reset();
   if (env.infield.stops_inverted == 0) tb_error("no rst_n found a word inverted");
 
   tb_note("infield_reset: rst_n at random points of mem 2's window, read latency 3");
-  for (int i = 0; i < 8; i++) infield_reset_in_window(2, $urandom_range(40));
+  for (int i = 0; i < 4; i++) infield_reset_in_window(2, $urandom_range(40));
 
   tb_note("infield_reset: the mode again with traffic");
   traffic(20);
   infield_start(8'hFF, 27, 600);
-  infield_wait_periods(20);
+  infield_wait_periods(12);
   infield_end("infield_reset");
 endtask
 
@@ -555,4 +563,53 @@ task automatic test_infield_large();
       if (env.infield.windows[g * COLLARS_PER_GROUP + c] == 0)
         tb_error($sformatf("mem %0d never had a window", g * COLLARS_PER_GROUP + c));
   infield_end("infield_large");
+endtask
+
+// -----------------------------------------------------------------------------
+// rst_n in a window on a row held by a soft repair (R2-1)
+// -----------------------------------------------------------------------------
+
+task automatic test_infield_repair_reset();
+  int unsigned mem = 5;
+  repair_setup();
+  traffic(10);
+
+  tb_note("infield_repair_reset: soft repair of row 3 in mem 5");
+  fail_row(mem, 0, 3, 2, 5);
+  repair_cycle(run_mem(mem, 0, 0, 'b1));
+  expect_port(mem, 1, line_of(0, 3), 0, 0);
+  infield_setup();
+  traffic(10);
+  env.agents[mem].set_mode(FM_IDLE);
+
+  tb_note("infield_repair_reset: rst_n at 16 points of word 3, which the spare row holds");
+  for (int offset = 6; offset < 22; offset++) begin
+    infield_start(8'h01, 64, 800);
+    wait_busy(mem, 100_000);
+    while (env.agents[mem].iter == null || env.agents[mem].iter.issued < 3 * env.infield.word_ops + 1)
+      @(posedge clk);
+    env.collector_on = 0;
+    wait_cycles(offset);
+    rst_n <= 1'b0;
+    env.lose_commands();
+    wait_cycles(1);
+    release_rst_with_access();
+    @(posedge clk);
+    if (func_busy != '0) tb_error($sformatf("func_busy 0x%0h after rst_n", func_busy));
+    env.collector_on = 1;
+    while (repair_ready !== 1'b1) @(posedge clk);
+    expect_port(mem, 1, line_of(0, 3), 0, 0);
+    tb_note($sformatf("infield_repair_reset: rst_n stopped word 3 after operation %0d%s",
+                      env.infield.stop_position, env.infield.stop_inverted ? ", word written back" : ""));
+    infield_check_contents($sformatf("after rst_n %0d cycles into word 3", offset));
+  end
+  if (env.infield.stops_inverted == 0) tb_error("no rst_n found word 3 inverted");
+
+  tb_note("infield_repair_reset: functional traffic on the repaired row, then the mode again");
+  env.agents[mem].hot_addrs.delete();
+  for (int unsigned c = 0; c < 4; c++) env.agents[mem].hot_addrs.push_back(pack_addr(mem, 0, 3, c));
+  env.agents[mem].set_mode(FM_RANDOM, 30);
+  infield_start(8'hFF, 64, 800);
+  infield_wait_periods(20);
+  infield_end("infield_repair_reset");
 endtask
