@@ -112,4 +112,10 @@ Not proved
 - The link node's duplicate detection and stop, and the repair image
   handshake, for the same reason.
 - Progress within a bound. Both proofs are safety properties, and the
-  crossing's covers show only that a push and a refusal can happen.
+  crossing's covers show only that a push and a refusal can happen. A bound
+  on the push was tried: after a TAP reset and eight quiet ``tck`` edges
+  before Update-DR, the host takes the word within three ``clk`` cycles of
+  the next ``tck`` edge. PDR proves it, but a cover of that precondition was
+  not reached within 209 steps in 15 minutes, so the proof may be vacuous
+  and is left out. With four quiet edges the bound fails, because a push
+  within about eight ``tck`` cycles of the previous one is dropped.

@@ -50,17 +50,18 @@ def main():
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
-    # Refuse a run whose coverage file is missing
+    # Report on the runs that left a file, but fail if any is missing
     missing = [path for path in args.data if not os.path.isfile(path)]
+    present = [path for path in args.data if os.path.isfile(path)]
     for path in missing:
         print(f"coverage: missing {path}")
-    if missing:
-        print(f"coverage: FAILED, {len(missing)} of {len(args.data)} coverage files missing")
+    if not present:
+        print("coverage: FAILED, no coverage file")
         return 1
 
     # Merge every run
-    print(f"coverage: merging {len(args.data)} coverage files")
-    subprocess.run(["verilator_coverage", "-write", args.out] + args.data, check=True)
+    print(f"coverage: merging {len(present)} coverage files")
+    subprocess.run(["verilator_coverage", "-write", args.out] + present, check=True)
 
     # Sum the counts of each point over the instances, RTL only
     counts = collections.Counter()
@@ -102,8 +103,8 @@ def main():
             handle.write("\n".join(uncovered) + "\n")
 
     # Report per unit against the target
-    failed = bool(stale)
-    print(f"{'Unit':<10} {'Lines':>16} {'Line %':>7} {'Branches':>16} {'Branch %':>9}")
+    failed = bool(stale) or bool(missing)
+    print(f"{'Unit':<10} {'Lines':>17} {'Line %':>7} {'Branches':>17} {'Branch %':>9}")
     for name in sorted(totals, key=lambda unit: (unit == "total", unit)):
         lines, lines_hit, branches, branches_hit = totals[name]
         line_pct = 100.0 * lines_hit / lines if lines else 100.0
@@ -113,6 +114,8 @@ def main():
         print(f"{name:<10} {lines_hit:>7} of {lines:<6} {line_pct:>6.1f}% "
               f"{branches_hit:>7} of {branches:<6} {branch_pct:>8.1f}%{'  below target' if low else ''}")
     print(f"coverage: {len(exclusions)} exclusions, {len(uncovered)} points never reached")
+    if missing:
+        print(f"coverage: {len(missing)} of {len(args.data)} coverage files missing, figures are partial")
     print(f"coverage: {'FAILED' if failed else 'PASS'}, target {TARGET:.0f}% of lines and branches in every unit")
     return 1 if failed else 0
 
