@@ -125,7 +125,7 @@ clean:
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 
 # Every test that Verilator runs, except the key-on run, which alone takes
-# longer than all the others together and reaches no line they miss
+# about 19 minutes without coverage
 COVERAGE_TESTS ?= $(filter-out top_keyon,$(foreach t,$(TESTS),$(if $($(t)_SIM_ONLY),,$(t))))
 
 .PHONY: coverage coverage-run formal
@@ -133,6 +133,7 @@ COVERAGE_TESTS ?= $(filter-out top_keyon,$(foreach t,$(TESTS),$(if $($(t)_SIM_ON
 # Build and run with line coverage in a folder of its own, then merge and report
 coverage:
 	@echo "coverage: $(words $(COVERAGE_TESTS)) tests in Verilator with line coverage"
+	@rm -f $(COVERAGE_DIR)/*/coverage_*.dat
 	@status=0; \
 	$(MAKE) -k --no-print-directory BUILD_DIR=$(COVERAGE_DIR) COVERAGE_RUN=1 \
 	  VL_COVERAGE="--coverage-line --build-jobs 2" coverage-run || status=1; \
