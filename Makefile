@@ -130,6 +130,10 @@ COVERAGE_TESTS ?= $(filter-out top_keyon,$(foreach t,$(TESTS),$(if $($(t)_SIM_ON
 
 .PHONY: coverage coverage-run formal
 
+# A known issue may stop before it writes its coverage file, so its file is
+# used when present and not required
+COVERAGE_FILES = $(foreach t,$(1),$(foreach s,$(or $($(t)_SEEDS),$(SEED)),$(COVERAGE_DIR)/$(t)/coverage_$(s).dat))
+
 # Build and run with line coverage in a folder of its own, then merge and report
 coverage:
 	@echo "coverage: $(words $(COVERAGE_TESTS)) tests in Verilator with line coverage"
@@ -139,7 +143,8 @@ coverage:
 	  VL_COVERAGE="--coverage-line --build-jobs 2" coverage-run || status=1; \
 	python3 scripts/coverage.py --exclusions dv/coverage/exclusions.tsv \
 	  --out $(COVERAGE_DIR)/merged.dat --uncovered $(COVERAGE_DIR)/uncovered.txt \
-	  $(foreach t,$(COVERAGE_TESTS),$(foreach s,$(or $($(t)_SEEDS),$(SEED)),$(COVERAGE_DIR)/$(t)/coverage_$(s).dat)) \
+	  $(call COVERAGE_FILES,$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_KNOWN_ISSUE),,$(t)))) \
+	  --optional $(call COVERAGE_FILES,$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_KNOWN_ISSUE),$(t)))) \
 	  || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
 

@@ -34,7 +34,7 @@ JTAG push crossing,   Full size                   BMC, 80 steps  All three reach
 covers
 ===================== =========================== ============== ==========================
 
-The proofs take about three minutes in all on one core (``make formal``).
+``make formal`` takes about three minutes.
 
 Host FIFO
 ---------

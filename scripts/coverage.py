@@ -47,12 +47,13 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--uncovered", help="list of the points never reached")
+    parser.add_argument("--optional", nargs="*", default=[], help="runs of known issues, used if present")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
     # Report on the runs that left a file, but fail if any is missing
     missing = [path for path in args.data if not os.path.isfile(path)]
-    present = [path for path in args.data if os.path.isfile(path)]
+    present = [path for path in args.data + args.optional if os.path.isfile(path)]
     for path in missing:
         print(f"coverage: missing {path}")
     if not present:

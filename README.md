@@ -115,13 +115,48 @@ bounds), 13 (link centre output load), 16 (link node fragment count), 37
 (repair unit, a wall-clock time-out, which is no kill) and 45 (watchdog
 reload value).
 
+Coverage and formal proofs run outside CI. `make coverage` builds every test
+that runs in Verilator, except the key-on run, with line coverage in
+`build/coverage/`, merges the runs and counts Verilator's line points (one
+per statement block) and branch points (one per arm of an `if`) in `rtl/`,
+with the exclusions of `dv/coverage/exclusions.tsv`. `make formal` runs the
+SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst).
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Line coverage of the RTL, in every unit | at least 90% | 96.3% in total, lowest host 91.2%, from 129 of 133 runs | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 97.5% in total, lowest link 94.7%, from 129 of 133 runs | `make coverage` |
+| Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
+| JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
+
+Coverage per unit, from 129 of the 133 runs. The large-build runs of the
+redundancy analysis testbench (`bira_large` and `bira_target`) were still
+compiling, and `review_por_midjob`, a known issue, stops before it writes its
+coverage file. A unit is named by the second word of its file names
+(`nmb_host_fifo.sv` belongs to host):
+
+| Unit | Line points reached | Branch points reached |
+|---|---|---|
+| bira | 124 of 124 (100.0%) | 154 of 160 (96.2%) |
+| collar | 51 of 53 (96.2%) | 50 of 50 (100.0%) |
+| diag | 45 of 45 (100.0%) | 70 of 70 (100.0%) |
+| group | 14 of 14 (100.0%) | 10 of 10 (100.0%) |
+| host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
+| lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
+| link | 58 of 60 (96.7%) | 125 of 132 (94.7%) |
+| march | 130 of 132 (98.5%) | 125 of 126 (99.2%) |
+| repair | 175 of 186 (94.1%) | 248 of 256 (96.9%) |
+| safe | 28 of 28 (100.0%) | 24 of 24 (100.0%) |
+| sched | 255 of 266 (95.9%) | 297 of 306 (97.1%) |
+| **total** | 993 of 1031 (96.3%) | 1258 of 1290 (97.5%) |
+
 ## Not yet built
 
 - INFIELD: the command completes with NOT_AVAILABLE. The window timer,
   per-memory progress, window phasing, in-field events with their pending
   store at the centre, and the memory-fail fault code are not built. The
   transparent pass that the windows will use is built and runs as RUN alg 2.
-- The coverage, formal and pnr targets.
+- The pnr target.
 
 ## Known issues
 
@@ -167,6 +202,14 @@ reload value).
 - Six mutants survive their unit's own test (rows 7, 8, 13, 16, 37 and 45 of
   `dv/mutants/table.tsv`). Each needs a new test or a proof that it is
   equivalent.
+- `make coverage` did not run to its end for this version. The large-build
+  redundancy analysis tests were still compiling after more than an hour, so
+  the coverage figures come from 129 of the 133 runs and the target fails on
+  the three missing coverage files. The points never reached are listed in
+  `build/coverage/uncovered.txt`.
+- A JTAG command written by Update-DR shortly before `rst_n` falls is pushed
+  after the reset when the reset ends before the next `tck` edge, because its
+  request rises only at that edge (a cover of `make formal`).
 - CI took about 41 minutes in one run of this version on 8 cores, mostly the
   key-on run and the mutants, far over its ten-minute aim.
 
