@@ -34,7 +34,7 @@ JTAG push crossing,   Full size                   BMC, 80 steps  All three reach
 covers
 ===================== =========================== ============== ==========================
 
-``make formal`` takes about three minutes.
+``make formal`` takes one to three minutes.
 
 Host FIFO
 ---------
