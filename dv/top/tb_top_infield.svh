@@ -700,8 +700,9 @@
       end
       if (busy_groups <= 1) overlap_flagged = 0;
 
-      // MEMORY fault after an in-field fail
-      if (fault === 1'b1) begin
+      // MEMORY fault after an in-field fail. A fault that a safety test
+      // expects is checked by that test.
+      if (fault === 1'b1 && !(env.status_fault && fault_code === env.status_fault_code)) begin
         if (!fault_expected)
           tb_error($sformatf("fault raised with code %0d and no in-field fail", fault_code));
         else if (fault_code !== 4'(FAULT_MEMORY))
