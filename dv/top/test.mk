@@ -113,3 +113,8 @@ $(foreach t,$(TOP_INFIELD_TESTS) infield_large,$(eval top_$(t)_KNOWN_ISSUE := IN
 # over many cycles, small build
 TOP_SAFETY_HOLD_TESTS := safety_fuse_engine safety_fuse_sched safety_sched_hold safety_engine_hold
 $(foreach t,$(TOP_SAFETY_HOLD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# Safety faults in mid-INFIELD window, small build
+TOP_SAFETY_INFIELD_TESTS := safety_infield_engine safety_infield_sched safety_infield_check \
+  safety_infield_watchdog safety_infield_memory
+$(foreach t,$(TOP_SAFETY_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

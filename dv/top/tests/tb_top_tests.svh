@@ -14,6 +14,7 @@
 `include "test_safety.svh"
 `include "test_infield.svh"
 `include "test_infield_mode.svh"
+`include "test_safety_infield.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -72,6 +73,11 @@ task automatic run_test(string name);
     "infield_events":   test_infield_events();
     "infield_busy":     test_infield_busy();
     "infield_large":    test_infield_large();
+    "safety_infield_engine":   test_safety_infield_engine();
+    "safety_infield_sched":    test_safety_infield_sched();
+    "safety_infield_check":    test_safety_infield_check();
+    "safety_infield_watchdog": test_safety_infield_watchdog();
+    "safety_infield_memory":   test_safety_infield_memory();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
