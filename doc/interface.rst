@@ -1264,7 +1264,8 @@ cleared, so you can read results, run STATUS and clear the fault by CONFIG.
 A RUN after the clear runs normally. If the error persists, the next
 detection raises the fault again. A difference between two copies is detected
 again in every cycle while it lasts, so meanwhile no command is taken from the
-queue. STATUS and ABORT still complete, and the ``FAULT`` register still reads
+queue. The queued commands wait there and complete with ``ABORTED`` once the
+difference ends, and a push into the full queue is refused as usual. STATUS and ABORT still complete, and the ``FAULT`` register still reads
 and clears through APB.
 
 
