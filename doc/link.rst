@@ -427,6 +427,14 @@ must have arrived. The bound checkers (``dv/sva/nmb_link_chk.sv`` and
 idle mask, the retry limit, that no frame of an old epoch arrives outside a
 quiet period and that ``protocol_error`` never rises.
 
+A slot monitor on every node (``nmb_link_slot_mon``) pairs each slot that
+leaves the node with the same slot on entry. An occupied slot that is not a
+``CMD`` or ``RACK`` of the node's own group must leave unchanged, whatever its
+check beat holds. The scoreboard sees a node that takes slots of other groups
+only through retries and late frames, while the monitor reports the first slot
+it damages. The monitors run in every test, and a test also fails if no such
+slot crossed a node.
+
 ====================== ======================================================
 Test                   Case
 ====================== ======================================================

@@ -82,6 +82,15 @@ module nmb_link_tb
         .protocol_error(node_error[g])
     );
 
+    nmb_link_slot_mon #(
+        .GROUP(g)
+    ) u_slot_mon (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .ring_in (hop_dst[g]),
+        .ring_out(hop_src[g+1])
+    );
+
     nmb_link_group_agent #(
         .GROUP(g)
     ) u_agent (
@@ -118,6 +127,18 @@ module nmb_link_tb
       .ring_in (hop_src[NUM_GROUPS]),
       .ring_out(hop_dst[NUM_GROUPS])
   );
+
+  // Slot monitor counts, copied out of the generate scope
+  int unsigned slot_passed  [NUM_GROUPS];
+  int unsigned slot_errors  [NUM_GROUPS];
+  int unsigned slots_passed;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_mon_count
+    always @(posedge clk) begin
+      slot_passed[g] <= g_group[g].u_slot_mon.passed;
+      slot_errors[g] <= g_group[g].u_slot_mon.errors;
+    end
+  end
 
   for (genvar h = 1; h < NUM_GROUPS; h++) begin : g_wire
     if (h != MID) begin : g_plain
@@ -819,6 +840,14 @@ module nmb_link_tb
              commands, executed, delivered, cancelled, stops_seen, unreachable_count);
     $display("%0d events made, %0d delivered, %0d dropped by stops", events_made, events_delivered,
              events_dropped);
+    // Total the slot monitors
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      slots_passed += slot_passed[g];
+      failures += slot_errors[g];
+    end
+    $display("%0d foreign frames passed the nodes unchanged", slots_passed);
+    if (slots_passed == 0) fail("no foreign frame crossed a node, the slot monitors saw nothing");
+
     if (failures != 0 || errors != 0) begin
       $display("FAIL: link test %s, %0d failures", test_name, failures + errors);
       $fatal(1, "link test failed");
