@@ -210,8 +210,8 @@ coverage file. A unit is named by the second word of its file names
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
-- Rows 13 and 14 of `dv/mutants/table.tsv` (link centre output load, link
-  node group match) survive `link_random`, and rows 15 and 16 must follow
+- Row 13 of `dv/mutants/table.tsv` (link centre output load) survives
+  `link_random`, and rows 15 and 16 must follow
   their lines in the link node (`python3 scripts/mutants.py relocate`), so
   `make mutants` fails until the link rows are brought up to date.
 - Group safety unit: a job that is already open within two cycles after
