@@ -239,9 +239,9 @@ segment, and FUSE LOAD applies the words as they will be read, given the
 number of loads that fail their CRC through weak bits that are wrong only for
 a while.
 
-In-field windows are not modelled yet. Redundancy analysis also has a model of
-its own in the unit testbench, described under Redundancy analysis testbench
-below.
+In-field windows are modelled in the top-level testbench (In-field model,
+below). Redundancy analysis also has a model of its own in the unit testbench,
+described under Redundancy analysis testbench below.
 
 Fault-location campaign
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -471,6 +471,26 @@ of its memories are not compared until a later RUN writes them.
 The power monitor adds the weight of every memory whose ``func_busy`` is high,
 taken when its job started, and compares the sum with the budget of the running
 RUN in every cycle.
+
+In-field model
+~~~~~~~~~~~~~~
+
+``tb_top_infield.svh`` follows the specification's In-field test section. The
+decode time of an INFIELD is not visible at the ports, so the model bounds it
+by the push and the completion and narrows the bound with every window it
+sees. It checks each group's window times against that range, the memory of
+every window (round robin, a refusal only after a functional request held for
+the enter wait), the whole words of every window with the progress of each
+memory, the operations of each word (a save read, then the algorithm on the
+saved word XOR the polarity), that no two groups are in test mode in one
+cycle, and that every window ends within its bound. EVENT records are compared
+with merged counts and the fields of the first fail, and the MEMORY fault must
+come within 64 cycles of the failing read. After every window, ABORT and
+``rst_n``, every word of every memory must equal what the functional side
+wrote. The scenarios are ``infield_traffic``, ``infield_edges`` (DR-3),
+``infield_abort``, ``infield_reset`` (DR-9), ``infield_bound`` (DR-10),
+``infield_events`` (R2-6), ``infield_busy``, ``infield_repair_reset`` (R2-1),
+``infield_large`` and the in-field safety scenarios ``safety_infield_*``.
 
 Repair and fuse checks
 ~~~~~~~~~~~~~~~~~~~~~~

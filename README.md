@@ -57,6 +57,16 @@ eFuses, and a safety unit checks the controllers themselves.
 - Transparent test (RUN with alg 2): word by word, with a save read before the
   first write of every word, so every word keeps its contents, also after
   ABORT or `rst_n` in mid-word.
+- In-field test (INFIELD): windows of whole transparent words on one memory of
+  a group at a time, round robin, through the collar's enter handshake, with
+  per-memory progress kept across windows. Window times come from a time base
+  that the centre and every group count alike, phased by group so that the
+  windows of different groups never overlap, and every window ends within the
+  bound that the command was checked against. In-field fails are logged,
+  reported as EVENT records through pending stores in the group and at the
+  centre that never stall the ring, and raise the MEMORY fault without
+  stopping the mode. Commands that would test or repair complete with BUSY
+  while the mode runs.
 - Collar at every memory: functional/test multiplexer with no register in the
   functional path, enter handshake, read latency 1 to 3, comparator and fail
   map, forced-mismatch check, save register with write-back, repair register
@@ -82,7 +92,7 @@ eFuses, and a safety unit checks the controllers themselves.
   watchdog on engine progress, and a latched `fault` with its code that aborts
   all work until software clears it.
 - Scheduling under a power budget with per-memory weights, and a serial ring
-  with parity, sequence numbers, retry and per-group stop lines.
+  with a CRC-8 check beat, sequence numbers, retry and per-group stop lines.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst).
 
@@ -132,7 +142,8 @@ SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst).
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 
-Coverage per unit, from 129 of the 133 runs. The large-build runs of the
+Coverage per unit, from 129 of the 133 runs, measured on the version before
+the in-field units joined. The large-build runs of the
 redundancy analysis testbench (`bira_large` and `bira_target`) were still
 compiling, and `review_por_midjob`, a known issue, stops before it writes its
 coverage file. A unit is named by the second word of its file names
@@ -155,11 +166,8 @@ coverage file. A unit is named by the second word of its file names
 
 ## Not yet built
 
-- INFIELD: the command completes with NOT_AVAILABLE. The window timer,
-  per-memory progress, window phasing, in-field events with their pending
-  store at the centre, and the memory-fail fault code are not built. The
-  transparent pass that the windows will use is built and runs as RUN alg 2.
-- The pnr target.
+- The pnr target. Coverage and formal run outside CI (`make coverage`,
+  `make formal`).
 
 ## Known issues
 
@@ -168,80 +176,65 @@ coverage file. A unit is named by the second word of its file names
   untested. The engine keeps making progress, so the watchdog does not fire.
   `nmb_top` resets the whole clk domain on `por_n`, so the top never drives
   this case.
-- `top_keyon` sets the CI time. Its large build takes 361 s to verilate and
-  816 s of CPU time to compile at `-O1` (996 s on two cores), and its run
-  took 1,814 s of CPU time in one run of this version (`make test-top_keyon`,
-  on a shared machine where it got 41% of a core, so 4,330 s of wall time).
-  An earlier run on a quieter machine took 1,128 s. About a sixth of the run is
+- `top_keyon` sets the CI time. Its large build takes about 6 minutes to
+  verilate and 14 minutes of CPU time to compile at `-O1`, and its run took
+  1,814 s of CPU time in one run (`make test-top_keyon`) on a shared machine
+  (1,128 s in an earlier run on a quieter one). About a sixth of the run is
   the simulator library's assertion-control lookups, which every concurrent
   assertion of the bound checkers makes in every cycle, and about a tenth is
-  the testbench's own monitors. Built with `--threads 2`, the same run took
-  3,623 s of wall time and 3,253 s of CPU time on the same machine, so the
-  key-on build stays on one thread. `top_fuse_retire` (large build, simulator
-  only) takes about 5 minutes.
+  the testbench's own monitors. Built with `--threads 2`, the run took 20%
+  less wall time for 1.8 times the CPU time, so the key-on build stays on one
+  thread. `top_infield_large` uses the same binary. `top_fuse_retire` (large
+  build, simulator only) takes about 5 minutes.
 - The campaign and `top_fuse_retire` run in the simulator alone, because the
   large and campaign builds take Verilator longer to compile than the
   simulator takes to run them.
-- The link's slot parity misses an even number of wrong bits in one bit
-  position. The Murphi model leaves out slot timing and fairness, and checks
-  sequence-number wrap only with one group.
+- The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
+  more than one beat with different changes. The Murphi model leaves out slot
+  timing and fairness, and checks sequence-number wrap only with one group.
 - JTAG: a push within about eight TCK cycles of the previous one is dropped and
   reads as not accepted. The crossing needs `clk` at least eight times faster
   than `tck`. A TAP that powers up in Update-DR with CMD selected pushes its
   random register at the first `tck` edge, so `trst_n` must reset the TAP
-  first.
+  first. A command written by Update-DR shortly before `rst_n` falls is pushed
+  after the reset when the reset ends before the next `tck` edge, because its
+  request rises only at that edge (a cover of `make formal`).
 - A trailing pause of 0 or 1 cycles lasts one cycle. The microcode entries are
   cleared by `rst_n`. The engine's 2-bit epoch relies on the collars' bounded
   latency.
 - A collar discards an operation sent while its enter answer is still
   undecided (a protocol violation that its checker flags). A save read to a
-  new word clears the dirty flag even if the previous word is still inverted;
-  the engine's word-serial order never does this.
-- Timing: the large build misses the 533 MHz clock by 26 ps by the layout
-  estimate of `make synth-large`. Paths that miss the ideal clock: the
-  redundancy analysis's must-repair and CAM update (-291 ps large, -24 ps
-  small), the scheduler's REPAIR SOFT tally (-280 ps), the link centre's
-  message register (-157 ps), the collar's fail map register in the large
-  build (-89 ps) and the fuse CRC (-3 ps small), listed in
-  [syn/README.rst](syn/README.rst). Synthesis timed no hold and no fast
-  corner, and no layout was run.
-- The lockstep claim that no command is taken from the queue while two copies
-  differ is not covered by a test.
+  new word clears the dirty flag even if the previous word is still inverted.
+  The engine's word-serial order, in RUN alg 2 and in windows, never does this,
+  and no checker assertion refuses it yet.
+- In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
+  that the memory port can tell apart, because a stop just before a restoring
+  write and one just after it look alike there. The late-frame rule of the
+  window times (a frame that the link retried) is tested in `group_infield`
+  only, because no top-level test drops link frames during INFIELD.
+- Timing, from `make synth-small` and `make synth-large` of the version before
+  the in-field units joined: the small build meets the clock. The large build
+  meets it by the layout estimate inside the scheduler, but four paths across
+  the border of the separately built scheduler miss their share of the period
+  (host `abort` -19 ps, APB write data -17 ps, the link's `unreachable` flags
+  -16 ps, the register file's write error -6 ps), so `make synth-large` exits 1.
+  Endpoints that miss the ideal clock are listed in
+  [syn/README.rst](syn/README.rst), the worst in the redundancy analysis
+  (-343 ps). Synthesis timed no hold and no fast corner, and no layout was run.
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
-- Row 13 of `dv/mutants/table.tsv` (link centre output load) survives
-  `link_random`, and rows 15 and 16 must follow
-  their lines in the link node (`python3 scripts/mutants.py relocate`), so
-  `make mutants` fails until the link rows are brought up to date.
 - Group safety unit: a job that is already open within two cycles after
   `rst_n` ends counts down from 2^24 - 1 instead of from `WATCHDOG`, because
   the counter and the registered limit reset to all ones. An engine is idle
   after reset, so the top never drives this case, and `safe_group` checks only
   that no give-up comes early there.
-- CI took 1,940 s in the last full run on 8 cores, mostly the key-on run and
-  the mutants, far over its ten-minute aim. Since then, every seed runs as a
-  make target of its own, Verilator's C++ is compiled inside the make job
-  slots instead of on every core for each binary, the longest tests start
-  first, and a mutant that times out is ended with its simulator. Row 37 now
-  fails by the repair testbench's cycle watchdog after 2 s of simulation
-  (8 s for the whole row), where it used to hold a core for the 300 s
-  time-out. A full CI run of this version was not measured, because the
-  shared machine allowed two cores. The key-on path (verilation, compile and
-  run, about 50 minutes of one core) keeps CI over its aim.
-- Six mutants survive their unit's own test (rows 7, 8, 13, 16, 37 and 45 of
-  `dv/mutants/table.tsv`). Each needs a new test or a proof that it is
-  equivalent.
-- `make coverage` did not run to its end for this version. The large-build
-  redundancy analysis tests were still compiling after more than an hour, so
-  the coverage figures come from 129 of the 133 runs and the target fails on
-  the three missing coverage files. The points never reached are listed in
-  `build/coverage/uncovered.txt`.
-- A JTAG command written by Update-DR shortly before `rst_n` falls is pushed
-  after the reset when the reset ends before the next `tck` edge, because its
-  request rises only at that edge (a cover of `make formal`).
-- CI took about 41 minutes in one run of this version on 8 cores, mostly the
-  key-on run and the mutants, far over its ten-minute aim.
+- `make coverage` has not run to its end: its figures come from 129 of its 133
+  runs on the version before the in-field units joined, because the
+  large-build redundancy analysis binary was still compiling after more than
+  an hour on a shared machine. The target fails on the missing files. The
+  points never reached are listed in `build/coverage/uncovered.txt`.
+- CI_TIME_PLACEHOLDER
 
 ## Testing
 
