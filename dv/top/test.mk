@@ -106,6 +106,16 @@ top_infield_large_ARGS := +test=infield_large +timeout=400000
 top_infield_large_SEEDS := 1
 top_infield_large_VL_ONLY := yes
 
+# RUN alg=2 on two memories of the large build, in the simulator alone for the
+# same reason as top_fuse_retire
+TESTS += top_infield_large_run
+top_infield_large_run_FILES := $(TOP_TB_FILES)
+top_infield_large_run_TOP := tb_top
+top_infield_large_run_BUILD := large
+top_infield_large_run_ARGS := +test=infield_large_run
+top_infield_large_run_SEEDS := 1
+top_infield_large_run_SIM_ONLY := yes
+
 # Safety faults in mid-FUSE PROGRAM and a difference between two copies held
 # over many cycles, small build
 TOP_SAFETY_HOLD_TESTS := safety_fuse_engine safety_fuse_sched safety_sched_hold safety_engine_hold

@@ -73,6 +73,7 @@ task automatic run_test(string name);
     "infield_events":   test_infield_events();
     "infield_busy":     test_infield_busy();
     "infield_large":    test_infield_large();
+    "infield_large_run": test_infield_large_run();
     "infield_repair_reset": test_infield_repair_reset();
     "safety_infield_engine":   test_safety_infield_engine();
     "safety_infield_sched":    test_safety_infield_sched();

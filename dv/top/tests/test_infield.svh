@@ -147,3 +147,35 @@ task automatic test_infield();
   tb_note($sformatf("infield: %0d words compared in all", infield_checked));
   finish("infield");
 endtask
+
+// Transparent RUN on the large build: two 144-bit memories, one with a fault
+task automatic test_infield_large_run();
+  int unsigned mems[2] = '{4, 14};
+  int unsigned addr;
+  word_t       stored;
+  env.collector_on = 1;
+  infield_checked  = 0;
+  traffic(0);
+
+  tb_note("infield_large_run: RUN alg=2 on mem 4 and mem 14, random contents");
+  foreach (mems[i]) begin
+    sram_registry[mems[i]].fill({$urandom, $urandom});
+    env.agents[mems[i]].forget();
+    env.agents[mems[i]].sync_reference();
+  end
+  infield_snapshot();
+  foreach (mems[i]) env.run_and_check(run_mem(mems[i], 2, 1, 0));
+  infield_compare("after RUN alg=2 on the large build");
+  env.check_results();
+
+  tb_note("infield_large_run: stuck bit against the stored value, RUN mem=14 alg=2");
+  addr   = pack_addr(14, 0, 5, 3);
+  stored = sram_registry[14].peek(addr);
+  inject(14, stuck_at(addr, 131, !stored[131]));
+  infield_snapshot();
+  env.run_and_check(run_mem(14, 2, 1, 0));
+  env.diag_and_check(14);
+  infield_compare("after the failing RUN on the large build");
+  clear_faults();
+  tb_note($sformatf("infield_large_run: %0d words compared in all", infield_checked));
+endtask
