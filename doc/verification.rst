@@ -490,7 +490,8 @@ come within 64 cycles of the failing read. After every window, ABORT and
 wrote. The scenarios are ``infield_traffic``, ``infield_edges`` (DR-3),
 ``infield_abort``, ``infield_reset`` (DR-9), ``infield_bound`` (DR-10),
 ``infield_events`` (R2-6), ``infield_busy``, ``infield_repair_reset`` (R2-1),
-``infield_large`` and the in-field safety scenarios ``safety_infield_*``.
+``infield_large``, ``infield_large_run`` (RUN alg 2 on the large build) and the
+in-field safety scenarios ``safety_infield_*``.
 
 Repair and fuse checks
 ~~~~~~~~~~~~~~~~~~~~~~
