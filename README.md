@@ -111,12 +111,13 @@ a `TARGET` line.
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
-and `make synth-large`, outside CI), described in [syn/README.rst](syn/README.rst):
+and `make synth-large`, outside CI), of this version with every unit, described
+in [syn/README.rst](syn/README.rst):
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
 |---|---|---|---|---|
-| small | 137,759 | 21,485 um2 | +23 ps | -24 ps (redundancy analysis) |
-| large | 914,442 | 141,380 um2 | -26 ps, the clock is missed | -291 ps (redundancy analysis) |
+| small | 166,416 | 25,664 um2 | +28 ps | +27 ps |
+| large | 1,019,480 | 157,930 um2 | -24 ps, the clock is missed | -197 ps (redundancy analysis) |
 
 Mutants (`make mutants`, the 40 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs): in one run of this version, 35 were killed by their
@@ -212,15 +213,18 @@ coverage file. A unit is named by the second word of its file names
   write and one just after it look alike there. The late-frame rule of the
   window times (a frame that the link retried) is tested in `group_infield`
   only, because no top-level test drops link frames during INFIELD.
-- Timing, from `make synth-small` and `make synth-large` of the version before
-  the in-field units joined: the small build meets the clock. The large build
-  meets it by the layout estimate inside the scheduler, but four paths across
-  the border of the separately built scheduler miss their share of the period
-  (host `abort` -19 ps, APB write data -17 ps, the link's `unreachable` flags
-  -16 ps, the register file's write error -6 ps), so `make synth-large` exits 1.
-  Endpoints that miss the ideal clock are listed in
-  [syn/README.rst](syn/README.rst), the worst in the redundancy analysis
-  (-343 ps). Synthesis timed no hold and no fast corner, and no layout was run.
+- Timing: `make synth-large` exits 1. By the layout estimate the large build
+  misses the clock by 24 ps on the paths from the host's APB write data into
+  the scheduler's register file (-24 ps) and from its write error to `pslverr`
+  (-6 ps), which cross the border of the scheduler, built as a module of its
+  own to keep the lockstep copies apart. Endpoints that miss the ideal clock in
+  the large build: the redundancy analysis cores (-197 ps), the scheduler's
+  register read data (-142 ps), the link centre's retry counts (-126 ps), the
+  engine's address generator (-120 ps), the dispatch tally (-108 ps), the
+  group's event store (-97 ps), the centre's event store (-40 ps) and the
+  collar's write data (-2 ps), listed in [syn/README.rst](syn/README.rst). The
+  small build meets the clock at every endpoint. Synthesis timed no hold and
+  no fast corner, and no layout was run.
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
