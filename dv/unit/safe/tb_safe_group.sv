@@ -43,6 +43,7 @@ module tb_safe_group;
       .job_open   (job_open),
       .progress   (progress),
       .check_error(check_error),
+      .memory_fail(1'b0),
       .watchdog   (watchdog),
       .give_up    (give_up),
       .fault_in   (fault_in),
