@@ -178,7 +178,9 @@ def run_bounded(command, timeout, cwd=None):
 
 
 def proofs_of(root, row):
-    return sorted(glob.glob(os.path.join(root, "dv", "mutants", "eqy", f"mutant_{row['id']}_*.eqy")))
+    folder = os.path.join(root, "dv", "mutants", "eqy")
+    return sorted(glob.glob(os.path.join(folder, f"mutant_{row['id']}_*.eqy")) +
+                  glob.glob(os.path.join(folder, f"mutant_{row['id']}_*.ys")))
 
 
 def prove(args, row, work, tag):
@@ -195,8 +197,15 @@ def prove(args, row, work, tag):
     for proof in proofs:
         name = os.path.splitext(os.path.basename(proof))[0]
         shutil.copy(proof, proof_dir)
-        status, output = run_bounded(["eqy", "-f", os.path.basename(proof)], args.timeout, cwd=proof_dir)
-        if status is None or status != 0 or "DONE (PASS" not in output:
+        # A Yosys script proves with equiv_induct and must end in equiv_status -assert
+        if proof.endswith(".ys"):
+            status, output = run_bounded(["yosys", "-q", "-l", name + ".log", "-s", os.path.basename(proof)],
+                                         args.timeout, cwd=proof_dir)
+            passed = status == 0
+        else:
+            status, output = run_bounded(["eqy", "-f", os.path.basename(proof)], args.timeout, cwd=proof_dir)
+            passed = status == 0 and "DONE (PASS" in output
+        if status is None or not passed:
             return "broken", f"{tag}: proof {name} did not pass (log {proof_dir}/{name})"
         print(f"mutant {row['id']}: {name} proved equivalent", flush=True)
     shutil.rmtree(proof_dir, ignore_errors=True)
