@@ -119,15 +119,12 @@ in [syn/README.rst](syn/README.rst):
 | small | 166,416 | 25,664 um2 | +28 ps | +27 ps |
 | large | 1,019,480 | 157,930 um2 | -24 ps, the clock is missed | -197 ps (redundancy analysis) |
 
-Mutants (`make mutants`, the 40 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs): in one run of this version, 35 were killed by their
-unit's own test, row 8 (return-bus merge node bound) was proved equivalent
-with eqy on both builds and is waived, rows 13 (link centre output load) and
-14 (link node group match) survived, and rows 15 and 16 no longer match their
-lines, because the in-field frames moved them in the link node. Row 7
-(return-bus merge stage count) is killed by `rbus_merge`, row 37 (repair
-unit) by the repair testbench's cycle watchdog and row 45 (watchdog counter
-reset value) by `safe_group`. The rows took 1,620 s on one core.
+Mutants (`make mutants`, the 39 rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs; row 31 left the table when its line in the scheduler's
+ring changed): in one run of this version, 37 were killed by their catching
+test and rows 8 (return-bus merge node bound) and 16 (link node fragment
+count) were proved equivalent on both builds and are waived, with the reason
+in the table. None survived.
 
 Coverage and formal proofs run outside CI. `make coverage` builds every test
 that runs in Verilator, except the key-on run, with line coverage in
@@ -238,7 +235,10 @@ coverage file. A unit is named by the second word of its file names
   large-build redundancy analysis binary was still compiling after more than
   an hour on a shared machine. The target fails on the missing files. The
   points never reached are listed in `build/coverage/uncovered.txt`.
-- CI_TIME_PLACEHOLDER
+- CI is far over its ten-minute aim. A full `.ci/run` of this version on a
+  clean clone took 49 minutes of wall time on 8 cores of a shared machine, of
+  which the key-on build and run in Verilator took 27 and 22 minutes one after
+  the other.
 
 ## Testing
 
