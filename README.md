@@ -122,9 +122,10 @@ in [syn/README.rst](syn/README.rst):
 Mutants (`make mutants`, the 39 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs; row 31 left the table when its line in the scheduler's
 ring changed): in one run of this version, 37 were killed by their catching
-test and rows 8 (return-bus merge node bound) and 16 (link node fragment
-count) were proved equivalent on both builds and are waived, with the reason
-in the table. None survived.
+test and row 8 (return-bus merge node bound) was proved equivalent on both
+builds. Row 16 (link node fragment count) was proved equivalent on both builds
+in a run of that row alone, after its proof script joined. Rows 8 and 16 are
+waived with the reason in the table. None survived.
 
 Coverage and formal proofs run outside CI. `make coverage` builds every test
 that runs in Verilator, except the key-on run, with line coverage in
@@ -235,10 +236,10 @@ coverage file. A unit is named by the second word of its file names
   large-build redundancy analysis binary was still compiling after more than
   an hour on a shared machine. The target fails on the missing files. The
   points never reached are listed in `build/coverage/uncovered.txt`.
-- CI is far over its ten-minute aim. A full `.ci/run` of this version on a
-  clean clone took 49 minutes of wall time on 8 cores of a shared machine, of
-  which the key-on build and run in Verilator took 27 and 22 minutes one after
-  the other.
+- CI is far over its ten-minute aim. A full `.ci/run` on a clean clone, of
+  this version before its last test fixes and with synthesis running beside
+  it, took 49 minutes of wall time on 8 cores, of which the key-on build and
+  run in Verilator took 27 and 22 minutes one after the other.
 
 ## Testing
 
