@@ -136,8 +136,8 @@ SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.3% in total, lowest host 91.2%, from 129 of 133 runs | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 97.5% in total, lowest link 94.7%, from 129 of 133 runs | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 96.3% in total, lowest host 91.2%, from 129 of 133 runs of the version before the in-field units | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 97.5% in total, lowest link 94.7%, from 129 of 133 runs of the version before the in-field units | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 
