@@ -62,7 +62,25 @@ module nmb_sched_chk
     input repair_op_e op,
     input logic       op_ready,
     input logic       op_abort,
-    input logic       op_done
+    input logic       op_done,
+
+    // Dispatcher ports, for the drawn weight
+    input logic                                  run_start,
+    input logic [  BUDGET_W-1:0]                 run_budget,
+    input logic                                  run_abort,
+    input logic [  NUM_MEMS-1:0][  WEIGHT_W-1:0] weight,
+    input logic [NUM_GROUPS-1:0]                 group_idle,
+    input logic [NUM_GROUPS-1:0]                 unreachable,
+    input logic                                  job_valid,
+    input logic                                  job_ready,
+    input logic [   GROUP_W-1:0]                 job_group,
+    input logic [  COLLAR_W-1:0]                 job_collar,
+    input logic                                  job_withdrawn,
+    input logic [   GROUP_W-1:0]                 withdrawn_group,
+    input logic                                  jres_valid,
+    input logic                                  jres_ready,
+    input logic [   GROUP_W-1:0]                 jres_group,
+    input logic [  COLLAR_W-1:0]                 jres_collar
 );
 
   // Keep a record until the FIFO takes it
@@ -183,6 +201,78 @@ module nmb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       op_abort |-> op_running && (op_running_kind == RO_FUSE_PROGRAM));
 
+  // Follow the weight drawn by started memories from the dispatcher's ports. A
+  // job draws from its dispatch until its result is taken or it is withdrawn.
+  // After ABORT or the loss of its group it draws until the group is idle
+  // 16 cycles after the stop, or for STOP_BOUND cycles.
+  localparam int unsigned DRAWN_W = BUDGET_W + 2;
+  localparam int unsigned SINCE_W = $clog2(STOP_BOUND);
+
+  logic [NUM_GROUPS-1:0]                drawing;
+  logic [NUM_GROUPS-1:0]                stopped_job;
+  logic [NUM_GROUPS-1:0][ COLLAR_W-1:0] drawing_collar;
+  logic [NUM_GROUPS-1:0][ WEIGHT_W-1:0] drawing_weight;
+  logic [NUM_GROUPS-1:0][  SINCE_W-1:0] since_stop;
+  logic [NUM_GROUPS-1:0]                unreachable_q;
+  logic [  BUDGET_W-1:0]                run_budget_q;
+  logic [   DRAWN_W-1:0]                drawn_sum;
+  logic                                 dispatch_fire;
+  logic [  WEIGHT_W-1:0]                dispatch_drawn;
+
+  always_comb begin
+    drawn_sum = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (drawing[g]) drawn_sum = drawn_sum + DRAWN_W'(drawing_weight[g]);
+    end
+    dispatch_fire  = job_valid && job_ready;
+    dispatch_drawn = weight[{job_group, job_collar}];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drawing       <= '0;
+      stopped_job   <= '0;
+      unreachable_q <= '0;
+      run_budget_q  <= '0;
+    end else begin
+      unreachable_q <= unreachable;
+      if (run_start) run_budget_q <= run_budget;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (dispatch_fire && job_group == GROUP_W'(g)) begin
+          drawing[g]        <= 1'b1;
+          stopped_job[g]    <= 1'b0;
+          drawing_collar[g] <= job_collar;
+          drawing_weight[g] <= dispatch_drawn;
+        end else if (drawing[g] && !stopped_job[g] && jres_valid && jres_ready
+                     && jres_group == GROUP_W'(g) && jres_collar == drawing_collar[g]) begin
+          drawing[g] <= 1'b0;
+        end else if (drawing[g] && !stopped_job[g] && job_withdrawn
+                     && withdrawn_group == GROUP_W'(g)) begin
+          drawing[g] <= 1'b0;
+        end else if (drawing[g] && !stopped_job[g]
+                     && (run_abort || (unreachable[g] && !unreachable_q[g]))) begin
+          stopped_job[g] <= 1'b1;
+          since_stop[g]  <= '0;
+        end else if (stopped_job[g]) begin
+          since_stop[g] <= since_stop[g] + 1'b1;
+          if ((group_idle[g] && since_stop[g] >= SINCE_W'(16))
+              || since_stop[g] == SINCE_W'(STOP_BOUND - 2)) begin
+            drawing[g]     <= 1'b0;
+            stopped_job[g] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Start a memory only within the RUN budget, and never on a group still drawing
+  a_drawn_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_fire |-> drawn_sum + DRAWN_W'(dispatch_drawn) <= DRAWN_W'(run_budget_q));
+
+  a_drawn_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_fire |-> !drawing[job_group]);
+
 endmodule
 
 bind nmb_sched nmb_sched_chk u_sched_chk (
@@ -229,5 +319,21 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .op             (repair.op),
     .op_ready       (repair.op_ready),
     .op_abort       (repair.abort),
-    .op_done        (repair.done)
+    .op_done        (repair.done),
+    .run_start      (u_dispatch.run_start),
+    .run_budget     (u_dispatch.run_budget),
+    .run_abort      (u_dispatch.abort),
+    .weight         (u_dispatch.weight),
+    .group_idle     (u_dispatch.idle),
+    .unreachable    (u_dispatch.unreachable),
+    .job_valid      (u_dispatch.job_valid),
+    .job_ready      (u_dispatch.job_ready),
+    .job_group      (u_dispatch.job_group),
+    .job_collar     (u_dispatch.job.collar),
+    .job_withdrawn  (u_dispatch.job_withdrawn),
+    .withdrawn_group(u_dispatch.withdrawn_group),
+    .jres_valid     (u_dispatch.res_valid),
+    .jres_ready     (u_dispatch.res_ready),
+    .jres_group     (u_dispatch.res_group),
+    .jres_collar    (u_dispatch.res.collar)
 );
