@@ -9,7 +9,9 @@ module nmb_diag_chk
     input logic clk,
     input logic rst_n,
 
-    input logic fail_clear,
+    input logic  fail_clear,
+    input logic  fail_valid,
+    input fail_t fail,
 
     input logic      req_valid,
     input diag_req_t req,
@@ -130,12 +132,125 @@ module nmb_diag_chk
     end
   end
 
+  // Follow each fail through the three stages as the log's specification
+  // times them. A clear drops the fails in the stages, and a fail beside a
+  // clear starts the new log.
+  logic  [2:1] stage_valid;
+  fail_t [2:1] stage_fail;
+  logic        merge_valid;
+  fail_t       merge_fail;
+  logic [KEY_W-1:0] merge_key;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      merge_valid <= 1'b0;
+    end else begin
+      stage_valid[1] <= fail_valid;
+      stage_valid[2] <= stage_valid[1] && !fail_clear;
+      merge_valid    <= stage_valid[2] && !fail_clear;
+    end
+    stage_fail[1] <= fail;
+    stage_fail[2] <= stage_fail[1];
+    merge_fail    <= stage_fail[2];
+  end
+
+  assign merge_key = {merge_fail.collar, merge_fail.addr};
+
+  // Count every fail of each collar in stage two
+  logic [COLLARS_PER_GROUP-1:0][JOB_FAILS_W-1:0] fails_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fail_clear) begin
+      fails_model <= '0;
+    end else if (stage_valid[2] && fails_model[stage_fail[2].collar] != '1) begin
+      fails_model[stage_fail[2].collar] <= fails_model[stage_fail[2].collar] + 1'b1;
+    end
+  end
+
+  a_fails_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) fails == fails_model)
+  else $error("fail counts differ from the fails that reached stage two");
+
+  // Keep every fail written, unless its collar overflowed
+  function automatic logic key_stored(logic [LOG_DEPTH-1:0] valid,
+                                      logic [LOG_DEPTH-1:0][KEY_W-1:0] keys,
+                                      logic [KEY_W-1:0] key);
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      if (valid[i] && keys[i] == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_fail_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid && !fail_clear |=> key_stored(entry_valid, entry_key, $past(merge_key)) || overflow[$past(merge_fail.collar)])
+  else $error("fail lost without an overflow flag");
+
+  // Hold one entry per key at all times
+  logic duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      for (int j = i + 1; j < LOG_DEPTH; j++) begin
+        if (entry_valid[i] && entry_valid[j] && entry_key[i] == entry_key[j]) duplicate = 1'b1;
+      end
+    end
+  end
+
+  a_one_entry_per_key :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  else $error("two log entries hold one key");
+
+  // Merge the fails of one watched key, the first written after each clear,
+  // and compare every answer for it with the merge before and after its request
+  logic                   watch_valid;
+  logic [      KEY_W-1:0] watch_key;
+  logic [  MAX_WIDTH-1:0] watch_map;
+  logic [LOG_COUNT_W-1:0] watch_count;
+  logic [  MAX_WIDTH-1:0] watch_map_req;
+  logic [LOG_COUNT_W-1:0] watch_count_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fail_clear) begin
+      watch_valid <= 1'b0;
+    end else if (merge_valid && (!watch_valid || merge_key == watch_key)) begin
+      watch_valid <= 1'b1;
+      watch_key   <= merge_key;
+      if (!watch_valid) begin
+        watch_map   <= merge_fail.map;
+        watch_count <= LOG_COUNT_W'(1);
+      end else begin
+        watch_map   <= watch_map | merge_fail.map;
+        watch_count <= watch_count + LOG_COUNT_W'(watch_count != '1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) begin
+      watch_map_req   <= watch_valid ? watch_map : '0;
+      watch_count_req <= watch_valid ? watch_count : '0;
+    end
+  end
+
+  a_watch_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && rsp.found && watch_valid && {rsp.entry.collar, rsp.entry.addr} == watch_key
+    |-> (rsp.entry.map & watch_map) == rsp.entry.map
+        && (rsp.entry.map & watch_map_req) == watch_map_req
+        && rsp.entry.count <= watch_count && rsp.entry.count >= watch_count_req)
+  else $error("answer for the watched word is not the OR and count of its fails");
+
 endmodule
 
 bind nmb_diag nmb_diag_chk u_diag_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .fail_clear (fail_in.clear),
+    .fail_valid (fail_in.valid),
+    .fail       (fail_in.fail),
     .req_valid  (diag.req_valid),
     .req        (diag.req),
     .req_ready  (diag.req_ready),
