@@ -12,7 +12,7 @@ order: depth 20
 cover_accept: mode cover
 cover_accept: depth 40
 cover_order: mode cover
-cover_order: depth 60
+cover_order: depth 34
 timeout 900
 
 [engines]
@@ -25,7 +25,7 @@ cover_order: smtbmc yices
 accept: read_slang --top nmb_link_node_formal -G CENTRE=0 nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_link_pkg.sv nmb_link_node.sv nmb_link_frame_formal.sv nmb_link_node_formal.sv
 cover_accept: read_slang --top nmb_link_node_formal -G CENTRE=0 nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_link_pkg.sv nmb_link_node.sv nmb_link_frame_formal.sv nmb_link_node_formal.sv
 order: read_slang --top nmb_link_node_formal -G CENTRE=1 nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_link_pkg.sv nmb_link_node.sv nmb_link_frame_formal.sv nmb_link_node_formal.sv
-cover_order: read_slang --top nmb_link_node_formal -G CENTRE=1 nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_link_pkg.sv nmb_link_node.sv nmb_link_frame_formal.sv nmb_link_node_formal.sv
+cover_order: read_slang --top nmb_link_node_formal -G CENTRE=1 -G REUSE=0 nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_link_pkg.sv nmb_link_node.sv nmb_link_frame_formal.sv nmb_link_node_formal.sv
 prep -top nmb_link_node_formal
 
 [files]

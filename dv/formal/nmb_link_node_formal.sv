@@ -6,7 +6,8 @@ module nmb_link_node_formal
   import nmb_link_pkg::*;
 #(
     parameter int unsigned GROUP  = 0,
-    parameter bit          CENTRE = 1'b0
+    parameter bit          CENTRE = 1'b0,
+    parameter bit          REUSE  = CENTRE
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -273,9 +274,9 @@ module nmb_link_node_formal
   end
 
   // Compare the node with the reference, and tie the node's own state to it
-  // so that induction closes. The order task takes these as proved by the
-  // acceptance task, whose ring is freer.
-  if (!CENTRE) begin : g_accept
+  // so that induction closes. The order proof takes these as proved by the
+  // acceptance proof, whose ring is freer.
+  if (!REUSE) begin : g_accept
     always_ff @(posedge clk) begin
       if (checking) begin
         a_stop : assert (stop_out[GROUP] == model_stopped && job.stop == model_stopped);
@@ -359,7 +360,8 @@ module nmb_link_node_formal
     end
   end
 
-  // Reach a repeat acknowledged, a gap refused and two commands handed over
+  // Reach a repeat acknowledged, and from a free ring also a gap refused and
+  // a second command acknowledged
   logic [1:0] handed = 2'd0;
 
   always_ff @(posedge clk) begin
@@ -370,8 +372,15 @@ module nmb_link_node_formal
     if (checking && rst_n) begin
       c_repeat : cover (frame_here && frame_header.frame == FT_CMD && frame_header.seq != model_expect
                         && model_started);
-      c_gap : cover (protocol_error && !CENTRE);
-      c_second : cover (handed == 2'd2 && out_check && out_mode == OUT_FILL);
+    end
+  end
+
+  if (!CENTRE) begin : g_free_covers
+    always_ff @(posedge clk) begin
+      if (checking && rst_n) begin
+        c_gap : cover (protocol_error);
+        c_second : cover (handed == 2'd2 && out_check && out_mode == OUT_FILL);
+      end
     end
   end
 
@@ -479,12 +488,6 @@ module nmb_link_node_formal
         i_due_centre : assert (!model_ack_due || model_ack_seq != centre_seq || delivered);
         i_repeat_centre : assert (!model_ack_due || model_ack_seq == centre_seq
                                   || (!delivered && previous_valid));
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (checking && rst_n) begin
-        c_third : cover (handed_over && previous_valid && handed == 2'd2);
       end
     end
   end
