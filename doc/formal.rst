@@ -1,14 +1,21 @@
 Formal proofs
 =============
 
-The host's command queue, its result FIFO and the JTAG push crossing are
-proved with SymbiYosys. Each unit has a harness in ``dv/formal/`` that
-instantiates the RTL by its ports, drives the inputs under assumptions that
-follow the interface specification, and checks the outputs against a small
-reference. The same properties are written as concurrent assertions in
-bound checkers (``dv/sva/nmb_host_fifo_chk.sv`` and
-``dv/sva/nmb_host_cdc_chk.sv``), so they also run in every host and
-top-level test.
+Five blocks are proved with SymbiYosys: the host's command and result FIFO,
+the JTAG push crossing, the link node, the fail log and the scheduler's
+dispatcher. Each has a harness in ``dv/formal/`` that instantiates the RTL by
+its ports, drives the inputs under assumptions that follow the interface
+specification, and checks the outputs against a small reference written from
+the specification. The same properties are written as concurrent assertions
+in the bound checkers of ``dv/sva/``, so they also run in every unit and
+top-level test, in the simulator and in Verilator.
+
+Most proofs are by induction. Where the reference alone is not inductive, the
+harness also states how the block's own registers follow the reference (the
+assertions named ``i_*``). These are proved like every other assertion, so
+they add nothing to the assumptions. Apart from them, only the fail log
+harness reads registers inside the block, because its entries and records
+have no port.
 
 Running the proofs
 ------------------
@@ -16,25 +23,47 @@ Running the proofs
 Run ``make formal``. Every task of every ``dv/formal/*.sby`` file runs, and
 the target fails unless each task ends in PASS. A counterexample, an
 undecided proof, a crash or the time limit of 900 seconds per task is a
-failure. The logs and traces are placed in ``build/formal/``. The target is
-not part of CI.
+failure. The logs and traces are placed in ``build/formal/``.
 
 Results
 -------
 
-===================== =========================== ============== ==========================
-Unit                  Size                        Engine         Result
-===================== =========================== ============== ==========================
-Host FIFO             3-bit words, depth 4        PDR            Proved, unbounded
-Host FIFO             3-bit words, depth 8        PDR            Proved, unbounded
-Host FIFO, covers     3-bit words, depth 4        BMC, 16 steps  Full at step 6, drained at
-                                                                 step 10
-JTAG push crossing    Full size, command channel  PDR            Proved, unbounded
-JTAG push crossing,   Full size                   BMC, 80 steps  All three reached
-covers
-===================== =========================== ============== ==========================
+An induction proof of depth N holds for every reachable state, not only for
+the first N cycles. A cover task searches the first N cycles for a trace that
+reaches each cover point, which shows that the proof's assumptions leave the
+case open.
 
-``make formal`` takes one to three minutes.
+======================== ============================== ======================= =========================
+Harness                  Size                           Engine                  Result
+======================== ============================== ======================= =========================
+Host FIFO                3-bit words, depth 4           PDR                     Proved, unbounded
+Host FIFO                3-bit words, depth 8           PDR                     Proved, unbounded
+Host FIFO, covers        3-bit words, depth 4           BMC, 16 steps           Full at step 6, drained
+                                                                                at step 10
+JTAG push crossing       Full size, command channel     PDR                     Proved, unbounded
+JTAG push crossing,      Full size                      BMC, 80 steps           All three reached
+covers
+Link node, acceptance    Small build, group 0           Induction, 20 steps     Proved, unbounded
+Link node, order         Small build, group 0           Induction, 20 steps     Proved, unbounded
+Link node, covers        Small build, group 0           BMC, 40 steps           Gap refused at step 19,
+                                                                                repeat acknowledged at
+                                                                                step 32, second command
+                                                                                acknowledged at step 34
+Link node, order covers  Small build, group 0           BMC, 34 steps           Repeat acknowledged at
+                                                                                step 32
+Fail log                 Small build, 64 entries        BMC, 14 steps           No failure in 14 steps
+Fail log, covers         Small build, 64 entries        BMC, 12 steps           Merge at step 7, second
+                                                                                entry at step 8
+Scheduler budget         Small build, dispatcher and    Induction, 10 steps     Proved, unbounded
+                         pick pipeline
+Scheduler budget, covers Small build                    BMC, 40 steps           Two memories at step 17,
+                                                                                dispatch beside a held
+                                                                                weight at step 18
+======================== ============================== ======================= =========================
+
+``make -j2 formal`` took five minutes on a machine shared with other work.
+The longest task is the fail log's bounded proof (five minutes), and every
+other task took under two.
 
 Host FIFO
 ---------
@@ -90,14 +119,180 @@ that falls between its Update-DR and the next ``tck`` edge. Its request rises
 only at that edge, after the reset, so the command is pushed like one written
 after the reset.
 
+Link node
+---------
+
+``dv/formal/nmb_link_node_formal.sv`` places the node of group 0 in the small
+build with its own timeout. The ring input, the stop, idle and fault lines
+and the group's readies are free. The group offers no message, so the node's
+sending side stays idle. Two decoders of the harness
+(``nmb_link_frame_formal``) follow the slots on the ring input and output.
+They count beats from ``start`` and compute the CRC-8 of the link
+specification bit by bit, independently of the node's byte-wide step.
+
+The ring input is free under these assumptions:
+
+- ``rst_n`` is low in the first cycle and every reset lasts at least two
+  cycles.
+- Slot starts are at least one slot length (14 beats) apart, and no slot
+  starts while ``rst_n`` is low or in the cycle after.
+- A slot whose check beat is good never carries an acknowledgement or a
+  fragment of group 0, because only the node of the group writes those.
+
+Any beat of any slot may be corrupted. A slot whose check beat fails is free
+in every field, so the proof covers every error that the CRC finds. Errors
+that the CRC misses (1 in 256 of the patterns that touch more than one beat)
+are outside the assumptions.
+
+The acceptance task compares the node with a reference receiver written from
+the link specification. The reference toggles its epoch on every rise of the
+stop line, clears its sequence numbers and drops its held command there, and
+takes a slot with a good check beat that is a ``CMD`` of group 0 in the
+current epoch, outside a stop, as follows:
+
+========================================= ===================================
+Frame                                     Outcome
+========================================= ===================================
+Expected ``seq``, no command held         Held and offered to the group
+Expected ``seq``, command held            Dropped
+Other ``seq``, a command already handed   Acknowledged again with its own
+over in this epoch                        ``seq``, not run
+Other ``seq``, nothing handed over yet    Refused, ``protocol_error`` for one
+                                          cycle
+``RACK`` with ``seq`` 0, no message sent  ``protocol_error`` for one cycle
+========================================= ===================================
+
+A command that the group takes is acknowledged with its ``seq``, and the
+other ``seq`` is expected next. The proof shows at every cycle:
+
+- ``job``, ``dreq``, ``ucode`` and ``infield`` are offered exactly while the
+  reference holds a command of that kind, with its payload.
+- ``protocol_error`` is high exactly in the cycle after a refused frame.
+- ``stop_out`` and ``stop`` follow the stop line one cycle late, and the
+  fault line stays low.
+- Every slot leaves three cycles after it came in, with its start flag. A
+  slot that is not a ``CMD`` or ``RACK`` of group 0 leaves unchanged,
+  whatever its check beat holds. A slot addressed to group 0 leaves empty
+  (all zeros), unless an acknowledgement is due. Then that slot, or the next
+  empty one, leaves as a ``CACK`` of group 0 with the due ``seq``, the
+  node's epoch and a good check beat.
+
+The order task adds the centre's side. The harness keeps a stop-and-wait
+sender with the current and the previous command of each epoch. The solver
+picks the payload and kind of each command. The sender moves to a new command
+only after the node has sent a ``CACK`` of the current ``seq`` in the current
+epoch, and then whenever the solver chooses. These assumptions are added:
+
+- A ``CMD`` of group 0 with a good check beat in the current epoch is the
+  current command, or the previous one before the first copy of the current
+  one has arrived. The ring keeps frames in order, so a copy of an older
+  command cannot follow a newer one.
+- No ``RACK`` of group 0 with a good check beat arrives, since no message is
+  sent.
+- The stop line stays high for ``QUIET`` (44) cycles after it rises, so
+  frames of one epoch are gone before the next.
+
+The order task takes every property of the acceptance task as an
+assumption, which is sound because the acceptance task proves them on a
+freer ring. It proves that every command handed to the group is the sender's
+current command with its kind and payload and is handed over only once,
+that a ``CACK`` of the current ``seq`` leaves only after the command was
+handed over, so the sender never moves past a command that did not run, and
+that ``protocol_error`` never rises. Copies, retries and dropped slots are
+all within the assumptions.
+
+Fail log
+--------
+
+``dv/formal/nmb_diag_formal.sv`` places ``nmb_diag`` of the small build with
+all 64 entries and its flop RAM body. The fail stream and the clear are free,
+and no read-out is requested. The harness follows each fail through the
+three stages as the fail log specification times them: a clear drops the
+fails in the stages, and a fail in the cycle of a clear is the first fail of
+the new log. The solver picks one key (collar and address) to watch and keeps
+it. These properties are checked at every cycle:
+
+- At most one valid entry holds the watched key.
+- The fail count of every collar equals the number of its fails that reached
+  stage two since the last clear, saturating at 65535.
+- When a fail at the watched key was written and the key has no entry, the
+  overflow flag of its collar is set. An overflow flag is set only in a full
+  log.
+- An entry of the watched key exists only after a fail at that key was
+  written. Its record holds the OR of the fail maps of every fail at that key
+  since the clear, their number saturating at 255, and the element and
+  background of the first of them.
+- Valid entries lie below the allocation index, and the forwarding register
+  holds the last word written.
+
+Because the watched key is any key the solver chooses, the properties of the
+watched key hold for every key. The proof is bounded. It checks them in the
+first 14 cycles after reset, which cover several new entries, merges at
+distances of one to three cycles and clears beside fails, but not a full log.
+
+The read-out is not proved. Its answers are checked in simulation.
+
+Scheduler power budget
+----------------------
+
+``dv/formal/nmb_sched_budget_formal.sv`` places ``nmb_sched_dispatch``, with
+its pick pipeline ``nmb_sched_pick``, in the small build (two groups of eight
+memories). Every input is free under these assumptions:
+
+- A RUN starts only once the last one has completed (``run_done``).
+- Every weight is 1 to 15, as the register block accepts, and
+  ``weight_written`` is high in the cycle a new weight shows.
+- A job result comes only from a group with a running job, for that job's
+  collar, and not after the job was stopped.
+- A job is withdrawn only in the cycle of ABORT or of its group's
+  ``unreachable`` rise, and only while it runs.
+
+The harness keeps the weight drawn by each group from the dispatcher's ports
+as the scheduler specification defines it. A dispatched job draws the weight
+its memory had at dispatch. It stops drawing when its result is taken or it
+is withdrawn. After ABORT or the rise of ``unreachable`` it draws until the
+group's ``idle`` is high at least 16 cycles after the stop, or until 1024
+cycles after it (``STOP_BOUND``). The proof shows that at every dispatch the
+drawn weight plus the weight of the new memory is within the RUN's budget,
+and that a job never goes to a group that is still drawing, so no memory is
+started twice at once.
+The dispatcher may hold a weight longer than the reference, which only makes
+it more careful.
+
 Simulation checkers
 -------------------
 
-``nmb_host_fifo_chk`` is bound to both FIFOs of the host and keeps a full-size
-reference queue. ``nmb_host_cdc_chk`` numbers every Update-DR and matches each
-take with one of the last two writes. It cannot tell two equal words apart,
-so with equal words it assumes the write that may be pushed and flags a
-repeat only when every matching write was already taken.
+Each proof has its properties also written as concurrent assertions:
+
+================================= ============================================
+Checker                           Properties
+================================= ============================================
+``nmb_host_fifo_chk``             Full-size reference queue of both FIFOs
+``nmb_host_cdc_chk``              Every Update-DR numbered, each take matched
+                                  with one of the last two writes
+``nmb_link_node_chk``             Reference receiver with its own slot
+                                  decoders: commands offered exactly as held,
+                                  slots passed, emptied or filled as above
+                                  (``a_hand_over``, ``a_slot_*``)
+``nmb_diag_chk``                  Exact fail counts, one entry per key, no
+                                  fail lost without overflow, answers for a
+                                  watched key between its merge at the
+                                  request and at the answer
+                                  (``a_fails_exact``, ``a_one_entry_per_key``,
+                                  ``a_fail_kept``, ``a_watch_merged``)
+``nmb_sched_chk``                 Drawn weight of the dispatcher's ports
+                                  within the budget at every dispatch, one job
+                                  per group (``a_drawn_budget``,
+                                  ``a_drawn_exclusive``)
+================================= ============================================
+
+``nmb_host_cdc_chk`` cannot tell two equal words apart, so with equal words it
+assumes the write that may be pushed and flags a repeat only when every
+matching write was already taken. In simulation the node sends messages, so
+``nmb_link_node_chk`` takes the node's pending fragment from the node and
+checks only that a slot filled with a fragment carries a ``RES`` of its group
+with a good check beat. ``nmb_diag_chk`` watches the first key written after
+each clear for ``a_watch_merged``.
 
 Not proved
 ----------
@@ -105,15 +300,21 @@ Not proved
 - The result and status channels of the crossing, and the answer returned to
   the TAP (``cmd_flags``). A cut-down crossing that answers one channel at a
   time would be needed to bound them.
-- The fail log's merge (one valid entry per key) in ``nmb_diag``. Its depth
-  and key width come from the build's configuration package, so a proof needs
-  a reduced configuration of its own. The key rule is checked in simulation
-  by ``nmb_diag_chk``.
-- The link node's duplicate detection and stop, and the repair image
-  handshake, for the same reason.
-- Progress within a bound. Both proofs are safety properties, and the
-  crossing's covers show only that a push and a refusal can happen. A bound
-  on the push was tried: after a TAP reset and eight quiet ``tck`` edges
+- The link node's sending side (fragments, their retries and the give-up),
+  the turns between events and other messages, and the central endpoint. The
+  retry protocol as a whole is model-checked (see Protocol model in the link
+  documentation).
+- The fail log in every reachable state, a full log and its overflow flags
+  included. An induction of depth 3 without the record contents, with the
+  three stages tied to the harness's own copy, did not end within 15 minutes,
+  and one with the records needs every key of the log unique at once, which
+  is slower still. Simulation covers the full log (``make test-diag``).
+- The fail log's read-out and the large build's fail log.
+- The rest of the scheduler, and the order in which the dispatcher picks
+  memories.
+- The repair image handshake.
+- Progress within a bound. Every proof is a safety property. A bound on the
+  crossing's push was tried: after a TAP reset and eight quiet ``tck`` edges
   before Update-DR, the host takes the word within three ``clk`` cycles of
   the next ``tck`` edge. PDR proves it, but a cover of that precondition was
   not reached within 209 steps in 15 minutes, so the proof may be vacuous

@@ -40,7 +40,7 @@ module nmb_link_frame_formal
     end
   end
 
-  // Serial CRC-8, polynomial x^8 + x^4 + x^3 + x^2 + 1, written bit by bit
+  // Step the CRC-8 (x^8 + x^4 + x^3 + x^2 + 1) one bit at a time
   function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] data);
     logic feedback;
     for (int bit_index = LANE_W - 1; bit_index >= 0; bit_index--) begin

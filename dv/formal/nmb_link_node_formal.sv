@@ -25,7 +25,7 @@ module nmb_link_node_formal
 
   localparam logic [GROUP_W-1:0] ME = GROUP_W'(GROUP);
 
-  // Same codes as the node's own modes
+  // Use the node's own mode codes
   typedef enum logic [1:0] {
     OUT_PASS = 2'd0,
     OUT_FILL = 2'd1,
@@ -127,7 +127,7 @@ module nmb_link_node_formal
       .payload   (out_payload)
   );
 
-  // Only this node writes acknowledgements and fragments of its group
+  // Leave acknowledgements and fragments of the group to this node
   assume property (@(posedge clk) !in_good || !in_header.occupied || in_header.group != ME
                    || in_header.frame == FT_CMD || in_header.frame == FT_RACK);
 
@@ -149,7 +149,7 @@ module nmb_link_node_formal
     end
   end
 
-  // Reference receiver as the link specification states it
+  // Model the receiver as the link specification states it
   logic                 model_stopped;
   logic                 model_epoch;
   logic                 model_expect;
@@ -253,7 +253,7 @@ module nmb_link_node_formal
     end
   end
 
-  // Expected output slot
+  // Predict the output slot
   out_mode_e         out_mode;
   logic [BEAT_W-1:0] out_beat;
   logic              out_seq;

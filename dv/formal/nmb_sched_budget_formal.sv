@@ -156,7 +156,7 @@ module nmb_sched_budget_formal
 
   assume property (@(posedge clk) !checking || weight == weight_q || weight_written);
 
-  // Reference of the drawn weight, one job per group
+  // Follow the drawn weight, one job per group
   logic [NUM_GROUPS-1:0]                busy;
   logic [NUM_GROUPS-1:0]                held;
   logic [NUM_GROUPS-1:0][  COLLAR_W-1:0] collar;

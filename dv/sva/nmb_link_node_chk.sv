@@ -151,8 +151,9 @@ module nmb_link_node_chk
   assign out_good   = out_check && ring_out.data == out_crc;
   assign out_header = out_body[BODY_W-1-:HEADER_W];
 
-  // Reference receiver: hold the expected command, acknowledge a repeat of
-  // the previous one, hand each command over once
+  // Follow the node with a reference receiver that holds the expected
+  // command, acknowledges a repeat of the previous one and hands each command
+  // over once
   logic                 frame_good;
   header_t              frame_header;
   logic [PAYLOAD_W-1:0] frame_payload;

@@ -140,6 +140,10 @@ SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst).
 | Branch coverage of the RTL, in every unit | at least 90% | 97.5% in total, lowest link 94.7%, from 129 of 133 runs of the version before the in-field units | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
+| Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
+| Link node: each command handed over once and in order across retries, acknowledged only after it ran, small build | proved | proved, unbounded | `make formal` |
+| Fail log: one entry per key, merge by OR, exact counts, no fail lost without overflow, 64 entries, small build | proved | bounded, no failure in 14 cycles from reset, which does not reach a full log | `make formal` |
+| Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
 
 Coverage per unit, from 129 of the 133 runs, measured on the version before
 the in-field units joined. The large-build runs of the
