@@ -82,6 +82,15 @@ module nmb_agen_chk
     $error("%m: a_last_term");
   end
 
+  // Precomputed last matches the pointer and the terminal
+  a_last_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    last == ((pointer == term) && (!comp || on_mirror)))
+  else begin
+    failures++;
+    $error("%m: a_last_exact");
+  end
+
   // No step past the terminal
   a_no_step_past :
   assert property (@(posedge clk) disable iff (!rst_n) last |-> !advance)

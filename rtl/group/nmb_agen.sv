@@ -37,11 +37,15 @@ module nmb_agen
   localparam int unsigned ROW_FAST = 0;
   localparam int unsigned COL_FAST = 1;
 
-  // Field limits and the two halves of the linear order, per address mode
+  // Field limits, the two halves of the linear order and the second address
+  // of each element start, per address mode
   typedef struct packed {
     maddr_t             limit;
     maddr_t [MODES-1:0] half;
     maddr_t [MODES-1:0] half_last;
+    maddr_t [MODES-1:0] second_up;
+    maddr_t [MODES-1:0] second_down;
+    maddr_t [MODES-1:0] second_half;
   } span_t;
 
   function automatic span_t span_of(int unsigned rows, int unsigned mux, int unsigned banks);
@@ -74,6 +78,13 @@ module nmb_agen
       end else begin
         s.half_last[COL_FAST].col = COL_W'(mux - 1);
       end
+    end
+
+    // Step once from each start: word 0 up, the last word down, the upper half up
+    for (int unsigned m = 0; m < MODES; m++) begin
+      s.second_up[m]   = step('0, 1'b1, 1'(m), s.limit.row, s.limit.col);
+      s.second_down[m] = step(s.limit, 1'b0, 1'(m), s.limit.row, s.limit.col);
+      s.second_half[m] = step(s.half[m], 1'b1, 1'(m), s.limit.row, s.limit.col);
     end
     return s;
   endfunction
@@ -135,7 +146,52 @@ module nmb_agen
   end
 
   // Next element: first address, its mirror and the terminal address
+  maddr_t first_value;
+  maddr_t ahead_value;
+  maddr_t mirror_value;
+  maddr_t term_value;
+  maddr_t resume_second;
+  logic   up_value;
+
+  always_comb begin
+    resume_second = step(resume_addr, 1'b1, next_col_fast, span.limit.row, span.limit.col);
+    up_value = !next_down || next_complement;
+    case ({
+      next_complement, next_down
+    })
+      2'b00: begin
+        first_value  = resume ? resume_addr : '0;
+        ahead_value  = resume ? resume_second : span.second_up[next_col_fast];
+        mirror_value = '0;
+        term_value   = span.limit;
+      end
+      2'b01: begin
+        first_value  = span.limit;
+        ahead_value  = span.second_down[next_col_fast];
+        mirror_value = '0;
+        term_value   = '0;
+      end
+      2'b10: begin
+        first_value  = '0;
+        ahead_value  = span.second_up[next_col_fast];
+        mirror_value = span.limit;
+        term_value   = span.half_last[next_col_fast];
+      end
+      default: begin
+        first_value  = span.half[next_col_fast];
+        ahead_value  = span.second_half[next_col_fast];
+        mirror_value = span.half_last[next_col_fast];
+        term_value   = span.limit;
+      end
+    endcase
+  end
+
+  // Take the second address and the terminal test of the next element here
+  // too, so that start only moves flops. Only a resumed walk steps here, and
+  // every other second address is a constant of the memory.
   maddr_t next_first;
+  maddr_t next_ahead;
+  logic   next_at_term;
   maddr_t next_mirror;
   maddr_t next_term;
   logic   next_up;
@@ -144,40 +200,23 @@ module nmb_agen
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_first  <= '0;
-      next_mirror <= '0;
-      next_term   <= '0;
-      next_up     <= 1'b1;
-      next_comp   <= 1'b0;
-      next_cf     <= 1'b0;
+      next_first   <= '0;
+      next_ahead   <= '0;
+      next_at_term <= 1'b1;
+      next_mirror  <= '0;
+      next_term    <= '0;
+      next_up      <= 1'b1;
+      next_comp    <= 1'b0;
+      next_cf      <= 1'b0;
     end else if (next_load) begin
-      next_comp <= next_complement;
-      next_cf   <= next_col_fast;
-      next_up   <= !next_down || next_complement;
-      case ({
-        next_complement, next_down
-      })
-        2'b00: begin
-          next_first  <= resume ? resume_addr : '0;
-          next_mirror <= '0;
-          next_term   <= span.limit;
-        end
-        2'b01: begin
-          next_first  <= span.limit;
-          next_mirror <= '0;
-          next_term   <= '0;
-        end
-        2'b10: begin
-          next_first  <= '0;
-          next_mirror <= span.limit;
-          next_term   <= span.half_last[next_col_fast];
-        end
-        default: begin
-          next_first  <= span.half[next_col_fast];
-          next_mirror <= span.half_last[next_col_fast];
-          next_term   <= span.limit;
-        end
-      endcase
+      next_first   <= first_value;
+      next_ahead   <= ahead_value;
+      next_at_term <= (first_value == term_value);
+      next_mirror  <= mirror_value;
+      next_term    <= term_value;
+      next_up      <= up_value;
+      next_comp    <= next_complement;
+      next_cf      <= next_col_fast;
     end
   end
 
@@ -191,9 +230,17 @@ module nmb_agen
   logic   col_fast;
   logic   on_mirror;
 
+  // Keep the pointer's next step and its terminal test a cycle ahead, so that
+  // last comes from flops. Last returns through the element sequencer into
+  // start and advance, and a compare on that loop missed the clock.
+  maddr_t ahead;
+  logic   at_term;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer   <= '0;
+      ahead     <= '0;
+      at_term   <= 1'b1;
       mirror    <= '0;
       term      <= '0;
       up        <= 1'b1;
@@ -202,6 +249,8 @@ module nmb_agen
       on_mirror <= 1'b0;
     end else if (start) begin
       pointer   <= next_first;
+      ahead     <= next_ahead;
+      at_term   <= next_at_term;
       mirror    <= next_mirror;
       term      <= next_term;
       up        <= next_up;
@@ -213,13 +262,15 @@ module nmb_agen
         on_mirror <= 1'b1;
       end else begin
         on_mirror <= 1'b0;
-        pointer   <= step(pointer, up, col_fast, span.limit.row, span.limit.col);
+        pointer   <= ahead;
+        ahead     <= step(ahead, up, col_fast, span.limit.row, span.limit.col);
+        at_term   <= (ahead == term);
         if (comp) mirror <= step(mirror, 1'b0, col_fast, span.limit.row, span.limit.col);
       end
     end
   end
 
   assign addr = on_mirror ? mirror : pointer;
-  assign last = (pointer == term) && (!comp || on_mirror);
+  assign last = at_term && (!comp || on_mirror);
 
 endmodule
