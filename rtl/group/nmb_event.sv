@@ -26,26 +26,12 @@ module nmb_event
     logic [LOG_COUNT_W-1:0] count;
   } pending_t;
 
-  // Next pending memory after a given one, round robin, or the given one
-  function automatic logic [COLLAR_W-1:0] next_after(logic [COLLARS_PER_GROUP-1:0] waiting,
-                                                     logic [COLLAR_W-1:0] from);
-    logic [COLLAR_W-1:0] found;
-    logic [  COLLAR_W:0] index;
-    found = from;
-    for (int offset = COLLARS_PER_GROUP; offset >= 1; offset--) begin
-      index = {1'b0, from} + (COLLAR_W + 1)'(offset);
-      if (index >= (COLLAR_W + 1)'(COLLARS_PER_GROUP)) begin
-        index = index - (COLLAR_W + 1)'(COLLARS_PER_GROUP);
-      end
-      if (waiting[index[COLLAR_W-1:0]]) found = index[COLLAR_W-1:0];
-    end
-    return found;
-  endfunction
-
   logic     [COLLARS_PER_GROUP-1:0] pending;
-  logic     [COLLARS_PER_GROUP-1:0] left;
-  pending_t                         entry   [COLLARS_PER_GROUP];
+  pending_t                         entry          [COLLARS_PER_GROUP];
   logic     [         COLLAR_W-1:0] chosen;
+  logic     [COLLARS_PER_GROUP-1:0] chosen_hot;
+  logic     [COLLARS_PER_GROUP-1:0] chosen_above;
+  logic                             chosen_pending;
   logic                             arrive;
   logic                             load;
   logic                             offer;
@@ -54,7 +40,8 @@ module nmb_event
   assign arrive = fail_in.valid && infield;
 
   // Move the chosen memory's event to the output once the output is free
-  assign load   = pending[chosen] && (!offer || evt_ready);
+  assign chosen_pending = |(pending & chosen_hot);
+  assign load = chosen_pending && (!offer || evt_ready);
 
   // Open or merge the pending event of each memory. A fail that arrives
   // while its memory's event moves to the output opens a new one.
@@ -63,7 +50,7 @@ module nmb_event
     logic leaving;
 
     assign hit     = arrive && (fail_in.fail.collar == COLLAR_W'(i));
-    assign leaving = load && (chosen == COLLAR_W'(i));
+    assign leaving = load && chosen_hot[i];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -83,17 +70,52 @@ module nmb_event
     end
   end
 
-  // Choose the next memory after a load, or when the chosen one has nothing
+  // Search the other pending memories after the chosen one, round robin. The
+  // chosen one is left out even when it does not load, so that evt_ready only
+  // enables the update. The bits below the first request are those above it.
+  logic [COLLARS_PER_GROUP-1:0] others;
+  logic [COLLARS_PER_GROUP-1:0] upper;
+  logic [COLLARS_PER_GROUP-1:0] others_below;
+  logic [COLLARS_PER_GROUP-1:0] upper_below;
+  logic [COLLARS_PER_GROUP-1:0] next_hot;
+  logic [COLLARS_PER_GROUP-1:0] next_above;
+  logic [         COLLAR_W-1:0] next_chosen;
+
   always_comb begin
-    left = pending;
-    if (load) left[chosen] = 1'b0;
+    others = pending & ~chosen_hot;
+    upper  = others & chosen_above;
+    for (int i = 0; i < COLLARS_PER_GROUP; i++) begin
+      others_below[i] = |(others & COLLARS_PER_GROUP'((1 << i) - 1));
+      upper_below[i]  = |(upper & COLLARS_PER_GROUP'((1 << i) - 1));
+    end
+
+    if (upper != '0) begin
+      next_hot   = upper & ~upper_below;
+      next_above = upper_below;
+    end else if (others != '0) begin
+      next_hot   = others & ~others_below;
+      next_above = others_below;
+    end else begin
+      next_hot   = chosen_hot;
+      next_above = chosen_above;
+    end
+
+    next_chosen = '0;
+    for (int i = 0; i < COLLARS_PER_GROUP; i++) begin
+      if (next_hot[i]) next_chosen = next_chosen | COLLAR_W'(i);
+    end
   end
 
+  // Move on after a load, or when the chosen memory has nothing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chosen <= '0;
-    end else if (load || !pending[chosen]) begin
-      chosen <= next_after(left, chosen);
+      chosen       <= '0;
+      chosen_hot   <= COLLARS_PER_GROUP'(1);
+      chosen_above <= ~COLLARS_PER_GROUP'(1);
+    end else if (load || !chosen_pending) begin
+      chosen       <= next_chosen;
+      chosen_hot   <= next_hot;
+      chosen_above <= next_above;
     end
   end
 
