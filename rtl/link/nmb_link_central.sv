@@ -156,8 +156,9 @@ module nmb_link_central
   logic                    out_valid;
   logic                    out_event;
   group_t                  out_group;
-  logic   [           1:0] out_kind;
-  logic   [      UP_W-1:0] out_msg;
+  logic                    out_side;
+  logic   [           1:0] out_kind    [2];
+  logic   [      UP_W-1:0] out_msg     [2];
   group_t                  out_pointer;
   group_t                  evt_pointer;
 
@@ -182,12 +183,15 @@ module nmb_link_central
     end
   end
 
-  // Scheduler side
-  logic   dn_take;
-  group_t dn_group;
+  // Scheduler side. The command's group is decoded beside its ready, with no
+  // select by dn_group, because dn_valid and dn_group arrive late.
+  logic [NUM_GROUPS-1:0] dn_take;
 
-  assign dn_group = ring.dn_group;
-  assign dn_take  = ring.dn_valid && ring.dn_ready[dn_group];
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      dn_take[g] = ring.dn_valid && (int'(ring.dn_group) == g) && ring.dn_ready[g];
+    end
+  end
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -199,8 +203,8 @@ module nmb_link_central
 
   assign ring.up_valid   = out_valid;
   assign ring.up_group   = out_group;
-  assign ring.up_kind    = up_kind_e'(out_kind);
-  assign ring.up_payload = out_msg;
+  assign ring.up_kind    = up_kind_e'(out_kind[out_side]);
+  assign ring.up_payload = out_msg[out_side];
   assign stop_out        = line;
 
   // Choose the frame of the next slot. Every second slot leaves empty, so that
@@ -325,6 +329,7 @@ module nmb_link_central
       rx_full        <= '0;
       rx_frag        <= '0;
       out_valid      <= 1'b0;
+      out_side       <= 1'b0;
       out_event      <= 1'b0;
       out_group      <= '0;
       out_pointer    <= '0;
@@ -336,10 +341,11 @@ module nmb_link_central
       protocol_error <= 1'b0;
 
       // Accept a command from the scheduler
-      if (dn_take) begin
-        dn_busy[dn_group]    <= 1'b1;
-        dn_due[dn_group]     <= 1'b1;
-        dn_retries[dn_group] <= '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (dn_take[g]) begin
+          dn_busy[g] <= 1'b1;
+          dn_due[g]  <= 1'b1;
+        end
       end
 
       // Start the retry timer when the frame leaves
@@ -352,12 +358,15 @@ module nmb_link_central
         end
       end
 
-      // Time out and retry
+      // Time out and retry. The count is cleared while no command is held, so
+      // that the take does not reach it.
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (dn_busy[g] && !dn_due[g] && !(tx_send && !tx_rack && int'(tx_group) == g)) begin
           dn_timer[g] <= dn_timer[g] + 1'b1;
         end
-        if (expired[g] && !give_up[g]) begin
+        if (!dn_busy[g]) begin
+          dn_retries[g] <= '0;
+        end else if (expired[g] && !give_up[g]) begin
           dn_due[g]     <= 1'b1;
           dn_retries[g] <= dn_retries[g] + 1'b1;
         end
@@ -389,6 +398,7 @@ module nmb_link_central
 
       // Offer a message on the up port
       if (out_valid && ring.up_ready) out_valid <= 1'b0;
+      if (evt_load || msg_load) out_side <= !out_side;
       if (evt_load) begin
         out_valid          <= 1'b1;
         out_event          <= 1'b1;
@@ -429,11 +439,14 @@ module nmb_link_central
     end
   end
 
-  // Command and message data
+  // Command and message data. A free sender follows the command port, and the
+  // take leaves the command held, so no enable waits for dn_valid.
   always_ff @(posedge clk) begin
-    if (dn_take) begin
-      dn_kind[dn_group]    <= ring.dn_kind;
-      dn_payload[dn_group] <= ring.dn_payload;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!dn_busy[g]) begin
+        dn_kind[g]    <= ring.dn_kind;
+        dn_payload[g] <= ring.dn_payload;
+      end
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       // The first fragment clears the rest, so a short message arrives zero-extended
@@ -447,9 +460,14 @@ module nmb_link_central
       end
       if (evt_store[g]) evt_msg[g] <= rx_payload[$bits(event_t)-1:0];
     end
-    if (out_free) begin
-      out_kind <= (evt_full != '0) ? 2'(UP_EVENT) : rx_kind[out_next];
-      out_msg  <= (evt_full != '0) ? UP_W'(evt_msg[evt_next]) : rx_msg[out_next][UP_W-1:0];
+
+    // Fill the side that is not offered, every cycle. A load only turns the
+    // side over, so that up_ready stays off the enables of the wide registers.
+    for (int side = 0; side < 2; side++) begin
+      if (out_side != 1'(side)) begin
+        out_kind[side] <= (evt_full != '0) ? 2'(UP_EVENT) : rx_kind[out_next];
+        out_msg[side]  <= (evt_full != '0) ? UP_W'(evt_msg[evt_next]) : rx_msg[out_next][UP_W-1:0];
+      end
     end
   end
 
