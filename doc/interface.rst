@@ -235,8 +235,9 @@ The bypass works as follows:
   every collar returns to functional mode and every open job completes as
   aborted. The running command completes with ``ABORTED``, then ABORT completes
   with ``OK``, then every command that was in the queue when ABORT was pushed
-  completes with ``ABORTED`` in queue order without running. Commands pushed
-  after ABORT run normally.
+  completes with ``ABORTED`` in queue order without running. Such a command
+  has a zero payload and changes no register, ``RESULT`` entry or image
+  entry. Commands pushed after ABORT run normally.
 
 Every command produces exactly one completion record. DIAG puts its data records
 ahead of its completion record. When the result FIFO is full, the command
@@ -1139,8 +1140,12 @@ Push into a full command queue                  APB ``pslverr``, JTAG
 Read of an empty result FIFO                    APB zero with ``pslverr``,
                                                 JTAG EMPTY record
 Memory weight above the budget                  Not tested, ``OVER_BUDGET``
-Link parity error or lost frame                 Retried, the group is
-                                                unreachable after eight
+Link check error or lost frame                  Sent again ``TIMEOUT``
+                                                cycles after the last send
+                                                (188 small, 632 large), the
+                                                group is unreachable when
+                                                the eighth retry is not
+                                                acknowledged
 Memory busy before test mode                    Retried at most twice
 Fail log full                                   Overflow flag, fails still
                                                 counted
@@ -1390,6 +1395,13 @@ RUN
   ABORT counts in no field of the payload, and its outcome is aborted.
   Memories still waiting at ABORT, including a job that had not yet left for
   its group, count as not tested, with the outcome aborted.
+- A job that had left for its group when ABORT is taken counts in no field,
+  also when its collar never entered test mode, because the stop reaches the
+  group after the job. At most one such job is open per group. A job whose
+  result had reached the scheduler counts as tested. A job whose collar
+  returned to functional mode less than 2 x ``TIMEOUT`` cycles (see Error
+  handling) before ABORT was pushed may have its result still on the ring, so
+  it counts as tested or in no field.
 
 INFIELD
 ~~~~~~~
@@ -1411,7 +1423,9 @@ Unreachable groups and stops
 
 - The scheduler acts when ``unreachable`` of a group rises. During a RUN it
   drops the group for the rest of the RUN, reports its open job and its
-  waiting memories as not tested, and holds the weight of the open job. During
+  waiting memories as not tested, and holds the weight of the open job. A
+  job is open until its result reaches the scheduler, so a job whose result
+  arrived before the group became unreachable counts as tested. During
   a DIAG of the group, DIAG completes with ``NOT_TESTED`` and the entries
   streamed so far.
 - At the start of every RUN, DIAG, ANALYZE, REPAIR SOFT and INFIELD, the
