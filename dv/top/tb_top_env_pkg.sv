@@ -358,8 +358,11 @@ package tb_top_env_pkg;
     bit              finished[NUM_MEMS];
     bit              complete[NUM_MEMS];
     bit              failed[NUM_MEMS];
+    longint unsigned start_cycle[NUM_MEMS];
+    longint unsigned end_cycle[NUM_MEMS];
     int unsigned     order[NUM_GROUPS][$];
     bit              aborted;
+    longint unsigned abort_at;
     bit              done;
     bit              binds;
     longint unsigned push_cycle;
@@ -380,8 +383,11 @@ package tb_top_env_pkg;
         finished[m]       = 0;
         complete[m]       = 0;
         failed[m]         = 0;
+        start_cycle[m]    = 0;
+        end_cycle[m]      = 0;
       end
-      aborted = 0;
+      aborted  = 0;
+      abort_at = 0;
       done    = 0;
     endfunction
   endclass
@@ -402,6 +408,8 @@ package tb_top_env_pkg;
     int unsigned config_addr;
     logic [31:0] config_data;
     bit          seen;
+    bit          killed;
+    int unsigned diag_got_entries;
     longint unsigned push_cycle;
 
     // Analysis, repair and fuse commands
@@ -426,6 +434,8 @@ package tb_top_env_pkg;
       diag_entries = 0;
       config_apply = 0;
       seen         = 0;
+      killed       = 0;
+      diag_got_entries = 0;
       repair_op    = 0;
       payload_mask = '1;
       fuse_fail_expected = 0;
@@ -1155,7 +1165,11 @@ package tb_top_env_pkg;
         cmd.is_abort = 1;
         abort_cycle  = cycle + abort_delay;
         aborts_pending++;
-        foreach (runs[i]) if (!runs[i].done) runs[i].aborted = 1;
+        foreach (runs[i]) begin
+          if (runs[i].done || runs[i].aborted) continue;
+          runs[i].aborted  = 1;
+          runs[i].abort_at = cycle + abort_delay;
+        end
         infield.abort();
         cmd_q.push_back(cmd);
         return cmd;
@@ -1255,7 +1269,10 @@ package tb_top_env_pkg;
         // back within a few TCKs of the Update-DR
         cmd = expect_command(word, 4000);
         jtag.push(word, flags, 0);
-        if (cmd.is_abort) abort_cycle = cycle;
+        if (cmd.is_abort) begin
+          abort_cycle = cycle;
+          foreach (runs[i]) if (runs[i].abort_at > cycle) runs[i].abort_at = cycle;
+        end
         jtag.idle(8);
       end else begin
         bit error_lo;
@@ -1299,7 +1316,8 @@ package tb_top_env_pkg;
       if (run.over[m]) tb_error($sformatf("mem %0d tested although its weight exceeds the budget", m));
       if (run.refuse_forever[m])
         tb_error($sformatf("mem %0d entered test mode while its functional master held a request", m));
-      run.started[m] = 1;
+      run.started[m]     = 1;
+      run.start_cycle[m] = cycle;
       started_order[g].push_back(m);
       if (check_order && !run.aborted && !run.binds) begin
         if (run.order[g].size() == 0) tb_error($sformatf("mem %0d started out of plan", m));
@@ -1326,7 +1344,8 @@ package tb_top_env_pkg;
         return;
       end
       if (run == null) return;
-      run.finished[m] = 1;
+      run.finished[m]  = 1;
+      run.end_cycle[m] = cycle;
       run.complete[m] = (agent.iter != null) && agent.iter.done();
       run.failed[m]   = agent.job_failed;
       agent.ended_ops     = (agent.iter != null) ? agent.iter.issued : 0;
@@ -1487,7 +1506,10 @@ package tb_top_env_pkg;
         end
         if (rec != completion(OP_ABORT, RC_OK))
           tb_error($sformatf("ABORT completed as %s", rec_text(rec)));
-        for (int i = 0; i < index; i++) cmd_q[i].must_abort = 1;
+        for (int i = 0; i < index; i++) begin
+          cmd_q[i].must_abort = 1;
+          cmd_q[i].killed     = 1;
+        end
         cmd_q.delete(index);
         aborts_pending--;
         return;
@@ -1507,7 +1529,12 @@ package tb_top_env_pkg;
         if (cmd.repair_op) repair_aborted(cmd);
         if (rec[51:0] != 0 && !(cmd.opcode inside {OP_RUN, OP_DIAG, OP_FUSE_PROGRAM, OP_FUSE_LOAD}))
           tb_error($sformatf("aborted command with a payload: %s", rec_text(rec)));
-        if (cmd.run != null) finish_run(cmd.run, 1);
+        if (cmd.run != null) begin
+          finish_run(cmd.run, 1);
+          if (cmd.killed) check_killed_run(cmd.run, rec);
+          else if (cmd.run.abort_at != 0) check_aborted_run(cmd.run, rec);
+        end
+        if (cmd.diag_mem >= 0 && !cmd.killed) check_aborted_diag(cmd, rec);
         return;
       end
       if (cmd.must_abort) begin
@@ -1531,7 +1558,8 @@ package tb_top_env_pkg;
         tb_error($sformatf("command 0x%016h completed as %s, expected %s", cmd.word, rec_text(rec),
                            code_name(cmd.code)));
       if (cmd.config_apply) apply_config(cmd.config_addr, cmd.config_data);
-      if (cmd.opcode == OP_INFIELD && cmd.code == RC_OK) infield.completed(rec_code(rec) == RC_OK);
+      if (cmd.opcode == OP_INFIELD && cmd.code inside {RC_OK, RC_NOT_TESTED})
+        infield.completed(rec_code(rec) == cmd.code);
     endfunction
 
     function bit cmd_has_abort_after(cmd_rec cmd);
@@ -1558,6 +1586,121 @@ package tb_top_env_pkg;
         runs.delete(i);
         break;
       end
+    endfunction
+
+    // A job that ended this close before ABORT may have had its result
+    // dropped by the stop, so it counts as tested or in no field
+    localparam int unsigned RESULT_WINDOW = 256;
+
+    // Predict the payload and RESULT entries of the RUN that ABORT stopped
+    function void check_aborted_run(run_rec run, word64_t rec);
+      int unsigned tested_lo = 0;
+      int unsigned tested_hi = 0;
+      int unsigned failed_lo = 0;
+      int unsigned failed_hi = 0;
+      int unsigned waiting = 0;
+      int unsigned in_flight = 0;
+      int unsigned selected = 0;
+      int unsigned stopped = 0;
+      bit          busy_at_abort[NUM_GROUPS];
+      bit          may_dispatch[NUM_GROUPS];
+      bit          entered_late[NUM_GROUPS];
+      longint      at = longint'(run.abort_at);
+      int unsigned tested;
+      int unsigned failed;
+      int unsigned not_tested;
+
+      foreach (busy_at_abort[g]) begin
+        busy_at_abort[g] = 0;
+        may_dispatch[g]  = 0;
+        entered_late[g]  = 0;
+      end
+
+      // Sort every selected memory by what it did before ABORT
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        int unsigned g = group_of(m);
+        if (!run.selected[m]) continue;
+        selected++;
+        result_full[m] = 0;
+        if (!run.started[m]) begin
+          waiting++;
+          result_known[m]   = !(run.over[m] || run.refuse_forever[m]);
+          result_outcome[m] = MO_ABORTED;
+          if (!run.over[m] && !run.refuse_forever[m]) may_dispatch[g] = 1;
+        end else if (run.complete[m] && longint'(run.end_cycle[m]) + RESULT_WINDOW < at) begin
+          tested_lo++;
+          tested_hi++;
+          failed_lo += run.failed[m];
+          failed_hi += run.failed[m];
+          result_known[m]   = 1;
+          result_outcome[m] = run.failed[m] ? MO_FAIL : MO_PASS;
+        end else if (run.complete[m]) begin
+          tested_hi++;
+          failed_hi += run.failed[m];
+          result_known[m] = 0;
+        end else begin
+          stopped++;
+          result_known[m]   = 1;
+          result_outcome[m] = MO_ABORTED;
+          if (longint'(run.start_cycle[m]) <= at) busy_at_abort[g] = 1;
+          else entered_late[g] = 1;
+        end
+      end
+
+      // A group free at ABORT may have had its next job on the way to the
+      // collar, unless that job entered test mode just after ABORT
+      foreach (may_dispatch[g])
+        if (may_dispatch[g] && !busy_at_abort[g] && !entered_late[g]) in_flight++;
+
+      tested     = int'(rec[51:44]);
+      failed     = int'(rec[43:36]);
+      not_tested = int'(rec[35:28]);
+      tb_note($sformatf("RUN %0d aborted: predicted %0d to %0d tested, %0d to %0d failed, %0d to %0d not tested, %0d stopped; completion %s",
+                        run.id, tested_lo, tested_hi, failed_lo, failed_hi, waiting - in_flight,
+                        waiting, stopped, rec_text(rec)));
+      if (waiting == 0 && stopped == 0 && tested_lo == tested_hi)
+        tb_error($sformatf("RUN %0d: every job ended before ABORT, yet it completed as %s", run.id,
+                           rec_text(rec)));
+      if (tested < tested_lo || tested > tested_hi || failed < failed_lo || failed > failed_hi ||
+          not_tested + in_flight < waiting || not_tested > waiting ||
+          tested + not_tested > selected)
+        tb_error($sformatf("RUN %0d aborted with %0d tested, %0d failed, %0d not tested; the model predicts %0d to %0d, %0d to %0d, %0d to %0d",
+                           run.id, tested, failed, not_tested, tested_lo, tested_hi, failed_lo,
+                           failed_hi, waiting - in_flight, waiting));
+    endfunction
+
+    // A RUN removed from the queue by ABORT never ran. Its payload is left
+    // open by the specification, so only zero or every memory not tested
+    // passes.
+    function void check_killed_run(run_rec run, word64_t rec);
+      int unsigned selected = 0;
+      foreach (run.selected[m]) selected += run.selected[m];
+      if (rec[51:0] != 0 && rec[51:0] != run_payload(0, 0, selected))
+        tb_error($sformatf("RUN %0d removed by ABORT completed as %s", run.id, rec_text(rec)));
+      else
+        tb_note($sformatf("RUN %0d removed by ABORT: %s", run.id, rec_text(rec)));
+    endfunction
+
+    // DIAG stopped by ABORT: the entry count counts the DIAG_ENTRY records
+    // written. Once one was written the log has answered, so the overflow
+    // flag and fail count are the log's.
+    function void check_aborted_diag(cmd_rec cmd, word64_t rec);
+      int unsigned mem = cmd.diag_mem;
+      int unsigned g = group_of(mem);
+      int unsigned c = collar_of(mem);
+      bit          answered = (rec[43] == logs[g].overflow[c]) && (rec[42:27] == logs[g].fails[c]);
+      bit          unanswered = (rec[43] == 1'b0) && (rec[42:27] == 0);
+      if (rec[51:44] != cmd.diag_got_entries)
+        tb_error($sformatf("DIAG of mem %0d aborted after %0d DIAG_ENTRY records, its completion counts %0d",
+                           mem, cmd.diag_got_entries, rec[51:44]));
+      if (!(answered || (unanswered && cmd.diag_got_entries == 0)))
+        tb_error($sformatf("DIAG of mem %0d aborted as %s, expected overflow %0d and %0d fails%s", mem,
+                           rec_text(rec), logs[g].overflow[c], logs[g].fails[c],
+                           cmd.diag_got_entries == 0 ? ", or zero before the first answer" : ""));
+      if (result_known[mem] && rec[26:23] != 4'(result_outcome[mem]))
+        tb_error($sformatf("DIAG of mem %0d aborted with outcome %0d, expected %0d", mem, rec[26:23],
+                           result_outcome[mem]));
+      tb_note($sformatf("DIAG of mem %0d aborted after %0d entries", mem, cmd.diag_got_entries));
     endfunction
 
     function void check_run(run_rec run, word64_t rec);
@@ -1671,6 +1814,7 @@ package tb_top_env_pkg;
         return;
       end
       prepare_diag(cmd);
+      if (rec_kind(rec) == REC_DIAG_ENTRY) cmd.diag_got_entries++;
       if (cmd.diag_expected.size() == 0) begin
         tb_error($sformatf("DIAG of mem %0d: extra record %s", cmd.diag_mem, rec_text(rec)));
         return;

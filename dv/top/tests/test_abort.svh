@@ -15,6 +15,7 @@ task automatic test_abort();
   env.issue(op_word(OP_ABORT), cmd);
   wait_all_idle(256, "ABORT");
   env.drain(20_000, "ABORT");
+  env.check_results();
   env.apb.expect_read(REG_PAUSE, 32'(env.pause_reg), 0, 32'hFF_FFFF);
 
   tb_note("abort: RUN again after ABORT");
@@ -30,6 +31,30 @@ task automatic test_abort();
   wait_all_idle(2000, "JTAG ABORT");
   env.drain(100_000, "ABORT and RUN");
   env.check_results();
+
+  tb_note("abort: ABORT after some jobs have passed and some have failed");
+  inject(1, stuck_at(pack_addr(1, 0, 2, 0), 0, 1'b1));
+  inject(2, stuck_at(pack_addr(2, 0, 0, 0), 1, 1'b0));
+  inject(9, stuck_at(pack_addr(9, 0, 3, 0), 0, 1'b1));
+  begin
+    int unsigned done_before = 0;
+    int unsigned done_now = 0;
+    foreach (env.agents[m]) done_before += env.agents[m].jobs_done;
+    env.issue_run(run_groups(8'hFF, 0, 0, 'b1), cmd);
+    while (done_now < done_before + 5) begin
+      @(posedge clk);
+      done_now = 0;
+      foreach (env.agents[m]) done_now += env.agents[m].jobs_done;
+    end
+  end
+  wait_cycles(600);
+  env.issue(op_word(OP_ABORT), cmd);
+  wait_all_idle(256, "ABORT");
+  env.drain(20_000, "ABORT");
+  env.check_results();
+  clear_faults();
+  env.forget_all();
+  env.run_and_check(run_groups(8'hFF, 0, 0, 'b1));
 
   tb_note("abort: ABORT while idle, and while a DIAG streams");
   command_expect(op_word(OP_ABORT));
@@ -74,6 +99,7 @@ task automatic test_abort_sweep();
     env.issue(op_word(OP_ABORT), cmd);
     wait_all_idle(256, "ABORT");
     env.drain(20_000, "ABORT");
+    env.check_results();
     if (env.agents[mem].ended_on_read) between++;
     tb_note($sformatf("abort_sweep: offset %0d stopped after %0d operations, last a %s", offset,
                       env.agents[mem].ended_ops, env.agents[mem].ended_on_read ? "read" : "write"));
@@ -107,6 +133,7 @@ task automatic test_abort_dispatch();
       env.issue(op_word(OP_ABORT), cmd);
       wait_all_idle(512, "two ABORTs");
       env.drain(20_000, "two ABORTs");
+      env.check_results();
 
       // Nothing may start from a frame left on the ring
       wait_cycles(3000);
