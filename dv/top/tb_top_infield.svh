@@ -72,6 +72,14 @@
     longint          decode_hi;
     longint          latest_end;
 
+    // In-field frames that the link retried, and groups that never took theirs
+    bit              frame_known[NUM_GROUPS];
+    longint          frame_lo[NUM_GROUPS];
+    longint          frame_hi[NUM_GROUPS];
+    int              start_index[NUM_GROUPS];
+    bit              start_fixed[NUM_GROUPS];
+    logic [7:0]      lost_groups;
+
     // Windows
     int              last_index[NUM_GROUPS];
     bit              in_window[NUM_MEMS];
@@ -150,6 +158,12 @@
       change_cycle     = 0;
       end_cycle        = 0;
       foreach (last_index[g]) last_index[g] = -1;
+      lost_groups = '0;
+      foreach (frame_known[g]) begin
+        frame_known[g] = 0;
+        start_index[g] = 0;
+        start_fixed[g] = 0;
+      end
       foreach (in_window[m]) begin
         in_window[m]      = 0;
         window_stopped[m] = 0;
@@ -226,6 +240,12 @@
       change_cycle  = cycle;
       foreach (last_index[g]) last_index[g] = -1;
       foreach (progress[m]) progress[m] = 0;
+      lost_groups = '0;
+      foreach (frame_known[g]) begin
+        frame_known[g] = 0;
+        start_index[g] = 0;
+        start_fixed[g] = 0;
+      end
       tb_note($sformatf("infield: mode alg %0d window %0d (%0d words of %0d operations) period %0d groups 0x%02h, bound %0d",
                         alg, window, words_per_window, word_ops, period, groups, bound));
     endfunction
@@ -274,7 +294,39 @@
     endfunction
 
     function bit group_selected(int unsigned group);
+      if (lost_groups[group]) return 0;
       return (groups == 8'hFF) || groups[group];
+    endfunction
+
+    // The group took its in-field frame between these cycles
+    function void frame_taken(int unsigned group, longint first, longint last);
+      frame_known[group] = 1;
+      frame_lo[group]    = first;
+      frame_hi[group]    = last;
+    endfunction
+
+    // Late-frame rule: the first window time first + k x P after c + 3k + 6
+    function int late_start(longint first, longint taken);
+      int k = 0;
+      while (first + longint'(k) * period <= taken + 3 * longint'(k) + 6) k++;
+      return k;
+    endfunction
+
+    // Window time at which a group starts, from the frame and the decode
+    // range. A range of candidates is narrowed by the first window's memory,
+    // which is always memory 0 of the group at its start.
+    function void fix_start(int unsigned group, int index, int unsigned collar);
+      int early;
+      int late;
+      start_fixed[group] = 1;
+      if (!frame_known[group]) return;
+      early = late_start(decode_hi + group_offset(group, 0), frame_lo[group]);
+      late  = late_start(decode_lo + group_offset(group, 0), frame_hi[group]);
+      start_index[group] = early;
+      for (int k = early; k <= late && k <= index; k++)
+        if ((index - k) % COLLARS_PER_GROUP == int'(collar)) start_index[group] = k;
+      tb_note($sformatf("infield: group %0d took its frame between %0d and %0d, first window at index %0d (rule gives %0d to %0d)",
+                        group, frame_lo[group], frame_hi[group], start_index[group], early, late));
     endfunction
 
     function longint group_offset(int unsigned group, int index);
@@ -324,10 +376,17 @@
           tb_error($sformatf("mem %0d entered at %0d, outside window %0d of group %0d (decode time range %0d to %0d)",
                              m, cycle, index, g, decode_lo, decode_hi));
 
-        // Round robin, a refusal moves on
+        // Round robin from memory 0 at the start, a refusal moves on
+        if (!start_fixed[g]) begin
+          fix_start(g, index, agent.collar);
+          last_index[g] = start_index[g] - 1;
+        end
+        if (index < start_index[g])
+          tb_error($sformatf("group %0d opened window %0d before its start at window %0d by the late-frame rule",
+                             g, index, start_index[g]));
         if (index <= last_index[g])
           tb_error($sformatf("group %0d opened a second window in period %0d (mem %0d)", g, index, m));
-        expected = index % COLLARS_PER_GROUP;
+        expected = (index - start_index[g]) % COLLARS_PER_GROUP;
         if (agent.collar != expected)
           tb_error($sformatf("window %0d of group %0d took mem %0d, expected mem %0d", index, g, m,
                              g * COLLARS_PER_GROUP + expected));
@@ -363,7 +422,7 @@
 
     // A window time with no window must have met a refusal
     function void check_refused(int unsigned group, int index);
-      int unsigned m = group * COLLARS_PER_GROUP + index % COLLARS_PER_GROUP;
+      int unsigned m = group * COLLARS_PER_GROUP + (index - start_index[group]) % COLLARS_PER_GROUP;
       longint      earliest = decode_lo + group_offset(group, index);
       longint      latest = decode_hi + group_offset(group, index) + bound;
       foreach (held[m][i]) begin

@@ -92,7 +92,7 @@ top_infield_SEEDS := 1 2
 
 # In-field mode: windows, events and commands during the mode, small build
 TOP_INFIELD_TESTS := infield_traffic infield_edges infield_abort infield_reset infield_bound \
-  infield_events infield_busy infield_repair_reset
+  infield_events infield_busy infield_repair_reset infield_late_frame
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=2000000))

@@ -15,6 +15,7 @@
 `include "test_infield.svh"
 `include "test_infield_mode.svh"
 `include "test_safety_infield.svh"
+`include "test_infield_link.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -75,6 +76,7 @@ task automatic run_test(string name);
     "infield_large":    test_infield_large();
     "infield_large_run": test_infield_large_run();
     "infield_repair_reset": test_infield_repair_reset();
+    "infield_late_frame": test_infield_late_frame();
     "safety_infield_engine":   test_safety_infield_engine();
     "safety_infield_sched":    test_safety_infield_sched();
     "safety_infield_check":    test_safety_infield_check();

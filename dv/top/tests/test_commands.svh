@@ -1,5 +1,65 @@
 // STATUS, queue limits, invalid commands, refusals and the budget
 
+// Take every record through APB in FIFO order until the FIFO stays empty
+task automatic fetch_all(output word64_t recs[$], input int unsigned quiet = 400);
+  word64_t rec;
+  longint unsigned last = cycle;
+  recs.delete();
+  while (cycle - last < quiet) begin
+    env.fetch(rec);
+    if (rec_kind(rec) == REC_EMPTY) begin
+      wait_cycles(8);
+      continue;
+    end
+    recs.push_back(rec);
+    last = cycle;
+  end
+endtask
+
+// Wait until the result FIFO holds this many records
+task automatic wait_res_level(int unsigned level, longint unsigned limit = 100_000);
+  status_word_t status;
+  longint unsigned start = cycle;
+  do begin
+    wait_cycles(20);
+    read_status(status);
+    if (cycle - start > limit) begin
+      tb_error($sformatf("result FIFO at %0d records, never reached %0d", status.res_level, level));
+      return;
+    end
+  end while (status.res_level < level);
+endtask
+
+// A STATUS record pushed while the FIFO is full goes ahead of every record
+// not yet written, except one already waiting for room. It is written as soon
+// as the reader makes room, so its status word shows the FIFO one short of
+// full.
+function automatic void check_status_place(word64_t recs[$], int unsigned ahead, word64_t waiting,
+                                           string where);
+  int index = -1;
+  foreach (recs[i]) begin
+    if (i < ahead) continue;
+    if (rec_kind(recs[i]) == REC_COMPLETION && rec_opcode(recs[i]) == OP_STATUS) begin
+      index = i;
+      break;
+    end
+  end
+  if (index < 0) begin
+    tb_error($sformatf("%s: no STATUS record after the %0d records of the full FIFO", where, ahead));
+    return;
+  end
+  tb_note($sformatf("%s: STATUS record at position %0d of %0d", where, index, recs.size()));
+  if (index > ahead + 1)
+    tb_error($sformatf("%s: STATUS record behind %0d records written after the FIFO was full, at most one may go first",
+                       where, index - ahead));
+  if (index == ahead + 1 && waiting != '0 && recs[ahead] != waiting)
+    tb_error($sformatf("%s: %s went ahead of STATUS, only %s was waiting for room", where,
+                       rec_text(recs[ahead]), rec_text(waiting)));
+  if (status_of(recs[index][51:20]).res_level != RES_DEPTH - 1)
+    tb_error($sformatf("%s: STATUS record shows res_level %0d, expected %0d", where,
+                       status_of(recs[index][51:20]).res_level, RES_DEPTH - 1));
+endfunction
+
 task automatic test_status();
   cmd_rec cmd;
   cmd_rec run_cmd;
@@ -48,6 +108,55 @@ task automatic test_status();
     status = status_of(env.status_records[$][51:20]);
     if (status.busy || status.cmd_level != 0) tb_error($sformatf("idle STATUS 0x%08h", status));
   end
+
+  tb_note("status: STATUS while a DIAG stream waits for room in a full FIFO");
+  for (int i = 0; i < 14; i++) inject(12, stuck_at(pack_addr(12, 1, i % 16, i / 16), 1, 1'b1));
+  env.run_and_check(run_mem(12, 0, 0, 'b1));
+  begin
+    word64_t recs[$];
+    env.collector_on = 0;
+    env.issue(diag_word(12), cmd);
+    wait_res_level(RES_DEPTH);
+    wait_cycles(100);
+    env.issue(op_word(OP_STATUS), cmd);
+    wait_cycles(100);
+    fetch_all(recs);
+    check_status_place(recs, RES_DEPTH, '0, "STATUS behind a DIAG stream");
+    foreach (recs[i]) begin
+      if (rec_kind(recs[i]) == REC_COMPLETION && rec_opcode(recs[i]) == OP_STATUS) begin
+        status = status_of(recs[i][51:20]);
+        if (!status.busy || status.opcode != OP_DIAG || status.cmd_level != 0)
+          tb_error($sformatf("STATUS during a DIAG: 0x%08h", status));
+      end
+      env.consume(recs[i]);
+    end
+  end
+  clear_faults();
+  env.forget_all();
+
+  tb_note("status: STATUS after ABORT with the FIFO full, ahead of the ABORT and killed completions");
+  env.issue_run(run_groups(8'hFF, 0, 0, 'b1), run_cmd);
+  wait_any_busy();
+  env.issue(config_word(REG_PAUSE, 32'd500), cmd);
+  env.issue(config_word(REG_PAUSE, 32'd600), cmd);
+  for (int i = 0; i < RES_DEPTH; i++) env.issue(op_word(OP_STATUS), cmd);
+  wait_res_level(RES_DEPTH);
+  begin
+    word64_t recs[$];
+    env.issue(op_word(OP_ABORT), cmd);
+    wait_all_idle(256, "ABORT");
+    wait_cycles(100);
+    env.issue(op_word(OP_STATUS), cmd);
+    wait_cycles(100);
+    fetch_all(recs);
+    check_status_place(recs, RES_DEPTH, completion(OP_RUN, RC_ABORTED, recs.size() > RES_DEPTH ?
+                                                   recs[RES_DEPTH][51:0] : '0),
+                       "STATUS after ABORT");
+    foreach (recs[i]) env.consume(recs[i]);
+  end
+  env.collector_on = 1;
+  env.drain(20_000, "ABORT with a full FIFO");
+  env.check_results();
   traffic(0);
   finish("status");
 endtask

@@ -541,6 +541,18 @@ task automatic test_infield_busy();
   env.run_and_check(run_groups(8'hFF, 2, 1, 0));
   infield_expect(config_word(REG_UCODE_BASE + 12'(4 * 21), {14'h0, 18'(prog[0]) | 18'h20000}), RC_OK,
                  "CONFIG of the microcode after the mode");
+
+  tb_note("infield_busy: commands queued behind INFIELD run once the mode has started");
+  env.issue(infield_word(8'hFF, 64, 1000), cmd);
+  env.issue(run_word(run_mem(4, 0, 1)), cmd);
+  if (cmd.code != RC_BUSY) tb_error("the model does not refuse a RUN queued behind INFIELD");
+  env.issue(op_word(OP_REPAIR_SOFT), cmd);
+  env.issue(config_word(REG_PAUSE, 32'd900), cmd);
+  env.issue(diag_word(9), cmd);
+  env.drain(40_000, "commands behind INFIELD");
+  env.apb.expect_read(REG_PAUSE, 32'd900, 0, 32'hFF_FFFF);
+  infield_wait_periods(4);
+  infield_stop("after commands queued behind INFIELD");
   infield_end("infield_busy");
 endtask
 

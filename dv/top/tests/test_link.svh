@@ -4,7 +4,8 @@ typedef enum int {
   LINK_CLEAN,
   LINK_BIT_ERRORS,
   LINK_BEAT_DROPS,
-  LINK_ACK_DROPS
+  LINK_ACK_DROPS,
+  LINK_INFIELD_DROPS
 } link_fault_e;
 
 // Hops 0 to 2 exist in both builds: ring_hop[g+1] leaves the node of group g
@@ -15,6 +16,26 @@ link_fault_e link_fault = LINK_CLEAN;
 int unsigned link_rate = 8;
 int unsigned link_target = 1;
 int unsigned link_injected [LINK_HOPS];
+
+// In-field frames still to lose per group, and the first one that got through
+int unsigned link_infield_drops [NUM_GROUPS];
+longint unsigned link_infield_clean [NUM_GROUPS];
+
+// Groups whose microcode copies are each lost RETRY_LIMIT times, the most
+// that the link still delivers
+bit link_ucode_slow [NUM_GROUPS];
+int unsigned link_ucode_losses [NUM_GROUPS];
+
+// Lose the first send of every event frame where it enters the centre, and
+// the first acknowledgement of each where it enters its node, so that every
+// event is sent three times and the centre sees a duplicate
+bit link_event_halve = 0;
+bit link_event_seen [NUM_GROUPS];
+bit link_event_seq [NUM_GROUPS];
+bit link_ack_seen [NUM_GROUPS];
+bit link_ack_seq [NUM_GROUPS];
+int unsigned link_event_losses = 0;
+int unsigned link_ack_losses = 0;
 
 // Read a hop at its driver, which a force on the hop leaves alone
 function automatic nmb_link_pkg::lane_t link_driver(int unsigned hop);
@@ -73,6 +94,40 @@ task automatic link_injector(int unsigned hop);
         if (link_fault == LINK_ACK_DROPS) begin
           drop_slot = int'(header.group) == link_target
               && (header.frame == nmb_link_pkg::FT_CACK || header.frame == nmb_link_pkg::FT_RACK);
+        end else if (link_fault == LINK_INFIELD_DROPS) begin
+          // Empty the slot where it enters its own group's node
+          if (header.frame == nmb_link_pkg::FT_CMD && header.kind == DN_INFIELD &&
+              int'(header.group) == int'(hop) && hop < NUM_GROUPS) begin
+            if (link_infield_drops[hop] > 0) begin
+              link_infield_drops[hop]--;
+              drop_slot = 1;
+            end else if (link_infield_clean[hop] == 0) begin
+              link_infield_clean[hop] = cycle;
+            end
+          end
+          if (header.frame == nmb_link_pkg::FT_CMD && header.kind == DN_UCODE &&
+              int'(header.group) == int'(hop) && hop < NUM_GROUPS && link_ucode_slow[hop]) begin
+            if (link_ucode_losses[hop] < nmb_link_pkg::RETRY_LIMIT) begin
+              link_ucode_losses[hop]++;
+              drop_slot = 1;
+            end else begin
+              link_ucode_losses[hop] = 0;
+            end
+          end
+        end else if (link_event_halve && hop == LINK_HOPS - 1 &&
+                     header.frame == nmb_link_pkg::FT_RES && header.kind == UP_EVENT &&
+                     !(link_event_seen[header.group] && header.seq == link_event_seq[header.group])) begin
+          link_event_seen[header.group] = 1;
+          link_event_seq[header.group] = header.seq;
+          drop_slot = 1;
+          link_event_losses++;
+        end else if (link_event_halve && int'(header.group) == int'(hop) && hop < NUM_GROUPS &&
+                     header.frame == nmb_link_pkg::FT_RACK &&
+                     !(link_ack_seen[header.group] && header.seq == link_ack_seq[header.group])) begin
+          link_ack_seen[header.group] = 1;
+          link_ack_seq[header.group] = header.seq;
+          drop_slot = 1;
+          link_ack_losses++;
         end else if ($urandom_range(link_rate - 1) == 0) begin
           victim = $urandom_range(nmb_link_pkg::SLOT_BEATS - 1);
         end
@@ -99,41 +154,70 @@ task automatic link_injector(int unsigned hop);
   end
 endtask
 
-// Drop every acknowledgement of one group in mid-RUN. The RUN completes with
-// that group's open and waiting memories not tested.
+// Drop every acknowledgement of one group in mid-RUN. A job result is one
+// frame, so the centre takes it at its first send, and by the retry rule the
+// group gives up eight retries later. The RUN then completes with NOT_TESTED:
+// the jobs of the group whose results arrived before it became unreachable are
+// tested, its open job and its waiting memories are not, and every other group
+// runs to the end.
+localparam int unsigned LINK_RESULT_WINDOW = 256;
+
 task automatic link_lose_group(int unsigned group, int unsigned budget);
   cmd_rec cmd;
+  run_rec run;
   word64_t rec;
   status_word_t status;
   int unsigned tested;
   int unsigned failed;
   int unsigned not_tested;
-  int unsigned outcome_not_tested = 0;
+  int unsigned tested_lo = 0;
+  int unsigned tested_hi = 0;
+  int unsigned lost_lo = 0;
+  int unsigned lost_hi = 0;
   longint unsigned start;
+  longint unsigned drop_cycle;
+  longint unsigned last_poll;
+  longint unsigned last_fetch;
+  longint unsigned unreachable_lo = 0;
+  longint unsigned unreachable_hi = 0;
+  longint unsigned open_end = 0;
   int unsigned peak_before = env.drawn_peak;
 
   env.issue_run(run_groups(8'hFF, 0, 0, 'b1, budget), cmd);
+  run = cmd.run;
   env.collector_on = 0;
   while (func_busy[group*COLLARS_PER_GROUP+:COLLARS_PER_GROUP] == '0) @(posedge clk);
-  wait_cycles(200);
+  wait_cycles(600);
   tb_note($sformatf("link_errors: dropping every acknowledgement of group %0d from cycle %0d",
                     group, cycle));
-  cmd.run.aborted = 1;
+  run.aborted = 1;
   env.abort_cycle = cycle;
   env.abort_grace = 2_000_000;
   env.allow_unreachable = 1;
   link_target = group;
   env.drawn_peak = 0;
+  drop_cycle = cycle;
   link_fault = LINK_ACK_DROPS;
 
-  // Read records by hand, because the model does not predict a lost group
+  // Poll the status word for the group turning unreachable while the
+  // completion is awaited
   start = cycle;
+  last_poll = cycle;
+  last_fetch = cycle;
   rec = '0;
   while (rec_kind(rec) != REC_COMPLETION) begin
-    wait_cycles(50);
-    env.fetch(rec);
-    if (rec_kind(rec) != REC_EMPTY && rec_kind(rec) != REC_COMPLETION)
-      tb_error($sformatf("link_errors: unexpected record %s", rec_text(rec)));
+    read_status(status);
+    if (unreachable_hi == 0 && status.unreachable[group]) begin
+      unreachable_lo = last_poll;
+      unreachable_hi = cycle;
+    end
+    last_poll = cycle;
+    if (cycle - last_fetch >= 50) begin
+      env.fetch(rec);
+      last_fetch = cycle;
+      if (rec_kind(rec) != REC_EMPTY && rec_kind(rec) != REC_COMPLETION)
+        tb_error($sformatf("link_errors: unexpected record %s", rec_text(rec)));
+    end
     if (cycle - start > 2_000_000) begin
       tb_error("link_errors: the RUN with a lost group never completed");
       break;
@@ -141,33 +225,67 @@ task automatic link_lose_group(int unsigned group, int unsigned budget);
   end
   link_fault = LINK_CLEAN;
   wait_cycles(4);
+  if (env.cmd_q.size() > 0 && env.cmd_q[0] == cmd) void'(env.cmd_q.pop_front());
+  env.finish_run(run, 1);
 
+  // The job open at the drops ends first, and its result frame is given up
+  // after nine sends
+  for (int unsigned m = group * COLLARS_PER_GROUP; m < (group + 1) * COLLARS_PER_GROUP; m++)
+    if (run.started[m] && run.start_cycle[m] <= drop_cycle &&
+        (!run.finished[m] || run.end_cycle[m] > drop_cycle))
+      open_end = run.finished[m] ? run.end_cycle[m] : cycle;
+  if (unreachable_hi == 0) tb_error($sformatf("link_errors: group %0d never became unreachable", group));
+  else if (open_end == 0) tb_error("link_errors: no job of the group was open at the drops");
+  else begin
+    longint earliest = longint'(open_end) + 8 * nmb_link_pkg::TIMEOUT;
+    longint latest = longint'(open_end) + 9 * nmb_link_pkg::TIMEOUT + 2 * nmb_link_pkg::LAP + 64;
+    tb_note($sformatf("link_errors: group %0d unreachable between cycles %0d and %0d, %0d cycles after its open job ended",
+                      group, unreachable_lo, unreachable_hi, unreachable_hi - open_end));
+    if (longint'(unreachable_hi) < earliest || longint'(unreachable_lo) > latest)
+      tb_error($sformatf("link_errors: group %0d unreachable at %0d to %0d, the retry rule gives %0d to %0d",
+                         group, unreachable_lo, unreachable_hi, earliest, latest));
+  end
+
+  // Predict every memory: the lost group keeps only the jobs that ended
+  // before it became unreachable
+  for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+    bit lost = group_of(m) == group;
+    env.result_full[m]  = 0;
+    env.result_known[m] = 1;
+    if (!lost) begin
+      tested_lo++;
+      tested_hi++;
+      env.result_outcome[m] = MO_PASS;
+      if (!run.started[m] || !run.complete[m])
+        tb_error($sformatf("link_errors: mem %0d of a reachable group was not tested in full", m));
+    end else if (run.complete[m] && run.end_cycle[m] + LINK_RESULT_WINDOW < unreachable_lo) begin
+      tested_lo++;
+      tested_hi++;
+      env.result_outcome[m] = MO_PASS;
+    end else if (run.complete[m] && run.end_cycle[m] < unreachable_hi) begin
+      tested_hi++;
+      lost_hi++;
+      env.result_known[m] = 0;
+    end else begin
+      lost_lo++;
+      lost_hi++;
+      env.result_outcome[m] = MO_NOT_TESTED;
+    end
+  end
   tested = int'(rec[51:44]);
   failed = int'(rec[43:36]);
   not_tested = int'(rec[35:28]);
-  tb_note($sformatf("link_errors: RUN with group %0d lost completed as %s", group, rec_text(rec)));
+  tb_note($sformatf("link_errors: RUN with group %0d lost completed as %s, predicted %0d to %0d tested and %0d to %0d not tested",
+                    group, rec_text(rec), tested_lo, tested_hi, lost_lo, lost_hi));
   if (rec_opcode(rec) != OP_RUN || rec_code(rec) != RC_NOT_TESTED)
     tb_error($sformatf("link_errors: RUN with a lost group completed as %s, expected NOT_TESTED",
                        rec_text(rec)));
-  if (failed != 0 || not_tested == 0 || tested + not_tested != NUM_MEMS)
-    tb_error($sformatf("link_errors: %0d tested, %0d failed, %0d not tested of %0d memories",
-                       tested, failed, not_tested, NUM_MEMS));
-  if (env.cmd_q.size() > 0 && env.cmd_q[0] == cmd) void'(env.cmd_q.pop_front());
-  env.finish_run(cmd.run, 1);
+  if (failed != 0 || tested < tested_lo || tested > tested_hi || not_tested < lost_lo ||
+      not_tested > lost_hi || tested + not_tested != NUM_MEMS)
+    tb_error($sformatf("link_errors: %0d tested, %0d failed, %0d not tested; the model predicts %0d to %0d tested, none failed, %0d to %0d not tested",
+                       tested, failed, not_tested, tested_lo, tested_hi, lost_lo, lost_hi));
+  env.check_results();
 
-  // Memories of the other groups all pass, and the RESULT table counts the rest
-  for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-    logic [31:0] data;
-    bit lost = m / COLLARS_PER_GROUP == group;
-    env.apb.read_ok(REG_RESULT_BASE + 12'(4 * m), data);
-    if (lost && data[3:0] == 4'(MO_NOT_TESTED)) outcome_not_tested++;
-    else if (data[3:0] != 4'(MO_PASS))
-      tb_error($sformatf("link_errors: mem %0d outcome %0d after group %0d was lost", m, data[3:0],
-                         group));
-  end
-  if (outcome_not_tested != not_tested)
-    tb_error($sformatf("link_errors: %0d RESULT entries not tested, the completion says %0d",
-                       outcome_not_tested, not_tested));
   read_status(status);
   if (status.unreachable != 8'(1 << group))
     tb_error($sformatf("link_errors: unreachable 0x%02h, expected group %0d", status.unreachable, group));
