@@ -80,6 +80,10 @@ Every INVALID rule, pushed through APB and JTAG    top_invalid
 Commands of units not yet built give NOT_AVAILABLE top_invalid
 STATUS at any time, its record ahead of the        top_status
 running command
+STATUS with the result FIFO full: its record after top_status
+at most the one record waiting for room, ahead of
+the rest of a DIAG stream, of an ABORT completion
+and of the killed words, with res_level 31
 Command queue full from APB (pslverr)              top_queue_full
 Command queue full from JTAG, the sticky overflow  top_queue_full
 and its clearing by IRQ_STATUS and by a TAP reset
@@ -156,8 +160,8 @@ ignored
 Random spare states, points, repeats and gaps      bira, bira_large
 ================================================== ============================
 
-ABORT and resets
-----------------
+Aborts, link errors and resets
+------------------------------
 
 ================================================== ============================
 Feature or corner case                             Test
@@ -165,9 +169,27 @@ Feature or corner case                             Test
 ABORT in mid-RUN with commands queued, then RUN    top_abort
 ABORT through JTAG with a RUN pushed right behind  top_abort
 it
-ABORT while idle and during a DIAG stream          top_abort
+ABORT after some jobs passed and one failed: the   top_abort
+payload counts them, the stopped jobs count in no
+field, the waiting memories as not tested, and the
+RESULT outcomes follow
+A queued RUN removed by ABORT completes as ABORTED top_abort
+ABORT while idle and during a DIAG stream, whose   top_abort
+entry count, overflow flag and fail count are
+checked
 ABORT between the read and the write of one        top_abort_sweep
-operation, then a RUN that starts clean
+operation, the aborted RUN's payload and RESULT
+entry, then a RUN that starts clean
+ABORT at 0 to 250 cycles after a RUN, once and     top_abort_dispatch
+twice, with the payload in the range that a job on
+its way to a collar allows
+Bit errors and lost beats on every hop, retried    top_link_errors
+without a trace in the results
+Every acknowledgement to one group lost in mid-RUN top_link_errors
+under a tight budget: the group unreachable by the
+retry rule, exact NOT_TESTED payload and RESULT
+outcomes, weight held within the budget, the group
+tried again by the next RUN
 rst_n alone in mid-traffic, with an APB and a      top_reset_clk
 functional access in the first cycle after it
 JTAG push and RESULT capture while rst_n is low    top_reset_clk
@@ -194,6 +216,36 @@ A transparent write to another word leaves the     collar, collar_large
 dirty flag of the saved word
 RUN alg=2 without bg_all refused, and the          top_invalid
 background mask ignored
+================================================== ============================
+
+In-field mode
+-------------
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+Windows at several traffic rates, window times,    top_infield_traffic
+round robin, whole words, every word kept
+Functional requests around a window's start and in top_infield_edges
+its last cycle, a refusal (DR-3)
+ABORT inside a window at every position of a word  top_infield_abort
+rst_n inside a window (DR-9)                       top_infield_reset
+Acceptance bound in cycles, INVALID rules (DR-10)  top_infield_bound
+Fails, EVENT records, MEMORY fault, full result    top_infield_events
+FIFO (R2-6)
+Commands during the mode and queued behind INFIELD top_infield_busy
+complete with BUSY, STATUS, DIAG and CONFIG work
+rst_n in a window on a soft-repaired row (R2-1)    top_infield_repair_reset
+In-field frames lost 1 to 8 times and held behind  top_infield_late_frame
+a lost microcode copy: the late-frame rule for the
+first window time, every window within its bound,
+every word kept
+Event frames and their acknowledgements lost once  top_infield_late_frame
+each, with bit errors on every hop: every fail
+reported once, no group unreachable
+Every in-field frame of one group lost: INFIELD    top_infield_late_frame
+completes with NOT_TESTED, the other group runs,
+the group is unreachable until the next INFIELD
 ================================================== ============================
 
 Redundancy analysis, repair and fuses
@@ -304,19 +356,16 @@ DR-2  BIRA counting fails on lines it had just allocated      bira, bira_large,
                                                               top_repair_rows_cols,
                                                               top_fuse_retire
 DR-3  Functional request meeting the start of test mode       top_refusal for RUN,
-                                                              in-field windows not yet
-                                                              testable
+                                                              top_infield_edges
 DR-4  ABORT while an acknowledgement is on the ring, then RUN top_abort_dispatch
 DR-5  Two ABORTs a few cycles apart during dispatch           top_abort_dispatch
 DR-6  Retiring a defective spare burned in fuses              top_fuse_retire
 DR-7  Segment cut off during FUSE PROGRAM                     top_fuse_cut
-DR-8  Lost acknowledgements to one group, weight held         top_link_errors, which needs
-                                                              the ring hop signals
+DR-8  Lost acknowledgements to one group, weight held         top_link_errors
 DR-9  rst_n during a transparent window                       top_infield for a word of
-                                                              RUN alg=2, windows not yet
-                                                              testable
-DR-10 INFIELD acceptance bound in cycles                      Not yet testable, INFIELD is
-                                                              not built
+                                                              RUN alg=2,
+                                                              top_infield_reset
+DR-10 INFIELD acceptance bound in cycles                      top_infield_bound
 DR-11 Campaign and schedule within the CI time                top_campaign_* and
                                                               top_keyon, whose logs give
                                                               the cycles
@@ -327,11 +376,9 @@ A second review added six cases.
 == ======================================================= ============================
 #  Case                                                    Test or status
 == ======================================================= ============================
-1  rst_n during an in-field window with a soft repair      top_repair_reset and
-   keeps every word                                        top_fuse_reset with
-                                                           functional traffic, the
-                                                           window part waits for
-                                                           INFIELD
+1  rst_n during an in-field window with a soft repair      top_repair_reset,
+   keeps every word                                        top_fuse_reset,
+                                                           top_infield_repair_reset
 2  A later RUN does not hide an earlier failing verdict    top_repair_retention,
                                                            bira, bira_large
 3  BIRA does not condemn a good spare when a new fault     top_repair_wordline, bira,
@@ -340,14 +387,17 @@ A second review added six cases.
 4  TCK stopped with the TAP in a random state, then rst_n: top_tck_stopped
    no command appears
 5  A misread commit bit does not drop a fuse segment       top_fuse_commit_weak
-6  In-field fail events with the result FIFO full do not   Not yet testable, INFIELD is
-   shut down a healthy group                               not built
+6  In-field fail events with the result FIFO full do not   top_infield_events
+   shut down a healthy group
 == ======================================================= ============================
 
 Not covered yet
 ---------------
 
 The fail count saturating at 65535 needs more failing reads than a short test
-gives, and is left to the diag unit test. Link errors need the names of the
-ring's hop signals, which the link description does not give yet, so
-``top_link_errors`` fails on purpose until it can inject them.
+gives, and is left to the diag unit test. In the small build the link cannot
+hold an in-field frame past its group's first window time, so a start at a
+later window time by the late-frame rule is checked in ``group_infield`` only.
+Two cases of an aborted RUN are open in the specification and accepted either
+way (a job that ended just before the ABORT, and a job on its way to a collar),
+as the verification notes describe under Aborts.

@@ -465,12 +465,75 @@ stop the reader to build backpressure. The scoreboard matches each completion
 with the oldest outstanding command, except that STATUS records may come at any
 time after their push and an ABORT completion may come ahead of commands that
 were queued before it. Commands queued before an ABORT must then complete as
-ABORTED. The payload of an aborted RUN is not checked, and the RESULT registers
-of its memories are not compared until a later RUN writes them.
+ABORTED.
 
 The power monitor adds the weight of every memory whose ``func_busy`` is high,
 taken when its job started, and compares the sum with the budget of the running
 RUN in every cycle.
+
+Aborts
+~~~~~~
+
+The model predicts the completion of the RUN that an ABORT stops from what each
+of its memories did before the ABORT was pushed:
+
+=============================================== ==============================
+Memory                                          Counts as, and its outcome
+=============================================== ==============================
+Its job ended more than 256 cycles before the   Tested (and failed if a read
+ABORT                                           failed), pass or fail
+Its job was in test mode at the ABORT, or       In no field, aborted
+entered test mode after it
+It never entered test mode                      Not tested, aborted
+=============================================== ==============================
+
+Two cases can count either way, because the ports do not show them. A job that
+ended within 256 cycles of the ABORT may have had its result dropped by the
+stop, so it counts as tested or in no field. The next job of a group that had
+no memory in test mode at the ABORT may already have left for its group, so it
+counts as not tested or in no field. The payload must lie in the range that
+these cases allow, which is a single value when neither occurs, and a RUN whose
+jobs had all ended must not complete as ABORTED. The RESULT outcome of every
+memory whose class is certain is compared.
+
+A RUN removed from the queue by ABORT must complete as ABORTED with a zero
+payload or with every selected memory not tested, and its RESULT entries are
+not compared. The entry count of a DIAG stopped by ABORT must equal the
+DIAG_ENTRY records written, which must be the first records of the expected
+stream. Once one entry was written the log has answered, so the overflow flag
+and the fail count must be the log's.
+
+Unreachable groups
+~~~~~~~~~~~~~~~~~~
+
+``top_link_errors`` drops every acknowledgement frame of one group in mid-RUN
+at the ring hop signals and polls the status word for the group's
+``unreachable`` bit. A job result is one frame, so the centre takes the result
+of the job that was open at the drops at its first send, and the group gives it
+up after nine sends, ``TIMEOUT`` cycles apart. The bit must therefore rise
+between 8 x ``TIMEOUT`` and 9 x ``TIMEOUT`` + 2 x ``LAP`` + 64 cycles after
+that job ended. The RUN must complete with NOT_TESTED and no failed memory.
+Every memory of the other groups is tested, and a memory of the lost group is
+tested when its job ended more than 256 cycles before the bit rose and not
+tested when its job ended after the bit rose or never ran. The RESULT outcomes
+(pass or not tested) are compared, and the bit must still be set after the
+RUN. The next RUN must reach the group again and clear the bit.
+
+Order of STATUS records
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A STATUS record may come at any time after its push, except where the
+specification fixes its place. ``top_status`` checks that a STATUS pushed
+during a RUN is written before the RUN completes, and it stops the reader until
+the result FIFO holds 32 records, once behind a DIAG stream and once behind a
+RUN stopped by ABORT with two CONFIG words killed, and then pushes STATUS. The
+STATUS record must follow the 32 records of the full FIFO with at most one
+record in between, the one that was already waiting for room (a DIAG record,
+or the stopped RUN's completion), and so it goes ahead of the rest of the DIAG
+stream, the ABORT completion and the killed words. Its status word must show
+31 records, because it is written as soon as the reader makes room. EVENT
+records are matched by memory, because their place among other records is
+free.
 
 In-field model
 ~~~~~~~~~~~~~~
@@ -487,11 +550,32 @@ cycle, and that every window ends within its bound. EVENT records are compared
 with merged counts and the fields of the first fail, and the MEMORY fault must
 come within 64 cycles of the failing read. After every window, ABORT and
 ``rst_n``, every word of every memory must equal what the functional side
-wrote. The scenarios are ``infield_traffic``, ``infield_edges`` (DR-3),
+wrote. Commands pushed while the mode runs, also those queued right behind
+INFIELD, must complete with BUSY, INVALID or their usual result as the
+specification lists them.
+
+A test can tell the model in which cycles a group took its in-field frame.
+``infield_late_frame`` reads them at the ring hop into the group's node, where
+it also drops the first in-field frames of each group, and allows the frame's
+slot and check beat after it. The model then applies the late-frame rule: the
+group starts at the first window time first + k x P later than c + 3k + 6,
+with memory 0, and opens no window before it. When the decode range and the
+frame's cycles leave k open, the memory of the first window decides. The test
+also loses the first send and the first acknowledgement of every event frame,
+with single bit errors on every hop, and every in-field fail must still be
+reported exactly once by the EVENT records, with no group unreachable. A group
+whose frame never arrived must open no window, INFIELD must complete with
+NOT_TESTED and the group's ``unreachable`` bit must be set until the next
+INFIELD tries it again. In the small build the link cannot hold a frame past
+the first window time (a microcode copy and the frame, each sent nine times,
+take about 3,400 cycles against the start delay of 4,096), so this test sees
+k = 0 only, and a later start is checked in ``group_infield``.
+
+The scenarios are ``infield_traffic``, ``infield_edges`` (DR-3),
 ``infield_abort``, ``infield_reset`` (DR-9), ``infield_bound`` (DR-10),
 ``infield_events`` (R2-6), ``infield_busy``, ``infield_repair_reset`` (R2-1),
-``infield_large``, ``infield_large_run`` (RUN alg 2 on the large build) and the
-in-field safety scenarios ``safety_infield_*``.
+``infield_late_frame``, ``infield_large``, ``infield_large_run`` (RUN alg 2 on
+the large build) and the in-field safety scenarios ``safety_infield_*``.
 
 Repair and fuse checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -591,6 +675,14 @@ The testbench takes these readings, and a test that depends on them says so.
   in order.
 - Every ``func_busy`` falls within 256 cycles of an ABORT, and within 512 cycles
   of two ABORTs.
+- A job that ended within 256 cycles of an ABORT, and a group's next job on its
+  way to a collar at the ABORT, can count either way (see Aborts). So can a
+  job of an unreachable group that ended within 256 cycles before its
+  ``unreachable`` bit rose.
+- A job whose result reached the centre before its group became unreachable
+  counts as tested.
+- A RUN removed from the queue by ABORT has a zero payload or counts every
+  selected memory as not tested.
 - Functional requests may or may not reach the memory while ``rst_n`` is low.
   The agent follows whichever happens.
 - The flags of the JTAG ``CMD`` register are read while the next command is

@@ -208,9 +208,10 @@ coverage file. A unit is named by the second word of its file names
   and no checker assertion refuses it yet.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
-  write and one just after it look alike there. The late-frame rule of the
-  window times (a frame that the link retried) is tested in `group_infield`
-  only, because no top-level test drops link frames during INFIELD.
+  write and one just after it look alike there. `top_infield_late_frame` drops
+  in-field frames at the top, but in the small build the link cannot hold a
+  frame past its group's first window time, so a start at a later window time
+  by the late-frame rule is tested in `group_infield` only.
 - Timing: `make synth-large` exits 1. By the layout estimate the large build
   misses the clock by 24 ps on the paths from the host's APB write data into
   the scheduler's register file (-24 ps) and from its write error to `pslverr`
@@ -223,9 +224,11 @@ coverage file. A unit is named by the second word of its file names
   collar's write data (-2 ps), listed in [syn/README.rst](syn/README.rst). The
   small build meets the clock at every endpoint. Synthesis timed no hold and
   no fast corner, and no layout was run.
-- The reference model does not predict aborts, refusals, unreachable groups
-  or the order of STATUS records. In Verilator, read data outside its cycle is
-  random rather than X.
+- The top-level model accepts either count for two cases of an aborted RUN
+  that the ports do not show: a job that ended within 256 cycles of the ABORT,
+  and a job on its way to the collar of a group that was free. For a RUN that
+  ABORT removed from the queue it accepts a zero payload or every memory not
+  tested. In Verilator, read data outside its cycle is random rather than X.
 - Group safety unit: a job that is already open within two cycles after
   `rst_n` ends counts down from 2^24 - 1 instead of from `WATCHDOG`, because
   the counter and the registered limit reset to all ones. An engine is idle
