@@ -173,7 +173,9 @@ ABORT after some jobs passed and one failed: the   top_abort
 payload counts them, the stopped jobs count in no
 field, the waiting memories as not tested, and the
 RESULT outcomes follow
-A queued RUN removed by ABORT completes as ABORTED top_abort
+Queued commands removed by ABORT complete as       top_abort
+ABORTED with a zero payload and leave RESULT as it
+was
 ABORT while idle and during a DIAG stream, whose   top_abort
 entry count, overflow flag and fail count are
 checked
@@ -398,6 +400,6 @@ The fail count saturating at 65535 needs more failing reads than a short test
 gives, and is left to the diag unit test. In the small build the link cannot
 hold an in-field frame past its group's first window time, so a start at a
 later window time by the late-frame rule is checked in ``group_infield`` only.
-Two cases of an aborted RUN are open in the specification and accepted either
-way (a job that ended just before the ABORT, and a job on its way to a collar),
-as the verification notes describe under Aborts.
+The specification lets two cases of an aborted RUN count either way (a job
+that ended just before the ABORT, and a job on its way to a collar), so the
+tests accept both, as the verification notes describe under Aborts.

@@ -480,25 +480,27 @@ of its memories did before the ABORT was pushed:
 =============================================== ==============================
 Memory                                          Counts as, and its outcome
 =============================================== ==============================
-Its job ended more than 256 cycles before the   Tested (and failed if a read
-ABORT                                           failed), pass or fail
+Its job ended at least 2 x ``TIMEOUT`` cycles   Tested (and failed if a read
+before the ABORT                                failed), pass or fail
 Its job was in test mode at the ABORT, or       In no field, aborted
 entered test mode after it
 It never entered test mode                      Not tested, aborted
 =============================================== ==============================
 
-Two cases can count either way, because the ports do not show them. A job that
-ended within 256 cycles of the ABORT may have had its result dropped by the
-stop, so it counts as tested or in no field. The next job of a group that had
-no memory in test mode at the ABORT may already have left for its group, so it
+The specification lets two cases count either way, and the ports do not show
+which applies. A job whose collar returned to functional mode less than
+2 x ``TIMEOUT`` cycles (376 in the small build) before the ABORT may still have
+its result on the ring, so it counts as tested or in no field. A job that had
+left for its group counts in no field even when its collar never entered test
+mode, so the next job of a group that had no memory in test mode at the ABORT
 counts as not tested or in no field. The payload must lie in the range that
 these cases allow, which is a single value when neither occurs, and a RUN whose
 jobs had all ended must not complete as ABORTED. The RESULT outcome of every
 memory whose class is certain is compared.
 
-A RUN removed from the queue by ABORT must complete as ABORTED with a zero
-payload or with every selected memory not tested, and its RESULT entries are
-not compared. The entry count of a DIAG stopped by ABORT must equal the
+Every command removed from the queue by ABORT must complete as ABORTED with a
+zero payload, and the RESULT entries of a removed RUN keep their values. The
+entry count of a DIAG stopped by ABORT must equal the
 DIAG_ENTRY records written, which must be the first records of the expected
 stream. Once one entry was written the log has answered, so the overflow flag
 and the fail count must be the log's.
@@ -514,8 +516,8 @@ up after nine sends, ``TIMEOUT`` cycles apart. The bit must therefore rise
 between 8 x ``TIMEOUT`` and 9 x ``TIMEOUT`` + 2 x ``LAP`` + 64 cycles after
 that job ended. The RUN must complete with NOT_TESTED and no failed memory.
 Every memory of the other groups is tested, and a memory of the lost group is
-tested when its job ended more than 256 cycles before the bit rose and not
-tested when its job ended after the bit rose or never ran. The RESULT outcomes
+tested when its job ended at least 2 x ``TIMEOUT`` cycles before the bit rose
+and not tested when its job ended after the bit rose or never ran. The RESULT outcomes
 (pass or not tested) are compared, and the bit must still be set after the
 RUN. The next RUN must reach the group again and clear the bit.
 
@@ -675,14 +677,9 @@ The testbench takes these readings, and a test that depends on them says so.
   in order.
 - Every ``func_busy`` falls within 256 cycles of an ABORT, and within 512 cycles
   of two ABORTs.
-- A job that ended within 256 cycles of an ABORT, and a group's next job on its
-  way to a collar at the ABORT, can count either way (see Aborts). So can a
-  job of an unreachable group that ended within 256 cycles before its
-  ``unreachable`` bit rose.
-- A job whose result reached the centre before its group became unreachable
-  counts as tested.
-- A RUN removed from the queue by ABORT has a zero payload or counts every
-  selected memory as not tested.
+- A job of an unreachable group that ended less than 2 x ``TIMEOUT`` cycles
+  before its ``unreachable`` bit rose can count as tested or not tested,
+  because its result may still be on the ring.
 - Functional requests may or may not reach the memory while ``rst_n`` is low.
   The agent follows whichever happens.
 - The flags of the JTAG ``CMD`` register are read while the next command is

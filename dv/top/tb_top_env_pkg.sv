@@ -1527,12 +1527,16 @@ package tb_top_env_pkg;
       end
       if (rec_code(rec) == RC_ABORTED && (cmd_has_abort_after(cmd) || cmd.must_abort)) begin
         if (cmd.repair_op) repair_aborted(cmd);
-        if (rec[51:0] != 0 && !(cmd.opcode inside {OP_RUN, OP_DIAG, OP_FUSE_PROGRAM, OP_FUSE_LOAD}))
-          tb_error($sformatf("aborted command with a payload: %s", rec_text(rec)));
-        if (cmd.run != null) begin
+        if (rec[51:0] != 0 && (cmd.killed ||
+            !(cmd.opcode inside {OP_RUN, OP_DIAG, OP_FUSE_PROGRAM, OP_FUSE_LOAD})))
+          tb_error($sformatf("%s command with a payload: %s", cmd.killed ? "removed" : "aborted",
+                             rec_text(rec)));
+        if (cmd.run != null && cmd.killed) begin
+          finish_run(cmd.run, 0);
+          tb_note($sformatf("RUN %0d removed by ABORT: %s", cmd.run.id, rec_text(rec)));
+        end else if (cmd.run != null) begin
           finish_run(cmd.run, 1);
-          if (cmd.killed) check_killed_run(cmd.run, rec);
-          else if (cmd.run.abort_at != 0) check_aborted_run(cmd.run, rec);
+          if (cmd.run.abort_at != 0) check_aborted_run(cmd.run, rec);
         end
         if (cmd.diag_mem >= 0 && !cmd.killed) check_aborted_diag(cmd, rec);
         return;
@@ -1588,9 +1592,9 @@ package tb_top_env_pkg;
       end
     endfunction
 
-    // A job that ended this close before ABORT may have had its result
-    // dropped by the stop, so it counts as tested or in no field
-    localparam int unsigned RESULT_WINDOW = 256;
+    // A job that ended this close before ABORT may still have its result on
+    // the ring, so it counts as tested or in no field
+    localparam int unsigned RESULT_WINDOW = 2 * nmb_link_pkg::TIMEOUT;
 
     // Predict the payload and RESULT entries of the RUN that ABORT stopped
     function void check_aborted_run(run_rec run, word64_t rec);
@@ -1627,7 +1631,7 @@ package tb_top_env_pkg;
           result_known[m]   = !(run.over[m] || run.refuse_forever[m]);
           result_outcome[m] = MO_ABORTED;
           if (!run.over[m] && !run.refuse_forever[m]) may_dispatch[g] = 1;
-        end else if (run.complete[m] && longint'(run.end_cycle[m]) + RESULT_WINDOW < at) begin
+        end else if (run.complete[m] && longint'(run.end_cycle[m]) + RESULT_WINDOW <= at) begin
           tested_lo++;
           tested_hi++;
           failed_lo += run.failed[m];
@@ -1667,18 +1671,6 @@ package tb_top_env_pkg;
         tb_error($sformatf("RUN %0d aborted with %0d tested, %0d failed, %0d not tested; the model predicts %0d to %0d, %0d to %0d, %0d to %0d",
                            run.id, tested, failed, not_tested, tested_lo, tested_hi, failed_lo,
                            failed_hi, waiting - in_flight, waiting));
-    endfunction
-
-    // A RUN removed from the queue by ABORT never ran. Its payload is left
-    // open by the specification, so only zero or every memory not tested
-    // passes.
-    function void check_killed_run(run_rec run, word64_t rec);
-      int unsigned selected = 0;
-      foreach (run.selected[m]) selected += run.selected[m];
-      if (rec[51:0] != 0 && rec[51:0] != run_payload(0, 0, selected))
-        tb_error($sformatf("RUN %0d removed by ABORT completed as %s", run.id, rec_text(rec)));
-      else
-        tb_note($sformatf("RUN %0d removed by ABORT: %s", run.id, rec_text(rec)));
     endfunction
 
     // DIAG stopped by ABORT: the entry count counts the DIAG_ENTRY records

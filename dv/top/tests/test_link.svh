@@ -160,7 +160,7 @@ endtask
 // the jobs of the group whose results arrived before it became unreachable are
 // tested, its open job and its waiting memories are not, and every other group
 // runs to the end.
-localparam int unsigned LINK_RESULT_WINDOW = 256;
+localparam int unsigned LINK_RESULT_WINDOW = 2 * nmb_link_pkg::TIMEOUT;
 
 task automatic link_lose_group(int unsigned group, int unsigned budget);
   cmd_rec cmd;

@@ -224,11 +224,11 @@ coverage file. A unit is named by the second word of its file names
   collar's write data (-2 ps), listed in [syn/README.rst](syn/README.rst). The
   small build meets the clock at every endpoint. Synthesis timed no hold and
   no fast corner, and no layout was run.
-- The top-level model accepts either count for two cases of an aborted RUN
-  that the ports do not show: a job that ended within 256 cycles of the ABORT,
-  and a job on its way to the collar of a group that was free. For a RUN that
-  ABORT removed from the queue it accepts a zero payload or every memory not
-  tested. In Verilator, read data outside its cycle is random rather than X.
+- The top-level model accepts either count for the two cases of an aborted RUN
+  that the specification leaves open and the ports do not show: a job that
+  ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
+  to the collar of a group that was free. In Verilator, read data outside its
+  cycle is random rather than X.
 - Group safety unit: a job that is already open within two cycles after
   `rst_n` ends counts down from 2^24 - 1 instead of from `WATCHDOG`, because
   the counter and the registered limit reset to all ones. An engine is idle
