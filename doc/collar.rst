@@ -114,7 +114,8 @@ Field       Content of a result
 ``source``  The collar index
 ``kind``    The result kind from the table above
 ``fail``    ``RK_READ`` and ``RK_CHECK``: the fail map is not zero.
-            Zero for every other kind
+            ``RK_EXITED``: the collar was not in test mode when the
+            exit reached it. Zero for every other kind
 ``map``     ``RK_READ``: expected XOR read data, masked to the width.
             ``RK_CHECK``: all ones over the width.
             ``RK_STATUS``: the repair register in bits ``REPAIR_W-1:0``.
@@ -124,9 +125,10 @@ Field       Content of a result
 
 Outside test mode the collar never touches the memory. ``TOP_READ`` then
 returns ``RK_READ`` with a zero fail map, ``TOP_SAVE`` returns ``RK_SAVED``
-and loads nothing, and ``TOP_WRITE`` does nothing. ``TOP_CHECK``,
-``TOP_STATUS`` and ``TOP_EXIT`` behave as in test mode, so you can run the
-comparator check and read the repair state of a memory that stays functional.
+and loads nothing, and ``TOP_WRITE`` does nothing. ``TOP_EXIT`` returns
+``RK_EXITED`` with ``fail`` set. ``TOP_CHECK`` and ``TOP_STATUS`` behave as in
+test mode, so you can run the comparator check and read the repair state of a
+memory that stays functional.
 
 
 Expected data
@@ -199,6 +201,14 @@ saved word is written back at the save address in cycle 2, ``func_busy`` is
 high in that cycle and low from cycle 3. ``RK_EXITED`` follows in cycle 4 + L.
 Test reads issued before the exit still return their results after
 ``func_busy`` falls.
+
+Test mode ends only with ``TOP_EXIT``, ``rst_n`` or ``por_n``, and the group
+sends one enter and one exit per job. ``fail`` of the ``RK_EXITED`` answer
+therefore tells the group whether the collar held test mode from its grant to
+the exit. When a reset reached the collar alone in between, the reads after it
+were answered clean without touching the memory, and the exit answer is the
+group's only sign of it. The collar decides ``fail`` from its test mode at the
+decode stage of the exit, before the exit clears it.
 
 
 Save register and dirty flag

@@ -121,7 +121,10 @@ the job's epoch and its source is the job's collar.
    been answered, then sends ``TOP_EXIT`` and waits for ``RK_EXITED``.
    ``bira.finish`` is pulsed two cycles after the last answer, when the last
    fail has already been on the fail stream.
-#. The result is ``JR_FAIL`` when a read failed and ``JR_PASS`` otherwise.
+#. An ``RK_EXITED`` answer with ``fail`` set means that the collar left test
+   mode during the job, so the reads after that point never reached the
+   memory. The job then ends as ``JR_ABORTED``, whatever else it found.
+#. Otherwise the result is ``JR_FAIL`` when a read failed and ``JR_PASS``.
    ``fails`` counts the failing reads and saturates at 65535. ``overflow`` is
    always 0 here, and the group fills it from the log. The result waits for
    ``bira.done`` and then carries ``bira.verdict`` and ``bira.alloc`` in
@@ -268,7 +271,7 @@ status read and without the redundancy analysis:
 #. The wait for the last read, then ``TOP_EXIT`` and ``RK_EXITED``.
 
 After the exit answer (or the refusal) the engine saves the progress and moves
-the pointer on, in one cycle of ``S_DONE``, then returns to idle. No job result
+the pointer on, also when the exit answer has ``fail`` set, in one cycle of ``S_DONE``, then returns to idle. No job result
 is offered. Every failing read goes to the fail stream with ``fail_infield``
 set, which the group uses for the event store and the MEMORY fault and to keep
 the fail from the redundancy analysis.

@@ -338,6 +338,14 @@ check fails is stopped, its memory is reported as not tested, and the check
 raises a fault (see Safety).
 The log of a group is cleared when the first job of a RUN starts in that group.
 
+A memory counts as tested only if its collar stayed in test mode from the
+grant to the end of its job. The collar tells its group, in the answer to the
+job's exit, whether it was still in test mode. A job whose collar left test
+mode before the exit ends as aborted, never as passed or failed. At
+``nmb_top`` only a reset of the whole ``clk`` domain takes a collar out of test
+mode in mid-job, and that reset ends the job anyway, but a group used alone
+keeps the rule when ``por_n`` reaches its collars alone.
+
 Algorithms
 ~~~~~~~~~~
 
