@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second review of the plan
-added the cases R2-1 to R2-6. Each row gives the failing case, its severity,
-the fix or the reason for none, and the test or run that covers it. A row
+added the cases R2-1 to R2-6. The cases from L-1 on were found later, during
+unit testing. Each row gives the failing case, its severity, the fix or the
+reason for none, and the test or run that covers it. A row
 marked "not yet covered" belongs to a unit that is not built, and its rule is
 already fixed in the specification.
 
@@ -165,3 +166,12 @@ already fixed in the specification.
        result FIFO full for 140 periods: every memory keeps its windows, no
        group becomes unreachable, the fault is MEMORY, nothing is aborted,
        and EVENT records report every fail once the FIFO is read)
+   * - L-1
+     - ``por_n`` low alone at a group's collars in mid-job took the collar out
+       of test mode. Its later reads were answered clean without touching the
+       memory, the engine kept making progress, and the job passed untested.
+     - Wrong result
+     - The collar sets ``fail`` on an exit answer given outside test mode, and
+       the engine ends such a job as aborted.
+     - ``make test-review_por_midjob``, ``make test-collar`` (``por_n`` alone
+       in test mode on every collar, then the exit)

@@ -271,8 +271,8 @@ status read and without the redundancy analysis:
 #. The wait for the last read, then ``TOP_EXIT`` and ``RK_EXITED``.
 
 After the exit answer (or the refusal) the engine saves the progress and moves
-the pointer on, also when the exit answer has ``fail`` set, in one cycle of ``S_DONE``, then returns to idle. No job result
-is offered. Every failing read goes to the fail stream with ``fail_infield``
+the pointer on, also when the exit answer has ``fail`` set, in one cycle of
+``S_DONE``, then returns to idle. No job result is offered. Every failing read goes to the fail stream with ``fail_infield``
 set, which the group uses for the event store and the MEMORY fault and to keep
 the fail from the redundancy analysis.
 

@@ -139,6 +139,7 @@ module nmb_collar_chk
   word_t save_past;
   tag_t tag_delay[RESULT_DELAY+1];
   rkind_e kind_delay[RESULT_DELAY+1];
+  logic outside_delay[RESULT_DELAY+1];
   logic [REPAIR_PORT_W-1:0] repair_port;
   logic [REPAIR_PORT_W-1:0] repair_port_q;
 
@@ -154,6 +155,7 @@ module nmb_collar_chk
 
   assign tag_delay[0]  = in_tag;
   assign kind_delay[0] = fixed_kind;
+  assign outside_delay[0] = !test_q;
   assign repair_port   = {rep_row_en, rep_row_addr, rep_col_en, rep_col_bit};
 
   always_ff @(posedge clk) begin
@@ -165,6 +167,7 @@ module nmb_collar_chk
     for (int i = 1; i <= RESULT_DELAY; i++) begin
       tag_delay[i]  <= tag_delay[i-1];
       kind_delay[i] <= kind_delay[i-1];
+      outside_delay[i] <= outside_delay[i-1];
     end
   end
 
@@ -248,6 +251,16 @@ module nmb_collar_chk
   a_fail_is_map :
   assert property (disable iff (!ctrl_rst_n) compare_result |-> map_consistent)
   else $error("collar %0d: fail flag or map inconsistent", MEM);
+
+  a_exit_marked :
+  assert property (disable iff (!ctrl_rst_n)
+      exit_op |-> ##RESULT_DELAY ret_fail == outside_delay[RESULT_DELAY])
+  else $error("collar %0d: exit answer does not tell whether test mode was held", MEM);
+
+  a_fail_kinds :
+  assert property (disable iff (!ctrl_rst_n)
+      ret_valid && ret_fail |-> ret_kind inside {RK_READ, RK_CHECK, RK_EXITED})
+  else $error("collar %0d: fail set on a result kind that has none", MEM);
 
   a_check_all_ones :
   assert property (disable iff (!ctrl_rst_n) check_result |-> ret_fail && (ret_map == WIDTH_MASK))

@@ -31,6 +31,7 @@ module nmb_march_chk
     // Returns
     input logic                    answer,
     input rkind_e                  kind,
+    input logic                    answer_fail,
     input logic                    read_back,
     input logic                    issue_read,
     input logic                    running,
@@ -62,6 +63,7 @@ module nmb_march_chk
   logic logged_read;
   logic gave_up;
   logic save_open;
+  logic exit_outside;
 
   assign bus_rw = bus_valid && (bus_op == TOP_READ || bus_op == TOP_WRITE || bus_op == TOP_SAVE);
 
@@ -73,6 +75,7 @@ module nmb_march_chk
       logged_read <= 1'b0;
       gave_up     <= 1'b0;
       save_open   <= 1'b0;
+      exit_outside <= 1'b0;
     end else begin
       if (bus_valid && bus_op == TOP_SAVE) save_open <= 1'b1;
       else if ((answer && kind == RK_SAVED) || (bus_valid && bus_op == TOP_EXIT)) save_open <= 1'b0;
@@ -88,6 +91,9 @@ module nmb_march_chk
       if (give_up) gave_up <= 1'b1;
       else if (job_valid && job_ready) gave_up <= 1'b0;
 
+      if (answer && kind == RK_EXITED && answer_fail) exit_outside <= 1'b1;
+      else if ((job_valid && job_ready) || take_window) exit_outside <= 1'b0;
+
       logged_read <= read_back;
     end
   end
@@ -99,6 +105,15 @@ module nmb_march_chk
   else begin
     failures++;
     $error("%m: a_op_in_test");
+  end
+
+  // A collar that left test mode in mid-job never gives a tested result
+  a_untested_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && exit_outside |-> res.code == JR_ABORTED)
+  else begin
+    failures++;
+    $error("%m: a_untested_job");
   end
 
   a_quiet_enter :
@@ -322,6 +337,7 @@ bind nmb_march nmb_march_chk #(
     .limit     (u_agen.span.limit),
     .answer    (answer),
     .kind      (rbus.kind),
+    .answer_fail(rbus.fail),
     .read_back (read_back),
     .issue_read(issue_read),
     .running   (state == S_RUN),

@@ -140,6 +140,7 @@ module nmb_collar
   logic m_valid;
   rkind_e m_kind;
   logic m_compare;
+  logic m_outside;
   tag_t m_tag;
   word_t map_q;
 
@@ -389,16 +390,19 @@ module nmb_collar
     end
   end
 
+  // Mark an exit that found the collar already out of test mode
   always_ff @(posedge clk) begin
     if (!ctrl_rst_n) begin
       m_valid   <= 1'b0;
       m_kind    <= RK_READ;
       m_compare <= 1'b0;
+      m_outside <= 1'b0;
       m_tag     <= '0;
     end else begin
       m_valid   <= head.valid;
       m_kind    <= head.kind;
       m_compare <= compare;
+      m_outside <= head.valid && (head.kind == RK_EXITED) && !head.access;
       m_tag     <= head.tag;
     end
   end
@@ -420,7 +424,7 @@ module nmb_collar
       ret_valid  <= 1'b1;
       ret_source <= COLLAR_W'(INDEX);
       ret_kind   <= m_kind;
-      ret_fail   <= m_compare && (|map_q);
+      ret_fail   <= (m_compare && (|map_q)) || m_outside;
       ret_map    <= map_q;
       ret_tag    <= m_tag;
     end

@@ -70,6 +70,7 @@ module nmb_march
   logic                      invalid;
   logic                      refused;
   logic                      check_bad;
+  logic                      test_lost;
   repair_t                   repair;
   logic    [JOB_FAILS_W-1:0] fails;
   logic    [ INFLIGHT_W-1:0] inflight;
@@ -297,6 +298,7 @@ module nmb_march
       invalid   <= 1'b0;
       refused   <= 1'b0;
       check_bad <= 1'b0;
+      test_lost <= 1'b0;
       repair    <= '0;
     end else begin
       if (take_job || take_window) begin
@@ -305,6 +307,7 @@ module nmb_march
         invalid   <= 1'b0;
         refused   <= 1'b0;
         check_bad <= 1'b0;
+        test_lost <= 1'b0;
         repair    <= '0;
       end
 
@@ -329,6 +332,11 @@ module nmb_march
         repair <= rbus.map[REPAIR_W-1:0];
       end
       if (check_miss) check_bad <= 1'b1;
+
+      // An exit answered with fail set found the collar already out of test mode
+      if (state == S_EXIT_WAIT && answer && rbus.kind == RK_EXITED && rbus.fail) begin
+        test_lost <= 1'b1;
+      end
     end
   end
 
@@ -511,7 +519,7 @@ module nmb_march
     res.overflow = 1'b0;
     res.verdict  = VD_CLEAN;
     res.repair   = repair;
-    if (stopped) res.code = JR_ABORTED;
+    if (stopped || test_lost) res.code = JR_ABORTED;
     else if (invalid) res.code = JR_INVALID;
     else if (refused) res.code = JR_REFUSED;
     else if (check_bad) res.code = JR_CHECK_ERROR;

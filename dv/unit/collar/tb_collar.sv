@@ -587,6 +587,7 @@ module tb_collar;
       end
       TOP_EXIT: begin
         item.kind = RK_EXITED;
+        item.fail = !model_test[d];
         if (model_dirty[d]) model_mem[d][model_save_addr[d]] = model_save[d];
         model_dirty[d] = 1'b0;
         model_test[d]  = 1'b0;
@@ -1116,6 +1117,44 @@ module tb_collar;
     check_memories("shared bus");
   endtask
 
+  // Scenario: por_n alone in test mode, the exit answer tells that test mode was lost
+  task automatic test_por_alone(int d);
+    maddr_t address;
+    $display("collar tb: memory %0d, por_n alone in test mode", DUT_MEM[d]);
+    set_traffic(FUNC_RANDOM, 30);
+    enter_expect(d, 1'b1);
+    address = random_address(d);
+    send(d, TOP_WRITE, address, random_desc());
+    send(d, TOP_READ, address, random_desc());
+    wait_results(d);
+
+    // Drop every collar out of test mode, with the repair and save state
+    bus_pushed -= bus_q.size();
+    bus_q.delete();
+    por_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    por_n <= 1'b1;
+    for (int i = 0; i < NUM_DUT; i++) begin
+      model_test[i]      = 1'b0;
+      model_dirty[i]     = 1'b0;
+      model_save[i]      = '0;
+      model_save_addr[i] = '0;
+      model_repair[i]    = '0;
+    end
+
+    // Answer clean without touching the memory, then mark the exit
+    send(d, TOP_WRITE, address, random_desc());
+    send(d, TOP_READ, address, random_desc());
+    send(d, TOP_SAVE, address, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    send(d, TOP_CHECK, address, random_desc());
+    leave(d);
+    enter_expect(d, 1'b1);
+    send(d, TOP_READ, address, random_desc());
+    leave(d);
+    quiesce();
+    check_memories("por_n alone in test mode");
+  endtask
+
   // Shift values through the whole chain, reading the old ones out
   task automatic shift_chain(repair_t values[NUM_DUT], output repair_t read_back[NUM_DUT]);
     logic [NUM_DUT*REPAIR_W-1:0] in_stream;
@@ -1301,6 +1340,7 @@ module tb_collar;
     for (int d = 0; d < NUM_DUT; d++) test_dirty_other_word(d);
     for (int d = 0; d < NUM_DUT; d++) test_reset_offsets(d);
     test_reset_traffic();
+    for (int d = 0; d < NUM_DUT; d++) test_por_alone(d);
     test_shared_bus();
     test_repair();
 

@@ -34,4 +34,3 @@ review_analysis_TOP := tb_review_group
 review_analysis_BUILD := small
 review_analysis_SEEDS := 1
 review_analysis_ARGS := +scenario=analysis
-review_por_midjob_KNOWN_ISSUE := with por_n low alone at the group's own ports in mid-job the collar answers reads clean outside test mode, the engine keeps making progress so no safety check fires, and the job passes untested (nmb_top resets the whole clk domain on por_n)

@@ -170,11 +170,6 @@ coverage file. A unit is named by the second word of its file names
 
 ## Known issues
 
-- `review_por_midjob`: with `por_n` low alone at a group's own ports in
-  mid-job, the collar answers reads clean outside test mode and the job passes
-  untested. The engine keeps making progress, so the watchdog does not fire.
-  `nmb_top` resets the whole clk domain on `por_n`, so the top never drives
-  this case.
 - `top_keyon` sets the CI time. Its large build takes about 6 minutes to
   verilate and 14 minutes of CPU time to compile at `-O1`, and its run took
   1,814 s of CPU time in one run (`make test-top_keyon`) on a shared machine
