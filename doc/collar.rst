@@ -90,8 +90,8 @@ Operation       Memory access         Result         Effect
                                                      sets the dirty flag and
                                                      polarity 0 clears it
 ``TOP_SAVE``    read at ``addr``      ``RK_SAVED``   loads the save register and
-                                                     save address, clears the
-                                                     dirty flag
+                                                     save address, refused while
+                                                     the dirty flag is set
 ``TOP_CHECK``   none                  ``RK_CHECK``   compares the generated word
                                                      with its inverse
 ``TOP_STATUS``  none                  ``RK_STATUS``  returns the repair register
@@ -114,6 +114,8 @@ Field       Content of a result
 ``source``  The collar index
 ``kind``    The result kind from the table above
 ``fail``    ``RK_READ`` and ``RK_CHECK``: the fail map is not zero.
+            ``RK_SAVED``: the save register was not loaded (outside
+            test mode, or the save read was refused).
             ``RK_EXITED``: the collar was not in test mode when the
             exit reached it. Zero for every other kind
 ``map``     ``RK_READ``: expected XOR read data, masked to the width.
@@ -125,7 +127,7 @@ Field       Content of a result
 
 Outside test mode the collar never touches the memory. ``TOP_READ`` then
 returns ``RK_READ`` with a zero fail map, ``TOP_SAVE`` returns ``RK_SAVED``
-and loads nothing, and ``TOP_WRITE`` does nothing. ``TOP_EXIT`` returns
+with ``fail`` set and loads nothing, and ``TOP_WRITE`` does nothing. ``TOP_EXIT`` returns
 ``RK_EXITED`` with ``fail`` set. ``TOP_CHECK`` and ``TOP_STATUS`` behave as in
 test mode, so you can run the comparator check and read the repair state of a
 memory that stays functional.
@@ -215,16 +217,23 @@ Save register and dirty flag
 ----------------------------
 
 Transparent test works word by word. ``TOP_SAVE`` records the memory address
-and clears the dirty flag at the decode stage, and the read data loads the save
-register at the compare stage, before ``RK_SAVED`` leaves. The group must wait
-for ``RK_SAVED`` before the first transparent write of the word. A transparent
-write to the save address with polarity 1 sets the dirty flag and one with
-polarity 0 clears it. A transparent write to any other address leaves the flag
-alone, so the flag is set while the word at the save address differs from the
-save register. Note that a save read moves the save address and clears the
-flag even when the previous word is still inverted, which leaves that word
-inverted for good. Every transparent algorithm must therefore end each word
-with a polarity-0 write, as the engine's transparent pass does.
+at the decode stage, and the read data loads the save register at the compare
+stage, before ``RK_SAVED`` leaves. The group must wait for ``RK_SAVED`` before
+the first transparent write of the word. A transparent write to the save
+address with polarity 1 sets the dirty flag and one with polarity 0 clears it.
+A transparent write to any other address leaves the flag alone, so the flag is
+set while the word at the save address differs from the save register.
+
+A save read while the dirty flag is set is refused, because it would lose the
+only copy of the inverted word. The collar then does not access the memory,
+keeps the save register, the save address and the flag, and returns
+``RK_SAVED`` with ``fail`` set. The inverted word is still restored by a
+polarity-0 write at the save address, by the exit or while ``rst_n`` is low.
+Every transparent algorithm must therefore end each word with a polarity-0
+write, as the engine's transparent pass does, or the next word cannot be
+saved. Note that transparent writes after a refused save still take their data
+from the save register, so they write the earlier word's value at their own
+address.
 
 The dirty flag, the save register and the save address are reset only by
 ``por_n``. While ``rst_n`` is low, a collar whose dirty flag is set writes the
