@@ -334,13 +334,17 @@ The tests cover every operation at every latency, back-to-back reads and
 writes at one address, every pattern and background at both polarities,
 injected corruption with its exact fail map, a grant at each of the 16 possible
 cycles and a refusal, the write-back at exit, transparent writes to a word
-other than the saved one (which must leave the dirty flag alone), ``rst_n`` at
-each cycle of a transparent word with an access from both sides in the first
-cycle after reset, ``rst_n`` during traffic, the repair chain and ``por_n``.
-The checker ``nmb_collar_chk`` is bound to every collar and asserts the
-handshake timing, the exclusive use of the memory port, one result per
-operation with its tag at its fixed latency, the zero return bus, the
-write-back at exit and in reset, and the stability of the repair port.
+other than the saved one (which must leave the dirty flag alone), save reads
+refused while the saved word is inverted (at a new word and at the saved word)
+followed by the exit or by a restoring write, ``rst_n`` at each cycle of a
+transparent word with an access from both sides in the first cycle after
+reset, ``rst_n`` during traffic, ``por_n`` alone in test mode followed by
+operations and the marked exit, the repair chain and ``por_n``. The checker
+``nmb_collar_chk`` is bound to every collar and asserts the handshake timing,
+the exclusive use of the memory port, one result per operation with its tag at
+its fixed latency, the zero return bus, the marked exit, the write-back at
+exit and in reset, the saved word and address kept while the flag is set, and
+the stability of the repair port.
 
 Run the tests with ``make test-collar`` (small build, seeds 1 to 3) and
 ``make test-collar_large`` (large build, seeds 4 and 5).

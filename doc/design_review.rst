@@ -175,3 +175,13 @@ already fixed in the specification.
        the engine ends such a job as aborted.
      - ``make test-review_por_midjob``, ``make test-collar`` (``por_n`` alone
        in test mode on every collar, then the exit)
+   * - L-2
+     - A save read while the saved word was still inverted moved the save
+       address and cleared the dirty flag, so the earlier word stayed inverted
+       for good. The engine's word-serial order never sends it.
+     - Data corruption
+     - The collar refuses such a save read. It keeps the saved word, its
+       address and the flag until the restoring write, and marks the answer.
+       The collar checker asserts both.
+     - ``make test-collar`` and ``make test-collar_large`` (a refused save at
+       a new word and at the saved word, then the exit or a restoring write)

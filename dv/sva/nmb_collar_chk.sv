@@ -153,10 +153,10 @@ module nmb_collar_chk
   logic restore_write;
   logic exit_op;
 
-  assign tag_delay[0]  = in_tag;
-  assign kind_delay[0] = fixed_kind;
+  assign tag_delay[0]     = in_tag;
+  assign kind_delay[0]    = fixed_kind;
   assign outside_delay[0] = !test_q;
-  assign repair_port   = {rep_row_en, rep_row_addr, rep_col_en, rep_col_bit};
+  assign repair_port      = {rep_row_en, rep_row_addr, rep_col_en, rep_col_bit};
 
   always_ff @(posedge clk) begin
     grant_seen_q   <= enter_grant && !func_req;
@@ -165,8 +165,8 @@ module nmb_collar_chk
     save_past      <= save_q;
     repair_port_q  <= repair_port;
     for (int i = 1; i <= RESULT_DELAY; i++) begin
-      tag_delay[i]  <= tag_delay[i-1];
-      kind_delay[i] <= kind_delay[i-1];
+      tag_delay[i]     <= tag_delay[i-1];
+      kind_delay[i]    <= kind_delay[i-1];
       outside_delay[i] <= outside_delay[i-1];
     end
   end
@@ -259,7 +259,7 @@ module nmb_collar_chk
 
   a_fail_kinds :
   assert property (disable iff (!ctrl_rst_n)
-      ret_valid && ret_fail |-> ret_kind inside {RK_READ, RK_CHECK, RK_EXITED})
+      ret_valid && ret_fail |-> ret_kind inside {RK_READ, RK_CHECK, RK_SAVED, RK_EXITED})
   else $error("collar %0d: fail set on a result kind that has none", MEM);
 
   a_check_all_ones :
@@ -301,13 +301,22 @@ module nmb_collar_chk
       $past(in_hit && in_op == TOP_WRITE && test_q && in_desc.transparent && in_desc.polarity))
   else $error("collar %0d: dirty flag set without an inverting write", MEM);
 
-  // The flag clears by a save read, a write of polarity 0 or the write-back
+  // The flag clears by a write of polarity 0 or the write-back
   a_dirty_clear :
   assert property (disable iff (!por_n)
       $fell(dirty_q) && $past(por_n) |->
-      $past(restore_now || (in_hit && test_q &&
-                            (in_op == TOP_SAVE || (in_op == TOP_WRITE && !in_desc.polarity)))))
+      $past(restore_now || (in_hit && test_q && in_op == TOP_WRITE && !in_desc.polarity)))
   else $error("collar %0d: dirty flag cleared without a write of the saved word", MEM);
+
+  // A save read never replaces an inverted saved word
+  a_save_refused :
+  assert property (disable iff (!ctrl_rst_n)
+      in_hit && in_op == TOP_SAVE && dirty_q |=> dirty_q && !acc_ce)
+  else $error("collar %0d: save read taken while the saved word is inverted", MEM);
+
+  a_save_kept :
+  assert property (disable iff (!por_n) dirty_q |=> $stable(save_addr_q) && $stable(save_q))
+  else $error("collar %0d: saved word or address changed while inverted", MEM);
 
   // func_busy never falls with a word left inverted
   a_dirty_busy :

@@ -70,11 +70,11 @@ module nmb_march_chk
   // Track test mode as granted by the collar
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_test     <= 1'b0;
-      enter_open  <= 1'b0;
-      logged_read <= 1'b0;
-      gave_up     <= 1'b0;
-      save_open   <= 1'b0;
+      in_test      <= 1'b0;
+      enter_open   <= 1'b0;
+      logged_read  <= 1'b0;
+      gave_up      <= 1'b0;
+      save_open    <= 1'b0;
       exit_outside <= 1'b0;
     end else begin
       if (bus_valid && bus_op == TOP_SAVE) save_open <= 1'b1;

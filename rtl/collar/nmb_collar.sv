@@ -118,6 +118,7 @@ module nmb_collar
   logic test_d;
   logic busy_q;
   logic dirty_q;
+  logic save_refused;
   logic restore_now;
   logic [ADDR_W-1:0] save_addr_q;
   word_t save_q;
@@ -140,7 +141,7 @@ module nmb_collar
   logic m_valid;
   rkind_e m_kind;
   logic m_compare;
-  logic m_outside;
+  logic m_skipped;
   tag_t m_tag;
   word_t map_q;
 
@@ -249,17 +250,18 @@ module nmb_collar
       dirty_q <= 1'b0;
     end else if (restore_now) begin
       dirty_q <= 1'b0;
-    end else if (rst_n && is_save && test_q) begin
-      dirty_q <= 1'b0;
     end else if (rst_n && is_write && test_q && in_desc.transparent && at_save_addr) begin
       dirty_q <= in_desc.polarity;
     end
   end
 
+  // Refuse a save read while the saved word is inverted, as it holds the only copy
+  assign save_refused = is_save && dirty_q;
+
   always_ff @(posedge clk) begin
     if (!por_n) begin
       save_addr_q <= '0;
-    end else if (rst_n && is_save && test_q) begin
+    end else if (rst_n && is_save && test_q && !dirty_q) begin
       save_addr_q <= memory_address(in_addr);
     end
   end
@@ -299,7 +301,7 @@ module nmb_collar
       acc_ce <= 1'b0;
       acc_we <= 1'b0;
     end else begin
-      acc_ce <= is_access;
+      acc_ce <= is_access && !save_refused;
       acc_we <= is_access && is_write;
       if (is_access) begin
         acc_addr  <= memory_address(in_addr);
@@ -325,7 +327,7 @@ module nmb_collar
       issue.tag   = enter_wait_q ? enter_tag_q : in_tag;
     end else if (is_read || is_save || is_check || is_status || is_exit) begin
       issue.valid = 1'b1;
-      issue.access = test_q;
+      issue.access = test_q && !save_refused;
       issue.desc = in_desc;
       issue.invert = word_invert(in_desc.pattern, in_desc.polarity, in_desc.transparent,
                                  in_addr.row[0], in_addr.col[0]);
@@ -390,19 +392,24 @@ module nmb_collar
     end
   end
 
-  // Mark an exit that found the collar already out of test mode
+  // Mark a save that loaded nothing and an exit that found test mode already gone
+  logic skipped;
+
+  assign skipped = head.valid && !head.access &&
+      ((head.kind == RK_SAVED) || (head.kind == RK_EXITED));
+
   always_ff @(posedge clk) begin
     if (!ctrl_rst_n) begin
       m_valid   <= 1'b0;
       m_kind    <= RK_READ;
       m_compare <= 1'b0;
-      m_outside <= 1'b0;
+      m_skipped <= 1'b0;
       m_tag     <= '0;
     end else begin
       m_valid   <= head.valid;
       m_kind    <= head.kind;
       m_compare <= compare;
-      m_outside <= head.valid && (head.kind == RK_EXITED) && !head.access;
+      m_skipped <= skipped;
       m_tag     <= head.tag;
     end
   end
@@ -424,7 +431,7 @@ module nmb_collar
       ret_valid  <= 1'b1;
       ret_source <= COLLAR_W'(INDEX);
       ret_kind   <= m_kind;
-      ret_fail   <= (m_compare && (|map_q)) || m_outside;
+      ret_fail   <= (m_compare && (|map_q)) || m_skipped;
       ret_map    <= map_q;
       ret_tag    <= m_tag;
     end

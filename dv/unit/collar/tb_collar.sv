@@ -570,10 +570,10 @@ module tb_collar;
       end
       TOP_SAVE: begin
         item.kind = RK_SAVED;
-        if (model_test[d]) begin
+        item.fail = !model_test[d] || model_dirty[d];
+        if (!item.fail) begin
           model_save[d]      = (model_mem[d][location] ^ corruption(d, location)) & width_mask(d);
           model_save_addr[d] = location;
-          model_dirty[d]     = 1'b0;
         end
       end
       TOP_CHECK: begin
@@ -911,24 +911,45 @@ module tb_collar;
     check_memories("entry and exit");
   endtask
 
-  // Scenario: a save read clears the dirty flag, so exit writes nothing back
-  task automatic test_save_clears_dirty(int d);
+  // Scenario: a save read while the saved word is inverted is refused
+  task automatic test_save_refused(int d);
     maddr_t first;
     maddr_t second;
-    $display("collar tb: memory %0d, save read clears the dirty flag", DUT_MEM[d]);
+    $display("collar tb: memory %0d, save read refused while the saved word is inverted",
+             DUT_MEM[d]);
     set_traffic(FUNC_RANDOM, 30);
     enter_expect(d, 1'b1);
     first  = random_address(d);
     second = random_address(d);
+    while (linear_address(d, second) == linear_address(d, first)) second = random_address(d);
     send(d, TOP_SAVE, first, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
     wait_results(d);
     send(d, TOP_WRITE, first, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+
+    // Refused at a new word and at the saved word itself
     send(d, TOP_SAVE, second, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    send(d, TOP_READ, first, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    send(d, TOP_SAVE, first, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
     wait_results(d);
     send(d, TOP_READ, second, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
     leave(d);
     quiesce();
-    check_memories("save clears dirty");
+    check_memories("save refused, then exit");
+
+    // Restore by a polarity-0 write, then the next word saves normally
+    enter_expect(d, 1'b1);
+    send(d, TOP_SAVE, first, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    wait_results(d);
+    send(d, TOP_WRITE, first, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    send(d, TOP_SAVE, second, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    send(d, TOP_WRITE, first, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    send(d, TOP_SAVE, second, make_desc(PAT_SOLID, 0, 1'b0, 1'b1));
+    wait_results(d);
+    send(d, TOP_WRITE, second, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    send(d, TOP_READ, second, make_desc(PAT_SOLID, 0, 1'b1, 1'b1));
+    leave(d);
+    quiesce();
+    check_memories("save after the restoring write");
   endtask
 
   // Scenario: a transparent write to another word leaves the flag of the saved word
@@ -1336,7 +1357,7 @@ module tb_collar;
     for (int d = 0; d < NUM_DUT; d++) test_corruption(d);
     for (int d = 0; d < NUM_DUT; d++) test_enter_gaps(d);
     for (int d = 0; d < NUM_DUT; d++) test_refusal(d);
-    for (int d = 0; d < NUM_DUT; d++) test_save_clears_dirty(d);
+    for (int d = 0; d < NUM_DUT; d++) test_save_refused(d);
     for (int d = 0; d < NUM_DUT; d++) test_dirty_other_word(d);
     for (int d = 0; d < NUM_DUT; d++) test_reset_offsets(d);
     test_reset_traffic();

@@ -197,10 +197,7 @@ coverage file. A unit is named by the second word of its file names
   cleared by `rst_n`. The engine's 2-bit epoch relies on the collars' bounded
   latency.
 - A collar discards an operation sent while its enter answer is still
-  undecided (a protocol violation that its checker flags). A save read to a
-  new word clears the dirty flag even if the previous word is still inverted.
-  The engine's word-serial order, in RUN alg 2 and in windows, never does this,
-  and no checker assertion refuses it yet.
+  undecided (a protocol violation that its checker flags).
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. The late-frame rule of the
