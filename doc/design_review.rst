@@ -185,3 +185,13 @@ already fixed in the specification.
        The collar checker asserts both.
      - ``make test-collar`` and ``make test-collar_large`` (a refused save at
        a new word and at the saved word, then the exit or a restoring write)
+   * - L-3
+     - A job that was already open within two cycles after ``rst_n`` counted
+       its watchdog down from 2^24 - 1 instead of from ``WATCHDOG``, because
+       the counter and the registered limit reset to all ones. A collar that
+       never answered held its group for about 31 ms.
+     - Late fault
+     - The counter takes the ``WATCHDOG`` input while ``rst_n`` is low, and the
+       limit register follows the input in every cycle.
+     - ``make test-safe_group`` (the exact give-up cycle of jobs open in the
+       first and second cycle after reset, and after a reset in mid-job)

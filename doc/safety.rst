@@ -64,7 +64,11 @@ configuration that crosses the die. A down-counter is loaded with it whenever
 the engine is idle or makes progress, and counts down in every cycle of an open
 job without progress. When it reaches 1, the unit raises WATCHDOG and pulses
 ``give_up`` into both engine copies for one cycle, and the counter starts
-again. An engine that gives up in its wait for the exit answer ends the job.
+again. ``give_up`` is therefore high in the W-th consecutive cycle of an open
+job without progress, where W is the ``watchdog`` input two cycles before that
+run of cycles began. While ``rst_n`` is low the counter takes the input
+directly, so a run that begins in the first cycle after reset counts from the
+input of the last reset cycle. An engine that gives up in its wait for the exit answer ends the job.
 In any other step it sends the exit to its collar. The job ends as aborted in
 both cases.
 
@@ -197,7 +201,11 @@ Test                           Error
 ============================== ==================================================
 
 ``review_por_startup`` takes a job while ``por_n`` holds the collars in reset,
-and checks that the watchdog ends it as aborted with a WATCHDOG fault. The
+and checks that the watchdog ends it as aborted with a WATCHDOG fault.
+``safe_group`` runs the group unit alone against a model of the watchdog and
+the fault lines, and checks the exact give-up cycle of every stalled job, also
+of jobs open in the first and second cycle after a reset, with random stalls,
+differences and resets. The
 checker ``dv/sva/nmb_safe_chk.sv`` is bound to both units. The in-field
 variants of these tests (a fault during a transparent window) wait for the
 in-field unit.

@@ -56,20 +56,18 @@ module nmb_safe_group
   end
 
   // Count cycles without progress while a job is open. The limit is static
-  // configuration, so it is registered here at the group.
+  // configuration, so it is registered here at the group. The counter takes
+  // the port value in reset, because a job can already be open in the first
+  // cycle after it.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      limit <= '1;
-    end else begin
-      limit <= watchdog;
-    end
+    limit <= watchdog;
   end
 
   assign expire = job_open && !progress && (remaining <= 24'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      remaining <= '1;
+      remaining <= watchdog;
     end else if (!job_open || progress || expire) begin
       remaining <= limit;
     end else begin

@@ -59,13 +59,11 @@ module tb_safe_group;
   // Reference model, written from the specification
   // ---------------------------------------------------------------------------
 
-  // Cycles without progress of the open job. Until two cycles without a stall
-  // have passed after a reset, the count has no defined start and only an
-  // early give-up is an error.
+  // Cycles without progress of the open job, and the limit of this run, taken
+  // from the port two cycles before it starts or in the last cycle of reset
   int unsigned stalled = 0;
-  bit count_known = 1'b1;
-  int unsigned settle = 0;
   int unsigned limit = 0;
+  int unsigned watchdog_before = 0;
   logic [MISMATCH_DELAY-1:0] lockstep_due = '0;
   logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_expected = '0;
   int unsigned give_ups = 0;
@@ -90,8 +88,6 @@ module tb_safe_group;
     if (!rst_n) begin
       out_of_reset   = 1'b1;
       stalled        = 0;
-      count_known    = 1'b0;
-      settle         = 2;
       lockstep_due   = '0;
       fault_expected = '0;
       limit          = watchdog;
@@ -101,22 +97,18 @@ module tb_safe_group;
       expired = 1'b0;
       if (job_open && !progress) begin
         stalled++;
-        if (count_known && stalled == limit) expired = 1'b1;
+        if (stalled == limit) expired = 1'b1;
       end else begin
         stalled = 0;
-        limit   = watchdog;
-        if (settle > 0) settle--;
-        count_known = (settle == 0);
+        limit   = watchdog_before;
       end
       if (give_up !== expired) begin
-        if (count_known || give_up !== 1'b1 || stalled < limit)
-          fail($sformatf("give_up %b after %0d cycles without progress, limit %0d", give_up,
-                         stalled, limit));
+        fail($sformatf("give_up %b after %0d cycles without progress, limit %0d", give_up,
+                       stalled, limit));
       end
       if (give_up === 1'b1) begin
         give_ups++;
         stalled = 0;
-        if (settle == 0) count_known = 1'b1;
       end
 
       // Lockstep difference, hidden in the cycle of a forced mismatch
@@ -128,6 +120,7 @@ module tb_safe_group;
       fault_expected[GROUP] = lowest(lockstep_now, check_error, give_up === 1'b1);
       if (fault_expected[GROUP] != FAULT_NONE) faults_seen[fault_e'(fault_expected[GROUP])]++;
     end
+    watchdog_before = watchdog;
   end
 
   always @(posedge clk) begin
@@ -184,15 +177,31 @@ module tb_safe_group;
     quiet();
     reset(4);
 
-    // Job open from the first cycle after reset
+    // Job open from the first cycle after reset, give-up in its 100th cycle
     $display("safe_group: job open in the first cycle after reset, WATCHDOG 100");
     reset(4);
     first = give_ups;
     stall(99);
-    expect_give_ups("open after reset", first, 0);
+    expect_give_ups("open after reset, 99 cycles", first, 0);
+    stall(1);
+    expect_give_ups("open after reset, 100 cycles", first, 1);
     idle(2);
     stall(100);
-    expect_give_ups("open after reset, then idle", first, 1);
+    expect_give_ups("open after reset, then idle", first, 2);
+
+    // Job open in the second cycle after a reset that brought a new limit
+    $display("safe_group: job open in the second cycle after reset, WATCHDOG 80");
+    watchdog = 24'd80;
+    reset(2);
+    idle(1);
+    first = give_ups;
+    stall(79);
+    expect_give_ups("open in the second cycle, 79 cycles", first, 0);
+    stall(1);
+    expect_give_ups("open in the second cycle, 80 cycles", first, 1);
+    idle(1);
+    watchdog = 24'd100;
+    idle(2);
 
     // Count restarts at every give-up and at every progress
     $display("safe_group: give-up and restart");
@@ -225,7 +234,9 @@ module tb_safe_group;
     reset(3);
     first = give_ups;
     stall(63);
-    expect_give_ups("stalled after reset in mid-job", first, 0);
+    expect_give_ups("stalled after reset in mid-job, 63 cycles", first, 0);
+    stall(1);
+    expect_give_ups("stalled after reset in mid-job, 64 cycles", first, 1);
     idle(1);
 
     // Lockstep difference, comparator check error and the other groups' lines
@@ -253,8 +264,8 @@ module tb_safe_group;
     $display("safe_group: %0d random cycles", RANDOM_CYCLES);
     for (int unsigned c = 0; c < RANDOM_CYCLES; c++) begin
       if ($urandom_range(4999) == 0) begin
-        reset($urandom_range(1, 4));
         if ($urandom_range(1)) watchdog = 24'($urandom_range(64, 160));
+        reset($urandom_range(1, 4));
       end
       if (!job_open && $urandom_range(9) == 0) begin
         job_open  = 1'b1;

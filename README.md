@@ -119,11 +119,12 @@ in [syn/README.rst](syn/README.rst):
 | small | 166,416 | 25,664 um2 | +28 ps | +27 ps |
 | large | 1,019,480 | 157,930 um2 | -24 ps, the clock is missed | -197 ps (redundancy analysis) |
 
-Mutants (`make mutants`, the 39 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs; row 31 left the table when its line in the scheduler's
-ring changed): in one run of this version, 37 were killed by their catching
-test and row 8 (return-bus merge node bound) was proved equivalent on both
-builds. Row 16 (link node fragment count) was proved equivalent on both builds
+Mutants (`make mutants`, the 38 rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs; rows 31 and 45 left the table when their lines in the
+scheduler's ring and in the reset of the group watchdog changed): in one run
+of the version before the watchdog change, the other 36 were killed by their
+catching test and row 8 (return-bus merge node bound) was proved equivalent on
+both builds. Row 16 (link node fragment count) was proved equivalent on both builds
 in a run of that row alone, after its proof script joined. Rows 8 and 16 are
 waived with the reason in the table. None survived.
 
@@ -218,11 +219,6 @@ coverage file. A unit is named by the second word of its file names
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
   random rather than X.
-- Group safety unit: a job that is already open within two cycles after
-  `rst_n` ends counts down from 2^24 - 1 instead of from `WATCHDOG`, because
-  the counter and the registered limit reset to all ones. An engine is idle
-  after reset, so the top never drives this case, and `safe_group` checks only
-  that no give-up comes early there.
 - `make coverage` has not run to its end: its figures come from 129 of its 133
   runs on the version before the in-field units joined, because the
   large-build redundancy analysis binary was still compiling after more than
