@@ -143,7 +143,10 @@ pattern XORs every bit with ``row[0] ^ col[0]`` (checkerboard), ``row[0]``
 (row stripe), ``col[0]`` (column stripe) or 0 (solid), and polarity 1 inverts
 the word. With ``desc.transparent`` the word is the save register XOR the
 polarity instead. The collar has two generators, one for the write data at
-the decode stage and one for the expected word at the compare stage.
+the decode stage and one for the expected word at the compare stage. Both take
+the pattern bit and the polarity folded into one inversion flag, which the
+collar computes from the bus fields as it captures the operation, so the
+address bits do not fan out to every data bit in either stage.
 
 
 Pipeline

@@ -95,6 +95,7 @@ module nmb_collar
   top_e in_op;
   maddr_t in_addr;
   desc_t in_desc;
+  logic in_invert;
   tag_t in_tag;
 
   logic is_read;
@@ -127,6 +128,7 @@ module nmb_collar
   logic acc_we;
   logic [ADDR_W-1:0] acc_addr;
   word_t acc_wdata;
+  desc_t write_desc;
   word_t write_word;
 
   stage_t issue;
@@ -169,11 +171,22 @@ module nmb_collar
     end
   end
 
+  logic bus_invert;
+
+  assign bus_invert = word_invert(
+      tbus.desc.pattern,
+      tbus.desc.polarity,
+      tbus.desc.transparent,
+      tbus.addr.row[0],
+      tbus.addr.col[0]
+  );
+
   always_ff @(posedge clk) begin
     if (tbus.valid && (tbus.target == COLLAR_W'(INDEX))) begin
-      in_addr <= tbus.addr;
-      in_desc <= tbus.desc;
-      in_tag  <= tbus.tag;
+      in_addr   <= tbus.addr;
+      in_desc   <= tbus.desc;
+      in_invert <= bus_invert;
+      in_tag    <= tbus.tag;
     end
   end
 
@@ -274,13 +287,21 @@ module nmb_collar
     end
   end
 
-  // Generate write data
+  // Generate write data. The pattern bit and the polarity are folded into one
+  // inversion flag at the input register, as for the expected word, so that
+  // the address bits do not fan out to every data bit on the write path.
+  always_comb begin
+    write_desc          = in_desc;
+    write_desc.pattern  = PAT_SOLID;
+    write_desc.polarity = in_invert;
+  end
+
   nmb_dgen #(
       .WIDTH(WIDTH)
   ) u_write_gen (
-      .desc   (in_desc),
-      .row_lsb(in_addr.row[0]),
-      .col_lsb(in_addr.col[0]),
+      .desc   (write_desc),
+      .row_lsb(1'b0),
+      .col_lsb(1'b0),
       .save   (save_q),
       .word   (write_word)
   );
@@ -329,8 +350,7 @@ module nmb_collar
       issue.valid = 1'b1;
       issue.access = test_q && !save_refused;
       issue.desc = in_desc;
-      issue.invert = word_invert(in_desc.pattern, in_desc.polarity, in_desc.transparent,
-                                 in_addr.row[0], in_addr.col[0]);
+      issue.invert = in_invert;
       issue.tag = in_tag;
       unique case (1'b1)
         is_read:   issue.kind = RK_READ;

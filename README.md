@@ -214,7 +214,11 @@ coverage file. A unit is named by the second word of its file names
   engine's address generator (-120 ps), the dispatch tally (-108 ps), the
   group's event store (-97 ps), the centre's event store (-40 ps) and the
   collar's write data (-2 ps), listed in [syn/README.rst](syn/README.rst). The
-  small build meets the clock at every endpoint. Synthesis timed no hold and
+  collar's write data now take the pattern and polarity as one flag from the
+  input register, which raised their worst slack in
+  `make synth-unit UNIT=nmb_collar PARAMS=MEM=0` from +499 ps to +869 ps, but
+  the whole design was not synthesized again. The small build meets the clock
+  at every endpoint. Synthesis timed no hold and
   no fast corner, and no layout was run.
 - The reference model does not predict aborts, refusals, unreachable groups
   or the order of STATUS records. In Verilator, read data outside its cycle is
