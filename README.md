@@ -201,9 +201,10 @@ coverage file. A unit is named by the second word of its file names
   undecided (a protocol violation that its checker flags).
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
-  write and one just after it look alike there. The late-frame rule of the
-  window times (a frame that the link retried) is tested in `group_infield`
-  only, because no top-level test drops link frames during INFIELD.
+  write and one just after it look alike there. `top_infield_late_frame` drops
+  in-field frames at the top, but in the small build the link cannot hold a
+  frame past its group's first window time, so a start at a later window time
+  by the late-frame rule is tested in `group_infield` only.
 - Timing: `make synth-large` exits 1. By the layout estimate the large build
   misses the clock by 24 ps on the paths from the host's APB write data into
   the scheduler's register file (-24 ps) and from its write error to `pslverr`
@@ -220,9 +221,11 @@ coverage file. A unit is named by the second word of its file names
   the whole design was not synthesized again. The small build meets the clock
   at every endpoint. Synthesis timed no hold and
   no fast corner, and no layout was run.
-- The reference model does not predict aborts, refusals, unreachable groups
-  or the order of STATUS records. In Verilator, read data outside its cycle is
-  random rather than X.
+- The top-level model accepts either count for the two cases of an aborted RUN
+  that the specification leaves open and the ports do not show: a job that
+  ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
+  to the collar of a group that was free. In Verilator, read data outside its
+  cycle is random rather than X.
 - `make coverage` has not run to its end: its figures come from 129 of its 133
   runs on the version before the in-field units joined, because the
   large-build redundancy analysis binary was still compiling after more than
