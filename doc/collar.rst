@@ -90,8 +90,8 @@ Operation       Memory access         Result         Effect
                                                      sets the dirty flag and
                                                      polarity 0 clears it
 ``TOP_SAVE``    read at ``addr``      ``RK_SAVED``   loads the save register and
-                                                     save address, clears the
-                                                     dirty flag
+                                                     save address, refused while
+                                                     the dirty flag is set
 ``TOP_CHECK``   none                  ``RK_CHECK``   compares the generated word
                                                      with its inverse
 ``TOP_STATUS``  none                  ``RK_STATUS``  returns the repair register
@@ -114,7 +114,10 @@ Field       Content of a result
 ``source``  The collar index
 ``kind``    The result kind from the table above
 ``fail``    ``RK_READ`` and ``RK_CHECK``: the fail map is not zero.
-            Zero for every other kind
+            ``RK_SAVED``: the save register was not loaded (outside
+            test mode, or the save read was refused).
+            ``RK_EXITED``: the collar was not in test mode when the
+            exit reached it. Zero for every other kind
 ``map``     ``RK_READ``: expected XOR read data, masked to the width.
             ``RK_CHECK``: all ones over the width.
             ``RK_STATUS``: the repair register in bits ``REPAIR_W-1:0``.
@@ -124,9 +127,10 @@ Field       Content of a result
 
 Outside test mode the collar never touches the memory. ``TOP_READ`` then
 returns ``RK_READ`` with a zero fail map, ``TOP_SAVE`` returns ``RK_SAVED``
-and loads nothing, and ``TOP_WRITE`` does nothing. ``TOP_CHECK``,
-``TOP_STATUS`` and ``TOP_EXIT`` behave as in test mode, so you can run the
-comparator check and read the repair state of a memory that stays functional.
+with ``fail`` set and loads nothing, and ``TOP_WRITE`` does nothing. ``TOP_EXIT`` returns
+``RK_EXITED`` with ``fail`` set. ``TOP_CHECK`` and ``TOP_STATUS`` behave as in
+test mode, so you can run the comparator check and read the repair state of a
+memory that stays functional.
 
 
 Expected data
@@ -139,7 +143,10 @@ pattern XORs every bit with ``row[0] ^ col[0]`` (checkerboard), ``row[0]``
 (row stripe), ``col[0]`` (column stripe) or 0 (solid), and polarity 1 inverts
 the word. With ``desc.transparent`` the word is the save register XOR the
 polarity instead. The collar has two generators, one for the write data at
-the decode stage and one for the expected word at the compare stage.
+the decode stage and one for the expected word at the compare stage. Both take
+the pattern bit and the polarity folded into one inversion flag, which the
+collar computes from the bus fields as it captures the operation, so the
+address bits do not fan out to every data bit in either stage.
 
 
 Pipeline
@@ -200,21 +207,36 @@ high in that cycle and low from cycle 3. ``RK_EXITED`` follows in cycle 4 + L.
 Test reads issued before the exit still return their results after
 ``func_busy`` falls.
 
+Test mode ends only with ``TOP_EXIT``, ``rst_n`` or ``por_n``, and the group
+sends one enter and one exit per job. ``fail`` of the ``RK_EXITED`` answer
+therefore tells the group whether the collar held test mode from its grant to
+the exit. When a reset reached the collar alone in between, the reads after it
+were answered clean without touching the memory, and the exit answer is the
+group's only sign of it. The collar decides ``fail`` from its test mode at the
+decode stage of the exit, before the exit clears it.
+
 
 Save register and dirty flag
 ----------------------------
 
 Transparent test works word by word. ``TOP_SAVE`` records the memory address
-and clears the dirty flag at the decode stage, and the read data loads the save
-register at the compare stage, before ``RK_SAVED`` leaves. The group must wait
-for ``RK_SAVED`` before the first transparent write of the word. A transparent
-write to the save address with polarity 1 sets the dirty flag and one with
-polarity 0 clears it. A transparent write to any other address leaves the flag
-alone, so the flag is set while the word at the save address differs from the
-save register. Note that a save read moves the save address and clears the
-flag even when the previous word is still inverted, which leaves that word
-inverted for good. Every transparent algorithm must therefore end each word
-with a polarity-0 write, as the engine's transparent pass does.
+at the decode stage, and the read data loads the save register at the compare
+stage, before ``RK_SAVED`` leaves. The group must wait for ``RK_SAVED`` before
+the first transparent write of the word. A transparent write to the save
+address with polarity 1 sets the dirty flag and one with polarity 0 clears it.
+A transparent write to any other address leaves the flag alone, so the flag is
+set while the word at the save address differs from the save register.
+
+A save read while the dirty flag is set is refused, because it would lose the
+only copy of the inverted word. The collar then does not access the memory,
+keeps the save register, the save address and the flag, and returns
+``RK_SAVED`` with ``fail`` set. The inverted word is still restored by a
+polarity-0 write at the save address, by the exit or while ``rst_n`` is low.
+Every transparent algorithm must therefore end each word with a polarity-0
+write, as the engine's transparent pass does, or the next word cannot be
+saved. Note that transparent writes after a refused save still take their data
+from the save register, so they write the earlier word's value at their own
+address.
 
 The dirty flag, the save register and the save address are reset only by
 ``por_n``. While ``rst_n`` is low, a collar whose dirty flag is set writes the
@@ -315,13 +337,17 @@ The tests cover every operation at every latency, back-to-back reads and
 writes at one address, every pattern and background at both polarities,
 injected corruption with its exact fail map, a grant at each of the 16 possible
 cycles and a refusal, the write-back at exit, transparent writes to a word
-other than the saved one (which must leave the dirty flag alone), ``rst_n`` at
-each cycle of a transparent word with an access from both sides in the first
-cycle after reset, ``rst_n`` during traffic, the repair chain and ``por_n``.
-The checker ``nmb_collar_chk`` is bound to every collar and asserts the
-handshake timing, the exclusive use of the memory port, one result per
-operation with its tag at its fixed latency, the zero return bus, the
-write-back at exit and in reset, and the stability of the repair port.
+other than the saved one (which must leave the dirty flag alone), save reads
+refused while the saved word is inverted (at a new word and at the saved word)
+followed by the exit or by a restoring write, ``rst_n`` at each cycle of a
+transparent word with an access from both sides in the first cycle after
+reset, ``rst_n`` during traffic, ``por_n`` alone in test mode followed by
+operations and the marked exit, the repair chain and ``por_n``. The checker
+``nmb_collar_chk`` is bound to every collar and asserts the handshake timing,
+the exclusive use of the memory port, one result per operation with its tag at
+its fixed latency, the zero return bus, the marked exit, the write-back at
+exit and in reset, the saved word and address kept while the flag is set, and
+the stability of the repair port.
 
 Run the tests with ``make test-collar`` (small build, seeds 1 to 3) and
 ``make test-collar_large`` (large build, seeds 4 and 5).

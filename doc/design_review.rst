@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second review of the plan
-added the cases R2-1 to R2-6. Each row gives the failing case, its severity,
-the fix or the reason for none, and the test or run that covers it. A row
+added the cases R2-1 to R2-6. The cases from L-1 on were found later, during
+unit testing. Each row gives the failing case, its severity, the fix or the
+reason for none, and the test or run that covers it. A row
 marked "not yet covered" belongs to a unit that is not built, and its rule is
 already fixed in the specification.
 
@@ -165,3 +166,32 @@ already fixed in the specification.
        result FIFO full for 140 periods: every memory keeps its windows, no
        group becomes unreachable, the fault is MEMORY, nothing is aborted,
        and EVENT records report every fail once the FIFO is read)
+   * - L-1
+     - ``por_n`` low alone at a group's collars in mid-job took the collar out
+       of test mode. Its later reads were answered clean without touching the
+       memory, the engine kept making progress, and the job passed untested.
+     - Wrong result
+     - The collar sets ``fail`` on an exit answer given outside test mode, and
+       the engine ends such a job as aborted.
+     - ``make test-review_por_midjob``, ``make test-collar`` (``por_n`` alone
+       in test mode on every collar, then the exit)
+   * - L-2
+     - A save read while the saved word was still inverted moved the save
+       address and cleared the dirty flag, so the earlier word stayed inverted
+       for good. The engine's word-serial order never sends it.
+     - Data corruption
+     - The collar refuses such a save read. It keeps the saved word, its
+       address and the flag until the restoring write, and marks the answer.
+       The collar checker asserts both.
+     - ``make test-collar`` and ``make test-collar_large`` (a refused save at
+       a new word and at the saved word, then the exit or a restoring write)
+   * - L-3
+     - A job that was already open within two cycles after ``rst_n`` counted
+       its watchdog down from 2^24 - 1 instead of from ``WATCHDOG``, because
+       the counter and the registered limit reset to all ones. A collar that
+       never answered held its group for about 31 ms.
+     - Late fault
+     - The counter takes the ``WATCHDOG`` input while ``rst_n`` is low, and the
+       limit register follows the input in every cycle.
+     - ``make test-safe_group`` (the exact give-up cycle of jobs open in the
+       first and second cycle after reset, and after a reset in mid-job)

@@ -95,6 +95,7 @@ module nmb_collar
   top_e in_op;
   maddr_t in_addr;
   desc_t in_desc;
+  logic in_invert;
   tag_t in_tag;
 
   logic is_read;
@@ -118,6 +119,7 @@ module nmb_collar
   logic test_d;
   logic busy_q;
   logic dirty_q;
+  logic save_refused;
   logic restore_now;
   logic [ADDR_W-1:0] save_addr_q;
   word_t save_q;
@@ -126,6 +128,7 @@ module nmb_collar
   logic acc_we;
   logic [ADDR_W-1:0] acc_addr;
   word_t acc_wdata;
+  desc_t write_desc;
   word_t write_word;
 
   stage_t issue;
@@ -140,6 +143,7 @@ module nmb_collar
   logic m_valid;
   rkind_e m_kind;
   logic m_compare;
+  logic m_skipped;
   tag_t m_tag;
   word_t map_q;
 
@@ -167,11 +171,22 @@ module nmb_collar
     end
   end
 
+  logic bus_invert;
+
+  assign bus_invert = word_invert(
+      tbus.desc.pattern,
+      tbus.desc.polarity,
+      tbus.desc.transparent,
+      tbus.addr.row[0],
+      tbus.addr.col[0]
+  );
+
   always_ff @(posedge clk) begin
     if (tbus.valid && (tbus.target == COLLAR_W'(INDEX))) begin
-      in_addr <= tbus.addr;
-      in_desc <= tbus.desc;
-      in_tag  <= tbus.tag;
+      in_addr   <= tbus.addr;
+      in_desc   <= tbus.desc;
+      in_invert <= bus_invert;
+      in_tag    <= tbus.tag;
     end
   end
 
@@ -248,17 +263,18 @@ module nmb_collar
       dirty_q <= 1'b0;
     end else if (restore_now) begin
       dirty_q <= 1'b0;
-    end else if (rst_n && is_save && test_q) begin
-      dirty_q <= 1'b0;
     end else if (rst_n && is_write && test_q && in_desc.transparent && at_save_addr) begin
       dirty_q <= in_desc.polarity;
     end
   end
 
+  // Refuse a save read while the saved word is inverted, as it holds the only copy
+  assign save_refused = is_save && dirty_q;
+
   always_ff @(posedge clk) begin
     if (!por_n) begin
       save_addr_q <= '0;
-    end else if (rst_n && is_save && test_q) begin
+    end else if (rst_n && is_save && test_q && !dirty_q) begin
       save_addr_q <= memory_address(in_addr);
     end
   end
@@ -271,13 +287,21 @@ module nmb_collar
     end
   end
 
-  // Generate write data
+  // Generate write data. The pattern bit and the polarity are folded into one
+  // inversion flag at the input register, as for the expected word, so that
+  // the address bits do not fan out to every data bit on the write path.
+  always_comb begin
+    write_desc          = in_desc;
+    write_desc.pattern  = PAT_SOLID;
+    write_desc.polarity = in_invert;
+  end
+
   nmb_dgen #(
       .WIDTH(WIDTH)
   ) u_write_gen (
-      .desc   (in_desc),
-      .row_lsb(in_addr.row[0]),
-      .col_lsb(in_addr.col[0]),
+      .desc   (write_desc),
+      .row_lsb(1'b0),
+      .col_lsb(1'b0),
       .save   (save_q),
       .word   (write_word)
   );
@@ -298,7 +322,7 @@ module nmb_collar
       acc_ce <= 1'b0;
       acc_we <= 1'b0;
     end else begin
-      acc_ce <= is_access;
+      acc_ce <= is_access && !save_refused;
       acc_we <= is_access && is_write;
       if (is_access) begin
         acc_addr  <= memory_address(in_addr);
@@ -324,10 +348,9 @@ module nmb_collar
       issue.tag   = enter_wait_q ? enter_tag_q : in_tag;
     end else if (is_read || is_save || is_check || is_status || is_exit) begin
       issue.valid = 1'b1;
-      issue.access = test_q;
+      issue.access = test_q && !save_refused;
       issue.desc = in_desc;
-      issue.invert = word_invert(in_desc.pattern, in_desc.polarity, in_desc.transparent,
-                                 in_addr.row[0], in_addr.col[0]);
+      issue.invert = in_invert;
       issue.tag = in_tag;
       unique case (1'b1)
         is_read:   issue.kind = RK_READ;
@@ -389,16 +412,24 @@ module nmb_collar
     end
   end
 
+  // Mark a save that loaded nothing and an exit that found test mode already gone
+  logic skipped;
+
+  assign skipped = head.valid && !head.access &&
+      ((head.kind == RK_SAVED) || (head.kind == RK_EXITED));
+
   always_ff @(posedge clk) begin
     if (!ctrl_rst_n) begin
       m_valid   <= 1'b0;
       m_kind    <= RK_READ;
       m_compare <= 1'b0;
+      m_skipped <= 1'b0;
       m_tag     <= '0;
     end else begin
       m_valid   <= head.valid;
       m_kind    <= head.kind;
       m_compare <= compare;
+      m_skipped <= skipped;
       m_tag     <= head.tag;
     end
   end
@@ -420,7 +451,7 @@ module nmb_collar
       ret_valid  <= 1'b1;
       ret_source <= COLLAR_W'(INDEX);
       ret_kind   <= m_kind;
-      ret_fail   <= m_compare && (|map_q);
+      ret_fail   <= (m_compare && (|map_q)) || m_skipped;
       ret_map    <= map_q;
       ret_tag    <= m_tag;
     end

@@ -119,11 +119,12 @@ in [syn/README.rst](syn/README.rst):
 | small | 166,416 | 25,664 um2 | +28 ps | +27 ps |
 | large | 1,019,480 | 157,930 um2 | -24 ps, the clock is missed | -197 ps (redundancy analysis) |
 
-Mutants (`make mutants`, the 39 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs; row 31 left the table when its line in the scheduler's
-ring changed): in one run of this version, 37 were killed by their catching
-test and row 8 (return-bus merge node bound) was proved equivalent on both
-builds. Row 16 (link node fragment count) was proved equivalent on both builds
+Mutants (`make mutants`, the 38 rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs; rows 31 and 45 left the table when their lines in the
+scheduler's ring and in the reset of the group watchdog changed): in one run
+of the version before the watchdog change, the other 36 were killed by their
+catching test and row 8 (return-bus merge node bound) was proved equivalent on
+both builds. Row 16 (link node fragment count) was proved equivalent on both builds
 in a run of that row alone, after its proof script joined. Rows 8 and 16 are
 waived with the reason in the table. None survived.
 
@@ -174,11 +175,6 @@ coverage file. A unit is named by the second word of its file names
 
 ## Known issues
 
-- `review_por_midjob`: with `por_n` low alone at a group's own ports in
-  mid-job, the collar answers reads clean outside test mode and the job passes
-  untested. The engine keeps making progress, so the watchdog does not fire.
-  `nmb_top` resets the whole clk domain on `por_n`, so the top never drives
-  this case.
 - `top_keyon` sets the CI time. Its large build takes about 6 minutes to
   verilate and 14 minutes of CPU time to compile at `-O1`, and its run took
   1,814 s of CPU time in one run (`make test-top_keyon`) on a shared machine
@@ -206,10 +202,7 @@ coverage file. A unit is named by the second word of its file names
   cleared by `rst_n`. The engine's 2-bit epoch relies on the collars' bounded
   latency.
 - A collar discards an operation sent while its enter answer is still
-  undecided (a protocol violation that its checker flags). A save read to a
-  new word clears the dirty flag even if the previous word is still inverted.
-  The engine's word-serial order, in RUN alg 2 and in windows, never does this,
-  and no checker assertion refuses it yet.
+  undecided (a protocol violation that its checker flags).
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. `top_infield_late_frame` drops
@@ -226,18 +219,17 @@ coverage file. A unit is named by the second word of its file names
   engine's address generator (-120 ps), the dispatch tally (-108 ps), the
   group's event store (-97 ps), the centre's event store (-40 ps) and the
   collar's write data (-2 ps), listed in [syn/README.rst](syn/README.rst). The
-  small build meets the clock at every endpoint. Synthesis timed no hold and
+  collar's write data now take the pattern and polarity as one flag from the
+  input register, which raised their worst slack in
+  `make synth-unit UNIT=nmb_collar PARAMS=MEM=0` from +499 ps to +869 ps, but
+  the whole design was not synthesized again. The small build meets the clock
+  at every endpoint. Synthesis timed no hold and
   no fast corner, and no layout was run.
 - The top-level model accepts either count for the two cases of an aborted RUN
   that the specification leaves open and the ports do not show: a job that
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
   to the collar of a group that was free. In Verilator, read data outside its
   cycle is random rather than X.
-- Group safety unit: a job that is already open within two cycles after
-  `rst_n` ends counts down from 2^24 - 1 instead of from `WATCHDOG`, because
-  the counter and the registered limit reset to all ones. An engine is idle
-  after reset, so the top never drives this case, and `safe_group` checks only
-  that no give-up comes early there.
 - `make coverage` has not run to its end: its figures come from 129 of its 133
   runs on the version before the in-field units joined, because the
   large-build redundancy analysis binary was still compiling after more than
