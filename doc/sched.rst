@@ -81,6 +81,20 @@ record that was already waiting for the FIFO. The status word is taken when
 the record is written. The sequencer stays in a record's state until the
 register takes it, so a full FIFO stalls the command and nothing is lost.
 
+Configuration registers
+-----------------------
+
+The host hands the address and write data of every APB transfer to the
+register block in the transfer's setup cycle (``setup``, ``setup_addr``,
+``setup_data``). The block decodes the address and checks the write there, and
+keeps the result, the word indices and the data in registers. In the access
+cycle ``wr_error`` therefore comes from those registers, and only a write to
+``UCODE`` also looks at ``busy`` and ``infield`` of that cycle, because a
+command can start between the two cycles. A write takes effect at the end of
+its access cycle. A read samples the registers in its first access cycle and
+returns ``rd_data`` and ``rd_error`` in the next, which is the wait state of a
+configuration read.
+
 RUN dispatch
 ------------
 
