@@ -185,6 +185,9 @@ module nmb_top
   assign cmd_shadow.res_ready     = cmd_bus.res_ready;
   assign cmd_shadow.res_level     = cmd_bus.res_level;
   assign cmd_shadow.jtag_overflow = cmd_bus.jtag_overflow;
+  assign reg_shadow.setup         = reg_bus.setup;
+  assign reg_shadow.setup_addr    = reg_bus.setup_addr;
+  assign reg_shadow.setup_data    = reg_bus.setup_data;
   assign reg_shadow.wr_valid      = reg_bus.wr_valid;
   assign reg_shadow.wr_addr       = reg_bus.wr_addr;
   assign reg_shadow.wr_data       = reg_bus.wr_data;
