@@ -80,7 +80,6 @@ module nmb_host_apb
   access_e               access;
   logic                  write;
   logic                  strobe_ok;
-  logic    [PADDR_W-1:0] addr;
   logic    [       31:0] wdata;
   logic                  config_wait;
   logic                  res_lock;
@@ -110,7 +109,6 @@ module nmb_host_apb
       access    <= decode(paddr);
       write     <= pwrite;
       strobe_ok <= pstrb == 4'b1111;
-      addr      <= paddr;
       wdata     <= pwdata;
     end
   end
@@ -195,10 +193,12 @@ module nmb_host_apb
     end
   end
 
-  assign regs.wr_addr = addr;
-  assign regs.wr_data = wdata;
-  assign regs.rd_addr = addr;
-  assign cmd_word     = {wdata, cmd_lo};
+  // Hand every setup cycle to the configuration registers, which decode and check it there
+  assign regs.setup      = psel && !active;
+  assign regs.setup_addr = paddr;
+  assign regs.setup_data = pwdata;
+
+  assign cmd_word = {wdata, cmd_lo};
 
   // Write the host registers
   always_ff @(posedge clk) begin

@@ -10,12 +10,12 @@ module nmb_sched_regs
     input logic rst_n,
 
     // APB side
+    input  logic               setup,
+    input  logic [PADDR_W-1:0] setup_addr,
+    input  logic [       31:0] setup_data,
     input  logic               wr_valid,
-    input  logic [PADDR_W-1:0] wr_addr,
-    input  logic [       31:0] wr_data,
     output logic               wr_error,
     input  logic               rd_valid,
-    input  logic [PADDR_W-1:0] rd_addr,
     output logic [       31:0] rd_data,
     output logic               rd_error,
 
@@ -61,34 +61,55 @@ module nmb_sched_regs
   localparam logic [7:0] FUSE_RETRY_RESET = 8'h33;
   localparam int unsigned WEIGHT_INDEX_W = (WEIGHT_WORDS > 1) ? $clog2(WEIGHT_WORDS) : 1;
 
+  // Decode and check the APB transfer in its setup cycle. Only the UCODE check waits for the
+  // access cycle, because a command can start in between.
+  cfg_reg_e apb_target;
+  logic apb_refused;
+  logic apb_to_ucode;
+  logic [WEIGHT_INDEX_W-1:0] apb_weight_word;
+  logic [UCODE_AW-1:0] apb_ucode_entry;
+  logic [31:0] apb_data;
+  cfg_reg_e setup_target;
+
+  assign setup_target = cfg_reg(setup_addr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_target <= CR_NONE;
+      apb_refused <= 1'b1;
+      apb_to_ucode <= 1'b0;
+    end else if (setup) begin
+      apb_target <= setup_target;
+      apb_refused <= (setup_target == CR_NONE) || (setup_target == CR_RESULT) ||
+          (setup_target == CR_FUSE_STATUS) ||
+          ((setup_target == CR_WEIGHT) && !weights_nonzero(setup_data));
+      apb_to_ucode <= (setup_target == CR_UCODE);
+    end
+  end
+
+  // Keep one copy of the word index for each array, to split its load
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      apb_weight_word <= setup_addr[2+:WEIGHT_INDEX_W];
+      apb_ucode_entry <= setup_addr[2+:UCODE_AW];
+      result_mem      <= setup_addr[2+:MEM_W];
+      apb_data        <= setup_data;
+    end
+  end
+
   // Pick the write of this cycle, CONFIG over APB
-  cfg_reg_e wr_target;
   cfg_reg_e cfg_target;
   logic apb_write;
 
-  assign wr_target  = cfg_reg(wr_addr);
   assign cfg_target = cfg_reg(cfg_addr);
-
-  always_comb begin
-    unique case (wr_target)
-      CR_NONE, CR_RESULT, CR_FUSE_STATUS: wr_error = 1'b1;
-      CR_WEIGHT: wr_error = !weights_nonzero(wr_data);
-      CR_UCODE: wr_error = busy || infield;
-      default: wr_error = 1'b0;
-    endcase
-  end
-
+  assign wr_error = apb_refused || (apb_to_ucode && (busy || infield));
   assign apb_write = wr_valid && !wr_error;
 
   // Index the word arrays
-  logic [WEIGHT_INDEX_W-1:0] apb_weight_word;
   logic [WEIGHT_INDEX_W-1:0] cfg_weight_word;
-  logic [UCODE_AW-1:0] apb_ucode_entry;
   logic [UCODE_AW-1:0] cfg_ucode_entry;
 
-  assign apb_weight_word = wr_addr[2+:$bits(apb_weight_word)];
   assign cfg_weight_word = cfg_addr[2+:$bits(cfg_weight_word)];
-  assign apb_ucode_entry = wr_addr[2+:UCODE_AW];
   assign cfg_ucode_entry = cfg_addr[2+:UCODE_AW];
 
   // Write the scalar registers
@@ -102,13 +123,13 @@ module nmb_sched_regs
       fuse_retry <= FUSE_RETRY_RESET;
     end else begin
       if (apb_write) begin
-        unique case (wr_target)
-          CR_BUDGET: budget <= wr_data[BUDGET_W-1:0];
-          CR_PAUSE: pause <= wr_data[PAUSE_W-1:0];
-          CR_WATCHDOG: watchdog <= wr_data[23:0];
-          CR_FUSE_PROG: fuse_prog <= wr_data[15:0];
-          CR_FUSE_SENSE: fuse_sense <= wr_data[15:0];
-          CR_FUSE_RETRY: fuse_retry <= wr_data[7:0];
+        unique case (apb_target)
+          CR_BUDGET: budget <= apb_data[BUDGET_W-1:0];
+          CR_PAUSE: pause <= apb_data[PAUSE_W-1:0];
+          CR_WATCHDOG: watchdog <= apb_data[23:0];
+          CR_FUSE_PROG: fuse_prog <= apb_data[15:0];
+          CR_FUSE_SENSE: fuse_sense <= apb_data[15:0];
+          CR_FUSE_RETRY: fuse_retry <= apb_data[7:0];
           default: ;
         endcase
       end
@@ -130,7 +151,7 @@ module nmb_sched_regs
   logic apb_weight;
   logic cfg_weight;
 
-  assign apb_weight = apb_write && (wr_target == CR_WEIGHT);
+  assign apb_weight = apb_write && (apb_target == CR_WEIGHT);
   assign cfg_weight = cfg_valid && (cfg_target == CR_WEIGHT);
 
   for (genvar w = 0; w < WEIGHT_WORDS; w++) begin : g_weight
@@ -143,7 +164,7 @@ module nmb_sched_regs
     always_ff @(posedge clk) begin
       if (!rst_n) weight[8*w+:8] <= reset_word;
       else if (cfg_weight && (cfg_weight_word == WEIGHT_INDEX_W'(w))) weight[8*w+:8] <= cfg_data;
-      else if (apb_weight && (apb_weight_word == WEIGHT_INDEX_W'(w))) weight[8*w+:8] <= wr_data;
+      else if (apb_weight && (apb_weight_word == WEIGHT_INDEX_W'(w))) weight[8*w+:8] <= apb_data;
     end
   end
 
@@ -157,7 +178,7 @@ module nmb_sched_regs
   logic apb_ucode;
   logic cfg_ucode;
 
-  assign apb_ucode   = apb_write && (wr_target == CR_UCODE);
+  assign apb_ucode   = apb_write && (apb_target == CR_UCODE);
   assign cfg_ucode   = cfg_valid && (cfg_target == CR_UCODE);
   assign ucode_write = apb_ucode || cfg_ucode;
   assign ucode_entry = cfg_ucode ? cfg_ucode_entry : apb_ucode_entry;
@@ -167,7 +188,7 @@ module nmb_sched_regs
       ucode   <= '0;
       written <= '0;
     end else if (ucode_write) begin
-      ucode[ucode_entry]   <= cfg_ucode ? cfg_data[INSTR_W-1:0] : wr_data[INSTR_W-1:0];
+      ucode[ucode_entry]   <= cfg_ucode ? cfg_data[INSTR_W-1:0] : apb_data[INSTR_W-1:0];
       written[ucode_entry] <= 1'b1;
     end
   end
@@ -290,21 +311,15 @@ module nmb_sched_regs
   assign ucode_settled = !ucode_write && !ucode_write_q;
 
   // Clear the fault on a write of 1 to bit 0
-  assign fault_clear = (apb_write && (wr_target == CR_FAULT) && wr_data[0]) ||
+  assign fault_clear = (apb_write && (apb_target == CR_FAULT) && apb_data[0]) ||
       (cfg_valid && (cfg_target == CR_FAULT) && cfg_data[0]);
 
   // Read back
-  cfg_reg_e rd_target;
   logic [31:0] rd_value;
-  logic [WEIGHT_INDEX_W-1:0] rd_weight_word;
-
-  assign rd_target = cfg_reg(rd_addr);
-  assign rd_weight_word = rd_addr[2+:$bits(rd_weight_word)];
-  assign result_mem = rd_addr[2+:MEM_W];
 
   always_comb begin
     rd_value = '0;
-    unique case (rd_target)
+    unique case (apb_target)
       CR_BUDGET: rd_value = 32'(budget);
       CR_PAUSE: rd_value = 32'(pause);
       CR_WATCHDOG: rd_value = 32'(watchdog);
@@ -313,11 +328,11 @@ module nmb_sched_regs
       CR_FUSE_RETRY: rd_value = 32'(fuse_retry);
       CR_FAULT: rd_value = {24'd0, fault_code, 3'd0, fault};
       CR_FUSE_STATUS: rd_value = fuse_status;
-      CR_WEIGHT: rd_value = weight[8*rd_weight_word+:8];
+      CR_WEIGHT: rd_value = weight[8*apb_weight_word+:8];
       CR_RESULT: rd_value = {result.fails, 11'd0, result.overflow, result.outcome};
       CR_UCODE: begin
-        rd_value[31] = written[rd_addr[2+:UCODE_AW]];
-        rd_value[INSTR_W-1:0] = ucode[rd_addr[2+:UCODE_AW]];
+        rd_value[31] = written[apb_ucode_entry];
+        rd_value[INSTR_W-1:0] = ucode[apb_ucode_entry];
       end
       default: rd_value = '0;
     endcase
@@ -329,7 +344,7 @@ module nmb_sched_regs
       rd_error <= 1'b0;
     end else if (rd_valid) begin
       rd_data  <= rd_value;
-      rd_error <= (rd_target == CR_NONE);
+      rd_error <= (apb_target == CR_NONE);
     end
   end
 

@@ -100,22 +100,32 @@ module tb_host;
     end
   end
 
-  // Configuration register stand-in
-  assign regs_if.wr_error = regs_if.wr_valid && !cfg_writable(regs_if.wr_addr, regs_if.wr_data);
+  // Configuration register stand-in, which takes the address and data in the setup cycle
+  logic [PADDR_W-1:0] cfg_addr;
+  logic [31:0] cfg_data;
+
+  always @(posedge clk) begin
+    if (regs_if.setup) begin
+      cfg_addr <= regs_if.setup_addr;
+      cfg_data <= regs_if.setup_data;
+    end
+  end
+
+  assign regs_if.wr_error = regs_if.wr_valid && !cfg_writable(cfg_addr, cfg_data);
 
   always @(posedge clk) begin
     if (pins.rst_n && regs_if.wr_valid) begin
       env.cfg_writes++;
-      if (!regs_if.wr_error) cfg_mem[int'(regs_if.wr_addr)] = regs_if.wr_data;
+      if (!regs_if.wr_error) cfg_mem[int'(cfg_addr)] = cfg_data;
     end
     if (pins.rst_n && regs_if.rd_valid) begin
       env.cfg_reads++;
-      regs_if.rd_error <= !cfg_readable(regs_if.rd_addr);
+      regs_if.rd_error <= !cfg_readable(cfg_addr);
       regs_if.rd_data <= cfg_readable(
-          regs_if.rd_addr
+          cfg_addr
       ) ? (cfg_mem.exists(
-          int'(regs_if.rd_addr)
-      ) ? cfg_mem[int'(regs_if.rd_addr)] : 32'h0) : 32'h0;
+          int'(cfg_addr)
+      ) ? cfg_mem[int'(cfg_addr)] : 32'h0) : 32'h0;
     end else begin
       regs_if.rd_error <= 1'($urandom);
       regs_if.rd_data  <= $urandom;

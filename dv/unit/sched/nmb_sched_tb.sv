@@ -149,18 +149,28 @@ module nmb_sched_tb;
   // Register port
 
   initial begin
-    regs.wr_valid = 1'b0;
-    regs.wr_addr  = '0;
-    regs.wr_data  = '0;
-    regs.rd_valid = 1'b0;
-    regs.rd_addr  = '0;
+    regs.setup      = 1'b0;
+    regs.setup_addr = '0;
+    regs.setup_data = '0;
+    regs.wr_valid   = 1'b0;
+    regs.rd_valid   = 1'b0;
   end
 
-  task automatic reg_write(int addr, logic [31:0] data, output bit err);
+  // Present a transfer's setup cycle, as the host does one cycle before the access
+  task automatic reg_setup(int addr, logic [31:0] data);
     @(posedge clk);
+    regs.setup      <= 1'b1;
+    regs.setup_addr <= PADDR_W'(addr);
+    regs.setup_data <= data;
+    @(posedge clk);
+    regs.setup      <= 1'b0;
+    regs.setup_addr <= PADDR_W'($urandom);
+    regs.setup_data <= $urandom;
+  endtask
+
+  task automatic reg_write(int addr, logic [31:0] data, output bit err);
+    reg_setup(addr, data);
     regs.wr_valid <= 1'b1;
-    regs.wr_addr  <= PADDR_W'(addr);
-    regs.wr_data  <= data;
     @(negedge clk);
     err = regs.wr_error;
     @(posedge clk);
@@ -168,9 +178,8 @@ module nmb_sched_tb;
   endtask
 
   task automatic reg_read(int addr, output logic [31:0] data, output bit err);
-    @(posedge clk);
+    reg_setup(addr, $urandom);
     regs.rd_valid <= 1'b1;
-    regs.rd_addr  <= PADDR_W'(addr);
     @(posedge clk);
     regs.rd_valid <= 1'b0;
     @(negedge clk);

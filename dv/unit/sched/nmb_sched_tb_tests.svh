@@ -183,11 +183,9 @@ task automatic test_registers();
   fault_code = 4'h0;
 
   // A CONFIG write wins over an APB write to the same register in the same cycle
+  reg_setup('h024, 55);
   push(config_word('h024, 77));
-  @(posedge clk);
   regs.wr_valid <= 1'b1;
-  regs.wr_addr  <= PADDR_W'('h024);
-  regs.wr_data  <= 55;
   do @(negedge clk); while (!dut.u_regs.cfg_valid);
   @(posedge clk);
   regs.wr_valid <= 1'b0;
