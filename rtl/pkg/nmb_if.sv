@@ -206,17 +206,14 @@ interface nmb_reg_if;
   logic [31:0]        setup_data;
 
   logic               wr_valid;
-  logic [PADDR_W-1:0] wr_addr;
-  logic [31:0]        wr_data;
   logic               wr_error;
 
   logic               rd_valid;
-  logic [PADDR_W-1:0] rd_addr;
   logic [31:0]        rd_data;
   logic               rd_error;
 
-  modport host(output setup, setup_addr, setup_data, wr_valid, wr_addr, wr_data, rd_valid, rd_addr, input wr_error, rd_data, rd_error);
-  modport sched(input setup, setup_addr, setup_data, wr_valid, wr_addr, wr_data, rd_valid, rd_addr, output wr_error, rd_data, rd_error);
+  modport host(output setup, setup_addr, setup_data, wr_valid, rd_valid, input wr_error, rd_data, rd_error);
+  modport sched(input setup, setup_addr, setup_data, wr_valid, rd_valid, output wr_error, rd_data, rd_error);
 endinterface
 // Scheduler to the repair unit: image port and operations
 interface nmb_repair_if;

@@ -189,10 +189,7 @@ module nmb_top
   assign reg_shadow.setup_addr    = reg_bus.setup_addr;
   assign reg_shadow.setup_data    = reg_bus.setup_data;
   assign reg_shadow.wr_valid      = reg_bus.wr_valid;
-  assign reg_shadow.wr_addr       = reg_bus.wr_addr;
-  assign reg_shadow.wr_data       = reg_bus.wr_data;
   assign reg_shadow.rd_valid      = reg_bus.rd_valid;
-  assign reg_shadow.rd_addr       = reg_bus.rd_addr;
   assign ring_shadow.dn_ready     = ring_bus.dn_ready;
   assign ring_shadow.up_valid     = ring_bus.up_valid;
   assign ring_shadow.up_group     = ring_bus.up_group;
