@@ -287,7 +287,8 @@ module nmb_sched_dispatch
   logic drop_fire;
   logic [CPG-1:0] drop_pending;
   logic finish;
-  logic [$clog2(CPG+1)-1:0] drop_count;
+  logic [$clog2(CPG+1)-1:0] sweep_count;
+  logic [$clog2(CPG+1)-1:0] lost_count;
 
   always_comb begin
     logic seen;
@@ -309,10 +310,22 @@ module nmb_sched_dispatch
   assign drop_group = sweeping ? sweep_group : lost_group;
   assign drop_pending = pending[drop_group];
 
+  // Count what a drop leaves untested in every group, the pending memories and for a lost
+  // group also its running job, so that the dropped group only selects a count
+  logic [NUM_GROUPS-1:0][$bits(sweep_count)-1:0] group_pending_count;
+
   always_comb begin
-    drop_count = '0;
-    for (int unsigned c = 0; c < CPG; c++) drop_count += $bits(drop_count)'(drop_pending[c]);
+    lost_count = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_pending_count[g] = '0;
+      for (int unsigned c = 0; c < CPG; c++) begin
+        group_pending_count[g] += $bits(sweep_count)'(pending[g][c]);
+      end
+      if (lost_first[g]) lost_count |= group_pending_count[g] + $bits(lost_count)'(busy[g]);
+    end
   end
+
+  assign sweep_count = group_pending_count[sweep_group];
 
   // Write the result table
 
@@ -530,7 +543,7 @@ module nmb_sched_dispatch
         fifo_count[drop_group] <= '0;
         busy[drop_group] <= 1'b0;
         if (sweeping) begin
-          tally.not_tested <= tally.not_tested + COUNT_W'(drop_count);
+          tally.not_tested <= tally.not_tested + COUNT_W'(sweep_count);
           tally.aborted <= 1'b1;
           if (sweep_group == GROUP_W'(NUM_GROUPS - 1)) begin
             sweeping <= 1'b0;
@@ -542,7 +555,7 @@ module nmb_sched_dispatch
           end
         end else begin
           lost[drop_group] <= 1'b1;
-          tally.not_tested <= tally.not_tested + COUNT_W'(drop_count) + COUNT_W'(busy[drop_group]);
+          tally.not_tested <= tally.not_tested + COUNT_W'(lost_count);
         end
       end
 
