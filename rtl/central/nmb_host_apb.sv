@@ -75,20 +75,20 @@ module nmb_host_apb
   endfunction
 
   // Transfer registered in its setup cycle
-  logic                  active;
-  logic                  live;
-  access_e               access;
-  logic                  write;
-  logic                  strobe_ok;
-  logic    [       31:0] wdata;
-  logic                  config_wait;
-  logic                  res_lock;
+  logic           active;
+  logic           live;
+  access_e        access;
+  logic           write;
+  logic           strobe_ok;
+  logic    [31:0] wdata;
+  logic           config_wait;
+  logic           res_lock;
 
-  logic    [       31:0] cmd_lo;
-  logic    [       31:0] cmd_hi;
-  logic                  cmd_lo_write;
-  logic                  enable_write;
-  logic                  res_lo_read;
+  logic    [31:0] cmd_lo;
+  logic    [31:0] cmd_hi;
+  logic           cmd_lo_write;
+  logic           enable_write;
+  logic           res_lo_read;
 
   // Take the transfer at its setup cycle. An access phase already under way
   // when rst_n rises is taken the same way and gets one wait state.
@@ -198,7 +198,7 @@ module nmb_host_apb
   assign regs.setup_addr = paddr;
   assign regs.setup_data = pwdata;
 
-  assign cmd_word = {wdata, cmd_lo};
+  assign cmd_word        = {wdata, cmd_lo};
 
   // Write the host registers
   always_ff @(posedge clk) begin

@@ -42,7 +42,7 @@ module nmb_sched_event
   logic merge;
   logic open_new;
 
-  assign arrived = {evt_group, evt.collar};
+  assign arrived   = {evt_group, evt.collar};
   assign head_next = (head == MEM_W'(NUM_MEMS - 1)) ? '0 : head + 1'b1;
   assign rec_valid = (pending_count != '0);
   assign write_out = rec_valid && rec_ready;
@@ -88,7 +88,7 @@ module nmb_sched_event
   end
 
   // Add the counts of repeated frames, saturating
-  logic [LOG_COUNT_W:0] sum;
+  logic [  LOG_COUNT_W:0] sum;
   logic [LOG_COUNT_W-1:0] merged_count;
 
   assign sum = {1'b0, store[arrived].count} + {1'b0, evt.count};

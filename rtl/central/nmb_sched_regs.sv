@@ -70,19 +70,21 @@ module nmb_sched_regs
   logic [UCODE_AW-1:0] apb_ucode_entry;
   logic [31:0] apb_data;
   cfg_reg_e setup_target;
+  logic setup_fields_ok;
 
   assign setup_target = cfg_reg(setup_addr);
+  assign setup_fields_ok = weights_nonzero(setup_data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      apb_target <= CR_NONE;
-      apb_refused <= 1'b1;
+      apb_target   <= CR_NONE;
+      apb_refused  <= 1'b1;
       apb_to_ucode <= 1'b0;
     end else if (setup) begin
       apb_target <= setup_target;
       apb_refused <= (setup_target == CR_NONE) || (setup_target == CR_RESULT) ||
           (setup_target == CR_FUSE_STATUS) ||
-          ((setup_target == CR_WEIGHT) && !weights_nonzero(setup_data));
+          ((setup_target == CR_WEIGHT) && !setup_fields_ok);
       apb_to_ucode <= (setup_target == CR_UCODE);
     end
   end
@@ -102,8 +104,8 @@ module nmb_sched_regs
   logic apb_write;
 
   assign cfg_target = cfg_reg(cfg_addr);
-  assign wr_error = apb_refused || (apb_to_ucode && (busy || infield));
-  assign apb_write = wr_valid && !wr_error;
+  assign wr_error   = apb_refused || (apb_to_ucode && (busy || infield));
+  assign apb_write  = wr_valid && !wr_error;
 
   // Index the word arrays
   logic [WEIGHT_INDEX_W-1:0] cfg_weight_word;
