@@ -31,12 +31,16 @@ module nmb_sched_chk
     input logic                infield,
     input logic [NUM_MEMS-1:0] event_held,
     input logic [     MEM_W:0] events_pending,
+    input logic [   MEM_W-1:0] event_oldest,
+    input logic [   MEM_W-1:0] event_head,
 
     // Dispatch
     input logic                                               act_dispatch,
     input logic [   GROUP_W-1:0]                              dispatch_group,
     input logic [  COLLAR_W-1:0]                              dispatch_collar,
     input logic [  WEIGHT_W-1:0]                              dispatch_weight,
+    input logic [    WORK_W-1:0]                              dispatch_work,
+    input logic [NUM_GROUPS-1:0][            WORK_W-1:0]      work,
     input logic [  BUDGET_W-1:0]                              reserved,
     input logic [  BUDGET_W-1:0]                              budget,
     input logic [NUM_GROUPS-1:0]                              busy,
@@ -94,6 +98,11 @@ module nmb_sched_chk
       event_held
   )));
 
+  // Keep the oldest pending memory equal to the head of the order
+  a_event_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events_pending != '0 |-> event_oldest == event_head);
+
   // Send jobs never and start frames only while the mode runs
   a_no_job_in_field :
   assert property (@(posedge clk) disable iff (!rst_n) dn_valid && dn_kind == DN_JOB |-> !infield);
@@ -114,6 +123,11 @@ module nmb_sched_chk
   a_memory_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       act_dispatch |-> pending[dispatch_group][dispatch_collar]);
+
+  // Dispatch from a pass that saw the group's current work
+  a_work_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act_dispatch |-> dispatch_work == work[dispatch_group]);
 
   // Send microcode copies ahead of the group's next job
   a_ucode_first :
@@ -204,10 +218,14 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .infield        (u_infield.active),
     .event_held     (u_event.held),
     .events_pending (u_event.pending_count),
+    .event_oldest   (u_event.oldest),
+    .event_head     (u_event.order[u_event.head]),
     .act_dispatch   (u_dispatch.act_dispatch),
     .dispatch_group (u_dispatch.dispatch_sel.group),
     .dispatch_collar(u_dispatch.dispatch_sel.collar),
     .dispatch_weight(u_dispatch.dispatch_sel.weight),
+    .dispatch_work  (u_dispatch.dispatch_sel.work),
+    .work           (u_dispatch.work),
     .reserved       (u_dispatch.reserved),
     .budget         (u_dispatch.budget),
     .busy           (u_dispatch.busy),

@@ -174,10 +174,7 @@ module nmb_sched_dispatch
   // Pick the next job
   logic pass_ok;
   retire_t retire_sel;
-  // verilator lint_off UNUSEDSIGNAL
-  // The work field has done its job once the last level is decided
   pick_t dispatch_sel;
-  // verilator lint_on UNUSEDSIGNAL
   logic act_ok;
   logic [NUM_GROUPS-1:0][COLLAR_W-1:0] fifo_head_collar;
   logic [NUM_GROUPS-1:0] fifo_nonempty;
@@ -495,7 +492,9 @@ module nmb_sched_dispatch
       if (act_dispatch) begin
         pending[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
         queued[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
-        work[dispatch_sel.group] <= work[dispatch_sel.group] - WORK_W'(dispatch_sel.words);
+        // A pass is acted on only if no work counter changed on its way, so the group's work
+        // that it carries is still the counter's value and spares the lookup
+        work[dispatch_sel.group] <= dispatch_sel.work - WORK_W'(dispatch_sel.words);
         if (dispatch_sel.from_fifo) begin
           fifo_head[dispatch_sel.group]  <= fifo_head[dispatch_sel.group] + 1'b1;
           fifo_count[dispatch_sel.group] <= fifo_count[dispatch_sel.group] - 1'b1;
