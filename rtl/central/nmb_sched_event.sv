@@ -55,7 +55,7 @@ module nmb_sched_event
     assign kept[m] = held[m] && !(write_out && (oldest == MEM_W'(m)));
   end
 
-  assign merge = evt_valid && kept[arrived];
+  assign merge = evt_valid && held[arrived] && !(write_out && (oldest == arrived));
   assign open_new = evt_valid && !merge;
 
   // Keep the oldest pending memory in a register, ahead of the order array. It is the entry
