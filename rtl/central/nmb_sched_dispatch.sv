@@ -281,6 +281,7 @@ module nmb_sched_dispatch
   // Drop unreachable groups, and every group on ABORT, one per cycle
   logic [NUM_GROUPS-1:0] lost_first;
   logic [GROUP_W-1:0] drop_group;
+  logic [NUM_GROUPS-1:0] drop_line;
   logic drop_fire;
   logic [CPG-1:0] drop_pending;
   logic finish;
@@ -306,6 +307,11 @@ module nmb_sched_dispatch
   assign drop_fire = lost_fire || sweeping;
   assign drop_group = sweeping ? sweep_group : lost_group;
   assign drop_pending = pending[drop_group];
+
+  // Select the dropped group's state one-hot, with no encoded group on the way
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_drop
+    assign drop_line[g] = sweeping ? (sweep_group == GROUP_W'(g)) : lost_first[g];
+  end
 
   // Count what a drop leaves untested in every group, the pending memories and for a lost
   // group also its running job, so that the dropped group only selects a count
@@ -533,14 +539,18 @@ module nmb_sched_dispatch
       end
 
       // Drop a group: unreachable, or swept by ABORT
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (drop_line[g]) begin
+          pending[g] <= '0;
+          queued[g] <= '0;
+          work[g] <= '0;
+          fifo_head[g] <= '0;
+          fifo_tail[g] <= '0;
+          fifo_count[g] <= '0;
+          busy[g] <= 1'b0;
+        end
+      end
       if (drop_fire) begin
-        pending[drop_group] <= '0;
-        queued[drop_group] <= '0;
-        work[drop_group] <= '0;
-        fifo_head[drop_group] <= '0;
-        fifo_tail[drop_group] <= '0;
-        fifo_count[drop_group] <= '0;
-        busy[drop_group] <= 1'b0;
         if (sweeping) begin
           tally.not_tested <= tally.not_tested + COUNT_W'(sweep_count);
           tally.aborted <= 1'b1;
