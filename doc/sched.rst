@@ -292,17 +292,19 @@ from the file list of the build:
 =================== ============
 Figure              Large build
 =================== ============
-Cells               69,604
-Registers           15,292
-Area (um2)          9,631
-Slack at 1,876 ps   11 ps
+Cells               71,426
+Registers           15,404
+Area (um2)          9,903
+Slack at 1,876 ps   4 ps
 =================== ============
 
 The slack is the layout estimate. The pending events take about 5,000 of the
-registers. Without wire delay two paths miss the clock: one (-72 ps) runs
-from a lost group's request through the count of its pending memories to the
-RUN tally, and one (-52 ps) from ``fault_abort`` into the not-run flags of the
-repair sequencer. The in-field unit keeps 43 ps and the pending events 70 ps.
+registers. Without wire delay three paths miss the clock, all from
+``fault_abort`` at the 375 ps budget of a unit input: to the dispatcher's work
+counters (-69 ps), through the block of a dispatch or retirement in the cycle
+of an ABORT, to the result table (-32 ps) and to the ring side's message
+(-7 ps). The RUN tally keeps 155 ps, the in-field unit 32 ps and the pending
+events 144 ps.
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.
