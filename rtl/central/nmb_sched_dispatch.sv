@@ -174,10 +174,7 @@ module nmb_sched_dispatch
   // Pick the next job
   logic pass_ok;
   retire_t retire_sel;
-  // verilator lint_off UNUSEDSIGNAL
-  // The work field has done its job once the last level is decided
   pick_t dispatch_sel;
-  // verilator lint_on UNUSEDSIGNAL
   logic act_ok;
   logic [NUM_GROUPS-1:0][COLLAR_W-1:0] fifo_head_collar;
   logic [NUM_GROUPS-1:0] fifo_nonempty;
@@ -284,10 +281,12 @@ module nmb_sched_dispatch
   // Drop unreachable groups, and every group on ABORT, one per cycle
   logic [NUM_GROUPS-1:0] lost_first;
   logic [GROUP_W-1:0] drop_group;
+  logic [NUM_GROUPS-1:0] drop_line;
   logic drop_fire;
   logic [CPG-1:0] drop_pending;
   logic finish;
-  logic [$clog2(CPG+1)-1:0] drop_count;
+  logic [$clog2(CPG+1)-1:0] sweep_count;
+  logic [$clog2(CPG+1)-1:0] lost_count;
 
   always_comb begin
     logic seen;
@@ -309,10 +308,27 @@ module nmb_sched_dispatch
   assign drop_group = sweeping ? sweep_group : lost_group;
   assign drop_pending = pending[drop_group];
 
-  always_comb begin
-    drop_count = '0;
-    for (int unsigned c = 0; c < CPG; c++) drop_count += $bits(drop_count)'(drop_pending[c]);
+  // Select the dropped group's state one-hot, with no encoded group on the way
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_drop
+    assign drop_line[g] = sweeping ? (sweep_group == GROUP_W'(g)) : lost_first[g];
   end
+
+  // Count what a drop leaves untested in every group, the pending memories and for a lost
+  // group also its running job, so that the dropped group only selects a count
+  logic [NUM_GROUPS-1:0][$bits(sweep_count)-1:0] group_pending_count;
+
+  always_comb begin
+    lost_count = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_pending_count[g] = '0;
+      for (int unsigned c = 0; c < CPG; c++) begin
+        group_pending_count[g] += $bits(sweep_count)'(pending[g][c]);
+      end
+      if (lost_first[g]) lost_count |= group_pending_count[g] + $bits(lost_count)'(busy[g]);
+    end
+  end
+
+  assign sweep_count = group_pending_count[sweep_group];
 
   // Write the result table
 
@@ -482,7 +498,9 @@ module nmb_sched_dispatch
       if (act_dispatch) begin
         pending[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
         queued[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
-        work[dispatch_sel.group] <= work[dispatch_sel.group] - WORK_W'(dispatch_sel.words);
+        // A pass is acted on only if no work counter changed on its way, so the group's work
+        // that it carries is still the counter's value and spares the lookup
+        work[dispatch_sel.group] <= dispatch_sel.work - WORK_W'(dispatch_sel.words);
         if (dispatch_sel.from_fifo) begin
           fifo_head[dispatch_sel.group]  <= fifo_head[dispatch_sel.group] + 1'b1;
           fifo_count[dispatch_sel.group] <= fifo_count[dispatch_sel.group] - 1'b1;
@@ -521,16 +539,20 @@ module nmb_sched_dispatch
       end
 
       // Drop a group: unreachable, or swept by ABORT
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (drop_line[g]) begin
+          pending[g] <= '0;
+          queued[g] <= '0;
+          work[g] <= '0;
+          fifo_head[g] <= '0;
+          fifo_tail[g] <= '0;
+          fifo_count[g] <= '0;
+          busy[g] <= 1'b0;
+        end
+      end
       if (drop_fire) begin
-        pending[drop_group] <= '0;
-        queued[drop_group] <= '0;
-        work[drop_group] <= '0;
-        fifo_head[drop_group] <= '0;
-        fifo_tail[drop_group] <= '0;
-        fifo_count[drop_group] <= '0;
-        busy[drop_group] <= 1'b0;
         if (sweeping) begin
-          tally.not_tested <= tally.not_tested + COUNT_W'(drop_count);
+          tally.not_tested <= tally.not_tested + COUNT_W'(sweep_count);
           tally.aborted <= 1'b1;
           if (sweep_group == GROUP_W'(NUM_GROUPS - 1)) begin
             sweeping <= 1'b0;
@@ -542,7 +564,7 @@ module nmb_sched_dispatch
           end
         end else begin
           lost[drop_group] <= 1'b1;
-          tally.not_tested <= tally.not_tested + COUNT_W'(drop_count) + COUNT_W'(busy[drop_group]);
+          tally.not_tested <= tally.not_tested + COUNT_W'(lost_count);
         end
       end
 
