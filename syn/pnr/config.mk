@@ -1,0 +1,32 @@
+# Layout of one unit
+
+# Take the unit, its netlist and its macros from the caller
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(PNR_TOP)
+export DESIGN_NICKNAME  = $(PNR_NAME)
+export SDC_FILE         = $(PNR_SDC)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES    = $(PNR_NETLIST)
+
+# Time setup at the slow corner and hold at both
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Add the RAM macros that the netlist places. The platform gives one Liberty
+# file for each, so both corners read the same one.
+PNR_CONFIG_DIR          := $(dir $(lastword $(MAKEFILE_LIST)))
+export ADDITIONAL_LEFS += $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS += $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Size the die from the cell area
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# Write the corner reports after the final timing
+export POST_FINAL_REPORT_TCL = $(abspath $(PNR_CONFIG_DIR)/corners.tcl)
