@@ -40,7 +40,7 @@ SYNTH_CMD = gatesyn tools/synth.tcl top=$(1) filelist=$(2) sdc=$(SYNTH_SDC) out=
   threads=$(SYNTH_THREADS) mem_max_bits=$(SYNTH_MEM_MAX_BITS) free_period=$(SYNTH_FREE_PERIOD) \
   $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix lef=,$(SYNTH_LEFS)) \
   $(foreach p,$(SYNTH_DONT_USE),'dont_use=$(p)') $(addprefix define=,$(SYNTH_DEFINES)) \
-  $(addprefix param=,$(4))
+  $(addprefix param=,$(4)) $(addprefix stages=,$(SYNTH_STAGES))
 
 # $(1) top, $(2) file list, $(3) output folder, $(4) parameters
 define SYNTH_RUN

@@ -1,7 +1,7 @@
 # Synthesis script for gatesyn
 
 set options [dict create top "" filelist "" sdc "" out "" threads 1 paths 20 \
-  mem_max_bits 4096 free_period 0 netlist 1]
+  mem_max_bits 4096 free_period 0 netlist 1 stages ""]
 set repeated [dict create lib {} lef {} param {} dont_use {} define {}]
 
 # Read the words, of which lib, lef, param, dont_use and define may repeat
@@ -127,7 +127,11 @@ read_sdc [dict get $options sdc]
 
 # Build the netlist
 puts "synth: synthesizing $top"
-synthesize
+if {[dict get $options stages] ne ""} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 
 # Write the reports
 puts "synth: writing reports to $out"
