@@ -15,3 +15,4 @@ tool-versions:
 	@eqcheck --version
 
 -include tools/synth.mk
+-include tools/pnr.mk

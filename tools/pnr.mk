@@ -1,0 +1,100 @@
+# Layout of one unit: gatesyn, then the stock flow on laypnr, then eqcheck
+
+PNR_CONFIG    ?= syn/pnr/config.mk
+PNR_CHECK     ?= syn/pnr/check.py
+PNR_CORES     ?= 2
+PNR_EXE       ?= $(shell command -v laypnr)
+PNR_EQ_WALL   ?= 1800
+PNR_PLATFORM   = $(FLOW_HOME)/platforms/asap7
+
+PNR_NAME       = $(SYNTH_UNIT_NAME)
+PNR_DIR        = $(abspath $(BUILD_DIR))/pnr/$(BUILD)/$(PNR_NAME)
+PNR_WORK       = $(PNR_DIR)/flow
+PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
+PNR_REPORTS    = $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
+PNR_LOGS       = $(PNR_WORK)/logs/asap7/$(PNR_NAME)/base
+
+# Cell libraries of each corner, for eqcheck's reading of the routed netlist
+PNR_EQ_LIBS    = $(filter-out %.lef,$(SYNTH_LIBS))
+
+# The flow runs from a clean environment, so that this make's variables and
+# jobserver do not reach it
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK) \
+  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) \
+  PNR_TOP=$(UNIT) PNR_NAME=$(PNR_NAME) PNR_NETLIST=$(PNR_DIR)/synth/$(UNIT).v \
+  PNR_SDC=$(abspath $(SYNTH_SDC)) PNR_MACROS="$$macros" \
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-check pnr-eqcheck
+
+# Synthesize the unit, with the inner stages that guide eqcheck
+pnr-synth: SYNTH_STAGES = $(PNR_DIR)/synth/stages
+pnr-synth: SYNTH_THREADS = $(PNR_CORES)
+pnr-synth:
+	@test -n "$(UNIT)" || { echo "pnr: set UNIT, for example UNIT=nmb_link_node"; exit 1; }
+	@test -n "$(PNR_EXE)" || { echo "pnr: laypnr not found"; exit 1; }
+	@rm -rf $(PNR_DIR)
+	$(call SYNTH_RUN,$(UNIT),$(SYNTH_FILES),$(PNR_DIR)/synth,$(PARAMS))
+
+# Place and route the netlist from floorplan to the final report
+pnr-flow:
+	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS)
+	@cp $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@macros=$$(grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(PNR_RESULTS)/1_2_yosys.v | sort -u | tr -d ' ' | tr '\n' ' '); \
+	  echo "pnr: $(PNR_NAME) on $(PNR_CORES) cores, macros: $${macros:-none}, logs in $(PNR_LOGS)"; \
+	  start=$$(date +%s); \
+	  $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1; status=$$?; \
+	  echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/flow_seconds; \
+	  if [ $$status -ne 0 ]; then tail -20 $(PNR_DIR)/flow.log; echo "pnr: $(PNR_NAME) flow FAILED (exit $$status, see $(PNR_DIR)/flow.log)"; exit 1; fi
+
+# Check routing, DRC and slack at both corners from the final reports
+pnr-check:
+	python3 $(PNR_CHECK) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  --synth $(PNR_DIR)/synth/summary.txt --seconds $(PNR_DIR)/flow_seconds \
+	  --summary $(PNR_DIR)/summary.txt
+
+# Prove the routed netlist equal to the RTL
+pnr-eqcheck:
+	@rm -rf $(PNR_DIR)/eq && mkdir -p $(PNR_DIR)/eq/in
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/in/routed.v
+	@echo "pnr: reference of $(UNIT) for eqcheck"
+	@gatesyn ref --top $(UNIT) $(addprefix --lib ,$(PNR_EQ_LIBS)) --ignore-assertions \
+	  $(addprefix -D ,$(SYNTH_DEFINES)) $(addprefix -G ,$(PARAMS)) -f $(SYNTH_FILES) \
+	  -o $(PNR_DIR)/eq/in/ref.v --findings $(PNR_DIR)/eq/findings.txt > $(PNR_DIR)/eq/ref.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/eq/ref.log; echo "pnr: reference FAILED"; exit 1; }
+	@clocks=$$(grep -qE '^ *input +tck *;|[(,] *tck *[,)]' $(PNR_RESULTS)/6_final.v && echo "clk, tck" || echo "clk"); \
+	  { echo "input_paths:"; \
+	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	    echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	    echo "verilog_design1_top: '$(UNIT)'"; \
+	    echo "verilog_design2_top: '$(UNIT)'"; \
+	    echo "liberty_files: [$$(echo $(PNR_EQ_LIBS) | sed 's/ /, /g')]"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: free"; \
+	    echo "coarse_cells: true"; \
+	    echo "clock: [$$clocks]"; \
+	    case "$$clocks" in *tck*) echo "control_rule: off";; esac; \
+	    echo "hints: ['in/stages']"; \
+	    echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	    echo "threads: $(PNR_CORES)"; \
+	    echo "report_json: report.json"; \
+	  } > $(PNR_DIR)/eq/job.yaml
+	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/eq/in/stages
+	@echo "pnr: eqcheck of the routed $(PNR_NAME)"
+	@cd $(PNR_DIR)/eq && start=$$(date +%s); eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  case $$status in 0) result=equivalent;; 1) result=different;; 2) result=no_answer;; *) result=error_$$status;; esac; \
+	  echo "equivalence $$result seconds $$seconds" >> $(PNR_DIR)/summary.txt; \
+	  echo "pnr: eqcheck $$result in $$seconds s (exit $$status, log $(PNR_DIR)/eq/eqcheck.log)"; \
+	  test $$status -eq 0
+
+# Run one unit end to end
+pnr-unit:
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-flow
+	@$(MAKE) --no-print-directory pnr-check
+	@$(MAKE) --no-print-directory pnr-eqcheck
+	@echo "pnr: $(PNR_NAME) passed"; cat $(PNR_DIR)/summary.txt
