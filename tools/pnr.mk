@@ -98,3 +98,57 @@ pnr-unit:
 	@$(MAKE) --no-print-directory pnr-check
 	@$(MAKE) --no-print-directory pnr-eqcheck
 	@echo "pnr: $(PNR_NAME) passed"; cat $(PNR_DIR)/summary.txt
+
+# Gate-level runs of the small build's netlist in Poppy, from unknown values,
+# with the platform's cell models and the RAM macros' models
+GATE_NETLIST  ?= $(BUILD_DIR)/synth/small/nmb_top/nmb_top.v
+GATE_DIR       = $(BUILD_DIR)/gate
+GATE_CELLS     = $(sort $(wildcard $(PNR_PLATFORM)/verilog/stdcell/*RVT*.v)) \
+                 $(PNR_PLATFORM)/verilog/stdcell/empty.v
+GATE_PACKAGES  = $(shell grep -E '_pkg\.sv|nmb_cfg\.sv|nmb_if\.sv' rtl/small.f)
+
+.PHONY: gate-smoke gate-reset
+
+$(GATE_DIR)/gate.f: rtl/small.f rtl/asap7_models.f dv/top/tb_top.f
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST) (run make synth-small)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@{ printf '%s\n' $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_CELLS); \
+	   grep -v '^+define' rtl/asap7_models.f; \
+	   echo '+incdir+syn/pnr/gate'; \
+	   grep -v 'dv/sva/' dv/top/tb_top.f; } > $@
+
+# $(1) test name
+define GATE_RUN
+	@echo "gate: $(1) on $(GATE_NETLIST)"
+	@start=$$(date +%s); \
+	  poppy sim -f $(GATE_DIR)/gate.f --top tb_top -nospecify --seed 1 +test=$(1) \
+	    --cache $(GATE_DIR)/cache > $(GATE_DIR)/$(1).log 2>&1; status=$$?; \
+	  grep -E '^(test|PASS|FAIL|ERROR)' $(GATE_DIR)/$(1).log | head -20; \
+	  echo "gate: $(1) ended after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(GATE_DIR)/$(1).log; then \
+	    echo "gate: $(1) FAILED (log $(GATE_DIR)/$(1).log)"; exit 1; fi
+endef
+
+# Run the smoke test on the netlist
+gate-smoke: $(GATE_DIR)/gate.f
+	$(call GATE_RUN,smoke)
+
+# Leave reset from unknown values with every control output known
+gate-reset: $(GATE_DIR)/gate.f
+	$(call GATE_RUN,reset_known)
+
+# Take every unit of the list through the layout, one at a time, and go on
+# past a failure so that the table is complete
+PNR_UNITS ?= syn/pnr/units.txt
+
+pnr:
+	@test -f $(PNR_UNITS) || { echo "pnr: no unit list $(PNR_UNITS)"; exit 1; }
+	@failed=""; \
+	  while read -r build unit params; do \
+	    case "$$build" in ''|'#'*) continue;; esac; \
+	    echo "pnr: ==== $$unit $$params ($$build build)"; \
+	    $(MAKE) --no-print-directory pnr-unit BUILD=$$build UNIT=$$unit PARAMS="$$params" \
+	      < /dev/null || failed="$$failed $$unit$${params:+($$params)}"; \
+	  done < $(PNR_UNITS); \
+	  if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	  echo "pnr: every unit passed"
