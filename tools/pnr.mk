@@ -137,8 +137,9 @@ gate-smoke: $(GATE_DIR)/gate.f
 gate-reset: $(GATE_DIR)/gate.f
 	$(call GATE_RUN,reset_known)
 
-# Take every unit of the list through the layout, one at a time, and go on
-# past a failure so that the table is complete
+# Take every unit of the list through the layout, one at a time, then run
+# the small build's netlist, and go on past a failure so that the table is
+# complete
 PNR_UNITS ?= syn/pnr/units.txt
 
 pnr:
@@ -150,5 +151,9 @@ pnr:
 	    $(MAKE) --no-print-directory pnr-unit BUILD=$$build UNIT=$$unit PARAMS="$$params" \
 	      < /dev/null || failed="$$failed $$unit$${params:+($$params)}"; \
 	  done < $(PNR_UNITS); \
+	  echo "pnr: ==== gate-level runs of the small build"; \
+	  { $(MAKE) --no-print-directory synth-small SYNTH_THREADS=$(PNR_CORES) \
+	    && $(MAKE) --no-print-directory gate-smoke \
+	    && $(MAKE) --no-print-directory gate-reset; } < /dev/null || failed="$$failed gate-level"; \
 	  if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
-	  echo "pnr: every unit passed"
+	  echo "pnr: every unit and the gate-level runs passed"
