@@ -22,10 +22,20 @@ export ADDITIONAL_LIBS += $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# Size the die from the cell area
+# Size the die from the cell area. A unit with many ports on little logic
+# (the result merge of a large group has over 3,000) needs more edge than
+# its area gives, so its core side is set from the pins at 0.125 um each.
+PNR_PIN_SIDE := $(shell echo "$(PNR_PINS) $(PNR_AREA)" | \
+  awk 'NF == 2 { pin = $$1 * 0.125 / 4; cell = sqrt($$2 / 0.4); \
+    if (pin > cell) printf "%.0f %.0f", pin + 2, pin + 4 }')
+ifneq ($(PNR_PIN_SIDE),)
+export CORE_AREA          = 2 2 $(word 1,$(PNR_PIN_SIDE)) $(word 1,$(PNR_PIN_SIDE))
+export DIE_AREA           = 0 0 $(word 2,$(PNR_PIN_SIDE)) $(word 2,$(PNR_PIN_SIDE))
+else
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
+endif
 export PLACE_DENSITY     ?= 0.60
 
 # Write the corner reports after the final timing
