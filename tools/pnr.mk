@@ -24,7 +24,7 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK) \
   NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE) \
   PNR_TOP=$(UNIT) PNR_NAME=$(PNR_NAME) PNR_NETLIST=$(PNR_DIR)/synth/$(UNIT).v \
-  PNR_SDC=$(abspath $(SYNTH_SDC)) PNR_MACROS="$$macros" \
+  PNR_SDC=$(abspath $(SYNTH_SDC)) PNR_MACROS="$$macros" PNR_PINS=$$pins PNR_AREA=$$area \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 .PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-check pnr-eqcheck
@@ -44,7 +44,13 @@ pnr-flow:
 	@cp $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@macros=$$(grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(PNR_RESULTS)/1_2_yosys.v | sort -u | tr -d ' ' | tr '\n' ' '); \
-	  echo "pnr: $(PNR_NAME) on $(PNR_CORES) cores, macros: $${macros:-none}, logs in $(PNR_LOGS)"; \
+	  pins=$$(awk -v top=$(UNIT) '/^module /{inside = ($$2 ~ "^" top "[(]" || $$2 == top)} \
+	    inside && /^ *(input|output|inout) /{width = 1; \
+	    if (match($$0, /\[[0-9]+:[0-9]+\]/)) {split(substr($$0, RSTART + 1, RLENGTH - 2), r, ":"); \
+	    width = (r[1] > r[2] ? r[1] - r[2] : r[2] - r[1]) + 1}; count += width} END{print count + 0}' \
+	    $(PNR_RESULTS)/1_2_yosys.v); \
+	  area=$$(awk '{for (i = 1; i < NF; i++) if ($$i == "area") print $$(i + 1)}' $(PNR_DIR)/synth/summary.txt); \
+	  echo "pnr: $(PNR_NAME) on $(PNR_CORES) cores, $$pins pins, macros: $${macros:-none}, logs in $(PNR_LOGS)"; \
 	  start=$$(date +%s); \
 	  $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1; status=$$?; \
 	  echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/flow_seconds; \
