@@ -165,9 +165,10 @@ coverage file. A unit is named by the second word of its file names
 
 ## Not yet built
 
-- The layout of the large build's units and of the whole design. `make pnr`
-  takes the small build through the layout unit by unit
-  ([syn/README.rst](syn/README.rst)). Coverage and formal run outside CI
+- A layout of the whole design. `make pnr` takes both builds through the
+  layout unit by unit ([syn/README.rst](syn/README.rst)), and fails on the
+  large build's repair unit, whose register-file macro leaves router
+  violations at its pins. Coverage and formal run outside CI
   (`make coverage`, `make formal`).
 
 ## Known issues
