@@ -8,7 +8,7 @@ export SDC_FILE         = $(PNR_SDC)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES    = $(PNR_NETLIST)
 
-# Time setup at the slow corner and hold at both
+# Time setup and hold at the slow and fast corners
 export CORNER           = WC
 export CORNERS          = WC BC
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
