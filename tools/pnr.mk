@@ -1,4 +1,4 @@
-# Layout of one unit: gatesyn, then the stock flow on laypnr, then eqcheck
+# Layout of units
 
 PNR_CONFIG    ?= syn/pnr/config.mk
 PNR_CHECK     ?= syn/pnr/check.py
@@ -14,7 +14,7 @@ PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
 PNR_REPORTS    = $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
 PNR_LOGS       = $(PNR_WORK)/logs/asap7/$(PNR_NAME)/base
 
-# Cell libraries of each corner, for eqcheck's reading of the routed netlist
+# Slow-corner cell and macro libraries, for eqcheck's reading of the netlist
 PNR_EQ_LIBS    = $(filter-out %.lef,$(SYNTH_LIBS))
 
 # The flow runs from a clean environment, so that this make's variables and
