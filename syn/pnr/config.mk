@@ -19,7 +19,7 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_CONFIG_DIR          := $(dir $(lastword $(MAKEFILE_LIST)))
 export ADDITIONAL_LEFS += $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS += $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO ?= 2 2
+export MACRO_PLACE_HALO ?= 5 5
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Size the die from the cell area. A unit with many ports on little logic
