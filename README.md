@@ -166,9 +166,7 @@ coverage file. A unit is named by the second word of its file names
 ## Not yet built
 
 - A layout of the whole design. `make pnr` takes both builds through the
-  layout unit by unit ([syn/README.rst](syn/README.rst)), and fails on the
-  large build's repair unit, whose register-file macro leaves router
-  violations at its pins. Coverage and formal run outside CI
+  layout unit by unit ([syn/README.rst](syn/README.rst)). Coverage and formal run outside CI
   (`make coverage`, `make formal`).
 
 ## Known issues
