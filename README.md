@@ -170,8 +170,9 @@ coverage file. A unit is named by the second word of its file names
 
 ## Not yet built
 
-- The pnr target. Coverage and formal run outside CI (`make coverage`,
-  `make formal`).
+- A layout of the whole design. `make pnr` takes both builds through the
+  layout unit by unit ([syn/README.rst](syn/README.rst)). Coverage and formal run outside CI
+  (`make coverage`, `make formal`).
 
 ## Known issues
 
