@@ -71,11 +71,13 @@ The unit answers as follows:
 * Fails outside a job (after ``finish``, or before the first ``start``) are
   ignored.
 
-``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + 6``, which is 14 in
-the large build and 10 in the small build. The bound is reached only when the
-last fail comes in the cycle before ``finish`` and the analysis had to stall
-once for every spare. When the analysis is idle at ``finish``, ``done`` rises
-7 cycles after it in the large build and 5 in the small build.
+``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + SPARE_COLS + 7``,
+which is 17 in the large build and 12 in the small build. The bound is reached
+only when the last fail comes in the cycle before ``finish`` and the analysis
+had to stall once for every spare and once more for every spare column taken
+by a word that also brings a new point. When the analysis is idle at
+``finish``, ``done`` rises 7 cycles after it in the large build and 5 in the
+small build.
 
 Fail points and spares
 ----------------------
@@ -113,7 +115,7 @@ Pipeline
 --------
 
 A fail that is valid at ``fail_in`` in cycle 0 reaches the must-repair stage in
-cycle 3 at the earliest. The front end and the word queue depend only on the
+cycle 4 at the earliest. The front end and the word queue depend only on the
 fail and on the kept lines, which are fixed for the job, so they need no
 forwarding. All allocation state lives in the must-repair stage.
 
@@ -128,11 +130,18 @@ Cycle   Stage             Action
 2       front, stage two  The chunk results are combined into the word's count
                           and its lowest and highest failing bit. A word with
                           more failing bits than the free spare columns at
-                          start is marked wide. The word is written into the
-                          word queue unless it has no failing bit left
-3       must-repair       The oldest queued word is compared with the CAM and
-                          with the lines allocated in the job, spares are
-                          allocated, and new points are written to the CAM
+                          start is marked wide. The word is registered for the
+                          hand-over unless it has no failing bit left
+3       word queue        The word is written into the word queue. When it
+                          becomes the next head word, its line and bits are
+                          compared with the CAM, with the lines allocated in
+                          the job and with the points that this cycle writes
+4       must-repair       The head word is tested from its registered matches,
+                          spares are allocated, and new points are given CAM
+                          slots
+5       CAM write         New points and their line matches are written into
+                          the CAM and the pair matrix. The stage reads them
+                          through a bypass in this cycle
 ======= ================= =====================================================
 
 The row test and the column test therefore never compare all data bits with
@@ -160,19 +169,22 @@ head word as follows:
 #. Otherwise each bit not yet in the CAM is a new point. The column test
    counts the CAM points on its bit, plus one. A count above the rows left
    takes a spare column on the bit, and the CAM points on the bit are cleared.
-#. The remaining new points are written into free CAM entries, including
-   entries cleared in the same cycle.
+#. The remaining new points take free CAM entries, including entries cleared
+   in the same cycle, and are written into the CAM and the matrix in the next
+   cycle.
 
 A new allocation lowers the rows or columns left, so a line that was within
 the limit may now be above it. The stage therefore takes no word in the cycle
 after an allocation. In that cycle it counts the points on every row line and
-every bit of the registered CAM through the matrix, and takes a spare for the
-first line above the limit, rows before columns. It repeats this in the next
-cycle as long as it allocates. The word queue holds the fails that arrive
-meanwhile. A written point never puts a line above the limit, so the word path
-does not wait for this count. Every stalled cycle follows an allocation, so a
-job stalls the stage at most ``SPARE_ROWS + SPARE_COLS`` times, and the queue
-of 8 words never fills.
+every bit of the held matrix, and takes a spare for the first line above the
+limit, rows before columns. It repeats this in the next cycle as long as it
+allocates. A word that takes a spare column may also bring a new point, which
+reaches the held matrix one cycle later, so the count then waits one more
+cycle. The word queue holds the fails that arrive meanwhile. A written point
+never puts a line above the limit, so the word path does not wait for this
+count. Every stalled cycle follows an allocation, so a job stalls the stage at
+most ``SPARE_ROWS + 2 x SPARE_COLS`` times, and the queue of 8 words never
+fills.
 
 The analysis fails, and stays failed until the next ``start``, when a line
 must take a spare and none of its kind is left, or when a new point finds no
@@ -252,27 +264,60 @@ Timing
 ------
 
 Every stage is built for the 533 MHz clock at the slow corner. The front end
-splits the 144-bit count and bit search into a chunk stage and a combine stage.
-The oldest queued word is held in a head register of its own. Its compares with
-the 8 CAM entries and with the lines taken in the job are made one cycle early,
-against the next head word and against every line that the current cycle may
-write, and the matches that hold after the writes are registered. The
-must-repair stage therefore starts from registered matches, counts up to 10 of
-them and updates the CAM. The cascade count reads the registered matrix in its
-own cycle, and picks the first row and the first column above the limit apart,
-so that the choice between them selects only the points to clear. New points
-are placed only in slots that are free or that the word itself clears, because
-a cascade cycle takes no word. The stage state is written in every cycle that
-takes a word or a cascade step, also in the cycle that fails, because the state
-of a failed analysis is never read. Each solve
-stage does one priority pick over 8 entries and one masked update per order.
-The order choice has a scoring stage and a selection stage of its own.
+splits the 144-bit count and bit search into a chunk stage and a combine stage,
+and registers the word before it hands it over. The oldest queued word is held
+in a head register of its own. The words that can become the next head word
+(the oldest and the second queued word, and the arriving word) are each
+compared one cycle early with the 8 CAM entries, the points being written and
+the lines taken in the job. The queue's fill flags and the take decision only
+select among the results, and the head and lookup multiplexers take their
+selects from separate flags. The matches that hold after the cycle's writes
+are registered, and so is whether each point of the next head word is already
+in the CAM. A point cleared in the same cycle may be counted as present,
+because it lies on a line that has just taken a spare, so the same point of
+the next word is covered and never tested.
 
-Synthesized alone for speed at the slow corner, the large build's unit reaches
-a period of about 915 ps against the 1876 ps clock, with about 20,700 cells and
-3,500 registers (``make synth-unit UNIT=nmb_bira SYNTH_FREE_PERIOD=1``). The
-latest path runs from the CAM's valid flags through the must-repair decision to
-the pair matrix.
+The must-repair stage therefore starts from registered matches. Its row test
+compares the points on the line, counted up to 2, with the spare columns left
+for each number of new points, and the word's new points only select the
+result. The candidate slots for new points are found from the registered flags
+before the tests end, because a word that takes a spare row brings no new point
+and a word that takes a column frees slots only for its other bit. The chosen
+one-hot slots are registered, and the CAM entries and the pair matrix are
+written from that register in the next cycle, so the slot choice drives only
+the valid flags and the registered matches. The entries and the matrix are
+read through a bypass of the pending write, except by the cascade count, which
+reads the held matrix and therefore waits for the write (see `Must-repair
+stage`_). The cascade picks the first row and the first column above the limit
+apart, so that the choice between them selects only the points to clear. The
+line of every spare not yet taken is written in every cycle, so the write
+enables depend only on the spares in use. The stage state is written in every
+cycle that takes a word or a cascade step, also in the cycle that fails,
+because the state of a failed analysis is never read.
+
+Each solve stage does one priority pick over 8 entries and one masked update
+per order. The order choice has a scoring stage and a selection stage of its
+own.
+
+These are the figures of the unit synthesized alone at the slow corner by
+``make synth-unit UNIT=nmb_bira`` (with ``BUILD=small`` for the small build).
+The shortest period comes from the same target with ``SYNTH_FREE_PERIOD=1``.
+
+================================ ============ ============
+Figure                           Small build  Large build
+================================ ============ ============
+Cells                            6,578        24,009
+Registers                        1,279        3,837
+Slack, layout estimate (ps)      731          264
+Slack, ideal clock (ps)          750          241
+Shortest period (ps)             640          902
+================================ ============ ============
+
+The worst ideal-clock endpoint of the large build is a spare column's line
+(``u_core_a.mr_col_bit``), reached from the CAM's valid flags through the
+column test. At the shortest period the latest path of the large build runs
+from the start allocation into the solve's scoring stage, and that of the small
+build from the queue's read pointer to the registered lookup of the head word.
 
 Checks
 ------
@@ -281,7 +326,8 @@ The bound checker ``nmb_bira_chk`` asserts the protocol above (a fail outside
 a job is allowed, as the unit ignores it), the done bound, that the word queues
 never overflow, that CAM points are distinct and never lie on a covered line,
 that the matrix and the registered matches of the head word agree with the
-CAM and the lines taken, that the spare counts add up, that no line
+CAM and the lines taken, that the registered lookup of each uncovered point of
+the head word agrees with the CAM, that the spare counts add up, that no line
 is above its limit outside the cycles after an allocation, that a cascade ends
-within ``SPARE_ROWS + SPARE_COLS + 2`` cycles, and that an allocation never
+within ``SPARE_ROWS + SPARE_COLS + 3`` cycles, and that an allocation never
 changes a kept or new spare's flags or the line of a spare that was in use.
