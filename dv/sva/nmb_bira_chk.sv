@@ -38,7 +38,6 @@ module nmb_bira_chk
     // Points and spares of the job's own analysis
     input logic                                  a_failed,
     input logic                                  a_check,
-    input logic                                  a_over,
     input logic [  CAM_DEPTH-1:0]                cam_valid,
     input logic [  CAM_DEPTH-1:0][  RADDR_W-1:0] cam_row,
     input logic [  CAM_DEPTH-1:0][    BIT_W-1:0] cam_col,
@@ -57,7 +56,8 @@ module nmb_bira_chk
     input logic   [  CAM_DEPTH-1:0]                 row_equal,
     input logic   [WORD_POINTS-1:0][ CAM_DEPTH-1:0] col_equal,
     input logic   [ SPARE_ROWS-1:0]                 taken_row_equal,
-    input logic   [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal
+    input logic   [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal,
+    input logic   [WORD_POINTS-1:0]                 known
 );
 
   // Failures, read by testbenches for their final verdict
@@ -248,6 +248,16 @@ module nmb_bira_chk
   end
 
   // Between allocations no line holds more points than its spares left
+  logic a_over;
+
+  always_comb begin
+    a_over = 1'b0;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      if (cam_valid[i] && $countones(cam_valid & same_row[i]) > 32'(cols_left)) a_over = 1'b1;
+      if (cam_valid[i] && $countones(cam_valid & same_col[i]) > 32'(rows_left)) a_over = 1'b1;
+    end
+  end
+
   a_within_limits :
   assert property (@(posedge clk) disable iff (!rst_n) !a_check && !a_failed |-> !a_over)
   else begin
@@ -255,9 +265,10 @@ module nmb_bira_chk
     $error("%m: a_within_limits");
   end
 
-  // A cascade is finished within one cycle per spare
+  // A cascade is finished within one cycle per spare, after waiting at most
+  // one cycle for a point write
   a_cascade_ends :
-  assert property (@(posedge clk) disable iff (!rst_n || start) a_check [* (STEPS + 2)] |-> 1'b0)
+  assert property (@(posedge clk) disable iff (!rst_n || start) a_check [* (STEPS + 3)] |-> 1'b0)
   else begin
     failures++;
     $error("%m: a_cascade_ends");
@@ -291,6 +302,37 @@ module nmb_bira_chk
   else begin
     failures++;
     $error("%m: a_head_matches");
+  end
+
+  // The registered lookup of each uncovered point of the head word agrees
+  // with the CAM
+  logic known_ok;
+
+  always_comb begin
+    logic covered;
+    logic present;
+    known_ok = 1'b1;
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      covered = 1'b0;
+      present = 1'b0;
+      for (int k = 0; k < SPARE_ROWS; k++) begin
+        if (mr_row_used[k] && mr_row_line[k] == head.line) covered = 1'b1;
+      end
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        if (mr_col_used[k] && mr_col_bit[k] == head.bits[j]) covered = 1'b1;
+      end
+      for (int i = 0; i < CAM_DEPTH; i++) begin
+        if (cam_valid[i] && cam_row[i] == head.line && cam_col[i] == head.bits[j]) present = 1'b1;
+      end
+      if (head.bit_valid[j] && !covered && known[j] != present) known_ok = 1'b0;
+    end
+  end
+
+  a_head_known :
+  assert property (@(posedge clk) disable iff (!rst_n) have_word && !a_failed |-> known_ok)
+  else begin
+    failures++;
+    $error("%m: a_head_known");
   end
 
   // A repair never condemns a kept or new spare, and keeps every spare in use
@@ -356,7 +398,6 @@ bind nmb_bira nmb_bira_chk u_bira_chk (
     .b_level        (u_core_b.level),
     .a_failed       (u_core_a.failed),
     .a_check        (u_core_a.check),
-    .a_over         ((u_core_a.row_over != '0) || (u_core_a.col_over != '0)),
     .cam_valid      (u_core_a.cam_valid),
     .cam_row        (u_core_a.cam_row),
     .cam_col        (u_core_a.cam_col),
@@ -373,5 +414,6 @@ bind nmb_bira nmb_bira_chk u_bira_chk (
     .row_equal      (u_core_a.row_equal),
     .col_equal      (u_core_a.col_equal),
     .taken_row_equal(u_core_a.taken_row_equal),
-    .taken_col_equal(u_core_a.taken_col_equal)
+    .taken_col_equal(u_core_a.taken_col_equal),
+    .known          (u_core_a.known)
 );

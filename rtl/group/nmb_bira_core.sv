@@ -39,13 +39,34 @@ module nmb_bira_core
   logic [QUEUE_AW-1:0] write_ptr;
   logic [QUEUE_AW-1:0] read_ptr;
   logic [QUEUE_AW:0] level;
+  logic [QUEUE_AW:0] level_next;
   logic have_word;
   logic take_word;
-  logic [QUEUE_AW-1:0] next_read_ptr;
+  logic [QUEUE_AW-1:0] second_ptr;
+  logic single_word;
+  logic queue_empty;
+  logic several_words;
+  logic lookup_take;
+  pword_t head_kept;
+  pword_t head_second;
   pword_t next_head;
   pword_t head;
 
   // Compares of the head word with the held lines, one cycle ahead
+  typedef struct packed {
+    logic                                    line_repeat;
+    logic [WORD_POINTS-1:0][WORD_POINTS-1:0] bit_repeat;
+    logic [CAM_DEPTH-1:0]                    row_match;
+    logic [WORD_POINTS-1:0][CAM_DEPTH-1:0]   col_match;
+    logic [SPARE_ROWS-1:0]                   taken_row_match;
+    logic [WORD_POINTS-1:0][SPARE_COLS-1:0]  taken_col_match;
+  } lookup_t;
+
+  pword_t [2:0] candidate;
+  lookup_t [2:0] lookup;
+  lookup_t lookup_kept;
+  lookup_t lookup_second;
+  lookup_t lookup_next;
   logic line_repeat;
   logic [WORD_POINTS-1:0][WORD_POINTS-1:0] bit_repeat;
   logic [CAM_DEPTH-1:0] row_match_next;
@@ -71,6 +92,9 @@ module nmb_bira_core
   logic [CAM_DEPTH-1:0] row_clear;
   logic [CAM_DEPTH-1:0] col_clear;
   logic check;
+  logic check_next;
+  logic failed_next;
+  logic writing;
   logic pending;
   logic cascade_row;
   logic [RADDR_W-1:0] cascade_line;
@@ -84,9 +108,13 @@ module nmb_bira_core
   logic [WORD_POINTS-1:0] live;
   logic [CAM_DEPTH-1:0] row_hit;
   logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] col_hit;
+  logic [WORD_POINTS-1:0] known_next;
   logic [WORD_POINTS-1:0] known;
   logic [WORD_POINTS-1:0] fresh;
-  logic [POINT_CNT_W-1:0] row_points;
+  logic row_two;
+  logic [WORD_POINTS:0][WORD_POINTS:0] full_after;
+  logic [WORD_POINTS:0] row_full;
+  logic row_over_word;
   logic need_row;
   logic [WORD_POINTS-1:0] point;
   logic [WORD_POINTS-1:0][POINT_CNT_W-1:0] col_points;
@@ -101,14 +129,29 @@ module nmb_bira_core
   logic [WORD_POINTS-1:0][WORD_POINTS-1:0] alloc_repeat;
   logic [CAM_DEPTH-1:0] word_clear;
   logic [CAM_DEPTH-1:0] clear_mask;
-  logic [CAM_DEPTH-1:0] free_slots;
-  logic [WORD_POINTS-1:0] ins_valid;
+  logic [CAM_DEPTH-1:0] open_slots;
+  logic [CAM_DEPTH-1:0] slot_first;
+  logic [CAM_DEPTH-1:0] slot_second;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] slot_beside;
+  logic have_first;
+  logic have_second;
+  logic [WORD_POINTS-1:0] have_beside;
   logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] ins_slot;
-  logic [WORD_POINTS-1:0][RADDR_W-1:0] ins_row;
-  logic [WORD_POINTS-1:0][BIT_W-1:0] ins_col;
-  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] ins_col_hit;
-  logic [WORD_POINTS-1:0][WORD_POINTS-1:0] ins_repeat;
   logic [SPARE_ROWS-1:0] row_write;
+
+  // Pending CAM write and the held entries
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] write_slot;
+  logic [RADDR_W-1:0] write_line;
+  logic [WORD_POINTS-1:0][BIT_W-1:0] write_col;
+  logic [CAM_DEPTH-1:0] write_row_hit;
+  logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] write_col_hit;
+  logic [CAM_DEPTH-1:0] written;
+  logic [2:0] write_line_match;
+  logic [2:0][WORD_POINTS-1:0][WORD_POINTS-1:0] write_col_match;
+  logic [CAM_DEPTH-1:0][RADDR_W-1:0] held_row;
+  logic [CAM_DEPTH-1:0][BIT_W-1:0] held_col;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] held_same_row;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] held_same_col;
   logic [WORD_POINTS-1:0][SPARE_COLS-1:0] col_write;
   logic no_room;
   logic short_rows;
@@ -124,18 +167,42 @@ module nmb_bira_core
     return onehot;
   endfunction
 
+  // Tell whether two or more bits are set
+  function automatic logic more_than_one(logic [CAM_DEPTH-1:0] vector);
+    logic pair;
+    pair = 1'b0;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      for (int k = i + 1; k < CAM_DEPTH; k++) begin
+        pair = pair || (vector[i] && vector[k]);
+      end
+    end
+    return pair;
+  endfunction
+
   // Queue the words
-  assign have_word = (level != '0);
+  assign level_next = level + (QUEUE_AW + 1)'(in_valid) - (QUEUE_AW + 1)'(take_word);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      level     <= '0;
+      write_ptr     <= '0;
+      read_ptr      <= '0;
+      second_ptr    <= QUEUE_AW'(1);
+      level         <= '0;
+      have_word     <= 1'b0;
+      single_word   <= 1'b0;
+      queue_empty   <= 1'b1;
+      several_words <= 1'b0;
     end else begin
       if (in_valid) write_ptr <= write_ptr + 1'b1;
-      if (take_word) read_ptr <= read_ptr + 1'b1;
-      level <= level + (QUEUE_AW + 1)'(in_valid) - (QUEUE_AW + 1)'(take_word);
+      if (take_word) begin
+        read_ptr   <= second_ptr;
+        second_ptr <= second_ptr + 1'b1;
+      end
+      level         <= level_next;
+      have_word     <= (level_next != '0);
+      single_word   <= (level_next == (QUEUE_AW + 1)'(1));
+      queue_empty   <= (level_next == '0);
+      several_words <= (level_next > (QUEUE_AW + 1)'(1));
     end
   end
 
@@ -145,9 +212,14 @@ module nmb_bira_core
 
   // Copy the oldest word into a register of its own, so that the read pointer
   // does not fan out into the compare with the CAM. A word that arrives at an
-  // empty queue is copied from the input.
-  assign next_read_ptr = take_word ? read_ptr + 1'b1 : read_ptr;
-  assign next_head = (level == (QUEUE_AW + 1)'(take_word)) ? in_word : queue[next_read_ptr];
+  // empty queue is copied from the input. The queue keeps the pointer to its
+  // second word and its fill flags in registers, because they select wide
+  // multiplexers. The head and the lookup multiplexers take their selects from
+  // separate flags (have_word and queue_empty, single_word and several_words)
+  // to halve the load on each.
+  assign head_kept   = have_word ? queue[read_ptr] : in_word;
+  assign head_second = single_word ? in_word : queue[second_ptr];
+  assign next_head   = take_word ? head_second : head_kept;
 
   always_ff @(posedge clk) begin
     head <= next_head;
@@ -155,42 +227,68 @@ module nmb_bira_core
 
   // Compare the next head word with every held line and with the lines that
   // this cycle may write, then keep the matches that apply after the writes.
-  // The must-repair decision thus starts from registered matches.
+  // The must-repair decision thus starts from registered matches. The words
+  // that may become the head (the oldest and the second queued word, and the
+  // arriving word) are compared each, so that the queue's fill flags and the
+  // take decision select only among the results.
   always_comb begin
-    line_repeat = (head.line == next_head.line);
-    for (int a = 0; a < WORD_POINTS; a++) begin
-      for (int j = 0; j < WORD_POINTS; j++) begin
-        bit_repeat[a][j] = (head.bits[a] == next_head.bits[j]);
+    candidate[0] = queue[read_ptr];
+    candidate[1] = queue[second_ptr];
+    candidate[2] = in_word;
+    for (int c = 0; c < 3; c++) begin
+      lookup[c].line_repeat = (head.line == candidate[c].line);
+      write_line_match[c]   = (write_line == candidate[c].line);
+      for (int n = 0; n < WORD_POINTS; n++) begin
+        for (int j = 0; j < WORD_POINTS; j++) begin
+          write_col_match[c][n][j]   = (write_col[n] == candidate[c].bits[j]);
+          lookup[c].bit_repeat[n][j] = (head.bits[n] == candidate[c].bits[j]);
+        end
       end
-    end
-    for (int i = 0; i < CAM_DEPTH; i++) begin
-      row_match_next[i] = (cam_row[i] == next_head.line);
-      for (int j = 0; j < WORD_POINTS; j++) begin
-        col_match_next[j][i] = (cam_col[i] == next_head.bits[j]);
+      for (int i = 0; i < CAM_DEPTH; i++) begin
+        lookup[c].row_match[i] = written[i] ? write_line_match[c] :
+            (held_row[i] == candidate[c].line);
+        for (int j = 0; j < WORD_POINTS; j++) begin
+          if (write_slot[0][i]) lookup[c].col_match[j][i] = write_col_match[c][0][j];
+          else if (write_slot[1][i]) lookup[c].col_match[j][i] = write_col_match[c][1][j];
+          else lookup[c].col_match[j][i] = (held_col[i] == candidate[c].bits[j]);
+        end
       end
-    end
-    for (int k = 0; k < SPARE_ROWS; k++) begin
-      taken_row_match_next[k] = (mr_row_line[k] == next_head.line);
-    end
-    for (int j = 0; j < WORD_POINTS; j++) begin
-      for (int k = 0; k < SPARE_COLS; k++) begin
-        taken_col_match_next[j][k] = (mr_col_bit[k] == next_head.bits[j]);
+      for (int k = 0; k < SPARE_ROWS; k++) begin
+        lookup[c].taken_row_match[k] = (mr_row_line[k] == candidate[c].line);
+      end
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        for (int k = 0; k < SPARE_COLS; k++) begin
+          lookup[c].taken_col_match[j][k] = (mr_col_bit[k] == candidate[c].bits[j]);
+        end
       end
     end
   end
 
+  // Select the lookup of the next head word
+  assign lookup_kept = queue_empty ? lookup[2] : lookup[0];
+  assign lookup_second = several_words ? lookup[1] : lookup[2];
+  assign lookup_next = lookup_take ? lookup_second : lookup_kept;
+  assign line_repeat = lookup_next.line_repeat;
+  assign bit_repeat = lookup_next.bit_repeat;
+  assign row_match_next = lookup_next.row_match;
+  assign col_match_next = lookup_next.col_match;
+  assign taken_row_match_next = lookup_next.taken_row_match;
+  assign taken_col_match_next = lookup_next.taken_col_match;
+
+  // Keep the matches that hold after the writes. A cascade cycle takes no
+  // word, so its writes are compared with the word that stays at the head.
   always_comb begin
     for (int i = 0; i < CAM_DEPTH; i++) begin
       row_equal_next[i] = (ins_slot[0][i] || ins_slot[1][i]) ? line_repeat : row_match_next[i];
       for (int j = 0; j < WORD_POINTS; j++) begin
-        if (ins_slot[0][i]) col_equal_next[j][i] = ins_repeat[0][j];
-        else if (ins_slot[1][i]) col_equal_next[j][i] = ins_repeat[1][j];
+        if (ins_slot[0][i]) col_equal_next[j][i] = bit_repeat[0][j];
+        else if (ins_slot[1][i]) col_equal_next[j][i] = bit_repeat[1][j];
         else col_equal_next[j][i] = col_match_next[j][i];
       end
     end
     for (int k = 0; k < SPARE_ROWS; k++) begin
       if (!row_write[k]) taken_row_equal_next[k] = taken_row_match_next[k];
-      else if (check) taken_row_equal_next[k] = ((row_pick & row_match_next) != '0);
+      else if (check) taken_row_equal_next[k] = ((row_pick & lookup_kept.row_match) != '0);
       else taken_row_equal_next[k] = line_repeat;
     end
     for (int j = 0; j < WORD_POINTS; j++) begin
@@ -209,17 +307,40 @@ module nmb_bira_core
     taken_col_equal <= taken_col_equal_next;
   end
 
-  // Find lines that must take a spare after an allocation
+  // Look up the next head word's points in the CAM one cycle ahead. Points
+  // cleared in this cycle are left in, because a cleared point lies on a line
+  // that has just taken a spare, so the same point of the next word is
+  // covered and never tested.
+  always_comb begin
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      known_next[j] = ((cam_valid & row_match_next & col_match_next[j]) != '0);
+      for (int a = 0; a < WORD_POINTS; a++) begin
+        if (use_word && insert[a] && line_repeat && bit_repeat[a][j]) known_next[j] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      known <= '0;
+    end else begin
+      known <= known_next;
+    end
+  end
+
+  // Find lines that must take a spare after an allocation. The count reads
+  // the held matrix, so it is valid only once no point is being written.
   always_comb begin
     for (int i = 0; i < CAM_DEPTH; i++) begin
-      row_count[i] = POINT_CNT_W'($countones(cam_valid & same_row[i]));
-      col_count[i] = POINT_CNT_W'($countones(cam_valid & same_col[i]));
+      row_count[i] = POINT_CNT_W'($countones(cam_valid & held_same_row[i]));
+      col_count[i] = POINT_CNT_W'($countones(cam_valid & held_same_col[i]));
       row_over[i]  = cam_valid[i] && (row_count[i] > POINT_CNT_W'(cols_left));
       col_over[i]  = cam_valid[i] && (col_count[i] > POINT_CNT_W'(rows_left));
     end
   end
 
-  assign pending     = check && !failed && ((row_over != '0) || (col_over != '0));
+  assign writing     = (written != '0);
+  assign pending     = check && !failed && !writing && ((row_over != '0) || (col_over != '0));
   assign cascade_row = (row_over != '0);
 
   // Pick the first row and the first column above the limit apart, so that
@@ -235,12 +356,12 @@ module nmb_bira_core
     col_clear    = '0;
     for (int i = 0; i < CAM_DEPTH; i++) begin
       if (row_pick[i]) begin
-        cascade_line = cam_row[i];
-        row_clear    = same_row[i];
+        cascade_line = held_row[i];
+        row_clear    = held_same_row[i];
       end
       if (col_pick[i]) begin
-        cascade_bit = cam_col[i];
-        col_clear   = same_col[i];
+        cascade_bit = held_col[i];
+        col_clear   = held_same_col[i];
       end
     end
     cascade_clear = cam_valid & (cascade_row ? row_clear : col_clear);
@@ -248,17 +369,22 @@ module nmb_bira_core
 
   // Look for lines above the limit in the cycle after every allocation, and
   // take no word in that cycle. Between allocations no line can be above it,
-  // so the word path never waits for the cascade test.
+  // so the word path never waits for the cascade test. A word that takes a
+  // column may also write a point, and the test then waits one more cycle
+  // for the write to reach the held matrix.
+  assign check_next = (commit && (alloc_row || (alloc_cols != '0))) || (check && writing);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       check <= 1'b0;
     end else begin
-      check <= commit && (alloc_row || (alloc_cols != '0));
+      check <= check_next;
     end
   end
 
   assign take_word = have_word && (failed || !check);
-  assign use_word  = take_word && !failed;
+  assign lookup_take = !queue_empty && (failed || !check);
+  assign use_word = take_word && !failed;
 
   // Drop the word or its bits on lines taken in this job
   always_comb begin
@@ -272,18 +398,36 @@ module nmb_bira_core
   // Match the word's line and bits with the held points
   always_comb begin
     row_hit = cam_valid & row_equal;
+    row_two = more_than_one(row_hit);
     for (int j = 0; j < WORD_POINTS; j++) begin
       col_hit[j] = cam_valid & col_equal[j];
-      known[j]   = ((row_hit & col_hit[j]) != '0);
       fresh[j]   = live[j] && !known[j];
+    end
+  end
+
+  // Test the word's line for each number of new points that it may bring, so
+  // that only the last select waits for the lookup of the word's own bits.
+  // Between allocations a line holds no more points than the spare columns
+  // left, at most 2, so the count saturates at 2.
+  always_comb begin
+    for (int p = 0; p <= WORD_POINTS; p++) begin
+      for (int n = 0; n <= WORD_POINTS; n++) begin
+        full_after[p][n] = POINT_CNT_W'(p + n) > POINT_CNT_W'(cols_left);
+      end
+    end
+    for (int n = 0; n <= WORD_POINTS; n++) begin
+      if (row_two) row_full[n] = full_after[2][n];
+      else if (row_hit != '0) row_full[n] = full_after[1][n];
+      else row_full[n] = full_after[0][n];
     end
   end
 
   // Apply the row test, then the column test to each new point
   always_comb begin
-    row_points = POINT_CNT_W'($countones(row_hit)) + POINT_CNT_W'(fresh[0]) +
-        POINT_CNT_W'(fresh[1]);
-    need_row = !row_taken && (head.wide || (row_points > POINT_CNT_W'(cols_left)));
+    if (fresh[0] && fresh[1]) row_over_word = row_full[2];
+    else if (fresh[0] || fresh[1]) row_over_word = row_full[1];
+    else row_over_word = row_full[0];
+    need_row = !row_taken && (head.wide || row_over_word);
     for (int j = 0; j < WORD_POINTS; j++) begin
       point[j]      = fresh[j] && !row_taken && !need_row;
       col_points[j] = POINT_CNT_W'($countones(col_hit[j])) + 1'b1;
@@ -316,7 +460,7 @@ module nmb_bira_core
         alloc_cols   = SPARE_CNT_W'(1);
         alloc_bit[0] = cascade_bit;
         for (int j = 0; j < WORD_POINTS; j++) begin
-          alloc_repeat[0][j] = ((col_pick & col_match_next[j]) != '0);
+          alloc_repeat[0][j] = ((col_pick & lookup_kept.col_match[j]) != '0);
         end
       end
       if (pending) clear_mask = cascade_clear;
@@ -335,45 +479,61 @@ module nmb_bira_core
     end
   end
 
-  assign short_rows = alloc_row && (rows_left == '0);
-  assign short_cols = (alloc_cols > cols_left);
+  assign short_rows  = alloc_row && (rows_left == '0);
+  assign short_cols  = (alloc_cols > cols_left);
 
   // Place new points in free slots, counting slots that the word frees. A
-  // cascade cycle inserts nothing, so its clear is left out of this path.
-  assign free_slots = ~cam_valid | word_clear;
+  // word that takes a spare row inserts nothing, and a word that takes a
+  // column frees slots only for its other bit, so every candidate slot is
+  // found from registers before the tests end.
+  assign open_slots  = ~cam_valid;
+  assign slot_first  = first_one(open_slots);
+  assign slot_second = first_one(open_slots & ~slot_first);
 
   always_comb begin
-    ins_valid   = '0;
-    ins_row     = '0;
-    ins_col     = '0;
-    ins_col_hit = '0;
-    ins_repeat  = '0;
-    for (int j = WORD_POINTS - 1; j >= 0; j--) begin
-      if (use_word && insert[j]) begin
-        ins_valid[1]   = ins_valid[0];
-        ins_col[1]     = ins_col[0];
-        ins_col_hit[1] = ins_col_hit[0];
-        ins_repeat[1]  = ins_repeat[0];
-        ins_valid[0]   = 1'b1;
-        ins_col[0]     = head.bits[j];
-        ins_col_hit[0] = col_hit[j];
-        ins_repeat[0]  = bit_repeat[j];
-      end
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      slot_beside[j] = first_one(open_slots | col_hit[j]);
     end
-    ins_row[0]  = head.line;
-    ins_row[1]  = head.line;
-    ins_slot[0] = ins_valid[0] ? first_one(free_slots) : '0;
-    ins_slot[1] = ins_valid[1] ? first_one(free_slots & ~first_one(free_slots)) : '0;
   end
 
-  assign no_room = (ins_valid[0] && ins_slot[0] == '0) || (ins_valid[1] && ins_slot[1] == '0);
+  assign have_first  = (open_slots != '0);
+  assign have_second = ((open_slots & ~slot_first) != '0);
+
+  always_comb begin
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      have_beside[j] = ((open_slots | col_hit[j]) != '0);
+    end
+  end
+
+  // Give each new point its slot, the first bit first. A point whose other
+  // bit takes a column may use a slot that the column frees.
+  always_comb begin
+    ins_slot[0] = '0;
+    ins_slot[1] = '0;
+    no_room     = 1'b0;
+    if (use_word && insert[0]) begin
+      ins_slot[0] = need_col[1] ? slot_beside[1] : slot_first;
+      no_room     = need_col[1] ? !have_beside[1] : !have_first;
+    end
+    if (use_word && insert[1]) begin
+      if (insert[0]) begin
+        ins_slot[1] = slot_second;
+        no_room     = !have_second;
+      end else begin
+        ins_slot[1] = need_col[0] ? slot_beside[0] : slot_first;
+        no_room     = need_col[0] ? !have_beside[0] : !have_first;
+      end
+    end
+  end
 
   // Record failure: a must-repair line with no spare left, or a full CAM
+  assign failed_next = failed || ((pending || use_word) && (short_rows || short_cols || no_room));
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       failed <= 1'b0;
-    end else if ((pending || use_word) && (short_rows || short_cols || no_room)) begin
-      failed <= 1'b1;
+    end else begin
+      failed <= failed_next;
     end
   end
 
@@ -427,52 +587,80 @@ module nmb_bira_core
     end
   end
 
+  // Write the line of every spare not yet taken, so that the write enables
+  // depend on the spares in use and not on the allocation decision. The line
+  // of a spare is read only once the spare is taken.
   always_ff @(posedge clk) begin
     for (int k = 0; k < SPARE_ROWS; k++) begin
-      if (row_write[k]) mr_row_line[k] <= alloc_line;
+      if (!mr_row_used[k]) mr_row_line[k] <= alloc_line;
     end
     for (int k = 0; k < SPARE_COLS; k++) begin
-      if (col_write[0][k]) mr_col_bit[k] <= alloc_bit[0];
-      else if (col_write[1][k]) mr_col_bit[k] <= alloc_bit[1];
+      if (!mr_col_used[k]) begin
+        mr_col_bit[k] <= (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used))) ? alloc_bit[0] :
+            alloc_bit[1];
+      end
     end
   end
 
-  // Update the points
+  // Update the points. The clears and slots are zero in a cycle that commits
+  // nothing, so the flags need no enable.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       cam_valid <= '0;
-    end else if (commit) begin
+    end else begin
       cam_valid <= (cam_valid & ~clear_mask) | ins_slot[0] | ins_slot[1];
     end
   end
 
-  // Write the new points. A slot is chosen only for a word that is taken, so
-  // the writes need not wait for the cascade's share of commit.
+  // Register the new points and their line matches, and write them into the
+  // CAM and the pair matrix in the next cycle. The slot select is the latest
+  // signal of the stage, and it must not drive the wide write enables itself.
   always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_slot <= '0;
+    end else begin
+      write_slot <= ins_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_line    <= head.line;
+    write_col     <= head.bits;
+    write_row_hit <= row_hit;
+    write_col_hit <= col_hit;
+  end
+
+  // Show the entries with the pending write applied
+  always_comb begin
     for (int s = 0; s < CAM_DEPTH; s++) begin
-      for (int n = 0; n < WORD_POINTS; n++) begin
-        if (ins_slot[n][s]) begin
-          cam_row[s] <= ins_row[n];
-          cam_col[s] <= ins_col[n];
+      written[s] = write_slot[0][s] || write_slot[1][s];
+      cam_row[s] = written[s] ? write_line : held_row[s];
+      if (write_slot[0][s]) cam_col[s] = write_col[0];
+      else if (write_slot[1][s]) cam_col[s] = write_col[1];
+      else cam_col[s] = held_col[s];
+    end
+    for (int s = 0; s < CAM_DEPTH; s++) begin
+      for (int x = 0; x < CAM_DEPTH; x++) begin
+        if (written[s]) begin
+          same_row[s][x] = write_row_hit[x] || written[x];
+          same_col[s][x] = (write_slot[0][s] ? write_col_hit[0][x] : write_col_hit[1][x]) || (s == x);
+        end else if (written[x]) begin
+          same_row[s][x] = write_row_hit[s];
+          same_col[s][x] = write_slot[0][x] ? write_col_hit[0][s] : write_col_hit[1][s];
+        end else begin
+          same_row[s][x] = held_same_row[s][x];
+          same_col[s][x] = held_same_col[s][x];
         end
       end
     end
   end
 
-  // Keep the pairwise line matches of the points, written for every pair
-  // that includes a new point
+  // Hold the entries
   always_ff @(posedge clk) begin
-    for (int s = 0; s < CAM_DEPTH; s++) begin
-      for (int x = 0; x < CAM_DEPTH; x++) begin
-        if (ins_slot[0][s] || ins_slot[1][s]) begin
-          same_row[s][x] <= row_hit[x] || ins_slot[0][x] || ins_slot[1][x];
-          same_col[s][x] <= (ins_slot[0][s] ? ins_col_hit[0][x] : ins_col_hit[1][x]) || (s == x);
-        end else if (ins_slot[0][x] || ins_slot[1][x]) begin
-          same_row[s][x] <= row_hit[s];
-          same_col[s][x] <= ins_slot[0][x] ? ins_col_hit[0][s] : ins_col_hit[1][s];
-        end
-      end
-    end
+    held_row      <= cam_row;
+    held_col      <= cam_col;
+    held_same_row <= same_row;
+    held_same_col <= same_col;
   end
 
   assign idle = !have_word && (failed || !check);

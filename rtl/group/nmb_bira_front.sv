@@ -53,6 +53,7 @@ module nmb_bira_front
   logic   [BITS_CNT_W-1:0]             s2_count;
   logic   [     BIT_W-1:0]             s2_lowest;
   logic   [     BIT_W-1:0]             s2_highest;
+  pword_t                              s2_word;
 
   // Take the fail
   always_ff @(posedge clk) begin
@@ -129,17 +130,30 @@ module nmb_bira_front
     end
   end
 
-  // Hand over the line and its points, or mark the line must-repair
+  // Give the line and its points, or mark the line must-repair
   always_comb begin
-    out_word.line         = s2_line;
-    out_word.wide         = SPARE_CNT_W'(s2_count) > cols_free;
-    out_word.bit_valid[0] = !out_word.wide;
-    out_word.bit_valid[1] = !out_word.wide && (s2_count > BITS_CNT_W'(1));
-    out_word.bits[0]      = s2_lowest;
-    out_word.bits[1]      = s2_highest;
+    s2_word.line         = s2_line;
+    s2_word.wide         = SPARE_CNT_W'(s2_count) > cols_free;
+    s2_word.bit_valid[0] = !s2_word.wide;
+    s2_word.bit_valid[1] = !s2_word.wide && (s2_count > BITS_CNT_W'(1));
+    s2_word.bits[0]      = s2_lowest;
+    s2_word.bits[1]      = s2_highest;
   end
 
-  assign out_valid = s2_valid;
-  assign busy = s1_valid || s2_valid;
+  // Register the word for the hand-over, because the must-repair stage
+  // compares it with the CAM in the cycle it arrives
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) out_word <= s2_word;
+  end
+
+  assign busy = s1_valid || s2_valid || out_valid;
 
 endmodule

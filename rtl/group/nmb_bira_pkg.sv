@@ -54,10 +54,11 @@ package nmb_bira_pkg;
 
   localparam logic [ORDERS-1:0][STEPS-1:0] ORDER_TABLE = order_table();
 
-  // Worst case from finish to done: three cycles to reach the must-repair
-  // stage, one stall per allocation, one cycle per solve step, then scoring,
+  // Worst case from finish to done: four cycles to reach the must-repair
+  // stage, one stall per allocation and one more for each column taken by a
+  // word that also writes a point, one cycle per solve step, then scoring,
   // the order choice and the result register.
-  localparam int unsigned BIRA_SOLVE_CYCLES = 3 + STEPS + STEPS + 3;
+  localparam int unsigned BIRA_SOLVE_CYCLES = 4 + STEPS + SPARE_COLS + STEPS + 3;
 
   // A failing word after the front end
   typedef struct packed {
