@@ -71,13 +71,13 @@ The unit answers as follows:
 * Fails outside a job (after ``finish``, or before the first ``start``) are
   ignored.
 
-``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + SPARE_COLS + 7``,
-which is 17 in the large build and 12 in the small build. The bound is reached
-only when the last fail comes in the cycle before ``finish`` and the analysis
-had to stall once for every spare and once more for every spare column taken
-by a word that also brings a new point. When the analysis is idle at
-``finish``, ``done`` rises 7 cycles after it in the large build and 5 in the
-small build.
+``BIRA_SOLVE_CYCLES`` is ``2 x (SPARE_ROWS + SPARE_COLS) + SPARE_COLS + 8``,
+which is 18 in the large build and 13 in the small build. The bound is reached
+only when the last fail comes in the cycle before ``finish``, the analysis had
+to stall once for every spare and once more for every spare column taken by a
+word that also brings a new point, and the last word brings a new point. When
+the analysis is idle at ``finish``, ``done`` rises 7 cycles after it in the
+large build and 5 in the small build.
 
 Fail points and spares
 ----------------------
@@ -288,7 +288,9 @@ written from that register in the next cycle, so the slot choice drives only
 the valid flags and the registered matches. The entries and the matrix are
 read through a bypass of the pending write, except by the cascade count, which
 reads the held matrix and therefore waits for the write (see `Must-repair
-stage`_). The cascade picks the first row and the first column above the limit
+stage`_), and by the solve, which reads the held entries in every stage. The
+analysis counts as idle only once the last point is written, so that the solve
+finds the entries complete. The cascade picks the first row and the first column above the limit
 apart, so that the choice between them selects only the points to clear. The
 line of every spare not yet taken is written in every cycle, so the write
 enables depend only on the spares in use. The stage state is written in every
@@ -306,18 +308,20 @@ The shortest period comes from the same target with ``SYNTH_FREE_PERIOD=1``.
 ================================ ============ ============
 Figure                           Small build  Large build
 ================================ ============ ============
-Cells                            6,578        24,009
+Cells                            6,563        22,824
 Registers                        1,279        3,837
-Slack, layout estimate (ps)      731          264
-Slack, ideal clock (ps)          750          241
-Shortest period (ps)             640          902
+Slack, layout estimate (ps)      687          138
+Slack, ideal clock (ps)          672          173
+Shortest period (ps)             648          842
 ================================ ============ ============
 
-The worst ideal-clock endpoint of the large build is a spare column's line
-(``u_core_a.mr_col_bit``), reached from the CAM's valid flags through the
-column test. At the shortest period the latest path of the large build runs
-from the start allocation into the solve's scoring stage, and that of the small
-build from the queue's read pointer to the registered lookup of the head word.
+The worst ideal-clock endpoint of the large build is a registered column match
+of the next head word (``u_core_a.col_equal``), reached from the CAM's valid
+flags through the tests and the slot choice. At the shortest period the latest
+path of both builds runs from the queue's read pointer to the registered lookup
+of the next head word. Synthesis gives spare time to area, so the ideal-clock
+slack of the large build moved by up to about 70 ps between runs of nearly the
+same RTL.
 
 Checks
 ------
