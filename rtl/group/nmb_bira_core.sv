@@ -152,6 +152,10 @@ module nmb_bira_core
   logic [CAM_DEPTH-1:0][BIT_W-1:0] held_col;
   logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] held_same_row;
   logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] held_same_col;
+  logic [CAM_DEPTH-1:0][RADDR_W-1:0] view_row;
+  logic [CAM_DEPTH-1:0][BIT_W-1:0] view_col;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] view_same_row;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] view_same_col;
   logic [WORD_POINTS-1:0][SPARE_COLS-1:0] col_write;
   logic no_room;
   logic short_rows;
@@ -633,23 +637,23 @@ module nmb_bira_core
   // Show the entries with the pending write applied
   always_comb begin
     for (int s = 0; s < CAM_DEPTH; s++) begin
-      written[s] = write_slot[0][s] || write_slot[1][s];
-      cam_row[s] = written[s] ? write_line : held_row[s];
-      if (write_slot[0][s]) cam_col[s] = write_col[0];
-      else if (write_slot[1][s]) cam_col[s] = write_col[1];
-      else cam_col[s] = held_col[s];
+      written[s]  = write_slot[0][s] || write_slot[1][s];
+      view_row[s] = written[s] ? write_line : held_row[s];
+      if (write_slot[0][s]) view_col[s] = write_col[0];
+      else if (write_slot[1][s]) view_col[s] = write_col[1];
+      else view_col[s] = held_col[s];
     end
     for (int s = 0; s < CAM_DEPTH; s++) begin
       for (int x = 0; x < CAM_DEPTH; x++) begin
         if (written[s]) begin
-          same_row[s][x] = write_row_hit[x] || written[x];
-          same_col[s][x] = (write_slot[0][s] ? write_col_hit[0][x] : write_col_hit[1][x]) || (s == x);
+          view_same_row[s][x] = write_row_hit[x] || written[x];
+          view_same_col[s][x] = (write_slot[0][s] ? write_col_hit[0][x] : write_col_hit[1][x]) || (s == x);
         end else if (written[x]) begin
-          same_row[s][x] = write_row_hit[s];
-          same_col[s][x] = write_slot[0][x] ? write_col_hit[0][s] : write_col_hit[1][s];
+          view_same_row[s][x] = write_row_hit[s];
+          view_same_col[s][x] = write_slot[0][x] ? write_col_hit[0][s] : write_col_hit[1][s];
         end else begin
-          same_row[s][x] = held_same_row[s][x];
-          same_col[s][x] = held_same_col[s][x];
+          view_same_row[s][x] = held_same_row[s][x];
+          view_same_col[s][x] = held_same_col[s][x];
         end
       end
     end
@@ -657,12 +661,20 @@ module nmb_bira_core
 
   // Hold the entries
   always_ff @(posedge clk) begin
-    held_row      <= cam_row;
-    held_col      <= cam_col;
-    held_same_row <= same_row;
-    held_same_col <= same_col;
+    held_row      <= view_row;
+    held_col      <= view_col;
+    held_same_row <= view_same_row;
+    held_same_col <= view_same_col;
   end
 
-  assign idle = !have_word && (failed || !check);
+  // Hand the held entries to the solve, which reads them in every stage. The
+  // analysis is idle only once the last point is written, so that they are
+  // complete and stay stable.
+  assign cam_row = held_row;
+  assign cam_col = held_col;
+  assign same_row = held_same_row;
+  assign same_col = held_same_col;
+
+  assign idle = !have_word && (failed || !check) && !writing;
 
 endmodule

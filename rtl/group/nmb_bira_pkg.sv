@@ -56,9 +56,10 @@ package nmb_bira_pkg;
 
   // Worst case from finish to done: four cycles to reach the must-repair
   // stage, one stall per allocation and one more for each column taken by a
-  // word that also writes a point, one cycle per solve step, then scoring,
-  // the order choice and the result register.
-  localparam int unsigned BIRA_SOLVE_CYCLES = 4 + STEPS + SPARE_COLS + STEPS + 3;
+  // word that also writes a point, one cycle to write the last point, one
+  // cycle per solve step, then scoring, the order choice and the result
+  // register.
+  localparam int unsigned BIRA_SOLVE_CYCLES = 4 + STEPS + SPARE_COLS + 1 + STEPS + 3;
 
   // A failing word after the front end
   typedef struct packed {

@@ -13,7 +13,7 @@ module tb_bira;
   localparam int unsigned TARGET_MAPS = 5000;
 
   // The unit's own bound on done after finish
-  localparam int unsigned SOLVE_LIMIT = 2 * (SPARE_ROWS + SPARE_COLS) + SPARE_COLS + 7;
+  localparam int unsigned SOLVE_LIMIT = 2 * (SPARE_ROWS + SPARE_COLS) + SPARE_COLS + 8;
 
   typedef enum int {
     GAPS_NONE,
