@@ -1,7 +1,9 @@
 # Team tool commands
 
-# Simulator: $(1) design file list, $(2) testbench file list, $(3) top, $(4) seed, $(5) plusargs, $(6) work folder
-SIM_CMD = poppy sim $(if $(1),-f $(1)) -f $(2) --top $(3) --seed $(4) --cache $(6)/cache $(5)
+# Simulator: $(1) design file list, $(2) testbench file list, $(3) top, $(4) seed, $(5) plusargs,
+# $(6) work folder, $(7) threads for the run and for its compile
+SIM_CMD = poppy sim $(if $(1),-f $(1)) -f $(2) --top $(3) --seed $(4) --cache $(6)/cache \
+  --threads $(7) --build-threads $(7) $(5)
 
 # Elaboration check: latches, loops, undriven and multiply driven nets refused
 ELAB_CMD = gatesyn lint --top $(2) --rules chip --no-latches -f $(1)
