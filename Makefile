@@ -5,9 +5,13 @@ BUILDS    := small large
 SEED      ?= 1
 SLANG_WAIVERS ?=
 
+# Append the user and system CPU seconds of a command to file $(1), and print their sum
+CPU_TIME = /usr/bin/time -f '%U %S' -a -o $(1)
+CPU_SUM = $$(awk '{sum += $$1 + $$2} END {printf "%d", sum}' $(1))
+
 include tools/tools.mk
 
-.PHONY: all lint test elab model mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab model mutants coverage formal clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -40,7 +44,8 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 # Run every registered test in the simulator and in Verilator. A test marked
 # NAME_SIM_ONLY runs in the simulator alone and one marked NAME_VL_ONLY in
 # Verilator alone. Long runs listed in LONG_TESTS are left out of make test and
-# run by name.
+# run by name. A simulator run takes NAME_SIM_THREADS threads, one by default,
+# because on a full machine one thread per run costs the least CPU time.
 LONG_TESTS ?=
 
 # Make starts prerequisites in their order, so the tests with the longest
@@ -70,13 +75,14 @@ vl-$(1): $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST))
 
 $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed $(BUILD_DIR)/$(1)/PASSED
+	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed $(BUILD_DIR)/$(1)/sim_$$*.cpu $(BUILD_DIR)/$(1)/PASSED
 	@echo "test $(1): simulator, seed $$*"
 	@start=$$$$(date +%s); \
-	$$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(BUILD_DIR)/$(1)/sim_$$*) \
+	$(call CPU_TIME,$(BUILD_DIR)/$(1)/sim_$$*.cpu) $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(BUILD_DIR)/$(1)/sim_$$*,$$(or $$($(1)_SIM_THREADS),1)) \
 	  > $(BUILD_DIR)/$(1)/sim_$$*.log 2>&1; \
 	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$*.log; \
-	echo "test $(1): simulator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s"; \
+	echo "test $(1): simulator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s," \
+	  "CPU $$(call CPU_SUM,$(BUILD_DIR)/$(1)/sim_$$*.cpu) s"; \
 	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/sim_$$*.log; then \
 	  echo "test $(1): FAILED in the simulator, seed $$* (log $(BUILD_DIR)/$(1)/sim_$$*.log)"; \
 	  touch $(BUILD_DIR)/$(1)/sim_$$*.failed; \
@@ -84,13 +90,16 @@ $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 
 $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1)) $$($(1)_DEPS)
 	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/vl_$$*.failed $(BUILD_DIR)/$(1)/PASSED
+	@rm -f $(BUILD_DIR)/$(1)/vl_$$*.failed $(BUILD_DIR)/$(1)/vl_$$*.cpu $(BUILD_DIR)/$(1)/PASSED \
+	  $(BUILD_DIR)/$(1)/coverage_$$*.dat
 	@echo "test $(1): Verilator, seed $$*"
 	@start=$$$$(date +%s); \
-	$$(call VL_BIN,$(1)) +verilator+seed+$$* +verilator+rand+reset+2 $$($(1)_ARGS) \
+	$(call CPU_TIME,$(BUILD_DIR)/$(1)/vl_$$*.cpu) $$(call VL_BIN,$(1)) +verilator+seed+$$* +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage_$$*.dat $$($(1)_ARGS) \
 	  > $(BUILD_DIR)/$(1)/vl_$$*.log 2>&1; \
 	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/vl_$$*.log; \
-	echo "test $(1): Verilator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s"; \
+	echo "test $(1): Verilator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s," \
+	  "CPU $$(call CPU_SUM,$(BUILD_DIR)/$(1)/vl_$$*.cpu) s"; \
 	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/vl_$$*.log; then \
 	  echo "test $(1): FAILED in Verilator, seed $$* (log $(BUILD_DIR)/$(1)/vl_$$*.log)"; \
 	  touch $(BUILD_DIR)/$(1)/vl_$$*.failed; \
@@ -107,21 +116,26 @@ VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 # is compiled by a make below this one, which shares the job slots of make -j.
 # NAME_VL_FLAGS of the first test of a binary adds Verilator options, and
 # NAME_VL_CFLAGS C++ options, such as an optimization level for a large build.
+# Every binary counts line, branch and cover points, and every run writes
+# them next to its log for make coverage.
+VL_COVERAGE ?= --coverage-line --coverage-user
+
 define VL_RULE
 $(call VL_BIN,$(1)): $(SOURCES)
 	@mkdir -p $$(dir $$@)
-	@rm -f $$@ $$(dir $$@)V$($(1)_TOP).mk
+	@rm -f $$@ $$(dir $$@)V$($(1)_TOP).mk $$(dir $$@)build.cpu
 	@echo "verilator: building $(call VL_KEY,$(1))"
 	@date +%s > $$(dir $$@)build.start
-	@verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) \
+	@$(call CPU_TIME,$$(dir $$@)build.cpu) verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) \
 	  $($(1)_VL_FLAGS) --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
 	  $(if $($(1)_BUILD),-f rtl/$($(1)_BUILD).f) -f $($(1)_FILES) \
 	  > $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; }
-	+@[ ! -e $$(dir $$@)V$($(1)_TOP).mk ] || $(MAKE) -s -C $$(dir $$@) -f V$($(1)_TOP).mk \
+	+@[ ! -e $$(dir $$@)V$($(1)_TOP).mk ] || $(call CPU_TIME,$$(dir $$@)build.cpu) $(MAKE) -s -C $$(dir $$@) -f V$($(1)_TOP).mk \
 	  $($(1)_VL_CFLAGS) >> $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }
-	@[ ! -e $$@ ] || echo "verilator: built $(call VL_KEY,$(1)) in $$$$(( $$$$(date +%s) - $$$$(cat $$(dir $$@)build.start) )) s"
+	@[ ! -e $$@ ] || echo "verilator: built $(call VL_KEY,$(1)) in $$$$(( $$$$(date +%s) - $$$$(cat $$(dir $$@)build.start) )) s," \
+	  "CPU $$(call CPU_SUM,$$(dir $$@)build.cpu) s"
 endef
 
 VL_KEYS :=
@@ -142,42 +156,20 @@ mutants: $(addprefix test-,$(MUTANT_TESTS))
 clean:
 	rm -rf $(BUILD_DIR)
 
-# ---------------------------------------------------------------------------
-# Coverage and formal proofs, outside CI
-# ---------------------------------------------------------------------------
+# Merge the coverage files of the Verilator runs of make test and check them.
+# A known issue may stop before it writes its file, so its file is used when
+# present and not required.
+COVERAGE_TESTS ?= $(foreach t,$(RUN_TESTS),$(if $($(t)_SIM_ONLY),,$(t)))
+COVERAGE_FILES = $(foreach t,$(1),$(foreach s,$(or $($(t)_SEEDS),$(SEED)),$(BUILD_DIR)/$(t)/coverage_$(s).dat))
+COVERAGE_RUNS := $(foreach t,$(COVERAGE_TESTS),$(addprefix vl-$(t)/,$(or $($(t)_SEEDS),$(SEED))))
 
-COVERAGE_DIR := $(BUILD_DIR)/coverage
-
-# Every test that Verilator runs, except the key-on run, which alone takes
-# about 19 minutes without coverage
-COVERAGE_TESTS ?= $(filter-out top_keyon,$(foreach t,$(TESTS),$(if $($(t)_SIM_ONLY),,$(t))))
-
-.PHONY: coverage coverage-run formal
-
-# A known issue may stop before it writes its coverage file, so its file is
-# used when present and not required
-COVERAGE_FILES = $(foreach t,$(1),$(foreach s,$(or $($(t)_SEEDS),$(SEED)),$(COVERAGE_DIR)/$(t)/coverage_$(s).dat))
-
-# Build and run with line coverage in a folder of its own, then merge and report
-coverage:
-	@echo "coverage: $(words $(COVERAGE_TESTS)) tests in Verilator with line coverage"
-	@rm -f $(COVERAGE_DIR)/*/coverage_*.dat
-	@status=0; \
-	$(MAKE) -k --no-print-directory BUILD_DIR=$(COVERAGE_DIR) COVERAGE_RUN=1 \
-	  VL_COVERAGE="--coverage-line --build-jobs 2" coverage-run || status=1; \
+coverage: $(COVERAGE_RUNS)
+	@echo "coverage: merging the runs of $(words $(COVERAGE_TESTS)) tests in Verilator"
+	@mkdir -p $(BUILD_DIR)/coverage
 	python3 scripts/coverage.py --exclusions dv/coverage/exclusions.tsv \
-	  --out $(COVERAGE_DIR)/merged.dat --uncovered $(COVERAGE_DIR)/uncovered.txt \
+	  --out $(BUILD_DIR)/coverage/merged.dat --uncovered $(BUILD_DIR)/coverage/uncovered.txt \
 	  $(call COVERAGE_FILES,$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_KNOWN_ISSUE),,$(t)))) \
-	  --optional $(call COVERAGE_FILES,$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_KNOWN_ISSUE),$(t)))) \
-	  || status=1; \
-	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi
-
-# Give every seed its own coverage file
-ifdef COVERAGE_RUN
-$(foreach t,$(TESTS),$(eval $(t)_ARGS += +verilator+coverage+file+$(BUILD_DIR)/$(t)/coverage_$$$$seed.dat))
-endif
-
-coverage-run: $(addprefix vl-,$(COVERAGE_TESTS))
+	  --optional $(call COVERAGE_FILES,$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_KNOWN_ISSUE),$(t))))
 
 # SymbiYosys proofs, one harness per unit
 FORMAL_UNITS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))

@@ -64,15 +64,21 @@ def main():
     print(f"coverage: merging {len(present)} coverage files")
     subprocess.run(["verilator_coverage", "-write", args.out] + present, check=True)
 
-    # Sum the counts of each point over the instances, RTL only
+    # Sum the counts of each point over the instances, RTL lines and branches
+    # and the cover properties of the checkers
     counts = collections.Counter()
+    covers = collections.Counter()
     with open(args.out) as handle:
         for text in handle:
             if not text.startswith("C '"):
                 continue
             key, count = text[3:].rsplit("' ", 1)
             point = parse_point(key)
-            if not point.get("f", "").startswith("rtl/"):
+            path = point.get("f", "")
+            if point.get("t") == "user" and path.startswith("dv/sva/"):
+                covers[(path, int(point["l"]), point.get("o", ""))] += int(count)
+                continue
+            if not path.startswith("rtl/"):
                 continue
             kind = "branch" if point["t"] == "branch" else "line"
             counts[(point["f"], int(point["l"]), int(point.get("n", 0)), kind, point.get("o", ""))] += int(count)
@@ -95,13 +101,25 @@ def main():
             totals[name][slot + 1] += count > 0
         if count == 0:
             uncovered.append(f"{path}:{line}:{column} {kind} {comment}")
+    # Check every cover property, the excluded ones aside
+    covers_hit = 0
+    covers_counted = 0
+    covers_missed = []
+    for (path, line, name), count in sorted(covers.items()):
+        if (path, line) in exclusions:
+            used.add((path, line))
+            continue
+        covers_counted += 1
+        covers_hit += count > 0
+        if count == 0:
+            covers_missed.append(f"{path}:{line} cover {name}")
     stale = sorted(set(exclusions) - used)
     for path, line in stale:
         print(f"coverage: exclusion {path}:{line} matches no coverage point")
 
     if args.uncovered:
         with open(args.uncovered, "w") as handle:
-            handle.write("\n".join(uncovered) + "\n")
+            handle.write("\n".join(covers_missed + uncovered) + "\n")
 
     # Report per unit against the target
     failed = bool(stale) or bool(missing)
@@ -114,6 +132,12 @@ def main():
         failed |= low
         print(f"{name:<10} {lines_hit:>7} of {lines:<6} {line_pct:>6.1f}% "
               f"{branches_hit:>7} of {branches:<6} {branch_pct:>8.1f}%{'  below target' if low else ''}")
+    print(f"Cover properties: {covers_hit} of {covers_counted} reached")
+    for text in covers_missed:
+        print(f"coverage: never reached {text}")
+    if not covers:
+        print("coverage: no cover property in the merged data")
+    failed |= bool(covers_missed) or not covers
     print(f"coverage: {len(exclusions)} exclusions, {len(uncovered)} points never reached")
     if missing:
         print(f"coverage: {len(missing)} of {len(args.data)} coverage files missing, figures are partial")

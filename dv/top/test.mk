@@ -38,20 +38,19 @@ top_campaign_$(2)_SIM_ONLY := yes
 endef
 $(foreach p,$(TOP_CAMPAIGN_PARTS),$(eval $(call TOP_CAMPAIGN_TEST,$(p),$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))))))
 
-# Key-on schedule on the large build, its own process, in Verilator alone.
-# Light mode follows test mode and the drawn power only, because checking every
-# operation of 128 memories triples the run time. The large build's C++ is
-# compiled in separate files at -O1 and its start-up code at -O0, because the
-# default of a few large files at -Os compiles many times slower.
+# Key-on schedule on the large build, in the simulator alone, because a
+# Verilator build of the large build takes over 20 minutes. Light mode follows
+# test mode and the drawn power only, because checking every operation of 128
+# memories triples the run time. It is the longest run, so it takes threads of
+# its own.
 TESTS += top_keyon
 top_keyon_FILES := $(TOP_TB_FILES)
 top_keyon_TOP := tb_top
 top_keyon_BUILD := large
 top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
-top_keyon_VL_ONLY := yes
-top_keyon_VL_FLAGS := --output-groups 32
-top_keyon_VL_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
+top_keyon_SIM_ONLY := yes
+top_keyon_SIM_THREADS := 4
 
 # Redundancy analysis, soft repair and fuses. The fuse timing is written
 # short (20 and 4 cycles) except in fuse_power_up, which burns its first
@@ -97,14 +96,14 @@ $(foreach t,$(TOP_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(foreach t,$(TOP_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=2000000))
 
-# One short in-field run on the large build, in Verilator alone
+# One short in-field run on the large build, in the simulator alone
 TESTS += top_infield_large
 top_infield_large_FILES := $(TOP_TB_FILES)
 top_infield_large_TOP := tb_top
 top_infield_large_BUILD := large
 top_infield_large_ARGS := +test=infield_large +timeout=400000
 top_infield_large_SEEDS := 1
-top_infield_large_VL_ONLY := yes
+top_infield_large_SIM_ONLY := yes
 
 # RUN alg=2 on two memories of the large build, in the simulator alone for the
 # same reason as top_fuse_retire
