@@ -114,11 +114,17 @@ VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 
 # A failed build leaves no binary, so every test that needs it fails. The C++
 # is compiled by a make below this one, which shares the job slots of make -j.
-# NAME_VL_FLAGS of the first test of a binary adds Verilator options, and
-# NAME_VL_CFLAGS C++ options, such as an optimization level for a large build.
-# Every binary counts line, branch and cover points, and every run writes
-# them next to its log for make coverage.
+# NAME_VL_FLAGS of the first test of a binary replaces the Verilator options
+# of VL_FLAGS, and NAME_VL_CFLAGS the C++ options of VL_CFLAGS. Every binary
+# counts line, branch and cover points, and every run writes them next to its
+# log for make coverage.
 VL_COVERAGE ?= --coverage-line --coverage-user
+
+# Compile the C++ in eight files at -O1 and the start-up code at -O0. Verilator's
+# default of one file per class at -Os compiles far slower, mostly on the
+# start-up code, which coverage makes large.
+VL_FLAGS ?= --output-groups 8
+VL_CFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
 
 define VL_RULE
 $(call VL_BIN,$(1)): $(SOURCES)
@@ -127,12 +133,12 @@ $(call VL_BIN,$(1)): $(SOURCES)
 	@echo "verilator: building $(call VL_KEY,$(1))"
 	@date +%s > $$(dir $$@)build.start
 	@$(call CPU_TIME,$$(dir $$@)build.cpu) verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE) \
-	  $($(1)_VL_FLAGS) --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
+	  $(or $($(1)_VL_FLAGS),$(VL_FLAGS)) --top-module $($(1)_TOP) -Mdir $$(dir $$@) -o sim \
 	  $(if $($(1)_BUILD),-f rtl/$($(1)_BUILD).f) -f $($(1)_FILES) \
 	  > $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; }
 	+@[ ! -e $$(dir $$@)V$($(1)_TOP).mk ] || $(call CPU_TIME,$$(dir $$@)build.cpu) $(MAKE) -s -C $$(dir $$@) -f V$($(1)_TOP).mk \
-	  $($(1)_VL_CFLAGS) >> $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
+	  $(or $($(1)_VL_CFLAGS),$(VL_CFLAGS)) >> $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }
 	@[ ! -e $$@ ] || echo "verilator: built $(call VL_KEY,$(1)) in $$$$(( $$$$(date +%s) - $$$$(cat $$(dir $$@)build.start) )) s," \
 	  "CPU $$(call CPU_SUM,$$(dir $$@)build.cpu) s"

@@ -165,8 +165,7 @@ coverage file. A unit is named by the second word of its file names
 
 ## Not yet built
 
-- The pnr target. Coverage and formal run outside CI (`make coverage`,
-  `make formal`).
+- The pnr target.
 
 ## Known issues
 
@@ -245,29 +244,41 @@ coverage file. A unit is named by the second word of its file names
 
 The checks that CI runs on every change:
 
-    make -k -j$(nproc) lint test elab mutants
+    make -k -j$(nproc) test coverage formal mutants lint elab
 
-`make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
-in `lint/waivers.vlt`, with both bodies of the RAM wrappers. `make test` runs
-every unit and top-level test in the simulator and in Verilator, except the
-tests marked for one simulator in `doc/verification.rst`. `make elab`
-elaborates both builds in synthesis and refuses latches, combinational loops
-and undriven or multiply driven nets. `make mutants` runs the mutants of
-`dv/mutants/table.tsv` for every unit whose own tests passed, and proves the
-waived rows equivalent with eqy (see [dv/mutants/README.rst](dv/mutants/README.rst)).
-`make model` runs the Murphi model of the link protocol and is not part of
-CI. The BIRA target needs Python 3 with NumPy. The tools behind each step are
-listed in [tools/README.rst](tools/README.rst).
+`make test` runs every unit and top-level test in the simulator and in
+Verilator, except the tests marked for one simulator in
+`doc/verification.rst`. Every Verilator binary counts line, branch and cover
+points, and every Verilator run writes them into its run folder
+(`build/NAME/coverage_SEED.dat`). `make coverage` waits for those runs, merges
+their files and fails when a file of a test that is not a known issue is
+missing, when a unit has less than 90% of its lines or branches reached, or
+when a cover property of the checkers in `dv/sva/` is never reached. Lines and
+cover properties left out are listed with their reasons in
+`dv/coverage/exclusions.tsv`, and the points never reached in
+`build/coverage/uncovered.txt`. `make formal` runs the SymbiYosys proofs
+described in [doc/formal.rst](doc/formal.rst). `make mutants` runs the mutants
+of `dv/mutants/table.tsv` for every unit whose own tests passed, and proves the
+waived rows equivalent with eqy (see
+[dv/mutants/README.rst](dv/mutants/README.rst)). `make lint` runs Verilator
+`-Wall` and slang on both builds, with the waivers in `lint/waivers.vlt`, with
+both bodies of the RAM wrappers. `make elab` elaborates both builds in
+synthesis and refuses latches, combinational loops and undriven or multiply
+driven nets. `make model` runs the Murphi model of the link protocol and is not
+part of CI. The BIRA target needs Python 3 with NumPy. The tools behind each
+step are listed in [tools/README.rst](tools/README.rst).
 
 Each seed of a test is a target of its own in each simulator (`sim-NAME/SEED`
 and `vl-NAME/SEED`), so `make -j` runs them side by side, and `test-NAME`
 collects them. You can run one seed alone, for example
 `make vl-top_smoke/2`. Tests that share a testbench, top and build share one
 Verilator binary, and its C++ is compiled by a make below yours that shares
-the job slots of your `-j`. The key-on, fuse and campaign tests start first,
-because they take longest. Every build, run and mutant row prints its wall
-time, so a CI log shows where the time goes. `make mutants` runs
-`MUTANT_JOBS` rows at a time, the number of cores by default.
+the job slots of your `-j`. A simulator run takes one thread unless its test
+sets `NAME_SIM_THREADS`, because on a full machine one thread per run costs
+the least CPU time. The key-on, fuse and campaign tests start first, because
+they take longest. Every build and run prints its wall and CPU time, and every
+mutant row its wall time, so a CI log shows where the time goes. `make mutants`
+runs `MUTANT_JOBS` rows at a time, the number of cores by default.
 
 ## Layout
 
