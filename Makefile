@@ -48,12 +48,18 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 # because on a full machine one thread per run costs the least CPU time.
 LONG_TESTS ?=
 
-# Make starts prerequisites in their order, so the tests with the longest
-# build and run are listed first to keep them off the end of a make -j run.
+# Tests that share a testbench, top and build share one Verilator binary
+VL_KEY = $($(1)_TOP)-$(or $($(1)_BUILD),none)-$(basename $(notdir $($(1)_FILES)))
+VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
+
+# Make starts prerequisites in their order, so the longest runs come first and
+# every Verilator build next, to keep them off the end of a make -j run
 FIRST_TESTS ?= top_keyon top_fuse_retire top_campaign_0 top_campaign_32 top_campaign_63 top_campaign_94
 RUN_TESTS := $(filter-out $(LONG_TESTS),$(filter $(TESTS),$(FIRST_TESTS)) $(filter-out $(FIRST_TESTS),$(TESTS)))
+RUN_VL_BINS := $(foreach t,$(RUN_TESTS),$(if $($(t)_SIM_ONLY),,$(call VL_BIN,$(t))))
 
-test: $(addprefix test-,$(RUN_TESTS))
+test: $(addprefix test-,$(filter $(FIRST_TESTS),$(RUN_TESTS))) $(RUN_VL_BINS) \
+  $(addprefix test-,$(filter-out $(FIRST_TESTS),$(RUN_TESTS)))
 	@echo "test: $(words $(RUN_TESTS)) tests run, known issues are listed above"
 
 # Test rule template: $(1) is the test name. Each seed in each simulator is a
@@ -108,9 +114,6 @@ endef
 
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
-# Tests that share a testbench, top and build share one Verilator binary
-VL_KEY = $($(1)_TOP)-$(or $($(1)_BUILD),none)-$(basename $(notdir $($(1)_FILES)))
-VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 
 # A failed build leaves no binary, so every test that needs it fails. The C++
 # is compiled by a make below this one, which shares the job slots of make -j.
