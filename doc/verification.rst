@@ -529,41 +529,38 @@ the simulator and in Verilator on the seeds listed in ``dv/top/test.mk``. Every
 test prints its steps as it goes and ends with ``PASS: <scenario>`` or with
 ``FAIL`` and a nonzero exit status. A test stops after 20 errors.
 
-Two kinds of long run use one simulator only. The campaign parts
-(``top_campaign_*``) run in the simulator alone, and ``top_keyon`` runs in
-Verilator alone.
+Every test on the large build (``top_keyon``, ``top_fuse_retire``,
+``top_infield_large`` and ``top_infield_large_run``) and the campaign parts
+(``top_campaign_*``) run in the simulator alone, because Verilator takes over
+20 minutes to compile the large build and the campaign build, far longer than
+the simulator takes to run them. Every other test runs in both, and its
+Verilator run writes the coverage file that ``make coverage`` merges.
 
 ``top_keyon`` issues the key-on command of the requirements (RUN groups=0xFF
 alg=0 bg=ALL budget=24) to the large build in light mode. The testbench then
 follows test mode and the drawn power of every memory and compares the drawn
 power with the budget in every cycle, but it does not check the memory
 operations, which the small-build tests cover. The run takes about 1.6 million
-cycles, because memory 0 (16K words) alone needs 1.47 million. Verilator
-compiles the large build's C++ in 142 separate files at -O1, and its start-up
-code at -O0.
+cycles, because memory 0 (16K words) alone needs 1.47 million. It is the
+longest run of ``make test``, so it takes four simulator threads
+(``top_keyon_SIM_THREADS``), where every other run takes one.
 
-These are the times of ``make test-top_keyon`` on the shared 8-core machine
-with other work running (load about 25):
+These are the simulator's times on the large build, for the key-on run on an
+idle machine with the simulator's default threads and for the in-field run on
+one thread on the shared machine:
 
 =================================== ===========================================
 Step                                Time
 =================================== ===========================================
-Verilator translation               85 s on one core
-C++ compile                         812 CPU seconds, 20.6 minutes at two jobs.
-                                    The default options (a few large files at
-                                    -Os) had not finished after 19 minutes
-Run, 1,621,401 cycles               969 CPU seconds (1,670 cycles per second),
-                                    31 minutes of wall time
+Compile of the large build          About 10 s, kept in the run folder
+``top_keyon`` run                   About 2,000 cycles per second on about 2.4
+                                    cores, so about 14 minutes in all
+``top_infield_large`` run           121 CPU seconds for 33,165 cycles
 =================================== ===========================================
 
-The event simulator ran the first 100,000 and 200,000 cycles of the same test
-at about 1,400 cycles per CPU second, so Verilator is hardly faster on this
-build, and assertion control takes about a sixth of its run time. A build with
-``--threads 4`` compiled in 758 CPU seconds but ran far slower on the loaded
-machine, short of 100,000 cycles after 10 minutes, so the test runs on one
-thread. On eight free cores the compile should take about 3 minutes, but the
-run needs 16 minutes of one core, which is over the ten minutes that CI aims
-at.
+In Verilator the same build took about 6 minutes to translate and 14 minutes of
+CPU time to compile at -O1, and the key-on run reached about 1,250 cycles per
+second on one core, so the two together took over 45 minutes.
 
 ============================ ==================================================
 Plusarg                      Meaning

@@ -107,7 +107,7 @@ a `TARGET` line.
 | Element cost at the memory port, group 0 of the small build, latencies 1 to 3, non-power-of-two rows | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
 | Element cost at the top level | at most N x k + 8 cycles | N x k + 0 | `make test-top_element_cost` |
 | Fault location, 2,000 single faults (stuck-at, transition, coupling within and between words, address decoder), March C with all backgrounds, campaign build of small geometries in four processes | at least 98% located to exact address and bit | 100.00% (2,000 of 2,000) | `make test-top_campaign_0 test-top_campaign_32 test-top_campaign_63 test-top_campaign_94` |
-| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, in Verilator, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,410 cycles), peak 24 | `make test-top_keyon` |
+| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,410 cycles), peak 24, in Verilator on the version before the test moved to the simulator | `make test-top_keyon` |
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
@@ -127,12 +127,14 @@ builds. Row 16 (link node fragment count) was proved equivalent on both builds
 in a run of that row alone, after its proof script joined. Rows 8 and 16 are
 waived with the reason in the table. None survived.
 
-Coverage and formal proofs run outside CI. `make coverage` builds every test
-that runs in Verilator, except the key-on run, with line coverage in
-`build/coverage/`, merges the runs and counts Verilator's line points (one
-per statement block) and branch points (one per arm of an `if`) in `rtl/`,
-with the exclusions of `dv/coverage/exclusions.tsv`. `make formal` runs the
-SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst).
+`make coverage` merges the coverage files of every Verilator run of
+`make test` and counts Verilator's line points (one per statement block) and
+branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
+`dv/coverage/exclusions.tsv`, and the cover properties of the checkers in
+`dv/sva/`. `make formal` runs the SymbiYosys proofs described in
+[doc/formal.rst](doc/formal.rst). The coverage figures below were measured by
+the earlier `make coverage`, which built its own binaries and did not yet count
+cover properties.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -174,19 +176,13 @@ coverage file. A unit is named by the second word of its file names
   untested. The engine keeps making progress, so the watchdog does not fire.
   `nmb_top` resets the whole clk domain on `por_n`, so the top never drives
   this case.
-- `top_keyon` sets the CI time. Its large build takes about 6 minutes to
-  verilate and 14 minutes of CPU time to compile at `-O1`, and its run took
-  1,814 s of CPU time in one run (`make test-top_keyon`) on a shared machine
-  (1,128 s in an earlier run on a quieter one). About a sixth of the run is
-  the simulator library's assertion-control lookups, which every concurrent
-  assertion of the bound checkers makes in every cycle, and about a tenth is
-  the testbench's own monitors. Built with `--threads 2`, the run took 20%
-  less wall time for 1.8 times the CPU time, so the key-on build stays on one
-  thread. `top_infield_large` uses the same binary. `top_fuse_retire` (large
-  build, simulator only) takes about 5 minutes.
-- The campaign and `top_fuse_retire` run in the simulator alone, because the
-  large and campaign builds take Verilator longer to compile than the
-  simulator takes to run them.
+- Every test on the large build and the campaign parts run in the simulator
+  alone, because Verilator takes over 20 minutes to compile the large build and
+  the campaign build. `top_keyon` runs about 1.6 million cycles on four
+  simulator threads and has not yet been seen to pass in the simulator. About
+  a sixth of a Verilator run of the key-on test was spent in Verilator's
+  assertion-control lookups, which every concurrent assertion of the bound
+  checkers makes in every cycle.
 - The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
   more than one beat with different changes. The Murphi model leaves out slot
   timing and fairness, and checks sequence-number wrap only with one group.
@@ -230,15 +226,17 @@ coverage file. A unit is named by the second word of its file names
   the counter and the registered limit reset to all ones. An engine is idle
   after reset, so the top never drives this case, and `safe_group` checks only
   that no give-up comes early there.
-- `make coverage` has not run to its end: its figures come from 129 of its 133
-  runs on the version before the in-field units joined, because the
-  large-build redundancy analysis binary was still compiling after more than
-  an hour on a shared machine. The target fails on the missing files. The
-  points never reached are listed in `build/coverage/uncovered.txt`.
-- CI is far over its ten-minute aim. A full `.ci/run` on a clean clone, of
-  this version before its last test fixes and with synthesis running beside
-  it, took 49 minutes of wall time on 8 cores, of which the key-on build and
-  run in Verilator took 27 and 22 minutes one after the other.
+- `make coverage` has not yet run to its end on this version, in which the
+  Verilator runs of `make test` write the coverage files and the cover
+  properties are counted. The figures under Measured results come from 129 of
+  the 133 runs of the earlier target on the version before the in-field units.
+- CI is over its aim of half an hour. No full `.ci/run` of this version has
+  been timed. A run on a clean clone started on a shared machine with a load of
+  about 40 had finished 10 of its simulator runs after 30 minutes and was
+  stopped. The longest chain is the key-on run in the simulator, about 14
+  minutes on an idle machine (about 2,000 cycles per second on 2.4 cores with
+  the simulator's default threads). The small top-level testbench follows,
+  whose Verilator build takes about 500 s of CPU time before its 94 runs.
 
 ## Testing
 
