@@ -132,38 +132,37 @@ waived with the reason in the table. None survived.
 branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 `dv/coverage/exclusions.tsv`, and the cover properties of the checkers in
 `dv/sva/`. `make formal` runs the SymbiYosys proofs described in
-[doc/formal.rst](doc/formal.rst). The coverage figures below were measured by
-the earlier `make coverage`, which built its own binaries and did not yet count
-cover properties.
+[doc/formal.rst](doc/formal.rst).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.3% in total, lowest host 91.2%, from 129 of 133 runs of the version before the in-field units | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 97.5% in total, lowest link 94.7%, from 129 of 133 runs of the version before the in-field units | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 96.6% in total, lowest host 91.2%, from 172 of 176 runs of this version | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 97.9% in total, lowest bira 96.2%, from 172 of 176 runs of this version | `make coverage` |
+| Cover properties of the checkers | every one reached | 17 of 17, from 172 of 176 runs of this version | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 
-Coverage per unit, from 129 of the 133 runs, measured on the version before
-the in-field units joined. The large-build runs of the
-redundancy analysis testbench (`bira_large` and `bira_target`) were still
-compiling, and `review_por_midjob`, a known issue, stops before it writes its
-coverage file. A unit is named by the second word of its file names
-(`nmb_host_fifo.sv` belongs to host):
+Coverage per unit, from 172 of the 176 Verilator runs of this version. The
+large-build runs of the redundancy analysis testbench (`bira_large` and
+`bira_target`) were still compiling, and `review_por_midjob`, a known issue,
+stops before it writes its coverage file. A unit is named by the second word
+of its file names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
 |---|---|---|
-| bira | 124 of 124 (100.0%) | 154 of 160 (96.2%) |
-| collar | 51 of 53 (96.2%) | 50 of 50 (100.0%) |
+| bira | 149 of 151 (98.7%) | 154 of 160 (96.2%) |
+| collar | 57 of 59 (96.6%) | 50 of 50 (100.0%) |
 | diag | 45 of 45 (100.0%) | 70 of 70 (100.0%) |
+| event | 12 of 12 (100.0%) | 14 of 14 (100.0%) |
 | group | 14 of 14 (100.0%) | 10 of 10 (100.0%) |
 | host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
 | lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
-| link | 58 of 60 (96.7%) | 125 of 132 (94.7%) |
-| march | 130 of 132 (98.5%) | 125 of 126 (99.2%) |
-| repair | 175 of 186 (94.1%) | 248 of 256 (96.9%) |
-| safe | 28 of 28 (100.0%) | 24 of 24 (100.0%) |
-| sched | 255 of 266 (95.9%) | 297 of 306 (97.1%) |
-| **total** | 993 of 1031 (96.3%) | 1258 of 1290 (97.5%) |
+| link | 66 of 67 (98.5%) | 133 of 138 (96.4%) |
+| march | 158 of 160 (98.8%) | 164 of 164 (100.0%) |
+| repair | 175 of 186 (94.1%) | 249 of 256 (97.3%) |
+| safe | 29 of 29 (100.0%) | 24 of 24 (100.0%) |
+| sched | 306 of 317 (96.5%) | 362 of 372 (97.3%) |
+| **total** | 1124 of 1163 (96.6%) | 1385 of 1414 (97.9%) |
 
 ## Not yet built
 
@@ -227,10 +226,10 @@ coverage file. A unit is named by the second word of its file names
   the counter and the registered limit reset to all ones. An engine is idle
   after reset, so the top never drives this case, and `safe_group` checks only
   that no give-up comes early there.
-- `make coverage` has not yet run to its end on this version, in which the
-  Verilator runs of `make test` write the coverage files and the cover
-  properties are counted. The figures under Measured results come from 129 of
-  the 133 runs of the earlier target on the version before the in-field units.
+- `make coverage` has not yet run to its end on this version. Its figures
+  come from 172 of its 176 runs, because the large-build redundancy analysis
+  binary was still compiling after 70 minutes on the shared machine. The
+  target fails on the missing files.
 - CI is over its aim of half an hour. No full `.ci/run` of this version has
   been timed. A run on a clean clone started on a shared machine with a load of
   about 40 had finished 10 of its simulator runs after 30 minutes and was
