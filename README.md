@@ -107,7 +107,7 @@ a `TARGET` line.
 | Element cost at the memory port, group 0 of the small build, latencies 1 to 3, non-power-of-two rows | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
 | Element cost at the top level | at most N x k + 8 cycles | N x k + 0 | `make test-top_element_cost` |
 | Fault location, 2,000 single faults (stuck-at, transition, coupling within and between words, address decoder), March C with all backgrounds, campaign build of small geometries in four processes | at least 98% located to exact address and bit | 100.00% (2,000 of 2,000) | `make test-top_campaign_0 test-top_campaign_32 test-top_campaign_63 test-top_campaign_94` |
-| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, in Verilator, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,410 cycles), peak 24 | `make test-top_keyon` |
+| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,411 cycles), peak 24 | `make test-top_keyon` |
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
@@ -128,17 +128,18 @@ both builds. Row 16 (link node fragment count) was proved equivalent on both bui
 in a run of that row alone, after its proof script joined. Rows 8 and 16 are
 waived with the reason in the table. None survived.
 
-Coverage and formal proofs run outside CI. `make coverage` builds every test
-that runs in Verilator, except the key-on run, with line coverage in
-`build/coverage/`, merges the runs and counts Verilator's line points (one
-per statement block) and branch points (one per arm of an `if`) in `rtl/`,
-with the exclusions of `dv/coverage/exclusions.tsv`. `make formal` runs the
-SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst).
+`make coverage` merges the coverage files of every Verilator run of
+`make test` and counts Verilator's line points (one per statement block) and
+branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
+`dv/coverage/exclusions.tsv`, and the cover properties of the checkers in
+`dv/sva/`. `make formal` runs the SymbiYosys proofs described in
+[doc/formal.rst](doc/formal.rst).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.3% in total, lowest host 91.2%, from 129 of 133 runs of the version before the in-field units | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 97.5% in total, lowest link 94.7%, from 129 of 133 runs of the version before the in-field units | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 96.6% in total, lowest host 91.2%, from 172 of 176 runs of this version | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 97.9% in total, lowest bira 96.2%, from 172 of 176 runs of this version | `make coverage` |
+| Cover properties of the checkers | every one reached | 17 of 17, from 172 of 176 runs of this version | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
@@ -146,49 +147,43 @@ SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst).
 | Fail log: one entry per key, merge by OR, exact counts, no fail lost without overflow, 64 entries, small build | proved | bounded, no failure in 14 cycles from reset, which does not reach a full log | `make formal` |
 | Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
 
-Coverage per unit, from 129 of the 133 runs, measured on the version before
-the in-field units joined. The large-build runs of the
-redundancy analysis testbench (`bira_large` and `bira_target`) were still
-compiling, and `review_por_midjob`, a known issue, stops before it writes its
-coverage file. A unit is named by the second word of its file names
-(`nmb_host_fifo.sv` belongs to host):
+Coverage per unit, from 172 of the 176 Verilator runs of this version. The
+large-build runs of the redundancy analysis testbench (`bira_large` and
+`bira_target`) were still compiling, and `review_por_midjob`, a known issue,
+stops before it writes its coverage file. A unit is named by the second word
+of its file names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
 |---|---|---|
-| bira | 124 of 124 (100.0%) | 154 of 160 (96.2%) |
-| collar | 51 of 53 (96.2%) | 50 of 50 (100.0%) |
+| bira | 149 of 151 (98.7%) | 154 of 160 (96.2%) |
+| collar | 57 of 59 (96.6%) | 50 of 50 (100.0%) |
 | diag | 45 of 45 (100.0%) | 70 of 70 (100.0%) |
+| event | 12 of 12 (100.0%) | 14 of 14 (100.0%) |
 | group | 14 of 14 (100.0%) | 10 of 10 (100.0%) |
 | host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
 | lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
-| link | 58 of 60 (96.7%) | 125 of 132 (94.7%) |
-| march | 130 of 132 (98.5%) | 125 of 126 (99.2%) |
-| repair | 175 of 186 (94.1%) | 248 of 256 (96.9%) |
-| safe | 28 of 28 (100.0%) | 24 of 24 (100.0%) |
-| sched | 255 of 266 (95.9%) | 297 of 306 (97.1%) |
-| **total** | 993 of 1031 (96.3%) | 1258 of 1290 (97.5%) |
+| link | 66 of 67 (98.5%) | 133 of 138 (96.4%) |
+| march | 158 of 160 (98.8%) | 164 of 164 (100.0%) |
+| repair | 175 of 186 (94.1%) | 249 of 256 (97.3%) |
+| safe | 29 of 29 (100.0%) | 24 of 24 (100.0%) |
+| sched | 306 of 317 (96.5%) | 362 of 372 (97.3%) |
+| **total** | 1124 of 1163 (96.6%) | 1385 of 1414 (97.9%) |
 
 ## Not yet built
 
 - A layout of the whole design. `make pnr` takes both builds through the
-  layout unit by unit ([syn/README.rst](syn/README.rst)). Coverage and formal run outside CI
-  (`make coverage`, `make formal`).
+  layout unit by unit ([syn/README.rst](syn/README.rst)).
 
 ## Known issues
 
-- `top_keyon` sets the CI time. Its large build takes about 6 minutes to
-  verilate and 14 minutes of CPU time to compile at `-O1`, and its run took
-  1,814 s of CPU time in one run (`make test-top_keyon`) on a shared machine
-  (1,128 s in an earlier run on a quieter one). About a sixth of the run is
-  the simulator library's assertion-control lookups, which every concurrent
-  assertion of the bound checkers makes in every cycle, and about a tenth is
-  the testbench's own monitors. Built with `--threads 2`, the run took 20%
-  less wall time for 1.8 times the CPU time, so the key-on build stays on one
-  thread. `top_infield_large` uses the same binary. `top_fuse_retire` (large
-  build, simulator only) takes about 5 minutes.
-- The campaign and `top_fuse_retire` run in the simulator alone, because the
-  large and campaign builds take Verilator longer to compile than the
-  simulator takes to run them.
+- Every test on the large build and the campaign parts run in the simulator
+  alone, because Verilator takes over 20 minutes to compile the large build and
+  the campaign build. `top_keyon` runs 1,628,589 cycles on four
+  simulator threads, which took 1,995 s of CPU time and 69 minutes of wall
+  time on the shared machine. About
+  a sixth of a Verilator run of the key-on test was spent in Verilator's
+  assertion-control lookups, which every concurrent assertion of the bound
+  checkers makes in every cycle.
 - The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
   more than one beat with different changes. The Murphi model leaves out slot
   timing and fairness, and checks sequence-number wrap only with one group.
@@ -231,43 +226,53 @@ coverage file. A unit is named by the second word of its file names
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
   to the collar of a group that was free. In Verilator, read data outside its
   cycle is random rather than X.
-- `make coverage` has not run to its end: its figures come from 129 of its 133
-  runs on the version before the in-field units joined, because the
-  large-build redundancy analysis binary was still compiling after more than
-  an hour on a shared machine. The target fails on the missing files. The
-  points never reached are listed in `build/coverage/uncovered.txt`.
-- CI is far over its ten-minute aim. A full `.ci/run` on a clean clone, of
-  this version before its last test fixes and with synthesis running beside
-  it, took 49 minutes of wall time on 8 cores, of which the key-on build and
-  run in Verilator took 27 and 22 minutes one after the other.
+- CI is over its aim of half an hour. No full `.ci/run` of this version has
+  been timed. A run on a clean clone started on a shared machine with a load of
+  about 40 had finished 10 of its simulator runs after 30 minutes and was
+  stopped. The longest chain is the key-on run in the simulator, about 14
+  minutes on an idle machine (about 2,000 cycles per second on 2.4 cores with
+  the simulator's default threads). The small top-level testbench follows,
+  whose Verilator build takes about 500 s of CPU time before its 94 runs.
 
 ## Testing
 
 The checks that CI runs on every change:
 
-    make -k -j$(nproc) lint test elab mutants
+    make -k -j$(nproc) test coverage formal mutants lint elab
 
-`make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
-in `lint/waivers.vlt`, with both bodies of the RAM wrappers. `make test` runs
-every unit and top-level test in the simulator and in Verilator, except the
-tests marked for one simulator in `doc/verification.rst`. `make elab`
-elaborates both builds in synthesis and refuses latches, combinational loops
-and undriven or multiply driven nets. `make mutants` runs the mutants of
-`dv/mutants/table.tsv` for every unit whose own tests passed, and proves the
-waived rows equivalent with eqy (see [dv/mutants/README.rst](dv/mutants/README.rst)).
-`make model` runs the Murphi model of the link protocol and is not part of
-CI. The BIRA target needs Python 3 with NumPy. The tools behind each step are
-listed in [tools/README.rst](tools/README.rst).
+`make test` runs every unit and top-level test in the simulator and in
+Verilator, except the tests marked for one simulator in
+`doc/verification.rst`. Every Verilator binary counts line, branch and cover
+points, and every Verilator run writes them into its run folder
+(`build/NAME/coverage_SEED.dat`). `make coverage` waits for those runs, merges
+their files and fails when a file of a test that is not a known issue is
+missing, when a unit has less than 90% of its lines or branches reached, or
+when a cover property of the checkers in `dv/sva/` is never reached. Lines and
+cover properties left out are listed with their reasons in
+`dv/coverage/exclusions.tsv`, and the points never reached in
+`build/coverage/uncovered.txt`. `make formal` runs the SymbiYosys proofs
+described in [doc/formal.rst](doc/formal.rst). `make mutants` runs the mutants
+of `dv/mutants/table.tsv` for every unit whose own tests passed, and proves the
+waived rows equivalent with eqy (see
+[dv/mutants/README.rst](dv/mutants/README.rst)). `make lint` runs Verilator
+`-Wall` and slang on both builds, with the waivers in `lint/waivers.vlt`, with
+both bodies of the RAM wrappers. `make elab` elaborates both builds in
+synthesis and refuses latches, combinational loops and undriven or multiply
+driven nets. `make model` runs the Murphi model of the link protocol and is not
+part of CI. The BIRA target needs Python 3 with NumPy. The tools behind each
+step are listed in [tools/README.rst](tools/README.rst).
 
 Each seed of a test is a target of its own in each simulator (`sim-NAME/SEED`
 and `vl-NAME/SEED`), so `make -j` runs them side by side, and `test-NAME`
 collects them. You can run one seed alone, for example
 `make vl-top_smoke/2`. Tests that share a testbench, top and build share one
 Verilator binary, and its C++ is compiled by a make below yours that shares
-the job slots of your `-j`. The key-on, fuse and campaign tests start first,
-because they take longest. Every build, run and mutant row prints its wall
-time, so a CI log shows where the time goes. `make mutants` runs
-`MUTANT_JOBS` rows at a time, the number of cores by default.
+the job slots of your `-j`. A simulator run takes one thread unless its test
+sets `NAME_SIM_THREADS`, because on a full machine one thread per run costs
+the least CPU time. The key-on, fuse and campaign tests start first, because
+they take longest. Every build and run prints its wall and CPU time, and every
+mutant row its wall time, so a CI log shows where the time goes. `make mutants`
+runs `MUTANT_JOBS` rows at a time, the number of cores by default.
 
 ## Layout
 
