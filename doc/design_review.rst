@@ -114,8 +114,8 @@ already fixed in the specification.
      - One fault per memory per RUN on small geometries in parallel processes,
        and the schedule as its own process.
      - ``make test-top_campaign_0`` and its three siblings, ``make
-       test-top_keyon`` (in Verilator). Their build and run times are in
-       doc/verification.rst
+       test-top_keyon`` (in the simulator, its own process). The CI log
+       prints the wall and CPU time of each run
    * - R2-1
      - A functional reset dropped soft repairs that were not yet burned, and a
        reload from the fuses returned the row to its faulty cells.

@@ -116,8 +116,8 @@ in [syn/README.rst](syn/README.rst):
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
 |---|---|---|---|---|
-| small | 166,416 | 25,664 um2 | +28 ps | +27 ps |
-| large | 1,019,480 | 157,930 um2 | -24 ps, the clock is missed | -197 ps (redundancy analysis) |
+| small | 171,867 | 26,309 um2 | +13 ps | +91 ps |
+| large | 1,052,662 | 162,207 um2 | -16 ps, the clock is missed on four paths into the scheduler | -326 ps (scheduler's repair image buffer) |
 
 Mutants (`make mutants`, the 38 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs; rows 31 and 45 left the table when their lines in the
@@ -205,22 +205,22 @@ of its file names (`nmb_host_fifo.sv` belongs to host):
   in-field frames at the top, but in the small build the link cannot hold a
   frame past its group's first window time, so a start at a later window time
   by the late-frame rule is tested in `group_infield` only.
-- Timing: `make synth-large` exits 1. By the layout estimate the large build
-  misses the clock by 24 ps on the paths from the host's APB write data into
-  the scheduler's register file (-24 ps) and from its write error to `pslverr`
-  (-6 ps), which cross the border of the scheduler, built as a module of its
-  own to keep the lockstep copies apart. Endpoints that miss the ideal clock in
-  the large build: the redundancy analysis cores (-197 ps), the scheduler's
-  register read data (-142 ps), the link centre's retry counts (-126 ps), the
-  engine's address generator (-120 ps), the dispatch tally (-108 ps), the
-  group's event store (-97 ps), the centre's event store (-40 ps) and the
-  collar's write data (-2 ps), listed in [syn/README.rst](syn/README.rst). The
-  collar's write data now take the pattern and polarity as one flag from the
-  input register, which raised their worst slack in
-  `make synth-unit UNIT=nmb_collar PARAMS=MEM=0` from +499 ps to +869 ps, but
-  the whole design was not synthesized again. The small build meets the clock
-  at every endpoint. Synthesis timed no hold and
-  no fast corner, and no layout was run.
+- Timing: `make synth-large` exits 1. The whole large design meets the clock
+  by the layout estimate (+13 ps), but four paths that enter the scheduler,
+  built as a module of its own to keep the lockstep copies apart, miss the
+  share of the period that its inside leaves them: `abort` from the host
+  (-16.5 ps), `fault_abort` from the central safety unit (-13.8 ps) and the
+  link's `unreachable` flags (-13.2 ps). Endpoints of the large build that miss
+  the ideal clock, all in the central unit but one: the scheduler's repair
+  image buffer (-326 ps), its REPAIR SOFT mask (-98 ps), its event store
+  (-87 ps), the write enable of the repair image's RAM macro (-42 ps), the
+  dispatch queue flags (-39 ps), the in-field settings (-24 ps) and the fail
+  log's read answer (-9 ps), listed in [syn/README.rst](syn/README.rst). The
+  small build meets the clock at every endpoint. The figures of the scheduler's
+  endpoints moved by up to 200 ps between whole-design runs of nearly the same
+  RTL. `make pnr` laid out every unit alone with no negative setup or hold
+  slack at either corner, on the version before the last timing repairs, and
+  no layout of the whole design was run.
 - The top-level model accepts either count for the two cases of an aborted RUN
   that the specification leaves open and the ports do not show: a job that
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
