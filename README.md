@@ -199,6 +199,13 @@ of its file names (`nmb_host_fifo.sv` belongs to host):
   latency.
 - A collar discards an operation sent while its enter answer is still
   undecided (a protocol violation that its checker flags).
+- A collar that leaves test mode in mid-job marks its exit answer, and the
+  engine ends that job as aborted, but an in-field window ignores the mark and
+  keeps the progress of that window. Only a reset of the whole `clk` domain
+  takes a collar out of test mode at the top, and it ends the mode too.
+- A planted fault that drops the redundancy analysis cascade's wait for a
+  pending CAM write is caught by `bira_target` (19 of 5,000 maps disagree and
+  a checker assertion fires) but not by the random `bira_large` seed.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. `top_infield_late_frame` drops
