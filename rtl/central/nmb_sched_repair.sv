@@ -130,7 +130,7 @@ module nmb_sched_repair
   logic [3:0][COUNT_W-1:0] counts;
   logic [1:0] verdict_slot;
 
-  assign verdict_slot = 2'd3 - (rd_data.tested ? rd_data.verdict : VD_CLEAN);
+  assign verdict_slot = 2'd3 - (entry.tested ? entry.verdict : VD_CLEAN);
 
   logic [MEM_W-1:0] mem;
   logic [GROUP_W-1:0] mem_group;
@@ -502,7 +502,6 @@ module nmb_sched_repair
             index <= index + 1'b1;
             unique case (scan)
               SC_ANALYZE: begin
-                counts[verdict_slot] <= counts[verdict_slot] + 1'b1;
                 index <= index;
                 state <= S_VERDICT;
               end
@@ -545,6 +544,8 @@ module nmb_sched_repair
           if (aborting || abort) begin
             state <= S_DONE;
           end else if (rec_ready) begin
+            // Count the memory once its VERDICT record is written
+            if (scan == SC_ANALYZE) counts[verdict_slot] <= counts[verdict_slot] + 1'b1;
             spare <= '0;
             if (scan == SC_ANALYZE) state <= S_SPARE;
             else if (passed[mem]) state <= S_WRITE;
