@@ -121,12 +121,10 @@ in [syn/README.rst](syn/README.rst):
 
 Mutants (`make mutants`, the 38 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs; rows 31 and 45 left the table when their lines in the
-scheduler's ring and in the reset of the group watchdog changed): in one run
-of the version before the watchdog change, the other 36 were killed by their
-catching test and row 8 (return-bus merge node bound) was proved equivalent on
-both builds. Row 16 (link node fragment count) was proved equivalent on both builds
-in a run of that row alone, after its proof script joined. Rows 8 and 16 are
-waived with the reason in the table. None survived.
+scheduler's ring and in the reset of the group watchdog changed): in the same
+CI run, 36 were killed by their catching test and rows 8 (return-bus merge
+node bound) and 16 (link node fragment count) were proved equivalent on both
+builds, which waives them with the reason in the table. None survived.
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
@@ -137,9 +135,9 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.6% in total, lowest host 91.2%, from 172 of 176 runs of this version | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 97.9% in total, lowest bira 96.2%, from 172 of 176 runs of this version | `make coverage` |
-| Cover properties of the checkers | every one reached | 17 of 17, from 172 of 176 runs of this version | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 96.7% in total, lowest host 91.2%, from all 177 Verilator runs | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 98.4% in total, lowest link 96.4%, from all 177 Verilator runs | `make coverage` |
+| Cover properties of the checkers | every one reached | 17 of 17, from all 177 Verilator runs | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
@@ -147,27 +145,26 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Fail log: one entry per key, merge by OR, exact counts, no fail lost without overflow, 64 entries, small build | proved | bounded, no failure in 14 cycles from reset, which does not reach a full log | `make formal` |
 | Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
 
-Coverage per unit, from 172 of the 176 Verilator runs of this version. The
-large-build runs of the redundancy analysis testbench (`bira_large` and
-`bira_target`) were still compiling, and `review_por_midjob`, a known issue,
-stops before it writes its coverage file. A unit is named by the second word
-of its file names (`nmb_host_fifo.sv` belongs to host):
+Coverage per unit, from all 177 Verilator runs of `make test` in one CI run on
+a clean clone of this version before the repair sequencer's last fix (one
+line of `nmb_sched_repair.sv`). A unit is named by the second word of its file
+names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
 |---|---|---|
-| bira | 149 of 151 (98.7%) | 154 of 160 (96.2%) |
-| collar | 57 of 59 (96.6%) | 50 of 50 (100.0%) |
+| bira | 180 of 180 (100.0%) | 188 of 188 (100.0%) |
+| collar | 54 of 59 (91.5%) | 50 of 50 (100.0%) |
 | diag | 45 of 45 (100.0%) | 70 of 70 (100.0%) |
-| event | 12 of 12 (100.0%) | 14 of 14 (100.0%) |
+| event | 15 of 15 (100.0%) | 10 of 10 (100.0%) |
 | group | 14 of 14 (100.0%) | 10 of 10 (100.0%) |
 | host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
 | lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
-| link | 66 of 67 (98.5%) | 133 of 138 (96.4%) |
-| march | 158 of 160 (98.8%) | 164 of 164 (100.0%) |
+| link | 72 of 73 (98.6%) | 135 of 140 (96.4%) |
+| march | 160 of 162 (98.8%) | 168 of 168 (100.0%) |
 | repair | 175 of 186 (94.1%) | 249 of 256 (97.3%) |
-| safe | 29 of 29 (100.0%) | 24 of 24 (100.0%) |
-| sched | 306 of 317 (96.5%) | 362 of 372 (97.3%) |
-| **total** | 1124 of 1163 (96.6%) | 1385 of 1414 (97.9%) |
+| safe | 29 of 29 (100.0%) | 22 of 22 (100.0%) |
+| sched | 307 of 318 (96.5%) | 380 of 390 (97.4%) |
+| **total** | 1164 of 1204 (96.7%) | 1437 of 1460 (98.4%) |
 
 ## Not yet built
 
@@ -178,12 +175,11 @@ of its file names (`nmb_host_fifo.sv` belongs to host):
 
 - Every test on the large build and the campaign parts run in the simulator
   alone, because Verilator takes over 20 minutes to compile the large build and
-  the campaign build. `top_keyon` runs 1,628,589 cycles on four
-  simulator threads, which took 1,995 s of CPU time and 69 minutes of wall
-  time on the shared machine. About
-  a sixth of a Verilator run of the key-on test was spent in Verilator's
-  assertion-control lookups, which every concurrent assertion of the bound
-  checkers makes in every cycle.
+  the campaign build. `top_keyon` runs 1,628,589 cycles, which took 1,962 s of
+  wall time and 1,959 s of CPU time in the CI run below. About a sixth of a
+  Verilator run of the key-on test was spent in Verilator's assertion-control
+  lookups, which every concurrent assertion of the bound checkers makes in
+  every cycle.
 - The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
   more than one beat with different changes. The Murphi model leaves out slot
   timing and fairness, and checks sequence-number wrap only with one group.
@@ -233,19 +229,20 @@ of its file names (`nmb_host_fifo.sv` belongs to host):
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
   to the collar of a group that was free. In Verilator, read data outside its
   cycle is random rather than X.
-- CI is over its aim of half an hour. No full `.ci/run` of this version has
-  been timed. A run on a clean clone started on a shared machine with a load of
-  about 40 had finished 10 of its simulator runs after 30 minutes and was
-  stopped. The longest chain is the key-on run in the simulator, about 14
-  minutes on an idle machine (about 2,000 cycles per second on 2.4 cores with
-  the simulator's default threads). The small top-level testbench follows,
-  whose Verilator build takes about 500 s of CPU time before its 94 runs.
+- CI is over its aim of half an hour. A full `.ci/run` on a clean clone of
+  this version before the repair sequencer's last fix took 2,860 s of wall time
+  and 15,940 s user and 519 s system CPU time on 8 cores, with another
+  synthesis and test run sharing the machine. It is bound by CPU time:
+  Verilator builds took 6,270 s, simulator runs 5,948 s and Verilator runs
+  2,830 s. The longest chains are the key-on run (1,962 s) and the
+  redundancy analysis testbench's large Verilator build (2,158 s), most of it
+  one C++ file of 18 MB.
 
 ## Testing
 
 The checks that CI runs on every change:
 
-    make -k -j$(nproc) test coverage formal mutants lint elab
+    make -k -j$(nproc) formal test coverage mutants lint elab
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
