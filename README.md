@@ -121,8 +121,8 @@ in [syn/README.rst](syn/README.rst):
 
 Mutants (`make mutants`, the 38 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs; rows 31 and 45 left the table when their lines in the
-scheduler's ring and in the reset of the group watchdog changed): in the same
-CI run, 36 were killed by their catching test and rows 8 (return-bus merge
+scheduler's ring and in the reset of the group watchdog changed): in one CI
+run of this version (see Known issues), 36 were killed by their catching test and rows 8 (return-bus merge
 node bound) and 16 (link node fragment count) were proved equivalent on both
 builds, which waives them with the reason in the table. None survived.
 
@@ -145,9 +145,8 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Fail log: one entry per key, merge by OR, exact counts, no fail lost without overflow, 64 entries, small build | proved | bounded, no failure in 14 cycles from reset, which does not reach a full log | `make formal` |
 | Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
 
-Coverage per unit, from all 177 Verilator runs of `make test` in one CI run on
-a clean clone of this version before the repair sequencer's last fix (one
-line of `nmb_sched_repair.sv`). A unit is named by the second word of its file
+Coverage per unit, from all 177 Verilator runs of `make test` in the same CI
+run. A unit is named by the second word of its file
 names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
@@ -163,8 +162,8 @@ names (`nmb_host_fifo.sv` belongs to host):
 | march | 160 of 162 (98.8%) | 168 of 168 (100.0%) |
 | repair | 175 of 186 (94.1%) | 249 of 256 (97.3%) |
 | safe | 29 of 29 (100.0%) | 22 of 22 (100.0%) |
-| sched | 307 of 318 (96.5%) | 380 of 390 (97.4%) |
-| **total** | 1164 of 1204 (96.7%) | 1437 of 1460 (98.4%) |
+| sched | 307 of 318 (96.5%) | 382 of 392 (97.4%) |
+| **total** | 1164 of 1204 (96.7%) | 1439 of 1462 (98.4%) |
 
 ## Not yet built
 
@@ -175,8 +174,8 @@ names (`nmb_host_fifo.sv` belongs to host):
 
 - Every test on the large build and the campaign parts run in the simulator
   alone, because Verilator takes over 20 minutes to compile the large build and
-  the campaign build. `top_keyon` runs 1,628,589 cycles, which took 1,962 s of
-  wall time and 1,959 s of CPU time in the CI run below. About a sixth of a
+  the campaign build. `top_keyon` runs 1,628,589 cycles, which took 1,247 s of
+  wall time and 1,791 s of CPU time in the CI run below. About a sixth of a
   Verilator run of the key-on test was spent in Verilator's assertion-control
   lookups, which every concurrent assertion of the bound checkers makes in
   every cycle.
@@ -229,14 +228,11 @@ names (`nmb_host_fifo.sv` belongs to host):
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
   to the collar of a group that was free. In Verilator, read data outside its
   cycle is random rather than X.
-- CI is over its aim of half an hour. A full `.ci/run` on a clean clone of
-  this version before the repair sequencer's last fix took 2,860 s of wall time
-  and 15,940 s user and 519 s system CPU time on 8 cores, with another
-  synthesis and test run sharing the machine. It is bound by CPU time:
-  Verilator builds took 6,270 s, simulator runs 5,948 s and Verilator runs
-  2,830 s. The longest chains are the key-on run (1,962 s) and the
-  redundancy analysis testbench's large Verilator build (2,158 s), most of it
-  one C++ file of 18 MB.
+- CI is slightly over its aim of half an hour. A full `.ci/run` on a clean
+  clone of this version took 1,972 s of wall time and 13,993 s user and 483 s
+  system CPU time on 8 cores of an otherwise idle machine. It is bound by CPU
+  time: simulator runs took 6,149 s, Verilator builds 3,968 s and Verilator
+  runs 3,071 s. The longest chain is the key-on run (1,247 s).
 
 ## Testing
 
