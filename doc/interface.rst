@@ -1134,6 +1134,63 @@ Weight written while a RUN runs                 Applies to later dispatches
 =============================================== ==============================
 
 
+ABORT and faults meeting other work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ABORT is pushed in the access cycle of its write to ``CMD_HI``, or in the
+cycle in which a JTAG push reaches the command queue. It acts in the next
+cycle, the abort cycle, in which the host and both scheduler copies see it
+from their own registers. A fault other than MEMORY acts in the cycle after
+``fault`` rises or after a later fault is detected, and that cycle counts as
+its abort cycle. The rules below hold for both, except that a fault writes no
+ABORT completion.
+
+=============================================== ==============================
+Case                                            Outcome
+=============================================== ==============================
+Command in the queue at the start of the abort  Completes with ``ABORTED``
+cycle                                           without running, after the
+                                                running command and ABORT
+Command taken from the queue before the abort   Is the running command and
+cycle, also in the push cycle                   completes with ``ABORTED``
+Command pushed by APB or JTAG in the abort      Stays in the queue and runs
+cycle or later                                  normally after ABORT
+JTAG push in the push cycle of an APB ABORT     Taken one cycle later, in the
+                                                abort cycle, so it runs
+Job handed to the link up to and including the  Stopped on the ring, counts in
+abort cycle                                     no field, outcome aborted
+Job held at the scheduler's down port in the    Withdrawn, never sent, counts
+abort cycle and not taken by the link           as not tested, outcome aborted
+Stop lines                                      High for one cycle, in the
+                                                cycle after the abort cycle
+Second ABORT or fault while a group's stop is   The group's quiet interval
+still quiet                                     restarts, and everything the
+                                                centre holds for the group and
+                                                has not sent is dropped
+=============================================== ==============================
+
+A stop drops everything the link centre and the scheduler hold for that group
+and have not yet sent: a job or DIAG request waiting at the down port, the
+command waiting for its slot and the copy kept for a retry. Nothing of the old
+epoch is sent after the stop. Every open job of a RUN is complete in the
+scheduler's count once the abort cycle has passed, so the next RUN can start
+as soon as the aborted RUN has written its completion.
+
+Link protocol errors
+~~~~~~~~~~~~~~~~~~~~
+
+A frame counts as a protocol error when its check beat passes, its epoch is
+the current epoch of its group at its last beat, it is not a duplicate by
+epoch and sequence number, and no state of the receiver expects it. Examples
+are an acknowledgement of a command that is not outstanding, or a fragment of
+a kind that the receiver is not collecting. The receiver drops the frame, and
+the link centre or the group's node reports LINK_PROTOCOL, which aborts like
+the other faults. A frame that fails its check, a frame of an old epoch and a
+duplicate are dropped silently, so the frames still on the ring after a stop
+never raise a fault. A multi-beat error that the CRC-8 check beat misses is
+what this check can catch.
+
+
 Error handling
 --------------
 
@@ -1162,7 +1219,7 @@ Group unreachable                               Its memories not tested, its
                                                 are functional or for at most
                                                 ``STOP_BOUND`` (1024) cycles
 Lockstep mismatch, missed comparator check,     ``fault`` raised, everything
-watchdog time-out                               aborted, see Safety
+watchdog time-out, link protocol error          aborted, see Safety
 =============================================== ==============================
 
 
@@ -1195,6 +1252,9 @@ Code Name                    Detected when
 0x5  MEMORY                  An in-field read failed. The group reports it
                              on its fault line for one cycle per failing
                              read. Nothing is aborted
+0x6  LINK_PROTOCOL           The link centre or a group's link node received
+                             a frame that no state expects (see Link
+                             protocol errors)
 ==== ======================= =================================================
 
 Forced mismatches
@@ -1244,7 +1304,8 @@ A group sends its faults to the central unit on fault lines of its own, one
 register per group on the way, never in link frames. The central unit latches
 the first fault it receives: ``fault`` rises, ``fault_code`` takes the fault's
 code, and both hold until software clears them. When several faults arrive in
-one cycle, the lowest code is latched. A fault detected while one is latched
+one cycle, the lowest code other than MEMORY is latched, and MEMORY only when
+it arrives alone. A fault detected while one is latched
 does not change the code, but it aborts again as below. The one exception is
 MEMORY: a fault of another code replaces a latched MEMORY code.
 

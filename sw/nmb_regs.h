@@ -413,6 +413,7 @@
 #define NMB_FAULT_CHECK_MISSED 0x3u
 #define NMB_FAULT_WATCHDOG 0x4u
 #define NMB_FAULT_MEMORY 0x5u
+#define NMB_FAULT_LINK_PROTOCOL 0x6u
 
 /* JTAG instructions and the CMD capture bits */
 #define NMB_JTAG_IR_BITS 4u

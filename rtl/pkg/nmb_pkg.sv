@@ -397,7 +397,8 @@ package nmb_pkg;
     FAULT_LOCKSTEP_SCHD = 4'h2,
     FAULT_CHECK_MISSED  = 4'h3,
     FAULT_WATCHDOG      = 4'h4,
-    FAULT_MEMORY        = 4'h5
+    FAULT_MEMORY        = 4'h5,
+    FAULT_LINK_PROTOCOL = 4'h6
   } fault_e;
 
   localparam int unsigned FAULT_W = $bits(fault_e);
