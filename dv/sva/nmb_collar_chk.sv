@@ -227,6 +227,26 @@ module nmb_collar_chk
   assert property (disable iff (!por_n) acc_ce |-> func_busy)
   else $error("collar %0d: test access lost in functional mode", MEM);
 
+  // The port is test-owned only in test mode or for the write-back
+  a_busy_owned :
+  assert property (disable iff (!por_n) func_busy |-> test_q || restore_write)
+  else $error("collar %0d: func_busy high outside test mode and write-back", MEM);
+
+  a_busy_rise_idle :
+  assert property (disable iff (!por_n) $rose(func_busy) |-> $past(!func_req))
+  else $error("collar %0d: func_busy rose after a functional request", MEM);
+
+  // A functional request held through func_busy is served when it falls
+  a_master_holds :
+  assert property (disable iff (!ctrl_rst_n) func_req && func_busy |=> func_req)
+  else $error("collar %0d: functional master dropped a request while busy", MEM);
+
+  a_request_served :
+  assert property (disable iff (!por_n)
+      $past(func_req && func_busy) && func_req && !func_busy |-> mem_ce && (mem_we == func_we) &&
+      (mem_addr == (func_addr & ADDR_MASK)))
+  else $error("collar %0d: held functional request not served", MEM);
+
   a_test_in_range :
   assert property (disable iff (!por_n) (func_busy && mem_ce) |-> test_in_range)
   else $error("collar %0d: test access outside the memory's address or width", MEM);
