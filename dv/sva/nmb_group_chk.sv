@@ -29,8 +29,10 @@ module nmb_group_chk
     input logic   [COLLAR_W-1:0] rbus_source,
     input rkind_e                rbus_kind,
 
-    input logic log_busy,
-    input logic give_up,
+    input logic        log_busy,
+    input logic        give_up,
+    input logic        idle,
+    input logic [23:0] limit,
 
     input logic   evt_valid,
     input event_t evt,
@@ -71,6 +73,45 @@ module nmb_group_chk
       end
     end
   end
+
+  // Follow each job or window from its first give-up, and one that got no
+  // answer at all, against the largest watchdog limit seen since it opened
+  localparam int unsigned AGE_W = 27;
+
+  logic [AGE_W-1:0] job_limit;
+  logic [AGE_W-1:0] limit_now;
+  logic gave_up;
+  logic answered;
+  logic [AGE_W-1:0] since_give_up;
+  logic [AGE_W-1:0] age;
+
+  assign limit_now = (limit == '0) ? AGE_W'(1) : AGE_W'(limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle) begin
+      job_limit     <= limit_now;
+      gave_up       <= 1'b0;
+      answered      <= 1'b0;
+      since_give_up <= '0;
+      age           <= '0;
+    end else begin
+      if (limit_now > job_limit) job_limit <= limit_now;
+      if (give_up) gave_up <= 1'b1;
+      if (give_up || gave_up) since_give_up <= since_give_up + 1'b1;
+      if (rbus_valid) answered <= 1'b1;
+      age <= age + 1'b1;
+    end
+  end
+
+  // A job ends within one limit and three cycles of its first give-up, and a
+  // job whose collar never answers within two limits and five cycles
+  a_give_up_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gave_up |-> since_give_up <= job_limit + AGE_W'(3));
+
+  a_silent_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !idle && !answered |-> age <= (job_limit << 1) + AGE_W'(5));
 
   // Node side holds its requests
   a_job_hold :
@@ -156,6 +197,8 @@ bind nmb_group nmb_group_chk u_group_chk (
     .rbus_kind  (merged_bus.kind),
     .log_busy   (log_busy),
     .give_up    (engine_give_up),
+    .idle       (job.idle),
+    .limit      (u_safe.limit),
     .evt_valid  (job.evt_valid),
     .evt        (job.evt),
     .evt_ready  (job.evt_ready),

@@ -16,6 +16,7 @@ module nmb_march_chk
     input jres_t                res,
     input logic                 res_ready,
     input logic                 stop,
+    input logic                 idle,
     input logic                 give_up,
     input logic  [COLLAR_W-1:0] collar,
     input logic  [ EPOCH_W-1:0] epoch,
@@ -234,6 +235,34 @@ module nmb_march_chk
     $error("%m: a_job_ready_idle");
   end
 
+  // After a give-up the engine sends only the exit and ends the job aborted.
+  // The operation loaded in the give-up cycle itself may still leave.
+  logic given_up;
+  logic exit_only;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle) begin
+      given_up <= 1'b0;
+    end else if (give_up) begin
+      given_up <= 1'b1;
+    end
+    exit_only <= rst_n && !idle && given_up;
+  end
+
+  a_give_up_exit_only :
+  assert property (@(posedge clk) disable iff (!rst_n) exit_only && bus_valid |-> bus_op == TOP_EXIT)
+  else begin
+    failures++;
+    $error("%m: a_give_up_exit_only");
+  end
+
+  a_give_up_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && given_up |-> res.code == JR_ABORTED)
+  else begin
+    failures++;
+    $error("%m: a_give_up_aborted");
+  end
+
   c_job_taken :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready);
 
@@ -326,6 +355,7 @@ bind nmb_march nmb_march_chk #(
     .res       (res),
     .res_ready (res_ready),
     .stop      (stop),
+    .idle      (idle),
     .give_up   (give_up),
     .collar    (job_q.collar),
     .epoch     (epoch),

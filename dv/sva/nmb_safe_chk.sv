@@ -14,9 +14,11 @@ module nmb_safe_chk
     input logic mismatch,
 
     // Watchdog, group units only
-    input logic job_open,
-    input logic progress,
-    input logic give_up,
+    input logic        job_open,
+    input logic        progress,
+    input logic        give_up,
+    input logic [23:0] watchdog,
+    input logic [23:0] limit,
 
     // Fault found in this cycle, one other than MEMORY, and the latch of the central unit
     input logic   found,
@@ -45,6 +47,33 @@ module nmb_safe_chk
 
     c_give_up :
     cover property (@(posedge clk) disable iff (!rst_n) give_up);
+
+    // Count each run of open-job cycles without progress against the limit
+    // it started with, a limit of 0 acting as 1
+    logic        stall;
+    logic [24:0] quiet;
+    logic [24:0] allowed;
+
+    assign stall = job_open && !progress;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        quiet   <= '0;
+        allowed <= (watchdog == '0) ? 25'd1 : 25'(watchdog);
+      end else if (!stall || give_up) begin
+        quiet   <= '0;
+        allowed <= (limit == '0) ? 25'd1 : 25'(limit);
+      end else begin
+        quiet <= quiet + 1'b1;
+      end
+    end
+
+    // No wait without progress outlasts its limit, and the give-up comes at it
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) stall |-> quiet < allowed);
+
+    a_give_up_at_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) give_up == (stall && quiet + 1'b1 == allowed));
   end else begin : g_central
     // A fault is latched in the cycle after it is found
     a_found_latched :
@@ -96,6 +125,8 @@ bind nmb_safe_group nmb_safe_chk #(
     .job_open   (job_open),
     .progress   (progress),
     .give_up    (give_up),
+    .watchdog   (watchdog),
+    .limit      (limit),
     .found      (fault_now != FAULT_NONE),
     .serious    (1'b0),
     .fault      (1'b0),
@@ -114,6 +145,8 @@ bind nmb_safe_central nmb_safe_chk #(
     .job_open   (1'b0),
     .progress   (1'b0),
     .give_up    (1'b0),
+    .watchdog   ('0),
+    .limit      ('0),
     .found      (detected),
     .serious    (serious),
     .fault      (fault),
