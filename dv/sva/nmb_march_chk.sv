@@ -319,6 +319,15 @@ module nmb_march_chk
     $error("%m: a_window_bound");
   end
 
+  // A window still open is within its bound, unless stopped or given up
+  a_window_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_q && !idle && window_mode && !stop && !given_up |-> window_cycles <= window_bound)
+  else begin
+    failures++;
+    $error("%m: a_window_open_bound");
+  end
+
   // A window gives no result and starts no analysis
   a_window_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
