@@ -3,7 +3,8 @@ Formal proofs
 
 Five blocks are proved with SymbiYosys: the host's command and result FIFO,
 the JTAG push crossing, the link node, the fail log and the scheduler's
-dispatcher. Each has a harness in ``dv/formal/`` that instantiates the RTL by
+dispatcher. Three more proofs cover the collar's ownership of the memory
+port, the engine's watchdog and the length of an in-field window. Each has a harness in ``dv/formal/`` that instantiates the RTL by
 its ports, drives the inputs under assumptions that follow the interface
 specification, and checks the outputs against a small reference written from
 the specification. The same properties are written as concurrent assertions
@@ -59,11 +60,40 @@ Scheduler budget         Small build, dispatcher and    Induction, 10 steps     
 Scheduler budget, covers Small build                    BMC, 40 steps           Two memories at step 17,
                                                                                 dispatch beside a held
                                                                                 weight at step 18
+Collar ownership         Small build, memory 9 (68      PDR                     Proved, unbounded
+                         words of 1 bit, latency 1)
+Collar ownership         Small build, memory 14 (80     PDR                     Proved, unbounded
+                         words of 12 bits, latency 3)
+Collar, covers           Small build, memory 9          BMC, 24 steps           Request served after
+                                                                                waiting at step 4,
+                                                                                write-back at exit and
+                                                                                in reset at step 6, grant
+                                                                                in the last enter cycle
+                                                                                and refusal at step 17
+Engine watchdog          Small build, group 0, any      Induction, 4 steps      Proved, unbounded
+                         ``WATCHDOG`` from 64
+Engine watchdog, covers  ``WATCHDOG`` 8                 BMC, 32 steps           Give-up in a running job
+                                                                                at step 16
+Watchdog, silent collar  ``WATCHDOG`` 64, one March C   BMC, 140 steps          Job ended after both
+                         job, no answer                                         give-ups at step 135
+In-field window bound    Small build, group 0, 64-word  BMC (ABC), 120 steps    No failure in 120 steps
+                         memories, window 9
+In-field window, covers  Same, one start, latency 3,    BMC, 45 and 95 steps    Refusal in the last
+                         enter decided in cycle 16                              enter cycle, window end
+                                                                                29 cycles after the
+                                                                                window time (step 38),
+                                                                                word tested, window end
+                                                                                82 cycles after it
+                                                                                (step 91)
 ======================== ============================== ======================= =========================
 
-``make -j2 formal`` took five minutes on a machine shared with other work.
-The longest task is the fail log's bounded proof (five minutes), and every
-other task took under two.
+``make -j2 formal`` took five minutes on a machine shared with other work. The
+longest task is the fail log's bounded proof (five minutes), and every other
+task took under two. The collar, watchdog and window proofs add about seven
+minutes of CPU time. Their longest tasks are the window's bounded proof (four
+minutes), the watchdog's cover of a silent collar (two and a half) and the
+window's cover of a tested word (one and a half), and the others take under
+half a minute each.
 
 Host FIFO
 ---------
@@ -259,6 +289,139 @@ started twice at once.
 The dispatcher may hold a weight longer than the reference, which only makes
 it more careful.
 
+Collar ownership
+----------------
+
+``dv/formal/nmb_collar_formal.sv`` places ``nmb_collar`` of memory 9 of the
+small build (17 rows, column mux 4, one bank, 1 bit, read latency 1), which
+holds the fewest bits, and in a second task memory 14 (80 words of 12 bits,
+read latency 3). The forward bus, the functional port, the memory's read
+data, the repair chain and both resets are free under these assumptions:
+
+- ``por_n`` and ``rst_n`` are low in the first cycle, and every ``rst_n``
+  lasts at least two cycles.
+- The functional master holds ``func_req`` and its fields while
+  ``func_busy`` is high, as the collar specification requires.
+- The group sends the collar nothing while its enter request is undecided,
+  and no write between a save read and its ``RK_SAVED`` answer.
+
+The harness follows test mode, the enter handshake, the dirty flag, the save
+address and the saved word from the ports, with the timing of the collar
+documentation, and proves the following at every cycle:
+
+============================== ==============================================
+Assertion                      Property
+============================== ==============================================
+``a_busy_exact``               ``func_busy`` is high exactly from the cycle
+                               after a grant to the decode stage of the exit,
+                               and in the cycle of a write-back
+``a_functional_owner``         While ``func_busy`` is low, the memory port
+                               carries the functional port, masked to the
+                               memory
+``a_test_owner``,              While ``func_busy`` is high, the memory port
+``a_test_access``              carries only the test accesses that the
+                               reference expects and never a functional one
+``a_restore_write``            A write-back writes the saved word at the save
+                               address, at an exit and while ``rst_n`` is low
+                               with the dirty flag set (DR-3, DR-9)
+``a_busy_idle_rise``           ``func_busy`` rises only after a cycle without
+                               a functional request
+``a_request_served``           A request held through ``func_busy`` is
+                               performed in the first cycle with
+                               ``func_busy`` low
+``a_release_clean``,           The memory is never functional while the saved
+``a_dirty_in_test``            word is inverted, and an inverted word occurs
+                               only in test mode
+============================== ==============================================
+
+A functional request is lost when the memory never performs it. The master
+holds its request while ``func_busy`` is high, the collar passes the port
+through in every cycle with ``func_busy`` low and raises ``func_busy`` only
+after a cycle without a request. So every request is performed in the first
+cycle in which ``func_busy`` is low, and a grant never cuts one off. Both
+proofs are unbounded, so they hold in every reachable state, for any
+sequence of operations, resets and functional traffic within the
+assumptions. The answers on the return bus are not part of this proof.
+
+Engine watchdog
+---------------
+
+``dv/formal/nmb_march_watchdog_formal.sv`` places the engine ``nmb_march``
+of group 0 in the small build with the group safety unit ``nmb_safe_group``.
+The return bus, the job port, ``stop``, the microcode port, the in-field
+start and the analysis answers are free, so the collar side can answer
+anything at any time, or never. Both inputs of the lockstep comparator carry
+the same vector. ``WATCHDOG`` (W) is any fixed value from the specification's
+minimum of 64 to 2^24 - 1, and ``rst_n`` is low in the first cycle. A cycle
+without progress is one in which the engine holds a job (``idle`` low) and
+``progress`` is low. The proof shows:
+
+- No run of cycles without progress lasts longer than W cycles, and
+  ``give_up`` is high exactly in the W-th. In the next cycle the group's
+  fault line carries WATCHDOG, or a fault of a lower code found in the same
+  cycle.
+- From two cycles after a give-up the engine sends only ``TOP_EXIT``. The
+  operation loaded in the give-up cycle itself can still leave.
+- The job or window ends (``idle`` high) within W + 3 cycles of its first
+  give-up, and a job result is ``JR_ABORTED``.
+- A job or window that receives no answer at all ends within 2 x W + 5
+  cycles of the first cycle with ``idle`` low: W cycles of enter wait, the
+  exit step and W cycles of exit wait, plus five cycles of set-up, enter and
+  exit that count as progress or as its first steps.
+
+The proof is by induction of depth 4. The helper invariants tie the safety
+unit's count to the harness's count of cycles without progress, and the
+engine's job step after a give-up, or in a job without an answer, to the
+cycles since the give-up or since the job started. Because W is free, the
+proof holds for every value from 64. One cover task follows a March C job
+taken in the first cycle after reset with W = 64 and a collar that never
+answers, and reaches its end after both give-ups, 133 cycles after it
+opened. The inputs of that task are fixed, because a free search to that
+depth takes far longer. The other cover task shows a wait given up in a
+running job. It uses W = 8, below the specification's minimum, so that the
+search stays short.
+
+In-field window bound
+---------------------
+
+``dv/formal/nmb_march_window_formal.sv`` places the engine of group 0 in the
+small build with every memory of the group at the smallest geometry the
+architecture allows (16 rows, column mux 4, one bank, 64 words), in in-field
+mode with algorithm 2 and a window of 9 operations, the smallest that the
+command accepts. The window bound is then 9 + (4 << 3) + 64 = 105 cycles.
+The period is any value that the command accepts, and the first window time
+and ``stop`` are free. The collars are a model of the answer timing of the
+collar specification:
+
+- An answer leaves the collar 4 + L cycles after its operation reached it,
+  where L is the read latency of that collar (1, 2 or 3, free and fixed).
+- An enter request is granted in the first of its cycles 1 to 16 without a
+  functional request (free in every cycle) and refused in cycle 16. Its
+  answer leaves 3 + L cycles after the decision.
+- The return bus merge adds two cycles, as in the small build.
+- Every fail flag and fail map is free, so the comparator check can fail and
+  reads can fail.
+
+The harness counts the cycles from the window time and checks that the
+window's job step is back in idle within the bound. It measures to the
+engine's window end, after the exit answer, which comes at least 6 + L
+cycles after ``func_busy`` of the collar falls, so the check is stricter than
+the specification's measure.
+
+The proof is bounded. With ABC's BMC it finds no failure in the first 120
+cycles, so every window whose window time lies in the first 13 cycles is
+checked to the end of its bound, with every enter delay, latency, check
+answer and stop. Two cover tasks follow one start with read latency 3, a good
+check and the enter decided in its last cycle. The window with a refusal ends
+29 cycles after its window time, and the window that tests its word ends 82
+cycles after it, at step 91, so the depth reaches the end of the slowest
+window. Their inputs are fixed for the same reason as above. The
+proof leaves out longer windows with several words and the cycle rule, user
+algorithms, later windows of the mode (other memories and resumed
+progress), and windows that the watchdog ends, and it takes the collars'
+answer timing from the specification rather than from ``nmb_collar``, whose
+timing ``nmb_collar_chk`` checks in simulation.
+
 Simulation checkers
 -------------------
 
@@ -284,6 +447,27 @@ Checker                           Properties
                                   within the budget at every dispatch, one job
                                   per group (``a_drawn_budget``,
                                   ``a_drawn_exclusive``)
+``nmb_collar_chk``                Port owned by one side, exact
+                                  ``func_busy``, held request served, write-back
+                                  at exit and in reset, master holds its
+                                  request (``a_functional_path``,
+                                  ``a_no_functional_in_test``,
+                                  ``a_busy_owned``, ``a_busy_rise_idle``,
+                                  ``a_request_served``, ``a_master_holds``,
+                                  ``a_exit_restore``, ``a_reset_restore``,
+                                  ``a_dirty_busy``)
+``nmb_safe_chk``                  No wait without progress past its limit,
+                                  give-up at the limit (``a_wait_bound``,
+                                  ``a_give_up_at_limit``)
+``nmb_march_chk``                 Only the exit after a give-up, aborted
+                                  result, window ended within its bound
+                                  (``a_give_up_exit_only``,
+                                  ``a_give_up_aborted``, ``a_window_bound``,
+                                  ``a_window_open_bound``)
+``nmb_group_chk``                 Job ended within W + 3 cycles of its
+                                  give-up, and within 2 x W + 5 cycles
+                                  without an answer (``a_give_up_end``,
+                                  ``a_silent_end``)
 ================================= ============================================
 
 ``nmb_host_cdc_chk`` cannot tell two equal words apart, so with equal words it
@@ -313,8 +497,8 @@ Not proved
 - The rest of the scheduler, and the order in which the dispatcher picks
   memories.
 - The repair image handshake.
-- Progress within a bound. Every proof is a safety property. A bound on the
-  crossing's push was tried: after a TAP reset and eight quiet ``tck`` edges
+- Progress within a bound, apart from the engine's watchdog and the in-field
+  window above. A bound on the crossing's push was tried: after a TAP reset and eight quiet ``tck`` edges
   before Update-DR, the host takes the word within three ``clk`` cycles of
   the next ``tck`` edge. PDR proves it, but a cover of that precondition was
   not reached within 209 steps in 15 minutes, so the proof may be vacuous

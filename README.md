@@ -144,6 +144,10 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Link node: each command handed over once and in order across retries, acknowledged only after it ran, small build | proved | proved, unbounded | `make formal` |
 | Fail log: one entry per key, merge by OR, exact counts, no fail lost without overflow, 64 entries, small build | proved | bounded, no failure in 14 cycles from reset, which does not reach a full log | `make formal` |
 | Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
+| Collar: memory port owned by one side, exact `func_busy`, no functional request lost, saved word written back at exit and in reset, small build memories 9 and 14 | proved | proved, unbounded | `make formal` |
+| Engine watchdog: no wait without progress past `WATCHDOG`, only the exit after a give-up, job ended within `WATCHDOG` + 3 cycles of it, small build, any `WATCHDOG` from 64 | proved | proved, unbounded | `make formal` |
+| Engine watchdog: a job whose collar never answers ends, small build, any `WATCHDOG` from 64 | after two `WATCHDOG` periods at most | proved, unbounded: within 2 x `WATCHDOG` + 5 cycles of the job's start (see Known issues) | `make formal` |
+| In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles) | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 
 Coverage per unit, from all 177 Verilator runs of `make test` in the same CI
 run. A unit is named by the second word of its file
@@ -189,6 +193,11 @@ names (`nmb_host_fifo.sv` belongs to host):
   first. A command written by Update-DR shortly before `rst_n` falls is pushed
   after the reset when the reset ends before the next `tck` edge, because its
   request rises only at that edge (a cover of `make formal`).
+- A job or in-field window whose collar never answers ends within
+  2 x `WATCHDOG` + 5 cycles of its start (`make formal`), not within two
+  `WATCHDOG` periods as the specification states. The watchdog count gives up
+  after exactly `WATCHDOG` cycles without progress in both waits, and the five
+  cycles are the set-up, enter and exit steps between them.
 - A trailing pause of 0 or 1 cycles lasts one cycle. The microcode entries are
   cleared by `rst_n`. The engine's 2-bit epoch relies on the collars' bounded
   latency.
