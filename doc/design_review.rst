@@ -50,7 +50,8 @@ already fixed in the specification.
        ``make test-top_infield_edges`` (a functional request on each edge
        from 10 before to 4 after an in-field window's start and from 4 before
        to 1 after its end, a memory held busy refused while the round robin
-       moves on)
+       moves on), ``make formal`` (collar ownership: the port owned by one
+       side, ``func_busy`` raised only after a cycle without a request)
    * - DR-4
      - ABORT while a command's acknowledgement was on the ring made the next
        RUN reuse a sequence number, so the group dropped it as a duplicate.
@@ -97,7 +98,8 @@ already fixed in the specification.
        transparent word of RUN alg=2), ``make test-top_infield_reset``
        (``rst_n`` at each cycle of an in-field window and at random points of
        a window with read latency 3, then every word and every functional
-       read checked)
+       read checked), ``make formal`` (collar ownership: the saved word written
+       back while ``rst_n`` is low and at exit before ``func_busy`` falls)
    * - DR-10
      - The INFIELD acceptance check compared operations with cycles, and a
        window shorter than one word never advanced.
