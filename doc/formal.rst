@@ -89,11 +89,11 @@ In-field window, covers  Same, one start, latency 3,    BMC, 45 and 95 steps    
 
 ``make -j2 formal`` took five minutes on a machine shared with other work. The
 longest task is the fail log's bounded proof (five minutes), and every other
-task took under two. The collar, watchdog and window proofs add about seven
+task took under two. The collar, watchdog and window proofs add about nine
 minutes of CPU time. Their longest tasks are the window's bounded proof (four
 minutes), the watchdog's cover of a silent collar (two and a half) and the
-window's cover of a tested word (one and a half), and the others take under
-half a minute each.
+window's cover of a tested word (one and a half), and the others take under a
+minute each.
 
 Host FIFO
 ---------
@@ -332,6 +332,11 @@ Assertion                      Property
 ``a_release_clean``,           The memory is never functional while the saved
 ``a_dirty_in_test``            word is inverted, and an inverted word occurs
                                only in test mode
+``a_answer_time``              Every read, save read, check, status read and
+                               exit is answered 3 + L cycles after its decode
+                               stage, and every enter 3 + L cycles after its
+                               decision, in order, with its kind and tag, and
+                               nothing else appears on the return bus
 ============================== ==============================================
 
 A functional request is lost when the memory never performs it. The master
@@ -341,7 +346,8 @@ after a cycle without a request. So every request is performed in the first
 cycle in which ``func_busy`` is low, and a grant never cuts one off. Both
 proofs are unbounded, so they hold in every reachable state, for any
 sequence of operations, resets and functional traffic within the
-assumptions. The answers on the return bus are not part of this proof.
+assumptions. The fail flags and fail maps of the answers are not part of
+this proof.
 
 Engine watchdog
 ---------------
@@ -418,9 +424,11 @@ cycles after it, at step 91, so the depth reaches the end of the slowest
 window. Their inputs are fixed for the same reason as above. The
 proof leaves out longer windows with several words and the cycle rule, user
 algorithms, later windows of the mode (other memories and resumed
-progress), and windows that the watchdog ends, and it takes the collars'
-answer timing from the specification rather than from ``nmb_collar``, whose
-timing ``nmb_collar_chk`` checks in simulation.
+progress), and windows that the watchdog ends. It takes the collars' answer
+timing from a model rather than from ``nmb_collar``. The model answers
+exactly as the collar proof shows ``nmb_collar`` to answer at read latencies
+1 and 3 (``a_answer_time``), so only the return bus merge, which
+``make test-rbus_merge`` checks, lies outside both proofs.
 
 Simulation checkers
 -------------------

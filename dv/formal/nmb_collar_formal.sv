@@ -153,6 +153,7 @@ module nmb_collar_formal
   top_e in_op;
   logic [ADDR_W-1:0] in_addr;
   desc_t in_desc;
+  tag_t in_tag;
 
   assign mine = bus_valid && (bus_target == COLLAR_W'(INDEX));
 
@@ -162,6 +163,7 @@ module nmb_collar_formal
       in_op   <= bus_op;
       in_addr <= packed_address(bus_addr);
       in_desc <= bus_desc;
+      in_tag  <= bus_tag;
     end
   end
 
@@ -245,6 +247,53 @@ module nmb_collar_formal
     if (save_open) assume (!(mine && bus_op == TOP_WRITE));
   end
 
+  // Expect one answer 3 + L cycles after each decode or enter decision, in
+  // order and with its tag. A reset drops the answers in flight.
+  typedef struct packed {
+    logic   valid;
+    rkind_e kind;
+    tag_t   tag;
+  } answer_t;
+
+  answer_t answer_due[LATENCY+3];
+  answer_t answer_now;
+  tag_t enter_tag;
+
+  always_ff @(posedge clk) begin
+    if (in_hit && in_op == TOP_ENTER) enter_tag <= in_tag;
+  end
+
+  always_comb begin
+    answer_now = '0;
+    if (grant || refuse) begin
+      answer_now.valid = 1'b1;
+      answer_now.kind  = grant ? RK_GRANT : RK_REFUSE;
+      answer_now.tag   = enter_wait ? enter_tag : in_tag;
+    end else if (in_hit && in_op inside {TOP_READ, TOP_SAVE, TOP_CHECK, TOP_STATUS, TOP_EXIT}) begin
+      answer_now.valid = 1'b1;
+      answer_now.tag   = in_tag;
+      unique case (in_op)
+        TOP_READ: answer_now.kind = RK_READ;
+        TOP_SAVE: answer_now.kind = RK_SAVED;
+        TOP_CHECK: answer_now.kind = RK_CHECK;
+        TOP_STATUS: answer_now.kind = RK_STATUS;
+        default: answer_now.kind = RK_EXITED;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LATENCY + 3; i++) begin
+      if (!rst_n || !por_n) begin
+        answer_due[i] <= '0;
+      end else if (i == LATENCY + 2) begin
+        answer_due[i] <= answer_now;
+      end else begin
+        answer_due[i] <= answer_due[i+1];
+      end
+    end
+  end
+
   // Expected owner and access of the memory port
   logic busy_expected = 1'b0;
   logic restore_q = 1'b0;
@@ -289,6 +338,10 @@ module nmb_collar_formal
       assert (!restore_q || (func_busy && mem_we && mem_addr == restore_addr &&
                                                mem_wdata == restore_word));
       a_busy_idle_rise : assert (!func_busy || busy_q || !func_req_q);
+      a_answer_time :
+      assert (rbus.valid == answer_due[0].valid && (!rbus.valid ||
+                              (rbus.kind == answer_due[0].kind && rbus.tag == answer_due[0].tag &&
+                               rbus.source == COLLAR_W'(INDEX))));
       a_request_served :
       assert (!held_q || func_busy || (mem_ce && mem_we == held_we &&
                                  mem_addr == (held_addr & ADDR_MASK)));

@@ -144,7 +144,7 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Link node: each command handed over once and in order across retries, acknowledged only after it ran, small build | proved | proved, unbounded | `make formal` |
 | Fail log: one entry per key, merge by OR, exact counts, no fail lost without overflow, 64 entries, small build | proved | bounded, no failure in 14 cycles from reset, which does not reach a full log | `make formal` |
 | Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
-| Collar: memory port owned by one side, exact `func_busy`, no functional request lost, saved word written back at exit and in reset, small build memories 9 and 14 | proved | proved, unbounded | `make formal` |
+| Collar: memory port owned by one side, exact `func_busy`, no functional request lost, saved word written back at exit and in reset, every answer at its fixed latency, small build memories 9 and 14 | proved | proved, unbounded | `make formal` |
 | Engine watchdog: no wait without progress past `WATCHDOG`, only the exit after a give-up, job ended within `WATCHDOG` + 3 cycles of it, small build, any `WATCHDOG` from 64 | proved | proved, unbounded | `make formal` |
 | Engine watchdog: a job whose collar never answers ends, small build, any `WATCHDOG` from 64 | after two `WATCHDOG` periods at most | proved, unbounded: within 2 x `WATCHDOG` + 5 cycles of the job's start (see Known issues) | `make formal` |
 | In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles) | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
