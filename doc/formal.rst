@@ -4,8 +4,8 @@ Formal proofs
 Five blocks are proved with SymbiYosys: the host's command and result FIFO,
 the JTAG push crossing, the link node, the fail log and the scheduler's
 dispatcher. Three more proofs cover the collar's ownership of the memory
-port, the engine's watchdog and the length of an in-field window. Each has a harness in ``dv/formal/`` that instantiates the RTL by
-its ports, drives the inputs under assumptions that follow the interface
+port, the engine's watchdog and the length of an in-field window. Each has a
+harness in ``dv/formal/`` that instantiates the RTL by its ports, drives the inputs under assumptions that follow the interface
 specification, and checks the outputs against a small reference written from
 the specification. The same properties are written as concurrent assertions
 in the bound checkers of ``dv/sva/``, so they also run in every unit and
