@@ -298,6 +298,10 @@ User, 5 operations a word       50       200 cycles       314 cycles
 User, r0 w0 (cycle rule binds)  200      1030 cycles      1064 cycles
 =============================== ======== ================ ==============
 
+``make formal`` also checks the bound for a window of 9 operations on
+64-word memories with every enter delay and read latency, bounded to the
+first 120 cycles (see doc/formal.rst).
+
 Address orders
 --------------
 

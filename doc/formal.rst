@@ -72,8 +72,8 @@ Collar, covers           Small build, memory 9          BMC, 24 steps           
                                                                                 and refusal at step 17
 Engine watchdog          Small build, group 0, any      Induction, 4 steps      Proved, unbounded
                          ``WATCHDOG`` from 64
-Engine watchdog, covers  ``WATCHDOG`` 8                 BMC, 32 steps           Give-up in a running job
-                                                                                at step 16
+Engine watchdog, covers  ``WATCHDOG`` 8                 BMC, 32 steps           Give-up after a read or
+                                                                                write at step 19
 Watchdog, silent collar  ``WATCHDOG`` 64, one March C   BMC, 140 steps          Job ended after both
                          job, no answer                                         give-ups at step 135
 In-field window bound    Small build, group 0, 64-word  BMC (ABC), 120 steps    No failure in 120 steps

@@ -76,6 +76,11 @@ Without ``give_up`` a collar that never answers, such as one held in reset by
 ``por_n`` alone, would hold its group's engine for good, because a stop does
 not end the engine's wait for an enter or exit answer.
 
+``make formal`` proves for every ``WATCHDOG`` value from 64 that no wait
+outlasts the limit, that a job ends within ``WATCHDOG`` + 3 cycles of its
+first give-up, and that a job whose collar never answers ends within
+2 x ``WATCHDOG`` + 5 cycles of its start (see doc/formal.rst).
+
 Fault lines
 -----------
 

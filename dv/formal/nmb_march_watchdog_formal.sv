@@ -240,6 +240,14 @@ module nmb_march_watchdog_formal
     end
   end
 
+  // Note a job that has sent a read or write
+  logic ran = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle) ran <= 1'b0;
+    else if (tbus.valid && tbus.op inside {TOP_READ, TOP_WRITE, TOP_SAVE}) ran <= 1'b1;
+  end
+
   // Guide a cover task along one March C job taken in the first cycle after
   // reset, whose collar never answers, so that the solver reaches its end
   logic [7:0] cycle = '0;
@@ -263,7 +271,7 @@ module nmb_march_watchdog_formal
     if (checking && rst_n) begin
       if (GUIDED)
         c_silent_end : cover (idle && !idle_q && gave_up && !answered && since_give_up > allowed);
-      if (!GUIDED) c_run_give_up : cover (give_up && u_march.testing);
+      if (!GUIDED) c_run_give_up : cover (give_up && ran);
     end
   end
 

@@ -213,39 +213,43 @@ module nmb_march_window_formal
     end
   end
 
-  // Count the cycles of a window from its window time, the cycle before it opens
+  // Count the cycles of a window from its window time, the cycle before it
+  // opens, and follow it to the cycle in which the engine is idle again
   logic [15:0] window_cycles = '0;
-  logic window_open;
+  logic in_window = 1'b0;
+  logic word_sent = 1'b0;
   logic window_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_cycles <= '0;
-    end else if (window_start) begin
-      window_cycles <= 16'd2;
-    end else if (window_cycles != '1) begin
-      window_cycles <= window_cycles + 1'b1;
+      in_window     <= 1'b0;
+      word_sent     <= 1'b0;
+    end else begin
+      if (window_start) window_cycles <= 16'd2;
+      else if (window_cycles != '1) window_cycles <= window_cycles + 1'b1;
+      if (window_start) in_window <= 1'b1;
+      else if (idle) in_window <= 1'b0;
+      if (window_start) word_sent <= 1'b0;
+      else if (tbus.valid && tbus.op == TOP_SAVE) word_sent <= 1'b1;
     end
   end
 
-  assign window_open = u_march.window_q && (!idle || u_march.window_close);
-  assign window_done = u_march.window_close;
+  assign window_done = in_window && idle;
 
   // A window ends within the bound that the command was accepted against
   always_comb begin
     if (checking && rst_n) begin
-      a_window_bound : assert (!window_open || window_cycles <= 16'(BOUND));
+      a_window_bound : assert (!in_window || window_cycles <= 16'(BOUND));
     end
   end
 
-  // Reach the end of a window after its word, with the slowest enter and read latency
+  // Reach the end of a window after its word, and of a refused one, with the
+  // slowest enter and read latency
   always_comb begin
     if (checking && rst_n) begin
-      if (GUIDED != 1)
-        c_word_done :
-        cover (window_done && !stop && u_march.u_window.walked && window_cycles >= 16'd80);
-      if (GUIDED != 2)
-        c_refused : cover (window_done && !u_march.u_window.walked && window_cycles >= 16'd29);
+      if (GUIDED != 1) c_word_done : cover (window_done && word_sent && window_cycles >= 16'd80);
+      if (GUIDED != 2) c_refused : cover (window_done && !word_sent && window_cycles >= 16'd29);
     end
   end
 
