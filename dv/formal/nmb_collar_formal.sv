@@ -41,7 +41,7 @@ module nmb_collar_formal
   localparam word_t WIDTH_MASK = {MAX_WIDTH{1'b1}} >> (MAX_WIDTH - int'(GEOMETRY.width));
   localparam int unsigned COUNT_W = $clog2(ENTER_WAIT + 1);
 
-  // Memory address of the bus fields, {bank, row, column} at the low bits
+  // Pack the bus address fields as {bank, row, column} at the low bits
   function automatic logic [ADDR_W-1:0] packed_address(maddr_t address);
     logic [ADDR_W-1:0] column;
     logic [ADDR_W-1:0] row;
@@ -230,7 +230,7 @@ module nmb_collar_formal
     end
   end
 
-  // The group sends nothing while an enter request is undecided, and no
+  // Send the collar nothing while an enter request is undecided, and no
   // write between a save read and its answer
   always_ff @(posedge clk) begin
     if (!rst_n || !por_n) begin
@@ -294,7 +294,7 @@ module nmb_collar_formal
     end
   end
 
-  // Expected owner and access of the memory port
+  // Predict the owner and the access of the memory port
   logic busy_expected = 1'b0;
   logic restore_q = 1'b0;
   logic access_q = 1'b0;
@@ -318,7 +318,7 @@ module nmb_collar_formal
   assign functional_passed = mem_ce == func_req && mem_we == func_we &&
       mem_addr == (func_addr & ADDR_MASK) && mem_wdata == (func_wdata & WIDTH_MASK);
 
-  // Ownership of the memory port
+  // Check the owner of the memory port
   logic busy_q = 1'b0;
   logic func_req_q = 1'b0;
 

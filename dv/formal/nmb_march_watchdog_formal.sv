@@ -94,7 +94,7 @@ module nmb_march_watchdog_formal
       .lockstep       (lockstep)
   );
 
-  // Both comparator inputs carry the same vector, so only the forced
+  // Feed both comparator inputs the same vector, so that only the forced
   // mismatch differs
   logic [LOCK_W-1:0] lock_vector;
 
@@ -134,7 +134,7 @@ module nmb_march_watchdog_formal
     assume (32'(watchdog) >= WATCHDOG_MIN && 32'(watchdog) <= WATCHDOG_MAX);
   end
 
-  // Cycles the watchdog allows, a limit of 0 acting as 1
+  // Allow the limit in cycles, a limit of 0 acting as 1
   logic [AGE_W-1:0] allowed;
 
   assign allowed = (watchdog == '0) ? AGE_W'(1) : AGE_W'(watchdog);

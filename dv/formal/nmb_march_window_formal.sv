@@ -22,7 +22,7 @@ module nmb_march_window_formal
     input word_t                              answer_map
 );
 
-  // Every memory of the group at the smallest geometry, 1 bit wide
+  // Give every memory of the group the smallest geometry, 1 bit wide
   localparam geom_t SMALLEST[NUM_MEMS] = '{default: geom(16, 4, 1, 1, 1)};
   localparam int unsigned BOUND = WINDOW + ((WINDOW >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD;
   localparam int unsigned MERGE_STAGES = 2;
@@ -237,7 +237,7 @@ module nmb_march_window_formal
 
   assign window_done = in_window && idle;
 
-  // A window ends within the bound that the command was accepted against
+  // End every window within the bound that the command was accepted against
   always_comb begin
     if (checking && rst_n) begin
       a_window_bound : assert (!in_window || window_cycles <= 16'(BOUND));
