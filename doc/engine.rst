@@ -341,14 +341,17 @@ operation. An element of k operations holds each address for k cycles.
   element, direction, mode or background costs no cycle.
 - The first operation of the algorithm is on the bus two cycles after the edge
   that takes the check answer.
-- A pause element lasts the job's pause length, and at least two cycles. The
-  count is 24 bits, so any length up to 16,777,215 cycles is exact.
+- A pause element lasts the job's pause length, and at least two cycles,
+  wherever it stands. The count is 24 bits, so any length up to 16,777,215
+  cycles is exact.
 - An operation is on the bus in the cycle after the edge that loads it.
   Results are matched by tag, so the engine does not depend on the collar's
   latency.
 
 The slot refill takes two cycles, which is why a pause shorter than two cycles
-is stretched. Every other element is at least 64 operations long.
+is stretched. A pause that ends the job finds the end marker in the slot at
+once, so its counter is loaded with at least two to give it the same length.
+Every other element is at least 64 operations long.
 
 Verification
 ------------

@@ -372,12 +372,27 @@ The ROM algorithms use the solid pattern and row-fast addressing without
 complement. Algorithm 1 is the 9N March test of the reference chapter
 *Finite State Machine Based Built In Self Test and Diagnosis* (section Memory
 BIST, its 9N March test table) with the retention part as wait, read 0 and
-write 1, wait, read 1. A pause waits the RUN's pause length in cycles.
+write 1, wait, read 1.
 
 Elements are numbered from 0 at the algorithm's first element, pause elements
 included. A user algorithm runs from entry ``start`` to the first entry with
-the last flag, and entry 31 always ends it. A pause lasts at least two cycles.
-The microcode entries are cleared by ``rst_n``.
+the last flag, and entry 31 always ends it. The microcode entries are cleared
+by ``rst_n``.
+
+Pauses
+~~~~~~
+
+A pause element of length P leaves the memory port without a test operation
+for exactly max(P, 2) cycles, wherever it stands in the algorithm. P is the
+RUN's ``pause`` field, or the ``PAUSE`` register when the field is 0, so a
+length of 0 comes only from the register. At the memory port the first
+operation after a pause follows the last operation before it by max(P, 2) + 1
+cycles. This holds between two elements, between two backgrounds when the
+pause ends or starts the algorithm, and for pauses in a row, whose lengths add
+up. A pause that ends the algorithm's last background runs in full before the
+job's exit, so ``func_busy`` falls max(P, 2) cycles later than after the same
+algorithm without that pause, when every read of the job has returned before
+its last operation.
 
 Microcode entries
 ~~~~~~~~~~~~~~~~~

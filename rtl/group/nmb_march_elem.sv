@@ -267,7 +267,9 @@ module nmb_march_elem
           current      <= slot_work;
           current_elem <= slot_elem;
           current_bg   <= slot_bg;
-          pause_left   <= pause;
+          // Load at least two, because a closing pause has the end marker
+          // in its slot already and would otherwise stop after one cycle
+          pause_left   <= (pause[PAUSE_W-1:1] == '0) ? PAUSE_W'(2) : pause;
         end
       end else if (current.pause) begin
         pause_left <= pause_left - 1'b1;
