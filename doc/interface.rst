@@ -188,9 +188,12 @@ queue, the result FIFO and every job are lost, and every collar returns to
 functional mode. A collar that holds a word inverted by a transparent test
 keeps ``func_busy`` high until it has written the saved word back, which it
 does while ``rst_n`` is low, and then lowers ``func_busy``. ``rst_n`` must stay low for at least two ``clk``
-cycles with ``clk`` running. The TAP is not affected. A JTAG command written
-while ``rst_n`` is low is dropped and reported as not accepted, and a capture of
-the result register takes no record.
+cycles with ``clk`` running. The TAP is not affected. A JTAG command is pushed
+at the rising ``tck`` edge that leaves Update-DR. A push whose edge comes while
+``rst_n`` is low, or within one ``clk`` cycle after it rises, is dropped and
+reported as not accepted. A later edge pushes the word as usual, also when the
+TAP entered Update-DR before the reset. A capture of the result register while
+``rst_n`` is low takes no record.
 
 ``por_n`` is the power-on reset. It must be low whenever power comes up. It
 resets everything that ``rst_n`` resets, and also clears the repair update
@@ -203,7 +206,8 @@ JTAG command whose push is still crossing to ``clk`` when the TAP is reset is
 either pushed once or lost, never pushed twice. A lost command never produces a
 completion record, so the tester sees it missing. No command is ever pushed that
 was not written through Update-DR, also when ``tck`` stops with the TAP in an
-arbitrary state.
+arbitrary state. ``trst_n`` must be low at power-up, and what a TAP that powers
+up without it can push is described under Rules for the tester.
 
 After ``rst_n`` with ``por_n`` high, the repair already in the collars is
 kept. After ``por_n``, the repair is loaded from the fuses (``FUSE LOAD``)
@@ -1119,12 +1123,37 @@ Code   Name       Length  Data register
 0xF    BYPASS     1       Bypass. Every other code selects BYPASS too
 ====== ========== ======= =====================================================
 
-Data registers shift least significant bit first. Reset the TAP with
-``trst_n`` before the first scan after power-up, because a TAP that powers up
-in Update-DR with CMD selected would push its data register at the first
-``tck`` edge, and a reset by ``tms`` passes that edge. How ``RESULT`` and the
-APB result registers share the FIFO is described under Reading results by
-JTAG.
+Data registers shift least significant bit first. How ``RESULT`` and the APB
+result registers share the FIFO is described under Reading results by JTAG.
+
+Rules for the tester
+~~~~~~~~~~~~~~~~~~~~
+
+The crossing between ``tck`` and ``clk`` takes every push only when you keep
+these rules:
+
+- ``clk`` must run at least eight times as fast as ``tck``. With ``clk`` at
+  533 MHz this allows ``tck`` up to 66 MHz.
+- Two Update-DR states of ``CMD`` must be at least 8 ``tck`` cycles apart,
+  counted from the rising edge that leaves the first to the rising edge that
+  leaves the second. A push that comes earlier can be dropped, and it then
+  reads as not accepted. A scan that shifts all 64 bits of ``CMD`` takes 68
+  cycles from one Update-DR to the next by the shortest path (Select-DR,
+  Capture-DR, 64 cycles in Shift-DR, Exit1-DR), so whole-word scans back to
+  back always keep this rule. Only a scan of fewer than four bits can break it.
+- ``trst_n`` must be low when power comes up and stay low until at least one
+  rising edge of ``tck`` has passed, as for any TAP. The TAP reset is
+  synchronous, so it takes effect only at that edge.
+
+A TAP that powers up without ``trst_n`` can start in Update-DR with ``CMD``
+selected. Its first rising ``tck`` edge then pushes the random contents of the
+``CMD`` data register, and a reset by ``tms`` cannot prevent this, because it
+passes that edge too. If the ``clk`` domain is still in reset then, or the
+crossing's request powered up high, the push is answered as not accepted and
+nothing is queued. Otherwise the word is queued and checked like any pushed
+word. It nearly always completes with ``INVALID`` and has no other effect, but
+a word whose bits happen to form a valid command runs like one. Either way it
+writes one completion record into the result FIFO.
 
 
 Requests that meet
@@ -1375,8 +1404,11 @@ The JTAG crossing
 
 Pushes, result reads and the status register each cross between ``tck`` and
 ``clk`` with a level request and a four-phase handshake on two-flop
-synchronizers. The crossing relies on ``clk`` running at least eight times as
-fast as ``tck``. After ``rst_n`` the ``clk`` side acts on a request only once it
+synchronizers. A push keeps its channel busy for at most 8 ``tck`` cycles when
+``clk`` runs at least eight times as fast, because the request and then its
+release each pass two flops into ``clk`` and their answers two flops back into
+``tck``. This gives the rules for the tester under JTAG. After ``rst_n`` the
+``clk`` side acts on a request only once it
 has seen it low. A request that is already high when ``rst_n`` rises, for
 example from a TAP that powered up with random state and a stopped ``tck``, is
 answered as not accepted. It pushes nothing, takes no record and does not set
@@ -1406,9 +1438,9 @@ every DR scan ends in Update-DR, you read the outcome of your last push by
 pushing STATUS, which is never refused and adds one STATUS completion.
 
 A push made while the previous one is still crossing is dropped and reads as
-not accepted. With 64-bit scans this happens only while ``rst_n`` is low, where
-the first push waits, reads as pending, and reads as not accepted once
-``rst_n`` rises.
+not accepted. When you keep the rules for the tester, this happens only while
+``rst_n`` is low, where the first push waits, reads as pending, and reads as
+not accepted once ``rst_n`` rises.
 
 Reading results by JTAG
 ~~~~~~~~~~~~~~~~~~~~~~~
