@@ -88,6 +88,9 @@ Command queue full from APB (pslverr)              top_queue_full
 Command queue full from JTAG, the sticky overflow  top_queue_full
 and its clearing by IRQ_STATUS and by a TAP reset
 APB and JTAG pushes close together                 top_queue_full
+Whole CMD scans back to back by the shortest TAP   top_jtag_back_to_back
+path at 50 MHz, all accepted and run, and 4-bit
+scans at the minimum spacing at 50 and 62.5 MHz
 ================================================== ============================
 
 Running tests
@@ -101,6 +104,10 @@ RUN by memory on every memory of up to 1024 words  top_run_mem
 March C with every background on every memory      top_run_all
 9N March with a short pause, its length from the   top_run_mem
 command and from PAUSE
+Pause lengths 0 to 3 in the middle, in a row, at   top_pause_length
+the start and at the end of a user algorithm,
+measured at the memory port
+User microcode cleared by rst_n                    top_pause_length
 User algorithms at several start entries, with     top_run_user,
 every order, address mode, pattern and 1 to 4      top_element_cost
 operations

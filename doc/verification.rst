@@ -433,8 +433,10 @@ the job under test.
 Outside test mode the agent checks that the memory port equals the functional
 port, and it checks every functional read against the reference memory. In
 test mode it compares each operation with the next operation of the algorithm
-(read or write, address and write data), and it compares the read data that the
-collar samples at the read's latency with the reference memory. It then
+(read or write, address and write data), and that the idle cycles in front of
+the first operation after pause elements equal their lengths by the
+specification's rule. It compares the read data that the collar samples at the
+read's latency with the reference memory. It then
 computes the fail map (expected XOR read, masked to the width) and adds every
 failing read to the model log of its group, which the scoreboard compares with
 DIAG and RESULT.
@@ -520,6 +522,34 @@ tested when its job ended at least 2 x ``TIMEOUT`` cycles before the bit rose
 and not tested when its job ended after the bit rose or never ran. The RESULT outcomes
 (pass or not tested) are compared, and the bit must still be set after the
 RUN. The next RUN must reach the group again and clear the bit.
+
+Pauses and JTAG pushes
+~~~~~~~~~~~~~~~~~~~~~~
+
+``top_pause_length`` runs user algorithms with pauses in the middle, two in a
+row, at the start and at the end, on a memory of read latency 1 and one of
+latency 3, with pause lengths 0 to 3 and two backgrounds. It records the cycle
+of every test operation at the memory port and compares the idle gaps with the
+gaps that the model's operation stream gives. A pause that ends the last
+background leaves no operation behind it, so the test compares the cycles from
+the last operation to the fall of ``func_busy`` with those of the same memory
+after an algorithm without the closing pause. The difference must equal the
+closing pauses' lengths. The last element before the closing pause only writes,
+so no read holds up the exit. The test then resets ``clk`` alone and checks
+that the microcode reads zero and that RUN and INFIELD with a user algorithm
+complete with INVALID.
+
+``top_jtag_back_to_back`` shifts twelve whole commands into ``CMD`` with the
+shortest TAP path between them (Update-DR, Select-DR, Capture-DR, 64 cycles in
+Shift-DR, Exit1-DR, Update-DR), three times at 50 MHz and a random phase of
+``clk``. The commands are RUNs, CONFIG writes and STATUS, and every one of them
+must complete as the model predicts, with the CONFIG values read back at the
+end. It then pushes STATUS by 4-bit scans, eight TCK cycles apart, the
+specification's minimum, at 50 MHz and 62.5 MHz. After each batch the capture
+of ``CMD`` must show the last push accepted and ``jtag_overflow`` clear. A
+monitor counts the TCK cycles until the crossing is idle after each push. The
+simulation has no metastability, so it measures the fast case of the
+synchronizers, and the rule of the specification comes from the slow case.
 
 Order of STATUS records
 ~~~~~~~~~~~~~~~~~~~~~~~

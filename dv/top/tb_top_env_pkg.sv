@@ -751,9 +751,9 @@ package tb_top_env_pkg;
         return;
       end
       if (op.first) measure_element(op);
-      if (op.after_pause && cycle - last_op_cycle < longint'(run.pause))
-        tb_error($sformatf("mem %0d: pause before element %0d lasted %0d cycles, expected %0d",
-                           mem, op.element, cycle - last_op_cycle, run.pause));
+      if (op.after_pause && iter.issued > 1 && cycle - last_op_cycle - 1 != op.idle_before)
+        tb_error($sformatf("mem %0d: %0d idle cycles before element %0d, expected %0d for its pauses",
+                           mem, cycle - last_op_cycle - 1, op.element, op.idle_before));
       last_op_cycle = cycle;
       last_op_write = op.write;
       if (op.write) begin
@@ -834,7 +834,7 @@ package tb_top_env_pkg;
 
     function void start_job(run_rec run, int unsigned weight);
       this.run    = run;
-      iter        = new(mem, run.prog, run.bgs);
+      iter        = new(mem, run.prog, run.bgs, run.pause);
       iter.transparent = (run.args.alg == ALG_TRANSPARENT);
       job_failed  = 0;
       job_fails   = 0;

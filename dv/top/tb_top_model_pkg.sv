@@ -357,6 +357,11 @@ package tb_top_model_pkg;
     return prog;
   endfunction
 
+  // A pause element keeps the memory port idle for its length, at least two cycles
+  function automatic int unsigned pause_cycles(int unsigned length);
+    return (length < 2) ? 2 : length;
+  endfunction
+
   function automatic int unsigned program_ops(program_t prog);
     int unsigned total = 0;
     foreach (prog[i]) if (!prog[i].pause) total += int'(prog[i].op_count) + 1;
@@ -426,6 +431,7 @@ package tb_top_model_pkg;
     int unsigned ops;
     bit          first;
     bit          after_pause;
+    int unsigned idle_before;
     bit          save;
   } march_op_t;
 
@@ -440,6 +446,8 @@ package tb_top_model_pkg;
     int unsigned     visit;
     int unsigned     op_pos;
     bit              pause_seen;
+    int unsigned     pause_length;
+    int unsigned     idle_due;
     longint unsigned issued;
 
     // Transparent pass state
@@ -449,10 +457,13 @@ package tb_top_model_pkg;
     word_t           saved;
     int unsigned     save_addr;
 
-    function new(int unsigned mem, program_t prog, int unsigned bgs[$]);
+    function new(int unsigned mem, program_t prog, int unsigned bgs[$],
+                 int unsigned pause_length = 0);
       this.mem   = mem;
       this.prog  = prog;
       this.bgs   = bgs;
+      this.pause_length = pause_length;
+      idle_due   = 0;
       this.words = mem_words(mem);
       bg_pos     = 0;
       pc         = 0;
@@ -482,6 +493,7 @@ package tb_top_model_pkg;
       if (transparent) return next_transparent(op);
       while (bg_pos < bgs.size() && pc < prog.size() && prog[pc].pause) begin
         pause_seen = 1;
+        idle_due += pause_cycles(pause_length);
         advance_element();
       end
       if (bg_pos >= bgs.size()) return 0;
@@ -496,7 +508,11 @@ package tb_top_model_pkg;
       op.ops         = int'(instr.op_count) + 1;
       op.first       = (visit == 0 && op_pos == 0);
       op.after_pause = op.first && pause_seen;
-      if (op.first) pause_seen = 0;
+      op.idle_before = op.first ? idle_due : 0;
+      if (op.first) begin
+        pause_seen = 0;
+        idle_due   = 0;
+      end
       issued++;
       op_pos++;
       if (op_pos > int'(instr.op_count)) begin

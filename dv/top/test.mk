@@ -124,3 +124,8 @@ $(foreach t,$(TOP_SAFETY_HOLD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 TOP_SAFETY_INFIELD_TESTS := safety_infield_engine safety_infield_sched safety_infield_check \
   safety_infield_watchdog safety_infield_memory
 $(foreach t,$(TOP_SAFETY_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# Pause lengths at the memory port and JTAG pushes by the shortest TAP path,
+# small build
+TOP_PAUSE_PUSH_TESTS := pause_length jtag_back_to_back
+$(foreach t,$(TOP_PAUSE_PUSH_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

@@ -16,6 +16,7 @@
 `include "test_infield_mode.svh"
 `include "test_safety_infield.svh"
 `include "test_infield_link.svh"
+`include "test_pause_push.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -82,6 +83,8 @@ task automatic run_test(string name);
     "safety_infield_check":    test_safety_infield_check();
     "safety_infield_watchdog": test_safety_infield_watchdog();
     "safety_infield_memory":   test_safety_infield_memory();
+    "pause_length":      test_pause_length();
+    "jtag_back_to_back": test_jtag_back_to_back();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
