@@ -182,31 +182,62 @@ names (`nmb_host_fifo.sv` belongs to host):
 - The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
   more than one beat with different changes. The Murphi model leaves out slot
   timing and fairness, and checks sequence-number wrap only with one group.
-- JTAG: a push within about eight TCK cycles of the previous one is dropped and
-  reads as not accepted. The crossing needs `clk` at least eight times faster
-  than `tck`. A TAP that powers up in Update-DR with CMD selected pushes its
-  random register at the first `tck` edge, so `trst_n` must reset the TAP
-  first. A command written by Update-DR shortly before `rst_n` falls is pushed
-  after the reset when the reset ends before the next `tck` edge, because its
-  request rises only at that edge (a cover of `make formal`).
-- A trailing pause of 0 or 1 cycles lasts one cycle. The microcode entries are
-  cleared by `rst_n`. The engine's 2-bit epoch relies on the collars' bounded
-  latency.
+  The first is the residual rate of the check, not a path of the design. It
+  takes upsets in two beats of one frame, which is beyond a single fault. A
+  frame that then passes can carry a wrong field (a job for another collar,
+  say), and the link protocol check catches it only when no state expects the
+  frame, so under such a double fault a memory that no RUN selected can be
+  tested. The second is a limit of the proof, with no known fault behind it.
+- JTAG: a push within eight TCK cycles of the previous one can be dropped and
+  then reads as not accepted, and the crossing needs `clk` at least eight
+  times faster than `tck`. The specification gives both as rules for the
+  tester. Whole 64-bit scans of CMD are at least 68 TCK cycles apart, so they
+  always keep them, and `top_jtag_back_to_back` shows every such scan taken
+  and run at 50 MHz with the shortest TAP path between them (the crossing was
+  idle again at most 6 TCK cycles after a push, in a simulation without
+  metastability). A TAP that powers up in Update-DR with CMD selected pushes
+  its random register at the first `tck` edge, so the specification requires
+  `trst_n` low at power-up. Without it the word is refused while `clk` is in
+  reset, and otherwise queued, where it nearly always completes with INVALID
+  but runs if it happens to be a valid command. A command written by
+  Update-DR shortly before `rst_n` falls is pushed after the reset when the
+  reset ends before the next `tck` edge, because its request rises only at
+  that edge (a cover of `make formal`). The specification counts a push at
+  that edge, so the command is one pushed after the reset and runs once with
+  its own completion record. When the rules are kept, none of this corrupts
+  data or hangs: a dropped or refused push reads as not accepted at the next
+  Capture-DR of CMD and gives no completion record.
+- The microcode entries are cleared by `rst_n`, so you load a user algorithm
+  again after a reset, and until then RUN and INFIELD with alg=3 complete with
+  INVALID and do nothing else (`top_pause_length`). The engine's 2-bit epoch
+  relies on the collars' bounded latency. An old answer is never taken for a
+  new one, because a collar answers in issue order and every job and window
+  ends only after its collar's exit answer or refusal, so no answer of an
+  earlier job is in flight when the next one takes a new epoch. Only the
+  watchdog's give-up ends a job without the exit answer, and the WATCHDOG
+  fault that it raises aborts all work.
 - A collar discards an operation sent while its enter answer is still
-  undecided (a protocol violation that its checker flags).
+  undecided (a protocol violation that its checker flags). The engine sends
+  its collar nothing between the enter request and the answer, so this does
+  not happen at `nmb_top`.
 - A collar that leaves test mode in mid-job marks its exit answer, and the
   engine ends that job as aborted, but an in-field window ignores the mark and
   keeps the progress of that window. Only a reset of the whole `clk` domain
-  takes a collar out of test mode at the top, and it ends the mode too.
+  takes a collar out of test mode at the top, and it ends the mode too. In a
+  group used alone, the words after the collar left test mode would count as
+  tested without being tested, but they keep their data, because a collar
+  outside test mode never touches the memory.
 - A planted fault that drops the redundancy analysis cascade's wait for a
   pending CAM write is caught by `bira_target` (19 of 5,000 maps disagree and
-  a checker assertion fires) but not by the random `bira_large` seed.
+  a checker assertion fires) but not by the random `bira_large` seed. This is
+  a weakness of the random test, not of the design.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. `top_infield_late_frame` drops
   in-field frames at the top, but in the small build the link cannot hold a
   frame past its group's first window time, so a start at a later window time
-  by the late-frame rule is tested in `group_infield` only.
+  by the late-frame rule is tested in `group_infield` only. Both are limits of
+  the top-level tests, not of the design.
 - Timing: `make synth-large` exits 1. The whole large design meets the clock
   by the layout estimate (+13 ps), but four paths that enter the scheduler,
   built as a module of its own to keep the lockstep copies apart, miss the
@@ -227,7 +258,10 @@ names (`nmb_host_fifo.sv` belongs to host):
   that the specification leaves open and the ports do not show: a job that
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
   to the collar of a group that was free. In Verilator, read data outside its
-  cycle is random rather than X.
+  cycle is random rather than X. Both are limits of the testbench. The two
+  cases change only the payload field that counts a job, never a memory word
+  or the progress of a command, and the simulator runs every top-level test
+  with X on read data outside its cycle.
 - CI is slightly over its aim of half an hour. A full `.ci/run` on a clean
   clone of this version took 1,972 s of wall time and 13,993 s user and 483 s
   system CPU time on 8 cores of an otherwise idle machine. It is bound by CPU
