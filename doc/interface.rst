@@ -1408,14 +1408,14 @@ synchronizers. A push keeps its channel busy for at most 8 ``tck`` cycles when
 ``clk`` runs at least eight times as fast, because the request and then its
 release each pass two flops into ``clk`` and their answers two flops back into
 ``tck``. This gives the rules for the tester under JTAG. After ``rst_n`` the
-``clk`` side acts on a request only once it
-has seen it low. A request that is already high when ``rst_n`` rises, for
-example from a TAP that powered up with random state and a stopped ``tck``, is
-answered as not accepted. It pushes nothing, takes no record and does not set
-``jtag_overflow``. Each request carries a one-bit id that toggles from one
-request to the next, and the answer comes back on a line of that id. An answer
-given just before ``rst_n`` and the refusal of the same request just after it
-are therefore never taken for the answer to a newer request.
+``clk`` side acts on a request only once it has seen it low. A request that is
+already high when ``rst_n`` rises, for example from a TAP that powered up with
+random state and a stopped ``tck``, is answered as not accepted. It pushes
+nothing, takes no record and does not set ``jtag_overflow``. Each request
+carries a one-bit id that toggles from one request to the next, and the answer
+comes back on a line of that id. An answer given just before ``rst_n`` and the
+refusal of the same request just after it are therefore never taken for the
+answer to a newer request.
 
 Pushing by JTAG
 ~~~~~~~~~~~~~~~
