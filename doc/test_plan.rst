@@ -202,6 +202,8 @@ tried again by the next RUN
 rst_n alone in mid-traffic, with an APB and a      top_reset_clk
 functional access in the first cycle after it
 JTAG push and RESULT capture while rst_n is low    top_reset_clk
+JTAG push edge around the end of rst_n, from a     top_jtag_back_to_back
+TAP left in Update-DR
 trst_n alone and a TMS reset in mid-scan, with an  top_reset_tap
 IDCODE scan from the first TCK after it
 TAP reset while a push crosses to clk              top_reset_tap

@@ -550,6 +550,12 @@ of ``CMD`` must show the last push accepted and ``jtag_overflow`` clear. A
 monitor counts the TCK cycles until the crossing is idle after each push. The
 simulation has no metastability, so it measures the fast case of the
 synchronizers, and the rule of the specification comes from the slow case.
+Last, the test leaves the TAP in Update-DR with a CONFIG word, resets ``clk``
+alone and gives the push edge during the reset, half a cycle before the first
+edge that samples ``rst_n`` high, and 1.5 to 5.5 cycles after it. The next
+capture of ``CMD`` must read not accepted for the first two and accepted for
+the others, and the register must show the CONFIG value only when the push was
+taken.
 
 Order of STATUS records
 ~~~~~~~~~~~~~~~~~~~~~~~

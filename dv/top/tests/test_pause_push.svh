@@ -234,10 +234,71 @@ task automatic jtag_batch(string what, real mhz, word64_t words[$], int unsigned
   env.jtag.set_mhz(50.0);
 endtask
 
+// Leave the TAP in Update-DR with a CONFIG word shifted into CMD, reset clk alone,
+// and raise tck half a clk cycle after the given number of clk edges from
+// the edge that releases rst_n. A push whose edge comes before the first
+// edge that samples rst_n high is refused, and a later one is taken.
+task automatic push_around_reset(int offset);
+  logic tdo;
+  logic [1:0] flags;
+  string where;
+  bit taken = offset >= 1;
+  word64_t word = config_word(REG_PAUSE, 32'(7000 + 10 + offset));
+  env.collector_on = 0;
+  wait_cycles(20);
+  env.jtag.lock.get(1);
+  env.jtag.select(IR_CMD);
+  env.jtag.step(1'b1);
+  env.jtag.step(1'b0);
+  env.jtag.step(1'b0);
+  for (int unsigned b = 0; b < 64; b++) env.jtag.tick(b == 63, word[b], tdo);
+  env.jtag.step(1'b1);
+
+  // Reset clk alone while the TAP waits in Update-DR
+  @(posedge clk);
+  rst_n <= 1'b0;
+  env.lose_commands();
+  wait_cycles(4);
+  if (offset < 0) begin
+    #((ClkHalf * 2) * (-offset) - ClkHalf);
+    env.jtag.half_period = 0.1;
+    env.jtag.tick(1'b0, 1'b0, tdo);
+    env.jtag.half_period = 10.0;
+    wait_cycles(-offset);
+  end
+  @(posedge clk);
+  rst_n <= 1'b1;
+  env.reset_shadows();
+  if (offset >= 0) begin
+    #((ClkHalf * 2) * offset + ClkHalf - 0.1);
+    env.jtag.half_period = 0.1;
+    if (taken) void'(env.expect_command(word));
+    env.jtag.tick(1'b0, 1'b0, tdo);
+    env.jtag.half_period = 10.0;
+  end
+  env.jtag.lock.put(1);
+  env.jtag.idle(8);
+  while (repair_ready !== 1'b1) @(posedge clk);
+  env.collector_on = 1;
+
+  // The next capture of CMD tells whether the push was taken
+  void'(env.expect_command(op_word(OP_STATUS)));
+  env.jtag.push(op_word(OP_STATUS), flags, 4);
+  where = (offset < 0) ? "during rst_n" :
+      $sformatf("%0d.5 clk cycles after the edge that releases rst_n", offset);
+  tb_note($sformatf("jtag_back_to_back: push edge %s, flags %b", where, flags));
+  if (flags !== {1'b0, taken})
+    tb_error($sformatf("push edge %s: flags %b, expected %b", where, flags, {1'b0, taken}));
+  env.drain(20_000, "CONFIG around rst_n");
+  env.apb.expect_read(REG_PAUSE, taken ? 32'(7000 + 10 + offset) : 32'(DEFAULT_PAUSE), 0,
+                      32'hFF_FFFF);
+endtask
+
 task automatic test_jtag_back_to_back();
   word64_t words[$];
   word64_t statuses[$];
   int unsigned mems[3] = '{5, 9, 14};
+  int reset_offsets[5] = '{-3, 0, 1, 2, 5};
   env.collector_on = 1;
   traffic(10);
 
@@ -276,5 +337,8 @@ task automatic test_jtag_back_to_back();
   command_expect(config_word(REG_PAUSE, 32'(DEFAULT_PAUSE)));
   command_expect(config_word(REG_WATCHDOG, 32'd65535));
   traffic(0);
+
+  tb_note("jtag_back_to_back: push edges around the end of rst_n");
+  foreach (reset_offsets[i]) push_around_reset(reset_offsets[i]);
   finish("jtag_back_to_back");
 endtask

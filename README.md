@@ -204,7 +204,9 @@ names (`nmb_host_fifo.sv` belongs to host):
   reset ends before the next `tck` edge, because its request rises only at
   that edge (a cover of `make formal`). The specification counts a push at
   that edge, so the command is one pushed after the reset and runs once with
-  its own completion record. When the rules are kept, none of this corrupts
+  its own completion record. `top_jtag_back_to_back` shows such a push refused
+  when its edge comes before the first `clk` edge that samples `rst_n` high,
+  and taken after it. When the rules are kept, none of this corrupts
   data or hangs: a dropped or refused push reads as not accepted at the next
   Capture-DR of CMD and gives no completion record.
 - The microcode entries are cleared by `rst_n`, so you load a user algorithm
