@@ -1404,18 +1404,20 @@ The JTAG crossing
 
 Pushes, result reads and the status register each cross between ``tck`` and
 ``clk`` with a level request and a four-phase handshake on two-flop
-synchronizers. A push keeps its channel busy for at most 8 ``tck`` cycles when
-``clk`` runs at least eight times as fast, because the request and then its
-release each pass two flops into ``clk`` and their answers two flops back into
-``tck``. This gives the rules for the tester under JTAG. After ``rst_n`` the
-``clk`` side acts on a request only once it has seen it low. A request that is
-already high when ``rst_n`` rises, for example from a TAP that powered up with
-random state and a stopped ``tck``, is answered as not accepted. It pushes
-nothing, takes no record and does not set ``jtag_overflow``. Each request
-carries a one-bit id that toggles from one request to the next, and the answer
-comes back on a line of that id. An answer given just before ``rst_n`` and the
-refusal of the same request just after it are therefore never taken for the
-answer to a newer request.
+synchronizers. A push keeps its channel busy for at most 6 ``tck`` cycles when
+``clk`` runs at least eight times as fast. The request passes two flops into
+``clk`` and is answered within 5 ``clk`` cycles, inside one ``tck`` cycle, so
+its answer passes two flops back into ``tck`` by the second edge and the
+request falls at the third. The release takes three more edges the same way.
+The rules for the tester under JTAG keep a margin of two cycles over this.
+After ``rst_n`` the ``clk`` side acts on a request only once it has seen it
+low. A request that is already high when ``rst_n`` rises, for example from a
+TAP that powered up with random state and a stopped ``tck``, is answered as not
+accepted. It pushes nothing, takes no record and does not set
+``jtag_overflow``. Each request carries a one-bit id that toggles from one
+request to the next, and the answer comes back on a line of that id. An answer
+given just before ``rst_n`` and the refusal of the same request just after it
+are therefore never taken for the answer to a newer request.
 
 Pushing by JTAG
 ~~~~~~~~~~~~~~~

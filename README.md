@@ -194,8 +194,7 @@ names (`nmb_host_fifo.sv` belongs to host):
   tester. Whole 64-bit scans of CMD are at least 68 TCK cycles apart, so they
   always keep them, and `top_jtag_back_to_back` shows every such scan taken
   and run at 50 MHz with the shortest TAP path between them (the crossing was
-  idle again at most 6 TCK cycles after a push, in a simulation without
-  metastability). A TAP that powers up in Update-DR with CMD selected pushes
+  idle again at most 6 TCK cycles after a push, as its design gives). A TAP that powers up in Update-DR with CMD selected pushes
   its random register at the first `tck` edge, so the specification requires
   `trst_n` low at power-up. Without it the word is refused while `clk` is in
   reset, and otherwise queued, where it nearly always completes with INVALID
