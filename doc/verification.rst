@@ -548,7 +548,7 @@ end. It then pushes STATUS by 4-bit scans, eight TCK cycles apart, the
 specification's minimum, at 50 MHz and 62.5 MHz. After each batch the capture
 of ``CMD`` must show the last push accepted and ``jtag_overflow`` clear. A
 monitor counts the TCK cycles until the crossing is idle after each push,
-which must not exceed the minimum spacing.
+which must not exceed the 6 cycles of the specification's host notes.
 Last, the test leaves the TAP in Update-DR with a CONFIG word, resets ``clk``
 alone and gives the push edge during the reset, half a cycle before the first
 edge that samples ``rst_n`` high, and 1.5 to 5.5 cycles after it. The next

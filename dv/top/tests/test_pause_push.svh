@@ -136,8 +136,9 @@ task automatic test_pause_length();
   finish("pause_length");
 endtask
 
-// Minimum spacing of two pushes in TCK cycles, as the specification gives it
-localparam int unsigned PUSH_SPACING = 8;
+// TCK cycles that a push keeps the crossing busy at most, as the
+// specification's host notes give it
+localparam int unsigned CROSSING_BUSY = 6;
 
 // Count the TCK cycles from each JTAG push until the crossing can take the
 // next one, sampled at the falling edge after each rising edge
@@ -219,9 +220,9 @@ task automatic jtag_batch(string what, real mhz, word64_t words[$], int unsigned
   if (crossing_pushes != words.size())
     tb_error($sformatf("%s: the crossing took %0d of %0d pushes", what, crossing_pushes,
                        words.size()));
-  if (crossing_busy_most > PUSH_SPACING)
-    tb_error($sformatf("%s: crossing busy for %0d TCK cycles after a push, the rule allows %0d",
-                       what, crossing_busy_most, PUSH_SPACING));
+  if (crossing_busy_most > CROSSING_BUSY)
+    tb_error($sformatf("%s: crossing busy for %0d TCK cycles after a push, at most %0d expected",
+                       what, crossing_busy_most, CROSSING_BUSY));
 
   // The last push reads as accepted, and no push was refused
   void'(env.expect_command(op_word(OP_STATUS)));
