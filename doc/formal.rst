@@ -89,11 +89,11 @@ In-field window, covers  Same, one start, latency 3,    BMC, 45 and 95 steps    
 
 ``make -j2 formal`` took five minutes on a machine shared with other work. The
 longest task is the fail log's bounded proof (five minutes), and every other
-task took under two. The collar, watchdog and window proofs add about nine
-minutes of CPU time. Their longest tasks are the window's bounded proof (four
-minutes), the watchdog's cover of a silent collar (two and a half) and the
-window's cover of a tested word (one and a half), and the others take under a
-minute each.
+task took under two. The collar, watchdog and window proofs add eight to nine
+minutes of CPU time. Their longest tasks are the window's bounded proof (three
+to four minutes), the watchdog's cover of a silent collar (two and a half) and
+the window's cover of a tested word (one to one and a half), and the others
+take under half a minute each.
 
 Host FIFO
 ---------
