@@ -221,8 +221,8 @@ names (`nmb_host_fifo.sv` belongs to host):
   corruption nor a hang.
 - The `WATCHDOG` register takes any value, and the proofs hold from the
   specification's minimum of 64. Below it, a give-up can come while the enter
-  request is still undecided (an enter answer can take 28 cycles). The engine
-  then sends the exit, which the collar discards or answers as not in test
+  request is still undecided, since an enter answer can take over
+  `ENTER_WAIT` (16) cycles. The engine then sends the exit, which the collar discards or answers as not in test
   mode, and a collar that grants afterwards keeps `func_busy` high until a
   later job on it exits or `rst_n`, so the functional side of that memory
   waits. This is a hang only under a setting that the specification forbids.
