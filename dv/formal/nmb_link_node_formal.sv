@@ -230,8 +230,8 @@ module nmb_link_node_formal
         end
       end
 
-      // Refuse an acknowledgement of a fragment never sent
-      if (frame_here && frame_header.frame == FT_RACK && !frame_header.seq) model_error <= 1'b1;
+      // Refuse every acknowledgement, since the group sends no fragment
+      if (frame_here && frame_header.frame == FT_RACK) model_error <= 1'b1;
 
       // Hand the command over and acknowledge it
       if (taken) begin
@@ -310,7 +310,8 @@ module nmb_link_node_formal
         i_ack : assert (u_node.cack_due == model_ack_due && (!model_ack_due
                         || u_node.cack_seq == model_ack_seq));
         i_ack_started : assert (!model_ack_due || model_started);
-        i_quiet : assert (!u_node.fault && !u_node.up_busy && !u_node.up_due && !u_node.up_seq);
+        i_quiet : assert (!u_node.fault && !u_node.up_busy && !u_node.up_due && !u_node.up_seq
+                          && !u_node.up_started);
         i_beat : assert (out_beat == BEAT_W'(SLOT_BEATS) ? u_node.out_beat == BEAT_W'(SLOT_BEATS)
                          : u_node.out_beat == out_beat + 1'b1 || (u_node.out_beat == BEAT_W'(SLOT_BEATS)
                          && out_beat == BEAT_W'(SLOT_BEATS - 1)));
@@ -351,7 +352,8 @@ module nmb_link_node_formal
         i_ack : assume (u_node.cack_due == model_ack_due && (!model_ack_due
                         || u_node.cack_seq == model_ack_seq));
         i_ack_started : assume (!model_ack_due || model_started);
-        i_quiet : assume (!u_node.fault && !u_node.up_busy && !u_node.up_due && !u_node.up_seq);
+        i_quiet : assume (!u_node.fault && !u_node.up_busy && !u_node.up_due && !u_node.up_seq
+                          && !u_node.up_started);
         i_beat : assume (out_beat == BEAT_W'(SLOT_BEATS) ? u_node.out_beat == BEAT_W'(SLOT_BEATS)
                          : u_node.out_beat == out_beat + 1'b1 || (u_node.out_beat == BEAT_W'(SLOT_BEATS)
                          && out_beat == BEAT_W'(SLOT_BEATS - 1)));

@@ -56,9 +56,24 @@ module nmb_link_chk
   assert property (@(posedge clk) disable iff (!rst_n) tx_send |-> !line[tx_group])
   else $error("frame sent during a quiet period");
 
+  // A protocol error follows only a frame that passed its check in its group's current epoch
+  logic rx_current;
+
+  assign rx_current = !line[rx_header.group] && (rx_header.epoch == epoch[rx_header.group]);
+
   a_protocol :
-  assert property (@(posedge clk) disable iff (!rst_n) !protocol_error)
-  else $error("frame the protocol state does not expect");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    protocol_error |-> $past(
+      rx_ok, 2
+  ) && $past(
+      rx_current
+  ))
+  else $error("protocol error without a good frame of the current epoch");
+
+  // A testbench that writes frames of an old epoch onto the ring turns the old-epoch check off
+  bit forged_frames;
+
+  initial forged_frames = $test$plusargs("link_forged_frames");
 
   // Group indexes that select per-group state stay inside the arrays
   a_group_index :
@@ -70,7 +85,7 @@ module nmb_link_chk
 
   // A frame outside a quiet period is never from an old epoch
   a_old_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || forged_frames)
     rx_ok && (int'(rx_header.group) < NUM_GROUPS) && !line[rx_header.group]
     |-> rx_header.epoch == epoch[rx_header.group])
   else $error("frame of an old epoch outlived the quiet period");

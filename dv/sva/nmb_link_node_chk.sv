@@ -78,9 +78,18 @@ module nmb_link_node_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(stopped) |-> !fault)
   else $error("group %0d fault kept over a stop", GROUP);
 
+  // A protocol error follows only a frame that passed its check in the current epoch
   a_protocol :
-  assert property (@(posedge clk) disable iff (!rst_n) !protocol_error)
-  else $error("group %0d frame the protocol state does not expect", GROUP);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    protocol_error |-> $past(
+      rx_ok && !stopped && !stop_next && !fault && rx_header.epoch == epoch
+  ))
+  else $error("group %0d protocol error without a good frame of the current epoch", GROUP);
+
+  // A testbench that writes frames of an old epoch onto the ring turns the old-epoch check off
+  bit forged_frames;
+
+  initial forged_frames = $test$plusargs("link_forged_frames");
 
   // The fragment sent stays inside the message buffer
   a_fragment_index :
@@ -90,7 +99,7 @@ module nmb_link_node_chk
 
   // A frame for this group outside a stop is never from an old epoch
   a_old_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || forged_frames)
     rx_ok && !stopped && !stop_next |-> rx_header.epoch == epoch)
   else $error("group %0d frame of an old epoch outlived the quiet period", GROUP);
 

@@ -54,6 +54,7 @@ module nmb_link_central
   logic     [NUM_GROUPS-1:0]              dn_busy;
   logic     [NUM_GROUPS-1:0]              dn_due;
   logic     [NUM_GROUPS-1:0]              dn_seq;
+  logic     [NUM_GROUPS-1:0]              dn_started;
   logic     [NUM_GROUPS-1:0][TIMER_W-1:0] dn_timer;
   logic     [NUM_GROUPS-1:0][RETRY_W-1:0] dn_retries;
   dn_kind_e [NUM_GROUPS-1:0]              dn_kind;
@@ -63,6 +64,7 @@ module nmb_link_central
   logic     [NUM_GROUPS-1:0]              rack_due;
   logic     [NUM_GROUPS-1:0]              rack_seq;
   logic     [NUM_GROUPS-1:0]              up_expect;
+  logic     [NUM_GROUPS-1:0]              up_started;
   logic     [NUM_GROUPS-1:0]              rx_full;
   logic     [NUM_GROUPS-1:0][ FRAG_W-1:0] rx_frag;
   logic     [NUM_GROUPS-1:0][        1:0] rx_kind;
@@ -125,30 +127,33 @@ module nmb_link_central
     end
   end
 
-  // Sort a message fragment for each group
+  // Sort a message fragment for each group. A DIAG entry takes every fragment,
+  // and a result or event exactly one.
   logic                  rx_event;
+  logic                  rx_diag;
   logic                  rx_known;
+  logic [NUM_GROUPS-1:0] rx_fits;
   logic [NUM_GROUPS-1:0] res_new;
   logic [NUM_GROUPS-1:0] res_again;
   logic [NUM_GROUPS-1:0] msg_store;
   logic [NUM_GROUPS-1:0] evt_store;
-  logic [NUM_GROUPS-1:0] rx_unexpected;
-  logic [NUM_GROUPS-1:0] cack_stray;
+  logic [NUM_GROUPS-1:0] cack_again;
 
   always_comb begin
     rx_event = (rx_header.kind == 2'(UP_EVENT));
+    rx_diag  = (rx_header.kind == 2'(UP_DIAG));
     rx_known = rx_header.kind inside {2'(UP_RESULT), 2'(UP_DIAG), 2'(UP_EVENT)};
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      res_new[g] = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq == up_expect[g]);
-      res_again[g] = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq != up_expect[g]);
-      rx_unexpected[g] = res_new[g] && (!rx_known
-                         || (rx_event && (!rx_header.last || rx_frag[g] != '0))
-                         || (!rx_event && !rx_full[g] && !rx_header.last
-                             && (int'(rx_frag[g]) == FRAGMENTS - 1)));
-      msg_store[g] = res_new[g] && !rx_unexpected[g] && !rx_event && !rx_full[g];
-      evt_store[g] = res_new[g] && !rx_unexpected[g] && rx_event && !evt_full[g];
-      cack_stray[g]    = hit[g] && (rx_header.frame == FT_CACK) && (rx_header.seq == dn_seq[g])
-                         && !dn_busy[g];
+      rx_fits[g]    = rx_known && (rx_diag ? (rx_header.last == (int'(rx_frag[g]) == FRAGMENTS - 1))
+                                           : (rx_header.last && (rx_frag[g] == '0)));
+      res_new[g]    = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq == up_expect[g])
+                      && rx_fits[g];
+      res_again[g]  = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq != up_expect[g])
+                      && up_started[g];
+      msg_store[g]  = res_new[g] && !rx_event && !rx_full[g];
+      evt_store[g]  = res_new[g] && rx_event && !evt_full[g];
+      cack_again[g] = hit[g] && (rx_header.frame == FT_CACK) && (rx_header.seq != dn_seq[g])
+                      && dn_started[g];
     end
   end
 
@@ -173,7 +178,7 @@ module nmb_link_central
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       acked[g]     = hit[g] && (rx_header.frame == FT_CACK) && (rx_header.seq == dn_seq[g])
-                     && dn_busy[g];
+                     && dn_busy[g] && !(dn_due[g] && (dn_retries[g] == '0));
       expired[g]   = dn_busy[g] && !dn_due[g] && !acked[g]
                      && (dn_timer[g] == TIMER_W'(TIMEOUT_CYCLES - 1));
       give_up[g] = expired[g] && (dn_retries[g] == RETRY_W'(RETRY_LIMIT));
@@ -321,11 +326,13 @@ module nmb_link_central
       dn_busy        <= '0;
       dn_due         <= '0;
       dn_seq         <= '0;
+      dn_started     <= '0;
       dn_timer       <= '0;
       dn_retries     <= '0;
       rack_due       <= '0;
       rack_seq       <= '0;
       up_expect      <= '0;
+      up_started     <= '0;
       rx_full        <= '0;
       rx_frag        <= '0;
       out_valid      <= 1'b0;
@@ -372,19 +379,26 @@ module nmb_link_central
         end
       end
 
-      // Act on a received frame
+      // Act on a received frame. A fragment that finds its buffer full is
+      // dropped and sent again, and a repeat is acknowledged again.
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (acked[g]) begin
-          dn_busy[g] <= 1'b0;
-          dn_due[g]  <= 1'b0;
-          dn_seq[g]  <= !dn_seq[g];
+          dn_busy[g]    <= 1'b0;
+          dn_due[g]     <= 1'b0;
+          dn_seq[g]     <= !dn_seq[g];
+          dn_started[g] <= 1'b1;
         end
-        if (cack_stray[g] || rx_unexpected[g]) protocol_error <= 1'b1;
+        if (hit[g] && !acked[g] && !cack_again[g] && !res_new[g] && !res_again[g]) begin
+          protocol_error <= 1'b1;
+        end
         if (res_again[g] || msg_store[g] || evt_store[g]) begin
           rack_due[g] <= 1'b1;
           rack_seq[g] <= rx_header.seq;
         end
-        if (msg_store[g] || evt_store[g]) up_expect[g] <= !up_expect[g];
+        if (msg_store[g] || evt_store[g]) begin
+          up_expect[g]  <= !up_expect[g];
+          up_started[g] <= 1'b1;
+        end
         if (msg_store[g]) begin
           if (rx_header.last) begin
             rx_full[g] <= 1'b1;
@@ -423,8 +437,10 @@ module nmb_link_central
           dn_busy[g]     <= 1'b0;
           dn_due[g]      <= 1'b0;
           dn_seq[g]      <= 1'b0;
+          dn_started[g]  <= 1'b0;
           rack_due[g]    <= 1'b0;
           up_expect[g]   <= 1'b0;
+          up_started[g]  <= 1'b0;
           rx_full[g]     <= 1'b0;
           rx_frag[g]     <= '0;
           if (out_valid && !out_event && !ring.up_ready && int'(out_group) == g) out_valid <= 1'b0;

@@ -51,6 +51,7 @@ module nmb_link_node
   logic                        up_busy;
   logic                        up_due;
   logic                        up_seq;
+  logic                        up_started;
   up_kind_e                    up_kind;
   logic     [       MSG_W-1:0] up_msg;
   logic     [      FRAG_W-1:0] up_frag;
@@ -221,7 +222,14 @@ module nmb_link_node
   // verilator lint_on UNUSEDSIGNAL
   logic                    rx_ok;
   logic                    rx_match;
+  logic                    cmd_new;
+  logic                    cmd_again;
+  logic                    rack_new;
+  logic                    rack_again;
+  logic                    up_sent;
 
+  // Judge a command or acknowledgement of this group that passed its check in
+  // the current epoch. Anything else that arrives is dropped without a word.
   always_comb begin
     rx_header = rx_body[BODY_W-1-:HEADER_W];
     rx_payload = rx_body[PAYLOAD_W-1:0];
@@ -229,11 +237,15 @@ module nmb_link_node
                  && rx_header.occupied && (rx_header.group == ME)
                  && ((rx_header.frame == FT_CMD) || (rx_header.frame == FT_RACK));
     rx_match = rx_ok && !stopped && !stop_rise && !fault && (rx_header.epoch == epoch);
+    up_sent = up_busy && !(up_due && (up_retries == '0));
+    cmd_new = rx_match && (rx_header.frame == FT_CMD) && (rx_header.seq == expect_seq);
+    cmd_again = rx_match && (rx_header.frame == FT_CMD) && (rx_header.seq != expect_seq) && started;
+    rack_new = rx_match && (rx_header.frame == FT_RACK) && (rx_header.seq == up_seq) && up_sent;
+    rack_again = rx_match && (rx_header.frame == FT_RACK) && (rx_header.seq != up_seq) && up_started;
   end
 
   // Hand commands to the group
   logic cmd_taken;
-  logic cmd_unknown;
 
   always_comb begin
     job.job_valid = cmd_full && (cmd_kind == DN_JOB);
@@ -244,9 +256,8 @@ module nmb_link_node
     job.ucode = ucode_wr_t'(cmd_payload[$bits(ucode_wr_t)-1:0]);
     job.infield_valid = cmd_full && (cmd_kind == DN_INFIELD);
     job.infield = infield_t'(cmd_payload[$bits(infield_t)-1:0]);
-    cmd_unknown = cmd_full && !(cmd_kind inside {DN_JOB, DN_DIAG_REQ, DN_UCODE, DN_INFIELD});
     cmd_taken       = (job.job_valid && job.job_ready) || (job.dreq_valid && job.dreq_ready)
-                      || job.ucode_valid || job.infield_valid || cmd_unknown;
+                      || job.ucode_valid || job.infield_valid;
   end
 
   // Take messages from the group, and drop them while stopped. An event and a
@@ -288,6 +299,7 @@ module nmb_link_node
       up_busy        <= 1'b0;
       up_due         <= 1'b0;
       up_seq         <= 1'b0;
+      up_started     <= 1'b0;
       up_frag        <= '0;
       up_last        <= '0;
       up_timer       <= '0;
@@ -336,37 +348,31 @@ module nmb_link_node
         event_turn <= 1'b0;
       end
 
-      // Act on a frame for this group
-      if (rx_match) begin
-        if (rx_header.frame == FT_CMD) begin
-          if (rx_header.seq == expect_seq) begin
-            if (!cmd_full) cmd_full <= 1'b1;
-          end else if (started) begin
-            cack_due <= 1'b1;
-            cack_seq <= rx_header.seq;
-          end else begin
-            protocol_error <= 1'b1;
-          end
-        end else if (rx_header.seq == up_seq) begin
-          if (up_busy) begin
-            up_seq     <= !up_seq;
-            up_retries <= '0;
-            up_timer   <= '0;
-            if (up_frag == up_last) begin
-              up_busy <= 1'b0;
-              up_due  <= 1'b0;
-            end else begin
-              up_frag <= up_frag + 1'b1;
-              up_due  <= 1'b1;
-            end
-          end else begin
-            protocol_error <= 1'b1;
-          end
+      // Act on a frame for this group. A repeat of the command held or of an
+      // acknowledgement already taken is dropped.
+      if (cmd_new) begin
+        if (!cmd_full) cmd_full <= 1'b1;
+      end
+      if (cmd_again) begin
+        cack_due <= 1'b1;
+        cack_seq <= rx_header.seq;
+      end
+      if (rack_new) begin
+        up_seq     <= !up_seq;
+        up_started <= 1'b1;
+        up_retries <= '0;
+        up_timer   <= '0;
+        if (up_frag == up_last) begin
+          up_busy <= 1'b0;
+          up_due  <= 1'b0;
+        end else begin
+          up_frag <= up_frag + 1'b1;
+          up_due  <= 1'b1;
         end
       end
+      if (rx_match && !cmd_new && !cmd_again && !rack_new && !rack_again) protocol_error <= 1'b1;
 
       // Hand a command over and acknowledge it
-      if (cmd_unknown) protocol_error <= 1'b1;
       if (cmd_taken) begin
         cmd_full   <= 1'b0;
         expect_seq <= !expect_seq;
@@ -386,6 +392,7 @@ module nmb_link_node
         up_busy    <= 1'b0;
         up_due     <= 1'b0;
         up_seq     <= 1'b0;
+        up_started <= 1'b0;
         event_turn <= 1'b0;
       end
     end
@@ -393,7 +400,7 @@ module nmb_link_node
 
   // Command and message data
   always_ff @(posedge clk) begin
-    if (rx_match && rx_header.frame == FT_CMD && rx_header.seq == expect_seq && !cmd_full) begin
+    if (cmd_new && !cmd_full) begin
       cmd_kind    <= dn_kind_e'(rx_header.kind);
       cmd_payload <= rx_payload[DN_W-1:0];
     end

@@ -33,6 +33,14 @@ module nmb_link_fault
   int unsigned              beat_index = 0;
   int unsigned              beats_lost = 0;
 
+  // Directed frame written into the next empty slot, with a good or a broken check beat
+  bit                       forge_on = 0;
+  bit                       forge_broken = 0;
+  logic        [BODY_W-1:0] forge_body;
+  int unsigned              forged;
+  bit                       forging;
+  logic        [LANE_W-1:0] forge_check;
+
   // What passed, counted at the output
   int unsigned              frames              [         4] [NUM_GROUPS];
   int unsigned              bad_slots;
@@ -58,6 +66,17 @@ module nmb_link_fault
   int unsigned              corrupt_bit;
   logic        [BODY_W-1:0] in_body;
   lane_t                    pipe                [         $];
+
+  // CRC-8 with x^8 + x^4 + x^3 + x^2 + 1, fed one bit at a time, most significant first
+  function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] beat);
+    for (int i = LANE_W - 1; i >= 0; i--) begin
+      logic feedback;
+      feedback = crc[LANE_W-1] ^ beat[i];
+      crc = crc << 1;
+      if (feedback) crc = crc ^ 8'b0001_1101;
+    end
+    return crc;
+  endfunction
 
   function automatic bit roll(int unsigned rate);
     return $urandom_range(999) < rate;
@@ -85,6 +104,7 @@ module nmb_link_fault
     lane = ring_in;
     if (!rst_n) begin
       beat     = SLOT_BEATS;
+      forging  = 0;
       dup_next = 0;
       replay   = 0;
       pipe.delete();
@@ -121,6 +141,19 @@ module nmb_link_fault
             beat_on = 0;
           end
         end
+        if (beat == 0) begin
+          forging = forge_on && !lane.data[LANE_W-1];
+          if (forging) begin
+            forge_on = 0;
+            forged++;
+          end
+        end
+        if (forging && beat < BODY_BEATS) begin
+          lane.data   = forge_body[(BODY_BEATS-1-beat)*LANE_W+:LANE_W];
+          forge_check = crc_beat((beat == 0) ? '0 : forge_check, lane.data);
+        end else if (forging) begin
+          lane.data = forge_broken ? ~forge_check : forge_check;
+        end
         if (beat < BODY_BEATS) in_body[(BODY_BEATS-1-beat)*LANE_W+:LANE_W] = lane.data;
         if (beat == SLOT_BEATS - 1 && filter_on && filter_left != 0) begin
           header_t header;
@@ -144,16 +177,6 @@ module nmb_link_fault
   logic        [BODY_W-1:0] out_body;
   logic        [LANE_W-1:0] out_check;
 
-  // CRC-8 with x^8 + x^4 + x^3 + x^2 + 1, fed one bit at a time, most significant first
-  function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] beat);
-    for (int i = LANE_W - 1; i >= 0; i--) begin
-      logic feedback;
-      feedback = crc[LANE_W-1] ^ beat[i];
-      crc = crc << 1;
-      if (feedback) crc = crc ^ 8'b0001_1101;
-    end
-    return crc;
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -362,9 +362,17 @@ module nmb_link_tb
     end
   end
 
-  // Link error outputs
+  // Link error outputs, counted while a test forges frames and a failure otherwise
+  bit          errors_expected = 0;
+  int unsigned centre_errors = 0;
+  int unsigned node_errors     [NUM_GROUPS];
+
   always @(posedge clk) begin
-    if (rst_n && (centre_error || node_error != '0)) fail("link reported a protocol error");
+    if (rst_n && (centre_error || node_error != '0)) begin
+      if (!errors_expected) fail("link reported a protocol error");
+      if (centre_error) centre_errors++;
+      for (int g = 0; g < NUM_GROUPS; g++) if (node_error[g]) node_errors[g]++;
+    end
   end
 
   // Helpers for the directed cases
@@ -791,6 +799,133 @@ module nmb_link_tb
     drain();
   endtask
 
+  // Write one frame into the next empty slot after the centre (hop 0) or before it
+  task automatic forge_start(int unsigned hop, frame_e frame, int unsigned group, int unsigned kind,
+                             bit seq, bit epoch, bit last, bit broken);
+    header_t              header;
+    logic [PAYLOAD_W-1:0] payload;
+    header          = '0;
+    header.occupied = 1'b1;
+    header.frame    = frame;
+    header.kind     = 2'(kind);
+    header.group    = GROUP_W'(group);
+    header.seq      = seq;
+    header.epoch    = epoch;
+    header.last     = last;
+    payload         = PAYLOAD_W'({$urandom, $urandom, $urandom, $urandom});
+    if (hop == 0) begin
+      u_fault_out.forge_body   = slot_body(header, payload);
+      u_fault_out.forge_broken = broken;
+      u_fault_out.forge_on     = 1;
+    end else begin
+      u_fault_in.forge_body   = slot_body(header, payload);
+      u_fault_in.forge_broken = broken;
+      u_fault_in.forge_on     = 1;
+    end
+  endtask
+
+  // Let forged frames and their answers go round, then count the errors reported
+  task automatic forge_check(string name, int unsigned centre_expected, int unsigned group,
+                             int unsigned node_expected);
+    int unsigned centre_before;
+    int unsigned node_before;
+    centre_before = centre_errors;
+    node_before   = node_errors[group];
+    while (u_fault_out.forge_on || u_fault_in.forge_on) @(posedge clk);
+    wait_cycles(3 * LAP);
+    $display("[%0d] %s: %0d errors at the centre, %0d at group %0d", cycle, name,
+             centre_errors - centre_before, node_errors[group] - node_before, group);
+    if (centre_errors - centre_before != centre_expected || node_errors[group] - node_before
+        != node_expected) begin
+      fail($sformatf("%s: expected %0d errors at the centre and %0d at group %0d", name,
+                     centre_expected, node_expected, group));
+    end
+  endtask
+
+  task automatic forge(string name, int unsigned hop, frame_e frame, int unsigned group,
+                       int unsigned kind, bit seq, bit epoch, bit last, bit broken,
+                       int unsigned centre_expected, int unsigned node_expected);
+    forge_start(hop, frame, group, kind, seq, epoch, last, broken);
+    forge_check(name, centre_expected, group, node_expected);
+  endtask
+
+  // Forged frames: a frame that passes its check in the current epoch, is no
+  // repeat and is expected by no state is reported, and nothing else is
+  task automatic test_protocol();
+    errors_expected = 1;
+
+    // Nothing sent yet in epoch 0
+    forge("acknowledgement of a fragment never sent", 0, FT_RACK, LAST, 0, 0, 0, 1, 0, 0, 1);
+    forge("acknowledgement with sequence 1 before any", 0, FT_RACK, LAST, 0, 1, 0, 1, 0, 0, 1);
+    forge("command out of sequence at the start of an epoch", 0, FT_CMD, LAST, DN_JOB, 1, 0, 1, 0,
+          0, 1);
+    forge("command out of sequence to group 0", 0, FT_CMD, 0, DN_UCODE, 1, 0, 1, 0, 0, 1);
+    forge("acknowledgement of a command never sent", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0, 1, 0, 1,
+          0);
+    forge("command acknowledgement with sequence 1 before any", NUM_GROUPS, FT_CACK, LAST, 0, 1, 0,
+          1, 0, 1, 0);
+    forge("fragment with sequence 1 before any", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 1, 0,
+          1, 0);
+    forge("fragment of an unknown kind", NUM_GROUPS, FT_RES, LAST, 3, 0, 0, 1, 0, 1, 0);
+    forge("result with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 0, 0, 1, 0);
+    forge("event with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 0, 0, 0, 0, 1, 0);
+    forge("DIAG entry of one fragment", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 0, 0, 1, 0, 1, 0);
+    forge("command that reaches the centre", NUM_GROUPS, FT_CMD, LAST, DN_JOB, 0, 0, 1, 0, 1, 0);
+    forge("fragment acknowledgement that reaches the centre", NUM_GROUPS, FT_RACK, LAST, 0, 0, 0,
+          1, 0, 1, 0);
+
+    // The same frames with a broken check beat or of the old epoch
+    forge("acknowledgement with a broken check", 0, FT_RACK, LAST, 0, 0, 0, 1, 1, 0, 0);
+    forge("command acknowledgement with a broken check", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0, 1, 1,
+          0, 0);
+    forge("fragment with a broken check", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 1, 1, 0, 0);
+    forge("acknowledgement of epoch 1", 0, FT_RACK, LAST, 0, 0, 1, 1, 0, 0, 0);
+    forge("command of epoch 1", 0, FT_CMD, LAST, DN_JOB, 1, 1, 1, 0, 0, 0);
+    forge("command acknowledgement of epoch 1", NUM_GROUPS, FT_CACK, LAST, 0, 0, 1, 1, 0, 0, 0);
+    forge("fragment of epoch 1", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 1, 1, 0, 0, 0);
+
+    // One job each way, then repeats of its frames
+    send(LAST, DN_JOB);
+    wait_until_ready(LAST, 20 * TIMEOUT);
+    wait_cycles(3 * LAP);
+    forge("repeat of the last command", 0, FT_CMD, LAST, DN_JOB, 0, 0, 1, 0, 0, 0);
+    forge("repeat of the last command acknowledgement", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0, 1, 0,
+          0, 0);
+    forge("repeat of the last result", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 1, 0, 0, 0);
+    forge("repeat of the last fragment acknowledgement", 0, FT_RACK, LAST, 0, 0, 0, 1, 0, 0, 0);
+    forge("acknowledgement of the next fragment", 0, FT_RACK, LAST, 0, 1, 0, 1, 0, 0, 1);
+    forge("acknowledgement of the next command", NUM_GROUPS, FT_CACK, LAST, 0, 1, 0, 1, 0, 1, 0);
+
+    // Frames of the new epoch during the stop, then of the old one after it
+    abort_all();
+    forge_start(0, FT_RACK, LAST, 0, 0, 1, 1, 0);
+    forge_start(NUM_GROUPS, FT_CACK, LAST, 0, 0, 1, 1, 0);
+    forge_check("frames of the new epoch during the stop", 0, LAST, 0);
+    wait_until_ready(LAST, 20 * TIMEOUT);
+    forge("acknowledgement of epoch 0 after the stop", 0, FT_RACK, LAST, 0, 0, 0, 1, 0, 0, 0);
+    forge("command of epoch 0 after the stop", 0, FT_CMD, LAST, DN_JOB, 1, 0, 1, 0, 0, 0);
+    forge("command acknowledgement of epoch 0 after the stop", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0,
+          1, 0, 0, 0);
+    forge("fragment of epoch 0 after the stop", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 1, 0, 0,
+          0);
+    forge("acknowledgement of epoch 1 after the stop", 0, FT_RACK, LAST, 0, 0, 1, 1, 0, 0, 1);
+    forge("command acknowledgement of epoch 1 after the stop", NUM_GROUPS, FT_CACK, LAST, 0, 0, 1,
+          1, 0, 1, 0);
+
+    // A first DIAG fragment is taken, its acknowledgement is a stray at the
+    // node, and a result cannot follow it
+    forge("first fragment of a DIAG entry", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 0, 1, 0, 0, 0, 1);
+    forge("result in the middle of a DIAG entry", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 1, 1, 0,
+          1, 0);
+    abort_all();
+    wait_until_ready(LAST, 20 * TIMEOUT);
+
+    errors_expected = 0;
+    traffic_on = 1;
+    wait_cycles(cycles);
+    drain();
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("cycles=%d", cycles));
@@ -813,9 +948,10 @@ module nmb_link_tb
       $display("extra ring latency %0d cycles", delay);
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      waiting[g]    = WAIT_NONE;
-      job_serial[g] = 0;
-      release_at[g] = 0;
+      waiting[g]     = WAIT_NONE;
+      job_serial[g]  = 0;
+      release_at[g]  = 0;
+      node_errors[g] = 0;
     end
     rst_n = 1'b0;
     wait_cycles(4);
@@ -833,6 +969,7 @@ module nmb_link_tb
       "backpressure": test_backpressure();
       "infield":      test_infield();
       "beats":        test_beats();
+      "protocol":     test_protocol();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -147,3 +147,15 @@ link-proof-row16:
 	      echo "link-proof-row16: control mutant passed, the proof is vacuous, FAILED"; exit 1; fi; \
 	  done; \
 	done; echo "link-proof-row16: PASS"
+
+TESTS += link_protocol
+link_protocol_FILES := dv/unit/link/link.f
+link_protocol_TOP := nmb_link_tb
+link_protocol_BUILD := small
+link_protocol_ARGS := +test=protocol +cycles=5000 +link_forged_frames
+
+TESTS += link_protocol_large
+link_protocol_large_FILES := dv/unit/link/link.f
+link_protocol_large_TOP := nmb_link_tb
+link_protocol_large_BUILD := large
+link_protocol_large_ARGS := +test=protocol +cycles=5000 +link_forged_frames
