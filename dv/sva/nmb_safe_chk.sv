@@ -18,7 +18,12 @@ module nmb_safe_chk
     input logic progress,
     input logic give_up,
 
-    // Fault found in this cycle, one other than MEMORY, and the latch of the central unit
+    // Link protocol error and in-field fail reported in this cycle
+    input logic link_error,
+    input logic memory,
+
+    // Fault found in this cycle, one other than MEMORY, and the latch of the central unit.
+    // A group unit gives the code it sends as fault_code.
     input logic   found,
     input logic   serious,
     input logic   fault,
@@ -45,6 +50,14 @@ module nmb_safe_chk
 
     c_give_up :
     cover property (@(posedge clk) disable iff (!rst_n) give_up);
+
+    // A link protocol error is always sent, and an in-field fail never hides it
+    a_link_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      link_error |-> found && fault_code != FAULT_MEMORY);
+
+    c_link_with_memory :
+    cover property (@(posedge clk) disable iff (!rst_n) link_error && memory);
   end else begin : g_central
     // A fault is latched in the cycle after it is found
     a_found_latched :
@@ -73,6 +86,17 @@ module nmb_safe_chk
     cover property (@(posedge clk) disable iff (!rst_n)
       fault && fault_code == FAULT_MEMORY && serious);
 
+    // MEMORY is latched only when it arrives alone
+    a_memory_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      serious && (!fault || fault_clear || fault_code == FAULT_MEMORY) |=> fault_code != FAULT_MEMORY);
+
+    c_memory_beside_serious :
+    cover property (@(posedge clk) disable iff (!rst_n) memory && serious && (!fault || fault_clear));
+
+    a_link_aborts :
+    assert property (@(posedge clk) disable iff (!rst_n) link_error |=> fault && fault_abort);
+
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
       fault_clear && !found |=> !fault && fault_code == FAULT_NONE);
@@ -96,10 +120,12 @@ bind nmb_safe_group nmb_safe_chk #(
     .job_open   (job_open),
     .progress   (progress),
     .give_up    (give_up),
+    .link_error (link_error),
+    .memory     (memory_fail),
     .found      (fault_now != FAULT_NONE),
     .serious    (1'b0),
     .fault      (1'b0),
-    .fault_code (FAULT_NONE),
+    .fault_code (fault_now),
     .fault_clear(1'b0),
     .fault_abort(1'b0)
 );
@@ -114,6 +140,8 @@ bind nmb_safe_central nmb_safe_chk #(
     .job_open   (1'b0),
     .progress   (1'b0),
     .give_up    (1'b0),
+    .link_error (link_error),
+    .memory     (seen[FAULT_MEMORY]),
     .found      (detected),
     .serious    (serious),
     .fault      (fault),

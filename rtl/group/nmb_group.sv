@@ -16,6 +16,7 @@ module nmb_group
 
     // Safety
     input  logic [          23:0]              watchdog,
+    input  logic                               link_error,
     input  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in,
     output logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out
 );
@@ -212,6 +213,7 @@ module nmb_group
       .progress   (engine_progress),
       .check_error(engine_check_error),
       .memory_fail(fail_bus.valid && engine_fail_infield),
+      .link_error (link_error),
       .watchdog   (watchdog),
       .give_up    (engine_give_up),
       .fault_in   (fault_in),

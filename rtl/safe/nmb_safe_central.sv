@@ -14,8 +14,9 @@ module nmb_safe_central
     input logic [LOCK_W-1:0] shadow,
     input logic              cmd_start,
 
-    // Fault lines from the last group
+    // Fault lines from the last group, and the link centre's protocol error
     input logic [NUM_GROUPS-1:0][FAULT_W-1:0] group_fault,
+    input logic                               link_error,
 
     // Fault state
     input  logic   fault_clear,
@@ -58,6 +59,7 @@ module nmb_safe_central
     seen = '0;
     seen[FAULT_LOCKSTEP_SCHD] = mismatch && !expected[CHECK_DELAY-1];
     seen[FAULT_CHECK_MISSED] = expected[CHECK_DELAY-1] && !mismatch;
+    seen[FAULT_LINK_PROTOCOL] = link_error;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       seen[group_fault[g]] = 1'b1;
     end
@@ -69,11 +71,12 @@ module nmb_safe_central
   assign detected = |seen;
   assign serious  = |(seen & ~(CODES'(1) << FAULT_MEMORY));
 
-  // Take the lowest code when several arrive together
+  // Take the lowest code other than MEMORY when several arrive together, so
+  // that an in-field fail never hides a fault that aborts
   always_comb begin
-    first_code = FAULT_NONE;
+    first_code = seen[FAULT_MEMORY] ? FAULT_MEMORY : FAULT_NONE;
     for (int code = CODES - 1; code > 0; code--) begin
-      if (seen[code]) first_code = fault_e'(code);
+      if (seen[code] && code != int'(FAULT_MEMORY)) first_code = fault_e'(code);
     end
   end
 

@@ -18,6 +18,7 @@ module nmb_safe_group
     input  logic              progress,
     input  logic              check_error,
     input  logic              memory_fail,
+    input  logic              link_error,
     input  logic [      23:0] watchdog,
     output logic              give_up,
 
@@ -85,6 +86,8 @@ module nmb_safe_group
       fault_now = FAULT_CHECK_MISSED;
     end else if (expire) begin
       fault_now = FAULT_WATCHDOG;
+    end else if (link_error) begin
+      fault_now = FAULT_LINK_PROTOCOL;
     end else if (memory_fail) begin
       fault_now = FAULT_MEMORY;
     end else begin

@@ -304,6 +304,7 @@ module nmb_top
       .shadow     (sched_shadow),
       .cmd_start  (cmd_bus.cmd_valid && cmd_bus.cmd_ready),
       .group_fault(fault_hop[NUM_GROUPS]),
+      .link_error (central_protocol_error),
       .fault_clear(fault_clear),
       .fault      (fault),
       .fault_code (fault_code),
@@ -383,6 +384,7 @@ module nmb_top
         .tbus     (tbus.group),
         .rbus     (rbus),
         .watchdog (watchdog_limit),
+        .link_error(node_protocol_error[g]),
         .fault_in (fault_hop[g]),
         .fault_out(fault_hop[g+1])
     );

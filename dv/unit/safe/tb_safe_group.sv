@@ -26,6 +26,8 @@ module tb_safe_group;
   logic job_open;
   logic progress;
   logic check_error;
+  logic memory_fail;
+  logic link_error;
   logic [23:0] watchdog;
   logic give_up;
   logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in;
@@ -43,7 +45,8 @@ module tb_safe_group;
       .job_open   (job_open),
       .progress   (progress),
       .check_error(check_error),
-      .memory_fail(1'b0),
+      .memory_fail(memory_fail),
+      .link_error (link_error),
       .watchdog   (watchdog),
       .give_up    (give_up),
       .fault_in   (fault_in),
@@ -70,10 +73,13 @@ module tb_safe_group;
   bit out_of_reset = 1'b0;
   int unsigned faults_seen[fault_e];
 
-  function automatic fault_e lowest(bit lockstep, bit check_missed, bit expired);
+  // A group sends one code per cycle: the lowest, and MEMORY only alone
+  function automatic fault_e lowest(bit lockstep, bit check_missed, bit expired, bit link, bit memory);
     if (lockstep) return FAULT_LOCKSTEP_ENG;
     if (check_missed) return FAULT_CHECK_MISSED;
     if (expired) return FAULT_WATCHDOG;
+    if (link) return FAULT_LINK_PROTOCOL;
+    if (memory) return FAULT_MEMORY;
     return FAULT_NONE;
   endfunction
 
@@ -117,7 +123,8 @@ module tb_safe_group;
 
       // Fault lines one cycle later
       fault_expected        = fault_in;
-      fault_expected[GROUP] = lowest(lockstep_now, check_error, give_up === 1'b1);
+      fault_expected[GROUP] = lowest(lockstep_now, check_error, give_up === 1'b1, link_error,
+                                     memory_fail);
       if (fault_expected[GROUP] != FAULT_NONE) faults_seen[fault_e'(fault_expected[GROUP])]++;
     end
     watchdog_before = watchdog;
@@ -138,6 +145,8 @@ module tb_safe_group;
     job_open    = 1'b0;
     progress    = 1'b0;
     check_error = 1'b0;
+    memory_fail = 1'b0;
+    link_error  = 1'b0;
     fault_in    = '0;
   endtask
 
@@ -254,6 +263,23 @@ module tb_safe_group;
     check_error = 1'b1;
     @(negedge clk);
     check_error = 1'b0;
+    repeat (2) @(negedge clk);
+
+    // Link protocol error alone, with an in-field fail, and below a check error
+    $display("safe_group: link protocol error beside MEMORY and CHECK_MISSED");
+    link_error = 1'b1;
+    @(negedge clk);
+    memory_fail = 1'b1;
+    @(negedge clk);
+    link_error = 1'b0;
+    @(negedge clk);
+    memory_fail = 1'b0;
+    link_error  = 1'b1;
+    check_error = 1'b1;
+    @(negedge clk);
+    link_error  = 1'b0;
+    check_error = 1'b0;
+    repeat (2) @(negedge clk);
     for (int unsigned g = 0; g < NUM_GROUPS; g++) fault_in[g] = FAULT_W'(g + 1);
     @(negedge clk);
     fault_in = '0;
@@ -280,12 +306,14 @@ module tb_safe_group;
       end
       progress    = job_open && ($urandom_range(199) < 2);
       check_error = ($urandom_range(999) == 0);
+      link_error  = ($urandom_range(999) == 0);
+      memory_fail = ($urandom_range(199) == 0);
       primary     = {$urandom, $urandom};
       shadow      = primary;
       if (!job_start && $urandom_range(499) == 0) shadow[$urandom_range(LOCK_W-1)] ^= 1'b1;
       fault_in = '0;
       if ($urandom_range(99) == 0)
-        fault_in[$urandom_range(NUM_GROUPS - 1)] = FAULT_W'($urandom_range(1, 5));
+        fault_in[$urandom_range(NUM_GROUPS - 1)] = FAULT_W'($urandom_range(1, 6));
       @(negedge clk);
     end
     quiet();
@@ -293,6 +321,7 @@ module tb_safe_group;
 
     foreach (faults_seen[code]) $display("safe_group: %0d cycles with %s", faults_seen[code], code.name());
     if (give_ups < 20) fail($sformatf("only %0d give-ups in the whole run", give_ups));
+    if (!faults_seen.exists(FAULT_LINK_PROTOCOL)) fail("no link protocol error was sent");
     if (errors != 0) $fatal(1, "safe_group tb failed with %0d errors", errors);
     $display("PASS: safe_group tb, %0d cycles, %0d give-ups", cycle, give_ups);
     $finish;

@@ -19,6 +19,7 @@ module nmb_safe_central_tb;
   logic [LOCK_W-1:0] shadow;
   logic cmd_start;
   logic [NUM_GROUPS-1:0][FAULT_W-1:0] group_fault;
+  logic link_error;
   logic fault_clear;
   logic fault;
   fault_e fault_code;
@@ -33,6 +34,7 @@ module nmb_safe_central_tb;
       .shadow     (shadow),
       .cmd_start  (cmd_start),
       .group_fault(group_fault),
+      .link_error (link_error),
       .fault_clear(fault_clear),
       .fault      (fault),
       .fault_code (fault_code),
@@ -51,32 +53,44 @@ module nmb_safe_central_tb;
   int memory_replaced = 0;
   int memory_kept = 0;
   int memory_latched = 0;
+  int memory_beside = 0;
+  int link_latched = 0;
 
   // The comparator reports a difference three cycles after it is driven
   bit differ_line[$] = '{0, 0, 0};
 
-  task automatic step(fault_e codes[$], bit clear, bit differ = 1'b0);
+  // The lowest code other than MEMORY is latched, and MEMORY only when it arrives alone
+  task automatic step(fault_e codes[$], bit clear, bit differ = 1'b0, bit link = 1'b0);
     fault_e lowest = FAULT_NONE;
     bit serious = 1'b0;
+    bit memory = 1'b0;
     logic [NUM_GROUPS-1:0][FAULT_W-1:0] lines;
+    fault_e found[$];
+    found = codes;
     differ_line.push_back(differ);
-    if (differ_line.pop_front()) begin
-      lowest  = FAULT_LOCKSTEP_SCHD;
-      serious = 1'b1;
+    if (link) found.push_back(FAULT_LINK_PROTOCOL);
+    if (differ_line.pop_front()) found.push_back(FAULT_LOCKSTEP_SCHD);
+    foreach (found[i]) begin
+      if (found[i] == FAULT_MEMORY) begin
+        memory = 1'b1;
+      end else if (found[i] != FAULT_NONE) begin
+        if (lowest == FAULT_NONE || found[i] < lowest) lowest = found[i];
+        serious = 1'b1;
+      end
     end
-    foreach (codes[i]) begin
-      if (codes[i] != FAULT_NONE && (lowest == FAULT_NONE || codes[i] < lowest)) lowest = codes[i];
-      if (codes[i] != FAULT_NONE && codes[i] != FAULT_MEMORY) serious = 1'b1;
-    end
+    if (memory && serious) memory_beside++;
+    if (memory && !serious) lowest = FAULT_MEMORY;
 
     // Drive the lines for one cycle
     lines = '0;
     foreach (codes[i]) lines[i] = codes[i];
     group_fault <= lines;
+    link_error  <= link;
     fault_clear <= clear;
     shadow <= differ ? ~primary : primary;
     @(posedge clk);
     group_fault <= '0;
+    link_error  <= 1'b0;
     fault_clear <= 1'b0;
     shadow <= primary;
 
@@ -85,6 +99,7 @@ module nmb_safe_central_tb;
         (!expect_fault || clear || (serious && expect_code == FAULT_MEMORY))) begin
       if (expect_fault && !clear && expect_code == FAULT_MEMORY) memory_replaced++;
       if (lowest == FAULT_MEMORY) memory_latched++;
+      if (lowest == FAULT_LINK_PROTOCOL) link_latched++;
       expect_fault = 1'b1;
       expect_code  = lowest;
     end else if (clear) begin
@@ -118,7 +133,7 @@ module nmb_safe_central_tb;
     int roll = $urandom_range(99);
     if (roll < 90) return FAULT_NONE;
     if (roll < 96) return FAULT_MEMORY;
-    return fault_e'($urandom_range(4, 1));
+    return fault_e'($urandom_range(6, 1));
   endfunction
 
   initial begin
@@ -128,6 +143,7 @@ module nmb_safe_central_tb;
     shadow = '0;
     cmd_start = 1'b0;
     group_fault = '0;
+    link_error = 1'b0;
     fault_clear = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -152,6 +168,36 @@ module nmb_safe_central_tb;
     // Several in one cycle: the lowest code, and an abort if any is not MEMORY
     $display("  MEMORY and CHECK_MISSED in one cycle");
     step('{FAULT_MEMORY, FAULT_CHECK_MISSED}, 1'b0);
+    step('{FAULT_NONE}, 1'b1);
+    idle(2);
+
+    // A link protocol error is never hidden by MEMORY in the same cycle
+    $display("  MEMORY and LINK_PROTOCOL in one cycle, from a group and from the link centre");
+    step('{FAULT_MEMORY, FAULT_LINK_PROTOCOL}, 1'b0);
+    if (fault_code != FAULT_LINK_PROTOCOL) error("MEMORY hid a group's link protocol error");
+    step('{FAULT_NONE}, 1'b1);
+    idle(2);
+    step('{FAULT_LINK_PROTOCOL, FAULT_MEMORY}, 1'b0);
+    step('{FAULT_NONE}, 1'b1);
+    idle(2);
+    begin
+      fault_e memory_only[$] = '{FAULT_MEMORY};
+      step(memory_only, 1'b0, 1'b0, 1'b1);
+    end
+    if (fault_code != FAULT_LINK_PROTOCOL) error("MEMORY hid the centre's link protocol error");
+    step('{FAULT_NONE}, 1'b1);
+    idle(2);
+
+    // LINK_PROTOCOL replaces a latched MEMORY, and WATCHDOG then leaves it alone
+    $display("  LINK_PROTOCOL over MEMORY");
+    step('{FAULT_MEMORY}, 1'b0);
+    idle(2);
+    begin
+      fault_e none[$];
+      step(none, 1'b0, 1'b0, 1'b1);
+    end
+    step('{FAULT_WATCHDOG}, 1'b0);
+    if (fault_code != FAULT_LINK_PROTOCOL) error("a later fault replaced LINK_PROTOCOL");
     step('{FAULT_NONE}, 1'b1);
     idle(2);
 
@@ -180,12 +226,15 @@ module nmb_safe_central_tb;
     for (int c = 0; c < CYCLES; c++) begin
       codes.delete();
       for (int g = 0; g < NUM_GROUPS; g++) codes.push_back(random_code());
-      step(codes, $urandom_range(99) < 3, $urandom_range(999) < 3);
+      step(codes, $urandom_range(99) < 3, $urandom_range(999) < 3, $urandom_range(999) < 5);
     end
     $display("  MEMORY latched %0d times, replaced %0d times, ignored with a fault latched %0d times",
              memory_latched, memory_replaced, memory_kept);
-    if (memory_latched == 0 || memory_replaced == 0 || memory_kept == 0)
-      error("a MEMORY case was never reached");
+    $display("  MEMORY beside another fault %0d times, LINK_PROTOCOL latched %0d times",
+             memory_beside, link_latched);
+    if (memory_latched == 0 || memory_replaced == 0 || memory_kept == 0 || memory_beside == 0
+        || link_latched == 0)
+      error("a MEMORY or LINK_PROTOCOL case was never reached");
 
     if (errors == 0) begin
       $display("PASS: central safety unit testbench");
