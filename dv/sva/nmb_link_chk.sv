@@ -62,8 +62,7 @@ module nmb_link_chk
   assign rx_current = !line[rx_header.group] && (rx_header.epoch == epoch[rx_header.group]);
 
   a_protocol :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    protocol_error |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) protocol_error |-> $past(
       rx_ok, 2
   ) && $past(
       rx_current

@@ -150,8 +150,8 @@ module nmb_link_central
                       && rx_fits[g];
       res_again[g]  = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq != up_expect[g])
                       && up_started[g];
-      msg_store[g]  = res_new[g] && !rx_event && !rx_full[g];
-      evt_store[g]  = res_new[g] && rx_event && !evt_full[g];
+      msg_store[g] = res_new[g] && !rx_event && !rx_full[g];
+      evt_store[g] = res_new[g] && rx_event && !evt_full[g];
       cack_again[g] = hit[g] && (rx_header.frame == FT_CACK) && (rx_header.seq != dn_seq[g])
                       && dn_started[g];
     end

@@ -365,7 +365,7 @@ module nmb_link_tb
   // Link error outputs, counted while a test forges frames and a failure otherwise
   bit          errors_expected = 0;
   int unsigned centre_errors = 0;
-  int unsigned node_errors     [NUM_GROUPS];
+  int unsigned node_errors         [NUM_GROUPS];
 
   always @(posedge clk) begin
     if (rst_n && (centre_error || node_error != '0)) begin
@@ -802,8 +802,8 @@ module nmb_link_tb
   // Write one frame into the next empty slot after the centre (hop 0) or before it
   task automatic forge_start(int unsigned hop, frame_e frame, int unsigned group, int unsigned kind,
                              bit seq, bit epoch, bit last, bit broken);
-    header_t              header;
-    logic [PAYLOAD_W-1:0] payload;
+    header_t                 header;
+    logic    [PAYLOAD_W-1:0] payload;
     header          = '0;
     header.occupied = 1'b1;
     header.frame    = frame;
@@ -837,8 +837,13 @@ module nmb_link_tb
              centre_errors - centre_before, node_errors[group] - node_before, group);
     if (centre_errors - centre_before != centre_expected || node_errors[group] - node_before
         != node_expected) begin
-      fail($sformatf("%s: expected %0d errors at the centre and %0d at group %0d", name,
-                     centre_expected, node_expected, group));
+      fail($sformatf(
+           "%s: expected %0d errors at the centre and %0d at group %0d",
+           name,
+           centre_expected,
+           node_expected,
+           group
+           ));
     end
   endtask
 
@@ -864,15 +869,15 @@ module nmb_link_tb
           0);
     forge("command acknowledgement with sequence 1 before any", NUM_GROUPS, FT_CACK, LAST, 0, 1, 0,
           1, 0, 1, 0);
-    forge("fragment with sequence 1 before any", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 1, 0,
-          1, 0);
+    forge("fragment with sequence 1 before any", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 1, 0, 1,
+          0);
     forge("fragment of an unknown kind", NUM_GROUPS, FT_RES, LAST, 3, 0, 0, 1, 0, 1, 0);
     forge("result with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 0, 0, 1, 0);
     forge("event with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 0, 0, 0, 0, 1, 0);
     forge("DIAG entry of one fragment", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 0, 0, 1, 0, 1, 0);
     forge("command that reaches the centre", NUM_GROUPS, FT_CMD, LAST, DN_JOB, 0, 0, 1, 0, 1, 0);
-    forge("fragment acknowledgement that reaches the centre", NUM_GROUPS, FT_RACK, LAST, 0, 0, 0,
-          1, 0, 1, 0);
+    forge("fragment acknowledgement that reaches the centre", NUM_GROUPS, FT_RACK, LAST, 0, 0, 0, 1,
+          0, 1, 0);
 
     // The same frames with a broken check beat or of the old epoch
     forge("acknowledgement with a broken check", 0, FT_RACK, LAST, 0, 0, 0, 1, 1, 0, 0);
@@ -889,8 +894,8 @@ module nmb_link_tb
     wait_until_ready(LAST, 20 * TIMEOUT);
     wait_cycles(3 * LAP);
     forge("repeat of the last command", 0, FT_CMD, LAST, DN_JOB, 0, 0, 1, 0, 0, 0);
-    forge("repeat of the last command acknowledgement", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0, 1, 0,
-          0, 0);
+    forge("repeat of the last command acknowledgement", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0, 1, 0, 0,
+          0);
     forge("repeat of the last result", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 1, 0, 0, 0);
     forge("repeat of the last fragment acknowledgement", 0, FT_RACK, LAST, 0, 0, 0, 1, 0, 0, 0);
     forge("acknowledgement of the next fragment", 0, FT_RACK, LAST, 0, 1, 0, 1, 0, 0, 1);
