@@ -68,10 +68,7 @@ module nmb_link_central
   logic     [NUM_GROUPS-1:0]              rx_full;
   logic     [NUM_GROUPS-1:0][ FRAG_W-1:0] rx_frag;
   logic     [NUM_GROUPS-1:0][        1:0] rx_kind;
-  // The last fragment carries padding above the message, which is never read
-  // verilator lint_off UNUSEDSIGNAL
   logic     [NUM_GROUPS-1:0][  MSG_W-1:0] rx_msg;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Per-group event register
   logic     [NUM_GROUPS-1:0]              evt_full;

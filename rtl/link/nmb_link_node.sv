@@ -229,7 +229,7 @@ module nmb_link_node
   logic                    up_sent;
 
   // Judge a command or acknowledgement of this group that passed its check in
-  // the current epoch. Anything else that arrives is dropped without a word.
+  // the current epoch. Anything else that arrives is dropped silently.
   always_comb begin
     rx_header = rx_body[BODY_W-1-:HEADER_W];
     rx_payload = rx_body[PAYLOAD_W-1:0];
