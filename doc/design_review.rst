@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second review of the plan
-added the cases R2-1 to R2-6. The cases from L-1 on were found later, during
+added the cases R2-1 to R2-6, and a review of the link protocol fault added
+R3-3. The cases from L-1 on were found later, during
 unit testing. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row
 marked "not yet covered" belongs to a unit that is not built, and its rule is
@@ -195,3 +196,18 @@ already fixed in the specification.
        limit register follows the input in every cycle.
      - ``make test-safe_group`` (the exact give-up cycle of jobs open in the
        first and second cycle after reset, and after a reset in mid-job)
+   * - R3-3
+     - A result frame of the old epoch still on the ring after ABORT would
+       raise the new link protocol fault, so nearly every ABORT during a RUN
+       would latch a false fault.
+     - False fault
+     - A protocol error is only a frame that passes its check, carries the
+       current epoch of its group, is no repeat and is expected by no state.
+       Everything else is dropped silently, also while the stop line is high.
+     - ``make test-link_protocol`` and ``make test-link_protocol_large``
+       (forged frames: stray acknowledgements and unexpected frames of the
+       current epoch are reported, the same frames of the old epoch, during a
+       stop, with a broken check beat or as repeats are not). Every other
+       link test fails on any protocol error, and every top-level test on a
+       fault it does not expect, ABORT tests such as ``make
+       test-top_abort_sweep`` included.

@@ -159,7 +159,8 @@ Other ``seq``, a command already handed   Acknowledged again with its own
 over in this epoch                        ``seq``, not run
 Other ``seq``, nothing handed over yet    Refused, ``protocol_error`` for one
                                           cycle
-``RACK`` with ``seq`` 0, no message sent  ``protocol_error`` for one cycle
+``RACK`` of either ``seq``, no message    ``protocol_error`` for one cycle
+sent
 ========================================= ===================================
 
 A command that the group takes is acknowledged with its ``seq``, and the

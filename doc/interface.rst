@@ -1187,8 +1187,12 @@ a kind that the receiver is not collecting. The receiver drops the frame, and
 the link centre or the group's node reports LINK_PROTOCOL, which aborts like
 the other faults. A frame that fails its check, a frame of an old epoch and a
 duplicate are dropped silently, so the frames still on the ring after a stop
-never raise a fault. A multi-beat error that the CRC-8 check beat misses is
-what this check can catch.
+never raise a fault. While a group's stop line is high, and at a node that
+has given up its retries, no epoch of the group is current, so its frames are
+dropped silently too. A multi-beat error that the CRC-8 check beat misses is
+what this check can catch. The Link chapter of the design notes lists, under
+Protocol errors, which frames each end expects and the cycle in which a stop
+changes the epoch.
 
 
 Error handling

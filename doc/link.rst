@@ -266,6 +266,68 @@ ends.
 
 ABORT and every safety fault stop all groups at once.
 
+Protocol errors
+---------------
+
+A frame that passes its check, belongs to the current epoch of its group, is
+no repeat and is expected by no state of its receiver is a protocol error. In
+a working link such a frame can only come from an error pattern that the
+CRC-8 check misses. The receiver drops it and pulses ``protocol_error`` for
+one cycle, which the safety units report as LINK_PROTOCOL. Frames that fail
+their check, frames of an old epoch and repeats are dropped silently, so the
+frames still on the ring after a stop never raise it.
+
+The node judges every ``CMD`` and ``RACK`` of its own group. It passes the
+other frames on, and the centre judges every frame that reaches it. A node
+pulses ``protocol_error`` two cycles after the check beat is on its ring
+input, and the centre three cycles after.
+
+============== ================================================ ===============
+Receiver       Frame of the current epoch                       Outcome
+============== ================================================ ===============
+node           ``CMD`` with the expected ``seq``                held, or
+                                                                dropped while a
+                                                                command is held
+node           ``CMD`` with the other ``seq``, after a command  acknowledged
+               was handed over in this epoch                    again
+node           ``CMD`` with the other ``seq``, before any       error
+node           ``RACK`` with the ``seq`` of the fragment being  taken
+               sent, after its first send
+node           ``RACK`` with the other ``seq``, after a         dropped
+               fragment was acknowledged in this epoch
+node           any other ``RACK``                               error
+centre         ``CACK`` with the ``seq`` of the command being   taken
+               sent, after its first send
+centre         ``CACK`` with the other ``seq``, after a         dropped
+               command was acknowledged in this epoch
+centre         any other ``CACK``                               error
+centre         ``RES`` with the expected ``seq`` that fits      stored and
+               the message being collected                      acknowledged,
+                                                                or dropped
+                                                                while its
+                                                                buffer is full
+centre         ``RES`` with the other ``seq``, after a          acknowledged
+               fragment was stored in this epoch                again
+centre         any other ``RES``                                error
+centre         ``CMD`` or ``RACK``                              error
+============== ================================================ ===============
+
+A fragment fits when its kind is a job result, DIAG entry or event and it
+sits in its place: a job result and an event are a single fragment with
+``last`` set, and a DIAG entry takes ``FRAGMENTS`` fragments (2 in both
+builds) with ``last`` set on the final one only. The centre never receives a
+``CMD`` or ``RACK``, because the node of its group takes every such slot.
+``last`` of commands and acknowledgements and ``kind`` of acknowledgements are
+not checked.
+
+The epoch of a frame is judged one cycle after its check beat is on the
+receiver's ring input. The frame belongs to the old epoch, and is dropped,
+when the stop has reached the receiver by then: at the node when its stop
+input rises, at the centre when the scheduler requests the stop or the group
+is lost. While a group's stop line is high at the receiver, no epoch of that
+group is current, and every frame of the group is dropped. A node that has
+given up its message also drops every frame until its stop.
+
 Reset
 -----
 
@@ -312,11 +374,9 @@ Port               Dir    Meaning
 Both modules take ``TIMEOUT_CYCLES`` (default ``TIMEOUT``), and the centre
 also ``QUIET_CYCLES`` (default ``QUIET``). Only the testbench changes them.
 
-``protocol_error`` never rises in a working link: the model shows that no
-reachable state sees such a frame. It rises on an acknowledgement of a command
-or fragment that was never sent, on a command out of sequence at the start of
-an epoch, on a command of an unknown kind, and on a message with too many
-fragments. The frame is dropped in every case.
+``protocol_error`` never rises in a working link, because the model shows
+that no reachable state sees such a frame. Its use is described under
+`Protocol errors`_.
 
 Protocol model
 --------------
@@ -425,7 +485,9 @@ it. After each test all traffic drains and everything of the current epoch
 must have arrived. The bound checkers (``dv/sva/nmb_link_chk.sv`` and
 ``dv/sva/nmb_link_node_chk.sv``) check the handshakes, the quiet period, the
 idle mask, the retry limit, that no frame of an old epoch arrives outside a
-quiet period and that ``protocol_error`` never rises.
+quiet period and that ``protocol_error`` follows only a good frame of the
+current epoch. The testbench fails any run in which ``protocol_error`` rises,
+except ``link_protocol``, which counts it.
 
 A slot monitor on every node (``nmb_link_slot_mon``) pairs each slot that
 leaves the node with the same slot on entry. An occupied slot that is not a
@@ -469,6 +531,14 @@ Test                   Case
 ``link_infield``       in-field starts to every group, with two commands, then
                        three acknowledgements lost, and two starts back to
                        back: each delivered exactly once as a one-cycle pulse
+``link_protocol``      frames forged into empty slots after the centre and
+                       before it, each counted against the table under
+                       `Protocol errors`_: stray acknowledgements and
+                       unexpected frames of the current epoch raise
+                       ``protocol_error`` at the right end, the same frames
+                       with a broken check beat, of the old epoch or during a
+                       stop do not, and neither do repeats of the last
+                       command, result and acknowledgements
 ``*_large``            the same cases in the large build
                        (``link_directed_large`` runs ``link_dr5``)
 ====================== ======================================================
@@ -522,6 +592,13 @@ group emptied                       retry, and its RUN memories not yet done are
 ``top_link_errors`` drives each of these on hops 0 to 2 of the small build. A
 lost group's weight stays reserved until its collars are functional, so the
 drawn power never exceeds the budget, and the next RUN tries the group again.
+
+A slot forced whole, with a good check beat, is judged as described under
+`Protocol errors`_. A frame of the current epoch that no state expects, such
+as a ``RACK`` of a group that sends nothing or a ``CACK`` while the centre has
+no command out, raises LINK_PROTOCOL. Run a test that forces frames of an old
+epoch with the plusarg ``+link_forged_frames``, which turns off the checkers'
+assertion that no frame of an old epoch outlives a quiet period.
 
 Known limits
 ------------

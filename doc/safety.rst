@@ -76,6 +76,17 @@ Without ``give_up`` a collar that never answers, such as one held in reset by
 ``por_n`` alone, would hold its group's engine for good, because a stop does
 not end the engine's wait for an enter or exit answer.
 
+Link protocol errors
+--------------------
+
+The link reports a frame that no state expects with a one-cycle
+``protocol_error`` pulse, at the node of a group or at the link centre. A
+node's pulse enters its group unit as ``link_error`` and leaves on the
+group's fault line as LINK_PROTOCOL, like the group's other faults. The
+centre's pulse enters the central unit as ``link_error`` directly. Both abort
+like the other faults other than MEMORY. Which frames count is described in
+the link design notes.
+
 Fault lines
 -----------
 
@@ -85,10 +96,15 @@ unreachable. The lines carry one 4-bit code per group (``fault_e``). Every
 group unit registers the lines it receives and puts its own code on its own
 lane, as the link does with its idle lines, so a group fault takes one cycle
 per group between the reporting group and the centre. A group drives its code
-in every cycle in which it finds a fault, and zero otherwise.
+in every cycle in which it finds a fault, and zero otherwise. It sends one
+code per cycle, the lowest of LOCKSTEP_ENG, CHECK_MISSED, WATCHDOG and
+LINK_PROTOCOL found in that cycle, and MEMORY only when none of them is
+found.
 
-The central unit latches the lowest code found in a cycle when no fault is
-latched, or in the cycle of a clear. It also sends a one-cycle ``fault_abort``
+The central unit latches the lowest code other than MEMORY found in a cycle,
+or MEMORY when it is found alone, when no fault is latched or in the cycle of
+a clear. An in-field fail in the same cycle therefore never hides a fault that
+aborts. It also sends a one-cycle ``fault_abort``
 into the scheduler for every cycle with a fault other than MEMORY. The
 scheduler treats it as ABORT without the ABORT completion, and kills every
 command that is queued at that moment. A copy that stays different therefore
@@ -133,10 +149,15 @@ Collar check answered wrong                      3 + (NUM_GROUPS - 1 - g)
                                                  cycles after the answer
 Watchdog count reaches ``WATCHDOG``              2 + (NUM_GROUPS - 1 - g)
                                                  cycles
+Check beat of an unexpected frame on the ring    4 + (NUM_GROUPS - 1 - g)
+input of the node of group g                     cycles
+Check beat of an unexpected frame on the ring    4 cycles
+input of the link centre
 ================================================ ===========================
 
 Every figure is within the 16 cycles that the specification gives for both
-builds. ``make test-top_safety_lockstep_engine``,
+builds. The link figures are counted from the RTL and not measured by a
+test. ``make test-top_safety_lockstep_engine``,
 ``test-top_safety_lockstep_sched`` and ``test-top_safety_watchdog`` check the
 bound on the small build.
 
@@ -154,6 +175,8 @@ Port             Dir   Description
 ``job_open``     in    The engine holds a job (its ``idle`` is low)
 ``progress``     in    The engine's ``progress``
 ``check_error``  in    The engine's ``check_error``
+``memory_fail``  in    A read of an in-field window failed
+``link_error``   in    ``protocol_error`` of the group's link node
 ``watchdog``     in    Limit from the ``WATCHDOG`` register
 ``give_up``      out   One-cycle pulse to both engine copies
 ``fault_in``     in    Fault lines from the previous group, zero at group 0
@@ -169,6 +192,7 @@ Port             Dir   Description
 ``shadow``       in    Vector of the second scheduler copy
 ``cmd_start``    in    The scheduler takes a command from the queue
 ``group_fault``  in    Fault lines from the last group
+``link_error``   in    ``protocol_error`` of the link centre
 ``fault_clear``  in    Clear request from the ``FAULT`` register or CONFIG
 ``fault``        out   Latched fault, to the port
 ``fault_code``   out   Code of the latched fault, to the port
@@ -205,7 +229,11 @@ and checks that the watchdog ends it as aborted with a WATCHDOG fault.
 ``safe_group`` runs the group unit alone against a model of the watchdog and
 the fault lines, and checks the exact give-up cycle of every stalled job, also
 of jobs open in the first and second cycle after a reset, with random stalls,
-differences and resets. The
+differences, link errors, in-field fails and resets. ``safe_central`` runs the
+central unit alone against a model of the latch, with MEMORY and
+LINK_PROTOCOL in one cycle from a group line and from the link centre, a
+LINK_PROTOCOL that replaces a latched MEMORY, and random codes, link errors
+and clears. ``link_protocol`` checks which frames raise ``protocol_error``. The
 checker ``dv/sva/nmb_safe_chk.sv`` is bound to both units. The in-field
 variants of these tests (a fault during a transparent window) wait for the
 in-field unit.

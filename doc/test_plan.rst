@@ -192,6 +192,12 @@ under a tight budget: the group unreachable by the
 retry rule, exact NOT_TESTED payload and RESULT
 outcomes, weight held within the budget, the group
 tried again by the next RUN
+A frame of the current epoch that no state         link_protocol,
+expects raises a protocol error at the right end,  link_protocol_large
+the same frame of an old epoch, during a stop,
+with a broken check beat or as a repeat does not
+MEMORY and LINK_PROTOCOL in one cycle latch        safe_central, safe_group
+LINK_PROTOCOL, which replaces a latched MEMORY
 rst_n alone in mid-traffic, with an APB and a      top_reset_clk
 functional access in the first cycle after it
 JTAG push and RESULT capture while rst_n is low    top_reset_clk

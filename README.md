@@ -89,8 +89,9 @@ eFuses, and a safety unit checks the controllers themselves.
   rebuild from the chain after `rst_n` alone that keeps soft repairs.
 - Safety: a lockstep copy of every engine and of the scheduler compared every
   cycle, forced mismatches into the comparators at every job and command, a
-  watchdog on engine progress, and a latched `fault` with its code that aborts
-  all work until software clears it.
+  watchdog on engine progress, a check of every link frame against the
+  protocol state, and a latched `fault` with its code that aborts all work
+  until software clears it.
 - Scheduling under a power budget with per-memory weights, and a serial ring
   with a CRC-8 check beat, sequence numbers, retry and per-group stop lines.
 
@@ -180,7 +181,10 @@ names (`nmb_host_fifo.sv` belongs to host):
   lookups, which every concurrent assertion of the bound checkers makes in
   every cycle.
 - The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
-  more than one beat with different changes. The Murphi model leaves out slot
+  more than one beat with different changes. Such a frame raises LINK_PROTOCOL
+  only when no state expects it. A missed error in a frame that a state does
+  expect, such as a command with the expected sequence number and a damaged
+  payload, is taken as it arrives. The Murphi model leaves out slot
   timing and fairness, and checks sequence-number wrap only with one group.
 - JTAG: a push within about eight TCK cycles of the previous one is dropped and
   reads as not accepted. The crossing needs `clk` at least eight times faster
