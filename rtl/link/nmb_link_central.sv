@@ -65,6 +65,8 @@ module nmb_link_central
   logic     [NUM_GROUPS-1:0]              rack_seq;
   logic     [NUM_GROUPS-1:0]              up_expect;
   logic     [NUM_GROUPS-1:0]              up_started;
+  logic     [NUM_GROUPS-1:0]              answer_due;
+  logic     [NUM_GROUPS-1:0]              answer_diag;
   logic     [NUM_GROUPS-1:0]              rx_full;
   logic     [NUM_GROUPS-1:0][ FRAG_W-1:0] rx_frag;
   logic     [NUM_GROUPS-1:0][        1:0] rx_kind;
@@ -124,8 +126,9 @@ module nmb_link_central
     end
   end
 
-  // Sort a message fragment for each group. A DIAG entry takes every fragment,
-  // and a result or event exactly one.
+  // Sort a message fragment for each group. A result answers a job and a DIAG
+  // entry a DIAG request, and an event can come at any time. A DIAG entry
+  // takes every fragment, and a result or event exactly one.
   logic                  rx_event;
   logic                  rx_diag;
   logic                  rx_known;
@@ -141,8 +144,9 @@ module nmb_link_central
     rx_diag  = (rx_header.kind == 2'(UP_DIAG));
     rx_known = rx_header.kind inside {2'(UP_RESULT), 2'(UP_DIAG), 2'(UP_EVENT)};
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      rx_fits[g]    = rx_known && (rx_diag ? (rx_header.last == (int'(rx_frag[g]) == FRAGMENTS - 1))
-                                           : (rx_header.last && (rx_frag[g] == '0)));
+      rx_fits[g] = rx_known && (rx_event || (answer_due[g] && (rx_diag == answer_diag[g])))
+                   && (rx_diag ? (rx_header.last == (int'(rx_frag[g]) == FRAGMENTS - 1))
+                               : (rx_header.last && (rx_frag[g] == '0)));
       res_new[g]    = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq == up_expect[g])
                       && rx_fits[g];
       res_again[g]  = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq != up_expect[g])
@@ -330,6 +334,8 @@ module nmb_link_central
       rack_seq       <= '0;
       up_expect      <= '0;
       up_started     <= '0;
+      answer_due     <= '0;
+      answer_diag    <= '0;
       rx_full        <= '0;
       rx_frag        <= '0;
       out_valid      <= 1'b0;
@@ -360,6 +366,13 @@ module nmb_link_central
           dn_due[tx_group]   <= 1'b0;
           dn_timer[tx_group] <= '0;
         end
+      end
+
+      // Expect one answer to a job or DIAG request from its first send
+      if (tx_send && !tx_rack && (dn_retries[tx_group] == '0)
+          && (dn_kind[tx_group] inside {DN_JOB, DN_DIAG_REQ})) begin
+        answer_due[tx_group]  <= 1'b1;
+        answer_diag[tx_group] <= (dn_kind[tx_group] == DN_DIAG_REQ);
       end
 
       // Time out and retry. The count is cleared while no command is held, so
@@ -398,8 +411,9 @@ module nmb_link_central
         end
         if (msg_store[g]) begin
           if (rx_header.last) begin
-            rx_full[g] <= 1'b1;
-            rx_frag[g] <= '0;
+            rx_full[g]    <= 1'b1;
+            rx_frag[g]    <= '0;
+            answer_due[g] <= 1'b0;
           end else begin
             rx_frag[g] <= rx_frag[g] + 1'b1;
           end
@@ -438,6 +452,7 @@ module nmb_link_central
           rack_due[g]    <= 1'b0;
           up_expect[g]   <= 1'b0;
           up_started[g]  <= 1'b0;
+          answer_due[g]  <= 1'b0;
           rx_full[g]     <= 1'b0;
           rx_frag[g]     <= '0;
           if (out_valid && !out_event && !ring.up_ready && int'(out_group) == g) out_valid <= 1'b0;

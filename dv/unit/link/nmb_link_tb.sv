@@ -869,12 +869,9 @@ module nmb_link_tb
           0);
     forge("command acknowledgement with sequence 1 before any", NUM_GROUPS, FT_CACK, LAST, 0, 1, 0,
           1, 0, 1, 0);
-    forge("fragment with sequence 1 before any", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 1, 0, 1,
+    forge("result with no job sent", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 1, 0, 1, 0);
+    forge("fragment with sequence 1 before any", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 1, 0, 1, 0, 1,
           0);
-    forge("fragment of an unknown kind", NUM_GROUPS, FT_RES, LAST, 3, 0, 0, 1, 0, 1, 0);
-    forge("result with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 0, 0, 1, 0);
-    forge("event with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 0, 0, 0, 0, 1, 0);
-    forge("DIAG entry of one fragment", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 0, 0, 1, 0, 1, 0);
     forge("command that reaches the centre", NUM_GROUPS, FT_CMD, LAST, DN_JOB, 0, 0, 1, 0, 1, 0);
     forge("fragment acknowledgement that reaches the centre", NUM_GROUPS, FT_RACK, LAST, 0, 0, 0, 1,
           0, 1, 0);
@@ -883,7 +880,7 @@ module nmb_link_tb
     forge("acknowledgement with a broken check", 0, FT_RACK, LAST, 0, 0, 0, 1, 1, 0, 0);
     forge("command acknowledgement with a broken check", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0, 1, 1,
           0, 0);
-    forge("fragment with a broken check", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 1, 1, 0, 0);
+    forge("fragment with a broken check", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 1, 0, 1, 1, 0, 0);
     forge("acknowledgement of epoch 1", 0, FT_RACK, LAST, 0, 0, 1, 1, 0, 0, 0);
     forge("command of epoch 1", 0, FT_CMD, LAST, DN_JOB, 1, 1, 1, 0, 0, 0);
     forge("command acknowledgement of epoch 1", NUM_GROUPS, FT_CACK, LAST, 0, 0, 1, 1, 0, 0, 0);
@@ -901,6 +898,19 @@ module nmb_link_tb
     forge("acknowledgement of the next fragment", 0, FT_RACK, LAST, 0, 1, 0, 1, 0, 0, 1);
     forge("acknowledgement of the next command", NUM_GROUPS, FT_CACK, LAST, 0, 1, 0, 1, 0, 1, 0);
 
+    // A job held at the node, so that its result is due: fragments of the
+    // wrong shape or kind
+    g_group[LAST].u_agent.ready_percent = 0;
+    send(LAST, DN_JOB);
+    wait_cycles(2 * LAP);
+    forge("result with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 0, 0, 1, 0);
+    forge("event with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 1, 0, 0, 0, 1, 0);
+    forge("DIAG entry where a result is due", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 1, 0, 0, 0, 1, 0);
+    forge("fragment of an unknown kind", NUM_GROUPS, FT_RES, LAST, 3, 1, 0, 1, 0, 1, 0);
+    g_group[LAST].u_agent.ready_percent = 70;
+    wait_until_ready(LAST, 20 * TIMEOUT);
+    wait_cycles(3 * LAP);
+
     // Frames of the new epoch during the stop, then of the old one after it
     abort_all();
     forge_start(0, FT_RACK, LAST, 0, 0, 1, 1, 0);
@@ -916,14 +926,8 @@ module nmb_link_tb
     forge("acknowledgement of epoch 1 after the stop", 0, FT_RACK, LAST, 0, 0, 1, 1, 0, 0, 1);
     forge("command acknowledgement of epoch 1 after the stop", NUM_GROUPS, FT_CACK, LAST, 0, 0, 1,
           1, 0, 1, 0);
-
-    // A first DIAG fragment is taken, its acknowledgement is a stray at the
-    // node, and a result cannot follow it
-    forge("first fragment of a DIAG entry", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 0, 1, 0, 0, 0, 1);
-    forge("result in the middle of a DIAG entry", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 1, 1, 0,
-          1, 0);
-    abort_all();
-    wait_until_ready(LAST, 20 * TIMEOUT);
+    forge("DIAG entry with no DIAG request sent", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 0, 1, 0, 0, 1,
+          0);
 
     errors_expected = 0;
     traffic_on = 1;
