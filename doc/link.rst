@@ -312,10 +312,13 @@ centre         any other ``RES``                                error
 centre         ``CMD`` or ``RACK``                              error
 ============== ================================================ ===============
 
-A fragment fits when its kind is a job result, DIAG entry or event and it
-sits in its place: a job result and an event are a single fragment with
-``last`` set, and a DIAG entry takes ``FRAGMENTS`` fragments (2 in both
-builds) with ``last`` set on the final one only. The centre never receives a
+A fragment fits when it answers what the centre has sent and sits in its
+place. A job result is expected from the first send of a job until the
+result is stored, and a DIAG entry likewise for a DIAG request, because a
+group has at most one of them open. An event is expected at any time. A job
+result and an event are a single fragment with ``last`` set, and a DIAG entry
+takes ``FRAGMENTS`` fragments (2 in both builds) with ``last`` set on the
+final one only. The centre never receives a
 ``CMD`` or ``RACK``, because the node of its group takes every such slot.
 ``last`` of commands and acknowledgements and ``kind`` of acknowledgements are
 not checked.
