@@ -181,10 +181,7 @@ names (`nmb_host_fifo.sv` belongs to host):
   lookups, which every concurrent assertion of the bound checkers makes in
   every cycle.
 - The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
-  more than one beat with different changes. Such a frame raises LINK_PROTOCOL
-  only when no state expects it. A missed error in a frame that a state does
-  expect, such as a command with the expected sequence number and a damaged
-  payload, is taken as it arrives. The Murphi model leaves out slot
+  more than one beat with different changes. The Murphi model leaves out slot
   timing and fairness, and checks sequence-number wrap only with one group.
   The first is the residual rate of the check, not a path of the design. It
   takes upsets in two beats of one frame, which is beyond a single fault. A
