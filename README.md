@@ -89,8 +89,9 @@ eFuses, and a safety unit checks the controllers themselves.
   rebuild from the chain after `rst_n` alone that keeps soft repairs.
 - Safety: a lockstep copy of every engine and of the scheduler compared every
   cycle, forced mismatches into the comparators at every job and command, a
-  watchdog on engine progress, and a latched `fault` with its code that aborts
-  all work until software clears it.
+  watchdog on engine progress, a check of every link frame against the
+  protocol state, and a latched `fault` with its code that aborts all work
+  until software clears it.
 - Scheduling under a power budget with per-memory weights, and a serial ring
   with a CRC-8 check beat, sequence numbers, retry and per-group stop lines.
 
