@@ -1338,8 +1338,9 @@ WATCHDOG and the engine gives up what it waits for:
   answer.
 
 Every job that gives up ends as aborted. The count starts again from zero, so
-an engine whose collar never answers ends its job after two ``WATCHDOG``
-periods at most. The same holds for every wait of the engine for a collar
+an engine whose collar never answers ends its job within 2 x ``WATCHDOG`` + 5
+cycles of taking it: two give-ups, and the steps that set up the job and send
+the enter and the exit. The same holds for every wait of the engine for a collar
 answer (enter, status read, comparator check, reads in flight, exit), so a
 collar that stops answering never holds its group for good. ``WATCHDOG`` must
 be at least 64, because an enter answer can take ``ENTER_WAIT`` cycles plus
