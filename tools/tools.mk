@@ -1,8 +1,8 @@
 # Team tool commands
 
 # Simulator: $(1) design file list, $(2) testbench file list, $(3) top, $(4) seed, $(5) plusargs,
-# $(6) work folder, $(7) threads for the run and for its compile
-SIM_CMD = poppy sim $(if $(1),-f $(1)) -f $(2) --top $(3) --seed $(4) --cache $(6)/cache \
+# $(6) cache folder, $(7) threads for the run and for its compile
+SIM_CMD = poppy sim $(if $(1),-f $(1)) -f $(2) --top $(3) --seed $(4) --cache $(6) \
   --threads $(7) --build-threads $(7) $(5)
 
 # Elaboration check: latches, loops, undriven and multiply driven nets refused
