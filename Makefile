@@ -62,6 +62,13 @@ test: $(addprefix test-,$(filter $(FIRST_TESTS),$(RUN_TESTS))) $(RUN_VL_BINS) \
   $(addprefix test-,$(filter-out $(FIRST_TESTS),$(RUN_TESTS)))
 	@echo "test: $(words $(RUN_TESTS)) tests run, known issues are listed above"
 
+# Runs of one testbench, top and build share the simulator's cache, so that
+# the design is compiled once rather than in every run. The simulator checks
+# the sources against the cache and replaces a cache file whole, so runs side
+# by side read either the old file or the new one. It keeps nothing when the
+# folder is missing, so the folder is made first.
+SIM_CACHE = $(BUILD_DIR)/sim_cache/$(call VL_KEY,$(1))
+
 # Test rule template: $(1) is the test name. Each seed in each simulator is a
 # target of its own, so that make -j runs them side by side. NAME_DEPS lists
 # files that every run of a test needs first.
@@ -80,11 +87,11 @@ sim-$(1): $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST))
 vl-$(1): $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST))
 
 $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
-	@mkdir -p $(BUILD_DIR)/$(1)
+	@mkdir -p $(BUILD_DIR)/$(1) $(call SIM_CACHE,$(1))
 	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed $(BUILD_DIR)/$(1)/sim_$$*.cpu $(BUILD_DIR)/$(1)/PASSED
 	@echo "test $(1): simulator, seed $$*"
 	@start=$$$$(date +%s); \
-	$(call CPU_TIME,$(BUILD_DIR)/$(1)/sim_$$*.cpu) $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(BUILD_DIR)/$(1)/sim_$$*,$$(or $$($(1)_SIM_THREADS),1)) \
+	$(call CPU_TIME,$(BUILD_DIR)/$(1)/sim_$$*.cpu) $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(call SIM_CACHE,$(1)),$$(or $$($(1)_SIM_THREADS),1)) \
 	  > $(BUILD_DIR)/$(1)/sim_$$*.log 2>&1; \
 	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$*.log; \
 	echo "test $(1): simulator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s," \
@@ -129,6 +136,13 @@ VL_COVERAGE ?= --coverage-line --coverage-user
 VL_FLAGS ?= --output-groups 8
 VL_CFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
 
+# Every binary compiles the same objects of Verilator's run-time library with
+# the same options, so they go through ccache where it is installed, and every
+# build but the first takes them from the cache. The model's own files are
+# unique and use precompiled headers, so they are compiled directly.
+VL_CCACHE := $(if $(shell command -v ccache 2>/dev/null),yes)
+VL_CCACHE_DIR := $(abspath $(BUILD_DIR))/vl/ccache
+
 define VL_RULE
 $(call VL_BIN,$(1)): $(SOURCES)
 	@mkdir -p $$(dir $$@)
@@ -140,8 +154,10 @@ $(call VL_BIN,$(1)): $(SOURCES)
 	  $(if $($(1)_BUILD),-f rtl/$($(1)_BUILD).f) -f $($(1)_FILES) \
 	  > $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; }
-	+@[ ! -e $$(dir $$@)V$($(1)_TOP).mk ] || $(call CPU_TIME,$$(dir $$@)build.cpu) $(MAKE) -s -C $$(dir $$@) -f V$($(1)_TOP).mk \
-	  $(or $($(1)_VL_CFLAGS),$(VL_CFLAGS)) >> $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
+	+@[ ! -e $$(dir $$@)V$($(1)_TOP).mk ] || CCACHE_DIR=$(VL_CCACHE_DIR) $(call CPU_TIME,$$(dir $$@)build.cpu) \
+	  $(MAKE) -s -C $$(dir $$@) -f V$($(1)_TOP).mk $(or $($(1)_VL_CFLAGS),$(VL_CFLAGS)) \
+	  $(if $(VL_CCACHE),OBJCACHE='$$$$(if $$$$(filter verilated%.o,$$$$@),ccache)') \
+	  >> $$(dir $$@)build.log 2>&1 || { tail -n 20 $$(dir $$@)build.log; \
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }
 	@[ ! -e $$@ ] || echo "verilator: built $(call VL_KEY,$(1)) in $$$$(( $$$$(date +%s) - $$$$(cat $$(dir $$@)build.start) )) s," \
 	  "CPU $$(call CPU_SUM,$$(dir $$@)build.cpu) s"
