@@ -1,5 +1,10 @@
 # Link unit tests, small and large build
 
+# Every run takes under a second, so the four binaries compile at -O0. The
+# small binary of nmb_link_tb took 76 s of CPU to build and 2 s to run all its
+# tests at -O1, and 61 s and 7 s at -O0.
+LINK_VL_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0
+
 TESTS += link_smoke
 link_smoke_FILES := dv/unit/link/link.f
 link_smoke_TOP := nmb_link_tb
@@ -159,3 +164,5 @@ link_protocol_large_FILES := dv/unit/link/link.f
 link_protocol_large_TOP := nmb_link_tb
 link_protocol_large_BUILD := large
 link_protocol_large_ARGS := +test=protocol +cycles=5000 +link_forged_frames
+
+$(foreach t,$(filter link_%,$(TESTS)),$(eval $(t)_VL_CFLAGS := $(LINK_VL_CFLAGS)))
