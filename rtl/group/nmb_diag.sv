@@ -30,7 +30,9 @@ module nmb_diag
   localparam logic [LOG_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [JOB_FAILS_W-1:0] FAILS_MAX = '1;
 
-  localparam int unsigned SLICE_SIZE = 8;
+  // Search the read-out matches in slices of eight, or in two halves of a
+  // smaller log
+  localparam int unsigned SLICE_SIZE = (LOG_DEPTH > 8) ? 8 : LOG_DEPTH / 2;
   localparam int unsigned SLICES = LOG_DEPTH / SLICE_SIZE;
   localparam int unsigned SLICE_AW = $clog2(SLICE_SIZE);
 

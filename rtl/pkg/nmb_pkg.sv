@@ -24,9 +24,7 @@ package nmb_pkg;
   localparam int unsigned BUDGET_W    = 8;
   localparam int unsigned JOB_FAILS_W = 16;
 
-  // Fail log
-  localparam int unsigned LOG_DEPTH   = 64;
-  localparam int unsigned LOG_AW      = 6;
+  // Fail log record count width
   localparam int unsigned LOG_COUNT_W = 8;
 
   // Host queues

@@ -20,6 +20,10 @@ package nmb_cfg;
   localparam int unsigned SPARE_ROWS = 2;
   localparam int unsigned SPARE_COLS = 2;
 
+  // Fail log entries per group
+  localparam int unsigned LOG_DEPTH = 64;
+  localparam int unsigned LOG_AW    = $clog2(LOG_DEPTH);
+
   // Word backgrounds, ceil(log2(MAX_WIDTH)) + 1
   localparam int unsigned NUM_BG = 9;
 
