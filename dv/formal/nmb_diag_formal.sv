@@ -9,6 +9,8 @@ module nmb_diag_formal
     input logic                fail_valid,
     input fail_t               fail,
     input logic                clear,
+    input logic                req_valid,
+    input diag_req_t           req,
     input logic [COLLAR_W-1:0] watch_collar,
     input maddr_t              watch_addr
 );
@@ -17,6 +19,7 @@ module nmb_diag_formal
   localparam int unsigned RECORD_W = MAX_WIDTH + LOG_COUNT_W + ELEM_W + BG_W;
   localparam logic [LOG_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [JOB_FAILS_W-1:0] FAILS_MAX = '1;
+  localparam int unsigned ANSWER_CYCLES = 4;
 
   logic busy;
 
@@ -26,8 +29,8 @@ module nmb_diag_formal
   assign fail_in.valid = fail_valid;
   assign fail_in.fail  = fail;
   assign fail_in.clear = clear;
-  assign diag.req_valid = 1'b0;
-  assign diag.req       = '0;
+  assign diag.req_valid = req_valid;
+  assign diag.req       = req;
 
   nmb_diag u_diag (
       .clk    (clk),
@@ -157,11 +160,171 @@ module nmb_diag_formal
     end
   end
 
-  // Reach a merge of two fails and a key at the second entry
+  // Count the entries, allocated ones still in stage three included
+  logic [LOG_AW:0] valid_count;
+  logic            allocating;
+  logic            keys_distinct;
+
+  assign allocating = u_diag.s3_valid && u_diag.s3_new;
+
+  always_comb begin
+    valid_count   = '0;
+    keys_distinct = 1'b1;
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      valid_count = valid_count + (LOG_AW + 1)'(u_diag.entry_valid[i]);
+      for (int j = i + 1; j < LOG_DEPTH; j++) begin
+        if (u_diag.entry_valid[i] && u_diag.entry_valid[j] &&
+            u_diag.entry_key[i] == u_diag.entry_key[j]) begin
+          keys_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Look up the keys of stages two and three among the valid entries
+  logic            s2_in_log;
+  logic [LOG_AW-1:0] s2_log_index;
+  logic            s3_in_log;
+  logic [LOG_AW-1:0] s3_log_index;
+
+  always_comb begin
+    s2_in_log    = 1'b0;
+    s2_log_index = '0;
+    s3_in_log    = 1'b0;
+    s3_log_index = '0;
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      if (u_diag.entry_valid[i] && u_diag.entry_key[i] == u_diag.s2_key) begin
+        s2_in_log    = 1'b1;
+        s2_log_index = LOG_AW'(i);
+      end
+      if (u_diag.entry_valid[i] && u_diag.entry_key[i] == u_diag.s3_key) begin
+        s3_in_log    = 1'b1;
+        s3_log_index = LOG_AW'(i);
+      end
+    end
+  end
+
+  // Name the entry that each stage holds
+  logic s3_points;
+  logic s2_points;
+  logic s2_follows;
+  logic s2_allocates;
+  logic s3_reads;
+
+  assign s3_points = allocating ? !s3_in_log
+      : (u_diag.s3_stored ? (s3_in_log && s3_log_index == u_diag.s3_index)
+                          : (!s3_in_log && u_diag.log_full));
+  assign s2_follows = u_diag.s3_valid && u_diag.s3_key == u_diag.s2_key;
+  assign s2_allocates = allocating && u_diag.s3_key == u_diag.s2_key;
+  assign s2_points = u_diag.s2_follow ? s2_follows
+      : (u_diag.s2_hit ? (u_diag.s2_stored ? (s2_in_log && s2_log_index == u_diag.s2_index)
+                                           : (!s2_in_log && u_diag.log_full))
+                       : (!s2_in_log && !s2_follows));
+  assign s3_reads = u_diag.s3_valid && u_diag.s3_stored && !u_diag.s3_new
+      && !(u_diag.last_valid && u_diag.last_index == u_diag.s3_index);
+
+  // Tie the log's own registers to the harness. These are needed only to
+  // make the properties above inductive.
   always_ff @(posedge clk) begin
     if (checking && rst_n) begin
-      c_merge : cover (watch_stored && watch_count == LOG_COUNT_W'(2) && !busy);
-      c_second : cover (watch_stored && watch_index == LOG_AW'(1) && watch_count == LOG_COUNT_W'(2));
+      i_count : assert (u_diag.next_free == valid_count + (LOG_AW + 1)'(allocating));
+      i_new_index : assert (!allocating
+                            || (LOG_AW + 1)'(u_diag.s3_index) + 1'b1 == u_diag.next_free);
+      i_new_free : assert (!allocating || !u_diag.entry_valid[u_diag.s3_index]);
+      i_distinct : assert (keys_distinct);
+      i_stored : assert (!u_diag.s3_new || u_diag.s3_stored);
+      i_s3_entry : assert (!u_diag.s3_valid || s3_points);
+      i_s2_entry : assert (!u_diag.s2_valid || s2_points);
+      i_s3_read : assert (!s3_reads
+                          || u_diag.ram_rd_data == u_diag.u_ram.g_flop.array[u_diag.s3_index]);
+      i_stage_one : assert (u_diag.s1_valid == stage_valid[1]
+                            && (!stage_valid[1] || u_diag.s1_fail == stage_fail[1]));
+      i_stage_two : assert (u_diag.s2_valid == stage_valid[2]
+                            && (!stage_valid[2] || u_diag.s2_fail == stage_fail[2]));
+      i_stage_three : assert (u_diag.s3_valid == merge_valid
+                              && (!merge_valid || u_diag.s3_fail == merge_fail));
+    end
+  end
+
+  // Flag an overflow only for the collar of a new key in a full log
+  logic [COLLARS_PER_GROUP-1:0] overflow_q;
+  logic [   COLLARS_PER_GROUP-1:0] overflow_rise;
+  logic [            KEY_W-1:0] stage_key;
+  logic                         stage_key_stored;
+
+  assign stage_key = {stage_fail[2].collar, stage_fail[2].addr};
+  assign overflow_rise = diag.overflow & ~overflow_q;
+
+  always_comb begin
+    stage_key_stored = allocating && (u_diag.s3_key == stage_key);
+    for (int i = 0; i < LOG_DEPTH; i++) begin
+      if (u_diag.entry_valid[i] && u_diag.entry_key[i] == stage_key) stage_key_stored = 1'b1;
+    end
+  end
+
+  logic overflow_cause_q;
+
+  always_ff @(posedge clk) begin
+    overflow_q <= diag.overflow;
+    overflow_cause_q <= stage_valid[2] && !clear && u_diag.log_full && !stage_key_stored;
+  end
+
+  logic [COLLAR_W-1:0] cause_collar_q;
+
+  always_ff @(posedge clk) begin
+    cause_collar_q <= stage_fail[2].collar;
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking && rst_n) begin
+      a_overflow_cause : assert (overflow_rise == '0 || (overflow_cause_q
+                                 && overflow_rise == (COLLARS_PER_GROUP'(1) << cause_collar_q)));
+    end
+  end
+
+  // Age the open read-out
+  logic       reading;
+  logic [2:0] age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading <= 1'b0;
+      age     <= '0;
+    end else if (diag.req_valid && diag.req_ready) begin
+      reading <= 1'b1;
+      age     <= 3'd1;
+    end else if (reading) begin
+      reading <= (age != 3'(ANSWER_CYCLES));
+      age     <= age + 1'b1;
+    end
+  end
+
+  // Answer every read-out exactly four cycles after it was taken, and take a
+  // request whenever none is open, whatever the fail stream and the clears do
+  always_ff @(posedge clk) begin
+    if (checking && rst_n) begin
+      a_answer : assert (diag.rsp_valid == (reading && age == 3'(ANSWER_CYCLES)));
+      a_answer_open : assert (!reading || (age != '0 && age <= 3'(ANSWER_CYCLES)));
+      a_ready : assert (diag.req_ready == !reading);
+      i_readout : assert (u_diag.ro_state == (reading ? 3'(age) : 3'(0)));
+    end
+  end
+
+  // Reach a full log, a lost fail at the watched key, a merge after the log
+  // is full, and an answer found while a fail arrives in every cycle
+  logic [ANSWER_CYCLES:0] fail_history;
+
+  always_ff @(posedge clk) begin
+    fail_history <= {fail_history[ANSWER_CYCLES-1:0], fail_valid};
+  end
+
+  always_ff @(posedge clk) begin
+    if (checking && rst_n) begin
+      c_full : cover (&u_diag.entry_valid);
+      c_lost : cover (watch_seen && !watch_stored && diag.overflow[watch_collar]);
+      c_merge_full : cover (u_diag.log_full && watch_stored && watch_count == LOG_COUNT_W'(2)
+                            && diag.overflow != '0);
+      c_answer : cover (diag.rsp_valid && diag.rsp.found && (&fail_history) && fail_valid);
     end
   end
 
