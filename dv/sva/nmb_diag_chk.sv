@@ -4,7 +4,8 @@ module nmb_diag_chk
   import nmb_pkg::*;
   import nmb_cfg::*;
 #(
-    parameter int unsigned KEY_W = COLLAR_W + $bits(maddr_t)
+    parameter int unsigned KEY_W = COLLAR_W + $bits(maddr_t),
+    parameter int unsigned RECORD_W = MAX_WIDTH + LOG_COUNT_W + ELEM_W + BG_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +30,8 @@ module nmb_diag_chk
     input logic                            ram_wr_en,
     input logic                            s3_new,
     input logic [   LOG_AW-1:0]            s3_index,
-    input logic [    KEY_W-1:0]            new_key
+    input logic [    KEY_W-1:0]            new_key,
+    input logic [ RECORD_W-1:0]            written_record
 );
 
   logic outstanding;
@@ -94,9 +96,16 @@ module nmb_diag_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ram_wr_en && s3_new |-> !entry_valid[s3_index]);
 
-  // Every answer comes four cycles after its request, whatever the fail stream
+  // Every answer comes exactly four cycles after its request, whatever the
+  // fail stream, and a request is taken whenever none is open
   a_rsp_bound :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_ready |-> ##4 rsp_valid);
+
+  a_rsp_early :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_ready |=> !rsp_valid [* 3]);
+
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !outstanding |-> req_ready);
 
   // A found entry was counted in its collar's fail count
   a_rsp_counted :
@@ -168,6 +177,16 @@ module nmb_diag_chk
     end
   end
 
+  // Flag an overflow only for the collar of the fail in stage two
+  for (genvar c = 0; c < COLLARS_PER_GROUP; c++) begin : g_overflow
+    a_overflow_collar :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !fail_clear && !overflow[c] |=> !overflow[c] || $past(
+        stage_valid[2] && stage_fail[2].collar == COLLAR_W'(c)
+    ))
+    else $error("overflow flag of collar %0d set by a fail of another collar", c);
+  end
+
   a_fails_exact :
   assert property (@(posedge clk) disable iff (!rst_n) fails == fails_model)
   else $error("fail counts differ from the fails that reached stage two");
@@ -209,6 +228,9 @@ module nmb_diag_chk
   logic [      KEY_W-1:0] watch_key;
   logic [  MAX_WIDTH-1:0] watch_map;
   logic [LOG_COUNT_W-1:0] watch_count;
+  logic [     ELEM_W-1:0] watch_element;
+  logic [       BG_W-1:0] watch_bg;
+  logic [   RECORD_W-1:0] watch_record;
   logic [  MAX_WIDTH-1:0] watch_map_req;
   logic [LOG_COUNT_W-1:0] watch_count_req;
 
@@ -219,14 +241,37 @@ module nmb_diag_chk
       watch_valid <= 1'b1;
       watch_key   <= merge_key;
       if (!watch_valid) begin
-        watch_map   <= merge_fail.map;
-        watch_count <= LOG_COUNT_W'(1);
+        watch_map     <= merge_fail.map;
+        watch_count   <= LOG_COUNT_W'(1);
+        watch_element <= merge_fail.element;
+        watch_bg      <= merge_fail.bg;
       end else begin
         watch_map   <= watch_map | merge_fail.map;
         watch_count <= watch_count + LOG_COUNT_W'(watch_count != '1);
       end
     end
   end
+
+  // Write the watched word's record as the OR of its fail maps, their count
+  // and the element and background of the first
+  always_comb begin
+    if (!watch_valid) begin
+      watch_record = {merge_fail.map, LOG_COUNT_W'(1), merge_fail.element, merge_fail.bg};
+    end else begin
+      watch_record = {
+        watch_map | merge_fail.map,
+        watch_count + LOG_COUNT_W'(watch_count != '1),
+        watch_element,
+        watch_bg
+      };
+    end
+  end
+
+  a_watch_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_valid && (!watch_valid || merge_key == watch_key) && ram_wr_en
+    |-> written_record == watch_record)
+  else $error("record written for the watched word is not the merge of its fails");
 
   always_ff @(posedge clk) begin
     if (req_valid && req_ready) begin
@@ -265,5 +310,6 @@ bind nmb_diag nmb_diag_chk u_diag_chk (
     .ram_wr_en  (ram_wr_en),
     .s3_new     (s3_new),
     .s3_index   (s3_index),
-    .new_key    (s3_key)
+    .new_key    (s3_key),
+    .written_record(s3_record)
 );
