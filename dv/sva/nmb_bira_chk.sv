@@ -57,7 +57,16 @@ module nmb_bira_chk
     input logic   [WORD_POINTS-1:0][ CAM_DEPTH-1:0] col_equal,
     input logic   [ SPARE_ROWS-1:0]                 taken_row_equal,
     input logic   [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal,
-    input logic   [WORD_POINTS-1:0]                 known
+    input logic   [WORD_POINTS-1:0]                 known,
+
+    // Failing words and the result being registered
+    input logic  [   RADDR_W-1:0] fail_line,
+    input word_t                  fail_map,
+    input logic                   result_taken,
+    input logic  [SPARE_ROWS-1:0] new_row_valid,
+    input logic  [SPARE_COLS-1:0] new_col_valid,
+    input logic  [SPARE_ROWS-1:0] solve_row_used,
+    input logic  [SPARE_COLS-1:0] solve_col_used
 );
 
   // Failures, read by testbenches for their final verdict
@@ -370,6 +379,134 @@ module nmb_bira_chk
     $error("%m: a_alloc_unchanged");
   end
 
+  // New spares never outnumber the free ones at job start
+  int unsigned rows_taken;
+  int unsigned cols_taken;
+  logic within_left;
+
+  always_comb begin
+    rows_taken = $countones(mr_row_used) + $countones(solve_row_used);
+    cols_taken = $countones(mr_col_used) + $countones(solve_col_used);
+    within_left = $countones(new_row_valid) <= $countones(row_free) &&
+        $countones(new_col_valid) <= $countones(col_free) &&
+        rows_taken <= $countones(row_free) && cols_taken <= $countones(col_free);
+  end
+
+  a_within_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_taken && !start && !a_failed |-> within_left)
+  else begin
+    failures++;
+    $error("%m: a_within_left");
+  end
+
+  // No line takes two working spares
+  logic lines_once;
+
+  always_comb begin
+    lines_once = 1'b1;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      for (int j = i + 1; j < SPARE_ROWS; j++) begin
+        if (alloc.rows[i].used && !alloc.rows[i].defective && alloc.rows[j].used &&
+            !alloc.rows[j].defective && alloc.rows[i].row == alloc.rows[j].row) begin
+          lines_once = 1'b0;
+        end
+      end
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      for (int j = i + 1; j < SPARE_COLS; j++) begin
+        if (alloc.cols[i].used && !alloc.cols[i].defective && alloc.cols[j].used &&
+            !alloc.cols[j].defective && alloc.cols[i].bit_index == alloc.cols[j].bit_index) begin
+          lines_once = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_lines_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> lines_once)
+  else begin
+    failures++;
+    $error("%m: a_lines_once");
+  end
+
+  // Tell whether a point is repaired by a working spare that was not loaded
+  // at job start, because a loaded spare's own cells may be what fails
+  function automatic logic repaired(repair_t allocation, logic [RADDR_W-1:0] line,
+                                    logic [BIT_W-1:0] bit_index);
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      if (allocation.rows[i].used && !allocation.rows[i].defective && !row_loaded[i] &&
+          allocation.rows[i].row == line) begin
+        return 1'b1;
+      end
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      if (allocation.cols[i].used && !allocation.cols[i].defective && !col_loaded[i] &&
+          allocation.cols[i].bit_index == bit_index) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Keep the failing words of the job
+  logic [RADDR_W-1:0] job_lines[$];
+  word_t              job_maps [$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      job_lines.delete();
+      job_maps.delete();
+    end else if (job_open && fail_valid && fail_map != '0) begin
+      job_lines.push_back(fail_line);
+      job_maps.push_back(fail_map);
+    end
+  end
+
+  // Check every CAM point and every failing bit of the job when a
+  // repairable verdict appears
+  logic result_rise;
+  logic done_q;
+  logic cam_repaired;
+  logic fails_repaired;
+
+  always_ff @(posedge clk) begin
+    done_q <= done;
+  end
+
+  assign result_rise = done && !done_q;
+
+  always_comb begin
+    cam_repaired   = 1'b1;
+    fails_repaired = 1'b1;
+    if (result_rise && verdict == VD_REPAIRABLE) begin
+      for (int p = 0; p < CAM_DEPTH; p++) begin
+        if (cam_valid[p] && !repaired(alloc, cam_row[p], cam_col[p])) cam_repaired = 1'b0;
+      end
+      for (int w = 0; w < job_maps.size(); w++) begin
+        for (int b = 0; b < MAX_WIDTH; b++) begin
+          if (job_maps[w][b] && !repaired(alloc, job_lines[w], BIT_W'(b))) begin
+            fails_repaired = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_cam_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_repaired)
+  else begin
+    failures++;
+    $error("%m: a_cam_repaired");
+  end
+
+  a_fails_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n) fails_repaired)
+  else begin
+    failures++;
+    $error("%m: a_fails_repaired");
+  end
+
 endmodule
 
 bind nmb_bira nmb_bira_chk u_bira_chk (
@@ -415,5 +552,12 @@ bind nmb_bira nmb_bira_chk u_bira_chk (
     .col_equal      (u_core_a.col_equal),
     .taken_row_equal(u_core_a.taken_row_equal),
     .taken_col_equal(u_core_a.taken_col_equal),
-    .known          (u_core_a.known)
+    .known          (u_core_a.known),
+    .fail_line      (fail_line),
+    .fail_map       (fail_in.fail.map),
+    .result_taken   (state == ST_SOLVE && result_valid),
+    .new_row_valid  (new_row_valid),
+    .new_col_valid  (new_col_valid),
+    .solve_row_used (solve_a_row_used),
+    .solve_col_used (solve_a_col_used)
 );
