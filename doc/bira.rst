@@ -335,3 +335,9 @@ the head word agrees with the CAM, that the spare counts add up, that no line
 is above its limit outside the cycles after an allocation, that a cascade ends
 within ``SPARE_ROWS + SPARE_COLS + 3`` cycles, and that an allocation never
 changes a kept or new spare's flags or the line of a spare that was in use.
+It also asserts that the new spares of an analysis that has not failed never
+outnumber the free spares, that no line holds two working spares, and that
+with a repairable verdict every CAM point and every failing bit of the job
+lies on the line of a working spare that was not loaded at job start. The
+same properties are proved at one spare row and one spare column (see the
+formal proofs).

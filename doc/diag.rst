@@ -238,6 +238,9 @@ One directed case takes 24 read-outs while a read-heavy element fails at a
 stored word in every cycle, so that the fail pipeline reads its RAM copy in
 every cycle.
 
+The entries, counts, overflow flags and answer timing are also proved at 8
+entries (see the formal proofs).
+
 The tests use the flop body of the RAM wrapper. To run them on the macro body
 through the macro models, add ``RAM_MACROS=1``:
 

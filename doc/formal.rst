@@ -1,10 +1,10 @@
 Formal proofs
 =============
 
-Five blocks are proved with SymbiYosys: the host's command and result FIFO,
-the JTAG push crossing, the link node, the fail log and the scheduler's
-dispatcher. Each has a harness in ``dv/formal/`` that instantiates the RTL by
-its ports, drives the inputs under assumptions that follow the interface
+Six blocks are proved with SymbiYosys: the host's command and result FIFO,
+the JTAG push crossing, the link node, the fail log, the redundancy analysis
+and the scheduler's dispatcher. Each has a harness in ``dv/formal/`` that
+instantiates the RTL by its ports, drives the inputs under assumptions that follow the interface
 specification, and checks the outputs against a small reference written from
 the specification. The same properties are written as concurrent assertions
 in the bound checkers of ``dv/sva/``, so they also run in every unit and
@@ -13,9 +13,15 @@ top-level test, in the simulator and in Verilator.
 Most proofs are by induction. Where the reference alone is not inductive, the
 harness also states how the block's own registers follow the reference (the
 assertions named ``i_*``). These are proved like every other assertion, so
-they add nothing to the assumptions. Apart from them, only the fail log
-harness reads registers inside the block, because its entries and records
-have no port.
+they add nothing to the assumptions. Apart from them, only the fail log and
+redundancy analysis harnesses read registers inside the block, because the
+log's entries and records and the analysis's CAM have no port.
+
+The fail log and the redundancy analysis are proved in a configuration of
+their own, ``dv/formal/cfg/nmb_cfg.sv``, which takes the place of a build's
+configuration package. It has one group of two collars, 4-bit words, 5-bit
+addresses (one bank bit, two row bits and two column bits), a fail log of 8
+entries, and one spare row and one spare column as in the small build.
 
 Running the proofs
 ------------------
@@ -51,9 +57,24 @@ Link node, covers        Small build, group 0           BMC, 40 steps           
                                                                                 acknowledged at step 34
 Link node, order covers  Small build, group 0           BMC, 34 steps           Repeat acknowledged at
                                                                                 step 32
-Fail log                 Small build, 64 entries        BMC, 14 steps           No failure in 14 steps
-Fail log, covers         Small build, 64 entries        BMC, 12 steps           Merge at step 7, second
-                                                                                entry at step 8
+Fail log and read-out    Proof configuration, 8         Induction, 3 steps      Proved, unbounded
+                         entries
+Fail log, covers         Proof configuration, 8         BMC, 16 steps           Answer under a fail in
+                         entries                                                every cycle at step 9,
+                                                                                full log at step 13,
+                                                                                lost fail and merge
+                                                                                after overflow at step
+                                                                                14
+Redundancy analysis      Proof configuration, one       PDR                     Proved, unbounded
+                         spare row and column
+Redundancy analysis,     Proof configuration, one       BMC, 20 steps           No failure in 20 steps
+every fail repaired      spare row and column
+Redundancy analysis,     Proof configuration, one       BMC, 40 steps           Fail on a loaded row
+covers                   spare row and column                                   and spares exhausted at
+                                                                                step 14, two points and
+                                                                                both spares new at step
+                                                                                15, a job of 10 fails
+                                                                                at step 19
 Scheduler budget         Small build, dispatcher and    Induction, 10 steps     Proved, unbounded
                          pick pipeline
 Scheduler budget, covers Small build                    BMC, 40 steps           Two memories at step 17,
@@ -204,33 +225,97 @@ all within the assumptions.
 Fail log
 --------
 
-``dv/formal/nmb_diag_formal.sv`` places ``nmb_diag`` of the small build with
-all 64 entries and its flop RAM body. The fail stream and the clear are free,
-and no read-out is requested. The harness follows each fail through the
-three stages as the fail log specification times them: a clear drops the
-fails in the stages, and a fail in the cycle of a clear is the first fail of
-the new log. The solver picks one key (collar and address) to watch and keeps
-it. These properties are checked at every cycle:
+``dv/formal/nmb_diag_formal.sv`` places ``nmb_diag`` of the proof
+configuration, with 8 entries and its flop RAM body. The fail stream, the
+clear and the read-out requests are free, so a fail can arrive in every
+cycle. The harness follows each fail through the three stages as the fail log
+specification times them: a clear drops the fails in the stages, and a fail
+in the cycle of a clear is the first fail of the new log. The solver picks one
+key (collar and address) to watch and keeps it. These properties are proved
+at every cycle:
 
 - At most one valid entry holds the watched key.
 - The fail count of every collar equals the number of its fails that reached
   stage two since the last clear, saturating at 65535.
 - When a fail at the watched key was written and the key has no entry, the
   overflow flag of its collar is set. An overflow flag is set only in a full
-  log.
+  log, and it rises only for the collar of a fail in stage two whose key is
+  new while the log is full.
 - An entry of the watched key exists only after a fail at that key was
   written. Its record holds the OR of the fail maps of every fail at that key
   since the clear, their number saturating at 255, and the element and
   background of the first of them.
+- A read-out request is taken in every cycle in which none is open, and its
+  answer is valid exactly four cycles after the request was taken and in no
+  other cycle, whatever the fail stream and the clears do. This is the bound
+  of the fail log specification.
 - Valid entries lie below the allocation index, and the forwarding register
   holds the last word written.
 
 Because the watched key is any key the solver chooses, the properties of the
-watched key hold for every key. The proof is bounded. It checks them in the
-first 14 cycles after reset, which cover several new entries, merges at
-distances of one to three cycles and clears beside fails, but not a full log.
+watched key hold for every key. The proof configuration has 64 keys (two
+collars of 32 addresses), eight times the entries, so the log fills,
+overflows and goes on merging stored keys. The proof is by induction. Its ``i_*`` assertions state
+that the allocation index counts the valid entries and the one in stage
+three, that valid keys are distinct, that each stage holds the fail the
+harness expects with the entry it points to, and that the read-out's state
+follows the request's age.
 
-The read-out is not proved. Its answers are checked in simulation.
+The proof task took 8 seconds of wall time and 4 seconds of CPU time, and the
+cover task 6 seconds of wall and 4 of CPU time.
+
+The smaller size leaves out the 64 entries of both builds, the read-out's
+search in slices of eight (the proof configuration searches two halves of
+four), and wide maps and addresses. The answer's contents are not proved.
+They are checked in simulation.
+
+Redundancy analysis
+-------------------
+
+``dv/formal/nmb_bira_formal.sv`` places ``nmb_bira`` of the proof
+configuration, with one spare row and one spare column. The fail stream,
+``start``, ``finish`` and the ``loaded`` and ``kept`` repair states are free
+under the job protocol of the analysis specification: ``start`` is a one-cycle
+pulse, and ``finish`` comes only in an open job, in a cycle without a fail.
+Fails outside a job are allowed. The harness decodes the spares at each
+``start`` from the specification's table of spare states, and the solver
+picks one fail point (line and bit) to watch. These properties are proved in
+the cycle in which ``done`` rises:
+
+- A spare that was not free at ``start`` keeps its ``used`` flag and its line,
+  so no spare is allocated twice, and only a loaded spare may become
+  defective.
+- No row line and no bit holds two working spares (``used`` set and
+  ``defective`` clear). With one spare of each kind this follows from the
+  first property, and the checker tests it with two in simulation.
+- With a repairable verdict, every point left in the CAM of the job analysis
+  lies on the line of a working spare that was not loaded at ``start``.
+  A loaded spare does not count, because a fail on its line may come from its
+  own cells.
+- A fail of the job at the watched point rules out a clean verdict.
+
+In the cycle in which the result is registered, the must-repair spares and
+the solve's spares together are no more than the free spares at ``start``,
+unless the analysis has failed. A failed analysis goes on taking spares it
+does not have, because its state is never read again.
+
+The proof is by PDR. A second task checks that with a repairable verdict the
+watched point, when a fail of the job had it, is repaired in the same way as
+a CAM point. This task is bounded: BMC finds no failure in the first 20
+cycles after reset, which pass a repairable job of 10 fails (a cover at step
+19). PDR did not prove it within 6 minutes, nor within 5 minutes the step
+between, that every failing point of the job is in the CAM or on a line taken
+or kept when the solve starts. A bound of 22 cycles took over a minute and
+grew about twice as long with every cycle.
+
+On a machine shared with other work, the proof task took 90 seconds of wall
+time and 30 seconds of CPU time, the bounded task 28 and 13 seconds, and the
+cover task 9 and 8 seconds.
+
+The smaller size leaves out the second spare row and column of the large
+build and its six solve orders, words wider than one 16-bit chunk of the front
+end, and lines beyond eight. The verdict's exactness against an exhaustive
+search is checked in simulation (``make test-bira_target``).
 
 Scheduler power budget
 ----------------------
@@ -275,11 +360,25 @@ Checker                           Properties
                                   slots passed, emptied or filled as above
                                   (``a_hand_over``, ``a_slot_*``)
 ``nmb_diag_chk``                  Exact fail counts, one entry per key, no
-                                  fail lost without overflow, answers for a
-                                  watched key between its merge at the
-                                  request and at the answer
+                                  fail lost without overflow, overflow only
+                                  in a full log and for the fail's collar,
+                                  the exact record written for a watched
+                                  key, answers for it between its merge at
+                                  the request and at the answer, every answer
+                                  exactly four cycles after its request and
+                                  a request taken whenever none is open
                                   (``a_fails_exact``, ``a_one_entry_per_key``,
-                                  ``a_fail_kept``, ``a_watch_merged``)
+                                  ``a_fail_kept``, ``a_overflow_when_full``,
+                                  ``a_overflow_collar``, ``a_watch_record``,
+                                  ``a_watch_merged``, ``a_rsp_bound``,
+                                  ``a_rsp_early``, ``a_ready_free``)
+``nmb_bira_chk``                  Spares in use kept, no line with two
+                                  working spares, new spares within the free
+                                  ones, and with a repairable verdict every
+                                  CAM point and every failing bit of the job
+                                  repaired (``a_alloc_keeps``,
+                                  ``a_lines_once``, ``a_within_left``,
+                                  ``a_cam_repaired``, ``a_fails_repaired``)
 ``nmb_sched_chk``                 Drawn weight of the dispatcher's ports
                                   within the budget at every dispatch, one job
                                   per group (``a_drawn_budget``,
@@ -292,7 +391,9 @@ matching write was already taken. In simulation the node sends messages, so
 ``nmb_link_node_chk`` takes the node's pending fragment from the node and
 checks only that a slot filled with a fragment carries a ``RES`` of its group
 with a good check beat. ``nmb_diag_chk`` watches the first key written after
-each clear for ``a_watch_merged``.
+each clear for ``a_watch_record`` and ``a_watch_merged``.
+``nmb_bira_chk`` keeps every failing word of the job, so it checks every
+failing bit where the proof watches one point.
 
 Not proved
 ----------
@@ -304,16 +405,17 @@ Not proved
   the turns between events and other messages, and the central endpoint. The
   retry protocol as a whole is model-checked (see Protocol model in the link
   documentation).
-- The fail log in every reachable state, a full log and its overflow flags
-  included. An induction of depth 3 without the record contents, with the
-  three stages tied to the harness's own copy, did not end within 15 minutes,
-  and one with the records needs every key of the log unique at once, which
-  is slower still. Simulation covers the full log (``make test-diag``).
-- The fail log's read-out and the large build's fail log.
+- The fail log of both builds at 64 entries, and the contents of its
+  read-out answers. An induction at 64 entries with the small build's widths
+  did not end within 15 minutes. Simulation covers both
+  (``make test-diag``).
+- The redundancy analysis of the large build, and the exactness of its
+  verdict.
 - The rest of the scheduler, and the order in which the dispatcher picks
   memories.
 - The repair image handshake.
-- Progress within a bound. Every proof is a safety property. A bound on the
+- Progress within a bound, apart from the fail log's answer, whose bound is
+  exact and so is proved as a safety property. A bound on the
   crossing's push was tried: after a TAP reset and eight quiet ``tck`` edges
   before Update-DR, the host takes the word within three ``clk`` cycles of
   the next ``tck`` edge. PDR proves it, but a cover of that precondition was
