@@ -4,15 +4,15 @@ module nmb_diag_formal
   import nmb_cfg::*;
   import nmb_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                fail_valid,
-    input fail_t               fail,
-    input logic                clear,
-    input logic                req_valid,
-    input diag_req_t           req,
-    input logic [COLLAR_W-1:0] watch_collar,
-    input maddr_t              watch_addr
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     fail_valid,
+    input fail_t                    fail,
+    input logic                     clear,
+    input logic                     req_valid,
+    input diag_req_t                req,
+    input logic      [COLLAR_W-1:0] watch_collar,
+    input maddr_t                   watch_addr
 );
 
   localparam int unsigned KEY_W = COLLAR_W + $bits(maddr_t);
@@ -26,9 +26,9 @@ module nmb_diag_formal
   nmb_fail_if fail_in ();
   nmb_diag_if diag ();
 
-  assign fail_in.valid = fail_valid;
-  assign fail_in.fail  = fail;
-  assign fail_in.clear = clear;
+  assign fail_in.valid  = fail_valid;
+  assign fail_in.fail   = fail;
+  assign fail_in.clear  = clear;
   assign diag.req_valid = req_valid;
   assign diag.req       = req;
 
@@ -41,9 +41,9 @@ module nmb_diag_formal
   );
 
   // Start in reset, watch one key of the solver's choice
-  logic                checking = 1'b0;
-  logic [   KEY_W-1:0] watch;
-  logic [   KEY_W-1:0] watch_q;
+  logic             checking = 1'b0;
+  logic [KEY_W-1:0] watch;
+  logic [KEY_W-1:0] watch_q;
 
   assign watch = {watch_collar, watch_addr};
 
@@ -113,7 +113,7 @@ module nmb_diag_formal
 
   // Find the entry of the watched key
   logic                watch_stored;
-  logic [LOG_AW-1:0]   watch_index;
+  logic [  LOG_AW-1:0] watch_index;
   logic [RECORD_W-1:0] watch_record;
 
   always_comb begin
@@ -131,7 +131,8 @@ module nmb_diag_formal
   always_ff @(posedge clk) begin
     if (checking && rst_n) begin
       a_fails : assert (diag.fails == fails);
-      a_merged : assert (!watch_stored || (watch_seen
+      a_merged :
+      assert (!watch_stored || (watch_seen
                          && watch_record == {watch_map, watch_count, watch_element, watch_bg}));
       a_kept : assert (!watch_seen || watch_stored || diag.overflow[watch_collar]);
     end
@@ -155,7 +156,8 @@ module nmb_diag_formal
       a_unique : assert ((watch_hits & (watch_hits - 1'b1)) == '0);
       a_allocated : assert (!beyond && u_diag.next_free <= (LOG_AW + 1)'(LOG_DEPTH));
       a_overflow_full : assert (diag.overflow == '0 || u_diag.log_full);
-      a_forward : assert (!u_diag.last_valid
+      a_forward :
+      assert (!u_diag.last_valid
                           || u_diag.u_ram.g_flop.array[u_diag.last_index] == u_diag.last_record);
     end
   end
@@ -182,9 +184,9 @@ module nmb_diag_formal
   end
 
   // Look up the keys of stages two and three among the valid entries
-  logic            s2_in_log;
+  logic              s2_in_log;
   logic [LOG_AW-1:0] s2_log_index;
-  logic            s3_in_log;
+  logic              s3_in_log;
   logic [LOG_AW-1:0] s3_log_index;
 
   always_comb begin
@@ -228,27 +230,29 @@ module nmb_diag_formal
   always_ff @(posedge clk) begin
     if (checking && rst_n) begin
       i_count : assert (u_diag.next_free == valid_count + (LOG_AW + 1)'(allocating));
-      i_new_index : assert (!allocating
-                            || (LOG_AW + 1)'(u_diag.s3_index) + 1'b1 == u_diag.next_free);
+      i_new_index :
+      assert (!allocating || (LOG_AW + 1)'(u_diag.s3_index) + 1'b1 == u_diag.next_free);
       i_new_free : assert (!allocating || !u_diag.entry_valid[u_diag.s3_index]);
       i_distinct : assert (keys_distinct);
       i_stored : assert (!u_diag.s3_new || u_diag.s3_stored);
       i_s3_entry : assert (!u_diag.s3_valid || s3_points);
       i_s2_entry : assert (!u_diag.s2_valid || s2_points);
-      i_s3_read : assert (!s3_reads
-                          || u_diag.ram_rd_data == u_diag.u_ram.g_flop.array[u_diag.s3_index]);
-      i_stage_one : assert (u_diag.s1_valid == stage_valid[1]
+      i_s3_read :
+      assert (!s3_reads || u_diag.ram_rd_data == u_diag.u_ram.g_flop.array[u_diag.s3_index]);
+      i_stage_one :
+      assert (u_diag.s1_valid == stage_valid[1]
                             && (!stage_valid[1] || u_diag.s1_fail == stage_fail[1]));
-      i_stage_two : assert (u_diag.s2_valid == stage_valid[2]
+      i_stage_two :
+      assert (u_diag.s2_valid == stage_valid[2]
                             && (!stage_valid[2] || u_diag.s2_fail == stage_fail[2]));
-      i_stage_three : assert (u_diag.s3_valid == merge_valid
-                              && (!merge_valid || u_diag.s3_fail == merge_fail));
+      i_stage_three :
+      assert (u_diag.s3_valid == merge_valid && (!merge_valid || u_diag.s3_fail == merge_fail));
     end
   end
 
   // Flag an overflow only for the collar of a new key in a full log
   logic [COLLARS_PER_GROUP-1:0] overflow_q;
-  logic [   COLLARS_PER_GROUP-1:0] overflow_rise;
+  logic [COLLARS_PER_GROUP-1:0] overflow_rise;
   logic [            KEY_W-1:0] stage_key;
   logic                         stage_key_stored;
 
@@ -277,7 +281,8 @@ module nmb_diag_formal
 
   always_ff @(posedge clk) begin
     if (checking && rst_n) begin
-      a_overflow_cause : assert (overflow_rise == '0 || (overflow_cause_q
+      a_overflow_cause :
+      assert (overflow_rise == '0 || (overflow_cause_q
                                  && overflow_rise == (COLLARS_PER_GROUP'(1) << cause_collar_q)));
     end
   end
@@ -322,7 +327,8 @@ module nmb_diag_formal
     if (checking && rst_n) begin
       c_full : cover (&u_diag.entry_valid);
       c_lost : cover (watch_seen && !watch_stored && diag.overflow[watch_collar]);
-      c_merge_full : cover (u_diag.log_full && watch_stored && watch_count == LOG_COUNT_W'(2)
+      c_merge_full :
+      cover (u_diag.log_full && watch_stored && watch_count == LOG_COUNT_W'(2)
                             && diag.overflow != '0);
       c_answer : cover (diag.rsp_valid && diag.rsp.found && (&fail_history) && fail_valid);
     end
