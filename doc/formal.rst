@@ -82,9 +82,10 @@ Scheduler budget, covers Small build                    BMC, 40 steps           
                                                                                 weight at step 18
 ======================== ============================== ======================= =========================
 
-``make -j2 formal`` took five minutes on a machine shared with other work.
-The longest task is the fail log's bounded proof (five minutes), and every
-other task took under two.
+``make -j2 formal`` took two and a half minutes of wall time and under three
+minutes of CPU time on a machine shared with other work. The longest task is
+the redundancy analysis proof (a minute and a half), and every other task took
+under one.
 
 Host FIFO
 ---------
