@@ -256,11 +256,11 @@ at every cycle:
 Because the watched key is any key the solver chooses, the properties of the
 watched key hold for every key. The proof configuration has 64 keys (two
 collars of 32 addresses), eight times the entries, so the log fills,
-overflows and goes on merging stored keys. The proof is by induction. Its ``i_*`` assertions state
-that the allocation index counts the valid entries and the one in stage
-three, that valid keys are distinct, that each stage holds the fail the
-harness expects with the entry it points to, and that the read-out's state
-follows the request's age.
+overflows and goes on merging stored keys. The proof is by induction. Its
+``i_*`` assertions state that the allocation index counts the valid entries
+and the one in stage three, that valid keys are distinct, that each stage
+holds the fail the harness expects with the entry it points to, and that the
+read-out's state follows the request's age.
 
 The proof task took 8 seconds of wall time and 4 seconds of CPU time, and the
 cover task 6 seconds of wall and 4 of CPU time.
@@ -304,10 +304,11 @@ The proof is by PDR. A second task checks that with a repairable verdict the
 watched point, when a fail of the job had it, is repaired in the same way as
 a CAM point. This task is bounded: BMC finds no failure in the first 20
 cycles after reset, which pass a repairable job of 10 fails (a cover at step
-19). PDR did not prove it within 6 minutes, nor within 5 minutes the step
-between, that every failing point of the job is in the CAM or on a line taken
-or kept when the solve starts. A bound of 22 cycles took over a minute and
-grew about twice as long with every cycle.
+19). PDR did not prove it within 6 minutes. Nor did it prove within 5
+minutes that every failing point of the job is in the CAM or on a line taken
+or kept when the solve starts, which together with the CAM property would
+give it. A bound of 22 cycles took
+over a minute, and each further cycle about doubles the time.
 
 On a machine shared with other work, the proof task took 90 seconds of wall
 time and 30 seconds of CPU time, the bounded task 28 and 13 seconds, and the
