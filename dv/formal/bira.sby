@@ -1,25 +1,20 @@
 [tasks]
 prove
-fails
 cover
 
 [options]
 prove: mode prove
-fails: mode bmc
-fails: depth 20
+prove: depth 8
 cover: mode cover
-cover: depth 40
+cover: depth 24
 timeout 900
 
 [engines]
-prove: abc pdr
-fails: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang --top nmb_bira_formal -G WATCH_FAIL=0 nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_bira_pkg.sv nmb_bira_front.sv nmb_bira_core.sv nmb_bira_solve.sv nmb_bira.sv nmb_bira_formal.sv
-fails: read_slang --top nmb_bira_formal nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_bira_pkg.sv nmb_bira_front.sv nmb_bira_core.sv nmb_bira_solve.sv nmb_bira.sv nmb_bira_formal.sv
-cover: read_slang --top nmb_bira_formal nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_bira_pkg.sv nmb_bira_front.sv nmb_bira_core.sv nmb_bira_solve.sv nmb_bira.sv nmb_bira_formal.sv
+read_slang --top nmb_bira_formal nmb_geom_pkg.sv nmb_cfg.sv nmb_pkg.sv nmb_if.sv nmb_bira_pkg.sv nmb_bira_front.sv nmb_bira_core.sv nmb_bira_solve.sv nmb_bira.sv nmb_bira_formal.sv
 prep -top nmb_bira_formal
 
 [files]

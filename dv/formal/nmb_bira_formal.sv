@@ -4,9 +4,7 @@ module nmb_bira_formal
   import nmb_cfg::*;
   import nmb_pkg::*;
   import nmb_bira_pkg::*;
-#(
-    parameter bit WATCH_FAIL = 1'b1
-) (
+(
     input logic                   clk,
     input logic                   rst_n,
     input logic                   fail_valid,
@@ -240,16 +238,252 @@ module nmb_bira_formal
       a_within_left : assert (!taking || u_bira.core_a_failed || within_left);
       a_cam_repaired : assert (!repairable || points_ok);
       a_not_clean : assert (!result || !watch_seen || ctl.verdict != VD_CLEAN);
+      a_fail_repaired : assert (!repairable || !watch_seen || watch_repaired);
     end
   end
 
-  // Repair the watched fail point. PDR does not prove this within minutes, so
-  // a task of its own checks it to a bounded depth.
-  if (WATCH_FAIL) begin : g_watch_fail
-    always_ff @(posedge clk) begin
-      if (checking && rst_n) begin
-        a_fail_repaired : assert (!repairable || !watch_seen || watch_repaired);
+  // Name the registers of the job analysis that the induction reads
+  logic                                     failed;
+  logic                                     check;
+  logic   [  CAM_DEPTH-1:0]                 cam_valid;
+  logic   [  CAM_DEPTH-1:0][   RADDR_W-1:0] view_row;
+  logic   [  CAM_DEPTH-1:0][     BIT_W-1:0] view_col;
+  logic   [  CAM_DEPTH-1:0][ CAM_DEPTH-1:0] view_same_row;
+  logic   [  CAM_DEPTH-1:0][ CAM_DEPTH-1:0] view_same_col;
+  logic   [  CAM_DEPTH-1:0][   RADDR_W-1:0] held_row;
+  logic   [  CAM_DEPTH-1:0][     BIT_W-1:0] held_col;
+  logic   [  CAM_DEPTH-1:0][ CAM_DEPTH-1:0] held_same_row;
+  logic   [  CAM_DEPTH-1:0][ CAM_DEPTH-1:0] held_same_col;
+  logic   [  CAM_DEPTH-1:0]                 written;
+  logic   [ SPARE_ROWS-1:0]                 mr_row_used;
+  logic   [ SPARE_ROWS-1:0][   RADDR_W-1:0] mr_row_line;
+  logic   [ SPARE_COLS-1:0]                 mr_col_used;
+  logic   [ SPARE_COLS-1:0][     BIT_W-1:0] mr_col_bit;
+  pword_t                                   head;
+  logic   [  CAM_DEPTH-1:0]                 row_equal;
+  logic   [WORD_POINTS-1:0][ CAM_DEPTH-1:0] col_equal;
+  logic   [ SPARE_ROWS-1:0]                 taken_row_equal;
+  logic   [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal;
+  logic   [WORD_POINTS-1:0]                 known;
+
+  assign failed          = u_bira.u_core_a.failed;
+  assign check           = u_bira.u_core_a.check;
+  assign cam_valid       = u_bira.u_core_a.cam_valid;
+  assign view_row        = u_bira.u_core_a.view_row;
+  assign view_col        = u_bira.u_core_a.view_col;
+  assign view_same_row   = u_bira.u_core_a.view_same_row;
+  assign view_same_col   = u_bira.u_core_a.view_same_col;
+  assign held_row        = u_bira.u_core_a.held_row;
+  assign held_col        = u_bira.u_core_a.held_col;
+  assign held_same_row   = u_bira.u_core_a.held_same_row;
+  assign held_same_col   = u_bira.u_core_a.held_same_col;
+  assign written         = u_bira.u_core_a.written;
+  assign mr_row_used     = u_bira.u_core_a.mr_row_used;
+  assign mr_row_line     = u_bira.u_core_a.mr_row_line;
+  assign mr_col_used     = u_bira.u_core_a.mr_col_used;
+  assign mr_col_bit      = u_bira.u_core_a.mr_col_bit;
+  assign head            = u_bira.u_core_a.head;
+  assign row_equal       = u_bira.u_core_a.row_equal;
+  assign col_equal       = u_bira.u_core_a.col_equal;
+  assign taken_row_equal = u_bira.u_core_a.taken_row_equal;
+  assign taken_col_equal = u_bira.u_core_a.taken_col_equal;
+  assign known           = u_bira.u_core_a.known;
+
+  // Note the first job since reset
+  logic started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (start) begin
+      started <= 1'b1;
+    end
+  end
+
+  // Check the start decode against the spare states, and the analysis's own
+  // copy of the start state against the harness's
+  logic  [SPARE_ROWS-1:0] row_kept;
+  word_t                  kept_bits;
+  logic                   decode_ok;
+  logic                   start_ok;
+
+  always_comb begin
+    kept_bits = '0;
+    decode_ok = 1'b1;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      row_kept[i] = start_alloc.rows[i].used && !start_alloc.rows[i].defective && !row_loaded[i];
+      if (row_free[i] != (!start_alloc.rows[i].used && !start_alloc.rows[i].defective)) begin
+        decode_ok = 1'b0;
       end
+      if (row_loaded[i] && (!start_alloc.rows[i].used || start_alloc.rows[i].defective)) begin
+        decode_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < SPARE_COLS; i++) begin
+      if (start_alloc.cols[i].used && !start_alloc.cols[i].defective && !col_loaded[i]) begin
+        kept_bits[start_alloc.cols[i].bit_index] = 1'b1;
+      end
+      if (col_free[i] != (!start_alloc.cols[i].used && !start_alloc.cols[i].defective)) begin
+        decode_ok = 1'b0;
+      end
+      if (col_loaded[i] && (!start_alloc.cols[i].used || start_alloc.cols[i].defective)) begin
+        decode_ok = 1'b0;
+      end
+    end
+    start_ok = decode_ok && u_bira.row_loaded == row_loaded && u_bira.row_free == row_free
+        && u_bira.col_loaded == col_loaded && u_bira.col_free == col_free
+        && u_bira.start_alloc == start_alloc && u_bira.row_kept == row_kept
+        && u_bira.kept_bits == kept_bits && int'(u_bira.cols_free) == $countones(col_free);
+  end
+
+  // Keep the word queue in shape. Every stall follows a spare taken, so the
+  // queue holds at most one word more than one per row and two per column.
+  logic [QUEUE_AW:0] level;
+  logic              queue_ok;
+
+  assign level = u_bira.u_core_a.level;
+
+  always_comb begin
+    queue_ok = int'(level) <= 1 + $countones(mr_row_used) + 2 * $countones(mr_col_used);
+    if (u_bira.u_core_a.write_ptr - u_bira.u_core_a.read_ptr != QUEUE_AW'(level)) queue_ok = 1'b0;
+    if (u_bira.u_core_a.second_ptr != u_bira.u_core_a.read_ptr + 1'b1) queue_ok = 1'b0;
+    if (u_bira.u_core_a.have_word != (level != '0)) queue_ok = 1'b0;
+    if (u_bira.u_core_a.queue_empty != (level == '0)) queue_ok = 1'b0;
+    if (u_bira.u_core_a.single_word != (level == 1)) queue_ok = 1'b0;
+    if (u_bira.u_core_a.several_words != (level > 1)) queue_ok = 1'b0;
+    if (level != '0 && head != u_bira.u_core_a.queue[u_bira.u_core_a.read_ptr]) queue_ok = 1'b0;
+  end
+
+  // Keep the points distinct, off the lines taken or kept and within the
+  // spares left, with their pair matrix and the head word's matches in step,
+  // as the checker does
+  logic points_distinct;
+  logic matrix_ok;
+  logic lines_ok;
+  logic counts_ok;
+  logic over;
+  logic head_ok;
+
+  always_comb begin
+    logic covered;
+    logic present;
+    points_distinct = 1'b1;
+    matrix_ok = 1'b1;
+    lines_ok = 1'b1;
+    over = 1'b0;
+    head_ok = 1'b1;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      for (int j = 0; j < CAM_DEPTH; j++) begin
+        if (cam_valid[i] && cam_valid[j]) begin
+          if (i != j && view_row[i] == view_row[j] && view_col[i] == view_col[j]) begin
+            points_distinct = 1'b0;
+          end
+          if (view_same_row[i][j] != (view_row[i] == view_row[j])) matrix_ok = 1'b0;
+          if (view_same_col[i][j] != (view_col[i] == view_col[j])) matrix_ok = 1'b0;
+          if (!written[i] && !written[j]) begin
+            if (held_same_row[i][j] != (held_row[i] == held_row[j])) matrix_ok = 1'b0;
+            if (held_same_col[i][j] != (held_col[i] == held_col[j])) matrix_ok = 1'b0;
+          end
+        end
+      end
+      if (cam_valid[i]) begin
+        for (int k = 0; k < SPARE_ROWS; k++) begin
+          if (mr_row_used[k] && mr_row_line[k] == view_row[i]) lines_ok = 1'b0;
+          if (row_kept[k] && start_alloc.rows[k].row == view_row[i]) lines_ok = 1'b0;
+        end
+        for (int k = 0; k < SPARE_COLS; k++) begin
+          if (mr_col_used[k] && mr_col_bit[k] == view_col[i]) lines_ok = 1'b0;
+        end
+        if (kept_bits[view_col[i]]) lines_ok = 1'b0;
+        if ($countones(cam_valid & view_same_row[i]) > int'(u_bira.u_core_a.cols_left)) over = 1'b1;
+        if ($countones(cam_valid & view_same_col[i]) > int'(u_bira.u_core_a.rows_left)) over = 1'b1;
+        if (row_equal[i] != (view_row[i] == head.line)) head_ok = 1'b0;
+        for (int j = 0; j < WORD_POINTS; j++) begin
+          if (col_equal[j][i] != (view_col[i] == head.bits[j])) head_ok = 1'b0;
+        end
+      end
+    end
+    counts_ok = int'(u_bira.u_core_a.rows_left) + $countones(mr_row_used) == $countones(row_free) &&
+        int'(u_bira.u_core_a.cols_left) + $countones(mr_col_used) == $countones(col_free);
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (mr_row_used[k] && taken_row_equal[k] != (mr_row_line[k] == head.line)) head_ok = 1'b0;
+    end
+    for (int k = 0; k < SPARE_COLS; k++) begin
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        if (mr_col_used[k] && taken_col_equal[j][k] != (mr_col_bit[k] == head.bits[j])) begin
+          head_ok = 1'b0;
+        end
+      end
+    end
+    for (int j = 0; j < WORD_POINTS; j++) begin
+      covered = 1'b0;
+      present = 1'b0;
+      for (int k = 0; k < SPARE_ROWS; k++) begin
+        if (mr_row_used[k] && mr_row_line[k] == head.line) covered = 1'b1;
+      end
+      for (int k = 0; k < SPARE_COLS; k++) begin
+        if (mr_col_used[k] && mr_col_bit[k] == head.bits[j]) covered = 1'b1;
+      end
+      for (int i = 0; i < CAM_DEPTH; i++) begin
+        if (cam_valid[i] && view_row[i] == head.line && view_col[i] == head.bits[j]) present = 1'b1;
+      end
+      if (head.bit_valid[j] && !covered && known[j] != present) head_ok = 1'b0;
+    end
+  end
+
+  // Follow the watched point from the front end through the word queue into
+  // the CAM, or onto a line taken or kept. A word that is not wide holds its
+  // failing bits as its lowest and highest.
+  function automatic logic holds(pword_t word);
+    return word.line == watch_line && (word.wide
+                                       || (word.bit_valid[0] && word.bits[0] == watch_bit)
+                                       || (word.bit_valid[1] && word.bits[1] == watch_bit));
+  endfunction
+
+  logic                tracked;
+  logic [QUEUE_AW-1:0] slot;
+
+  always_comb begin
+    tracked = u_bira.kept_bits[watch_bit];
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (mr_row_used[k] && mr_row_line[k] == watch_line) tracked = 1'b1;
+      if (u_bira.row_kept[k] && u_bira.start_row_line[k] == watch_line) tracked = 1'b1;
+    end
+    for (int k = 0; k < SPARE_COLS; k++) begin
+      if (mr_col_used[k] && mr_col_bit[k] == watch_bit) tracked = 1'b1;
+    end
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      if (cam_valid[i] && view_row[i] == watch_line && view_col[i] == watch_bit) tracked = 1'b1;
+    end
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      slot = u_bira.u_core_a.read_ptr + QUEUE_AW'(q);
+      if ((QUEUE_AW + 1)'(q) < level && holds(u_bira.u_core_a.queue[slot])) begin
+        tracked = 1'b1;
+      end
+    end
+    if (u_bira.u_front_a.s1_valid && u_bira.u_front_a.s1_line == watch_line
+        && u_bira.u_front_a.s1_map[watch_bit]) begin
+      tracked = 1'b1;
+    end
+    if (u_bira.u_front_a.s2_valid && holds(u_bira.u_front_a.s2_word)) tracked = 1'b1;
+    if (u_bira.u_front_a.out_valid && holds(u_bira.u_front_a.out_word)) tracked = 1'b1;
+  end
+
+  // Tie the analysis's own registers to the harness. These are needed only
+  // to make the properties above inductive. The state encoding 1 is the
+  // collect state and 0 the idle state.
+  always_ff @(posedge clk) begin
+    if (checking && rst_n) begin
+      i_job : assert (job_open == (u_bira.state == 2'd1));
+      i_started : assert (started || u_bira.state == 2'd0);
+      i_seen : assert (!watch_seen || u_bira.seen);
+      i_start : assert (!started || start_ok);
+      i_queue : assert (!started || failed || queue_ok);
+      i_points :
+      assert (!started || failed || (points_distinct && matrix_ok && lines_ok
+                                                 && counts_ok && (check || !over)));
+      i_head : assert (!started || failed || !u_bira.u_core_a.have_word || head_ok);
+      i_tracked : assert (!started || failed || !watch_seen || tracked);
     end
   end
 
