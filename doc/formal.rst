@@ -65,11 +65,9 @@ Fail log, covers         Proof configuration, 8         BMC, 16 steps           
                                                                                 lost fail and merge
                                                                                 after overflow at step
                                                                                 14
-Redundancy analysis      Proof configuration, one       PDR                     Proved, unbounded
+Redundancy analysis      Proof configuration, one       Induction, 8 steps      Proved, unbounded
                          spare row and column
-Redundancy analysis,     Proof configuration, one       BMC, 20 steps           No failure in 20 steps
-every fail repaired      spare row and column
-Redundancy analysis,     Proof configuration, one       BMC, 40 steps           Fail on a loaded row
+Redundancy analysis,     Proof configuration, one       BMC, 24 steps           Fail on a loaded row
 covers                   spare row and column                                   and spares exhausted at
                                                                                 step 14, two points and
                                                                                 both spares new at step
@@ -293,6 +291,9 @@ the cycle in which ``done`` rises:
   lies on the line of a working spare that was not loaded at ``start``.
   A loaded spare does not count, because a fail on its line may come from its
   own cells.
+- With a repairable verdict, the watched point, when a fail of the job had
+  it, is repaired in the same way. Because the watched point is any point,
+  every failing bit of the job is repaired.
 - A fail of the job at the watched point rules out a clean verdict.
 
 In the cycle in which the result is registered, the must-repair spares and
@@ -300,19 +301,17 @@ the solve's spares together are no more than the free spares at ``start``,
 unless the analysis has failed. A failed analysis goes on taking spares it
 does not have, because its state is never read again.
 
-The proof is by PDR. A second task checks that with a repairable verdict the
-watched point, when a fail of the job had it, is repaired in the same way as
-a CAM point. This task is bounded: BMC finds no failure in the first 20
-cycles after reset, which pass a repairable job of 10 fails (a cover at step
-19). PDR did not prove it within 6 minutes. Nor did it prove within 5
-minutes that every failing point of the job is in the CAM or on a line taken
-or kept when the solve starts, which together with the CAM property would
-give it. A bound of 22 cycles took
-over a minute, and each further cycle about doubles the time.
+The proof is by induction. Its ``i_*`` assertions state that the harness's
+decode of the spares and the analysis's own start state agree, that the word
+queue holds at most one word more than one per row and two per column taken,
+that the CAM points, their pair matrix and the registered matches of the
+head word are as the analysis's checker states them, and that the watched
+point, once failed, is in the front end, the word queue or the CAM, or lies
+on a line taken or kept. A cover reaches a repairable job of 10 fails at
+step 19.
 
-On a machine shared with other work, the proof task took 90 seconds of wall
-time and 30 seconds of CPU time, the bounded task 28 and 13 seconds, and the
-cover task 9 and 8 seconds.
+The proof task took 7 seconds of wall and CPU time, and the cover task 9
+seconds of wall time and 7 of CPU time.
 
 The smaller size leaves out the second spare row and column of the large
 build and its six solve orders, words wider than one 16-bit chunk of the front
