@@ -19,7 +19,7 @@ prep -top nmb_bira_formal
 
 [files]
 rtl/pkg/nmb_geom_pkg.sv
-dv/formal/cfg/nmb_cfg.sv
+rtl/cfg/small/nmb_cfg.sv
 rtl/pkg/nmb_pkg.sv
 rtl/pkg/nmb_if.sv
 rtl/group/nmb_bira_pkg.sv

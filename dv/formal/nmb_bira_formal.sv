@@ -51,6 +51,7 @@ module nmb_bira_formal
   assume property (@(posedge clk) checking || !rst_n);
   assume property (@(posedge clk) !checking || (watch_line == watch_line_q
                                                 && watch_bit == watch_bit_q));
+  assume property (@(posedge clk) int'(watch_bit) < MAX_WIDTH);
 
   // Keep to the job protocol: start is a pulse, and finish closes an open
   // job in a cycle without a fail
@@ -338,8 +339,14 @@ module nmb_bira_formal
 
   // Keep the word queue in shape. Every stall follows a spare taken, so the
   // queue holds at most one word more than one per row and two per column.
-  logic [QUEUE_AW:0] level;
-  logic              queue_ok;
+  function automatic logic in_width(pword_t word);
+    return (!word.bit_valid[0] || int'(word.bits[0]) < MAX_WIDTH)
+        && (!word.bit_valid[1] || int'(word.bits[1]) < MAX_WIDTH);
+  endfunction
+
+  logic [  QUEUE_AW:0] level;
+  logic [QUEUE_AW-1:0] entry;
+  logic                queue_ok;
 
   assign level = u_bira.u_core_a.level;
 
@@ -352,6 +359,11 @@ module nmb_bira_formal
     if (u_bira.u_core_a.single_word != (level == 1)) queue_ok = 1'b0;
     if (u_bira.u_core_a.several_words != (level > 1)) queue_ok = 1'b0;
     if (level != '0 && head != u_bira.u_core_a.queue[u_bira.u_core_a.read_ptr]) queue_ok = 1'b0;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      entry = u_bira.u_core_a.read_ptr + QUEUE_AW'(q);
+      if ((QUEUE_AW + 1)'(q) < level && !in_width(u_bira.u_core_a.queue[entry])) queue_ok = 1'b0;
+    end
+    if (u_bira.u_front_a.out_valid && !in_width(u_bira.u_front_a.out_word)) queue_ok = 1'b0;
   end
 
   // Keep the points distinct, off the lines taken or kept and within the
@@ -387,6 +399,7 @@ module nmb_bira_formal
         end
       end
       if (cam_valid[i]) begin
+        if (int'(view_col[i]) >= MAX_WIDTH) lines_ok = 1'b0;
         for (int k = 0; k < SPARE_ROWS; k++) begin
           if (mr_row_used[k] && mr_row_line[k] == view_row[i]) lines_ok = 1'b0;
           if (row_kept[k] && start_alloc.rows[k].row == view_row[i]) lines_ok = 1'b0;
