@@ -17,8 +17,8 @@ they add nothing to the assumptions. Apart from them, only the fail log and
 redundancy analysis harnesses read registers inside the block, because the
 log's entries and records and the analysis's CAM have no port.
 
-The fail log and the redundancy analysis are proved in a configuration of
-their own, ``dv/formal/cfg/nmb_cfg.sv``, which takes the place of a build's
+The fail log is proved in a configuration of its own,
+``dv/formal/cfg/nmb_cfg.sv``, which takes the place of a build's
 configuration package. It has one group of two collars, 4-bit words, 5-bit
 addresses (one bank bit, two row bits and two column bits), a fail log of 8
 entries, and one spare row and one spare column as in the small build.
@@ -65,10 +65,10 @@ Fail log, covers         Proof configuration, 8         BMC, 16 steps           
                                                                                 lost fail and merge
                                                                                 after overflow at step
                                                                                 14
-Redundancy analysis      Proof configuration, one       Induction, 8 steps      Proved, unbounded
-                         spare row and column
-Redundancy analysis,     Proof configuration, one       BMC, 24 steps           Fail on a loaded row
-covers                   spare row and column                                   and spares exhausted at
+Redundancy analysis      Small build, one spare row     Induction, 8 steps      Proved, unbounded
+                         and column
+Redundancy analysis,     Small build, one spare row     BMC, 24 steps           Fail on a loaded row
+covers                   and column                                             and spares exhausted at
                                                                                 step 14, two points and
                                                                                 both spares new at step
                                                                                 15, a job of 10 fails
@@ -271,15 +271,15 @@ They are checked in simulation.
 Redundancy analysis
 -------------------
 
-``dv/formal/nmb_bira_formal.sv`` places ``nmb_bira`` of the proof
-configuration, with one spare row and one spare column. The fail stream,
-``start``, ``finish`` and the ``loaded`` and ``kept`` repair states are free
-under the job protocol of the analysis specification: ``start`` is a one-cycle
-pulse, and ``finish`` comes only in an open job, in a cycle without a fail.
-Fails outside a job are allowed. The harness decodes the spares at each
-``start`` from the specification's table of spare states, and the solver
-picks one fail point (line and bit) to watch. These properties are proved in
-the cycle in which ``done`` rises:
+``dv/formal/nmb_bira_formal.sv`` places ``nmb_bira`` of the small build,
+with one spare row and one spare column, 72-bit words and 12-bit row lines.
+The fail stream, ``start``, ``finish`` and the ``loaded`` and ``kept`` repair
+states are free under the job protocol of the analysis specification:
+``start`` is a one-cycle pulse, and ``finish`` comes only in an open job, in
+a cycle without a fail. Fails outside a job are allowed. The harness decodes
+the spares at each ``start`` from the specification's table of spare states,
+and the solver picks one fail point (a line and a bit within the word) to
+watch. These properties are proved in the cycle in which ``done`` rises:
 
 - A spare that was not free at ``start`` keeps its ``used`` flag and its line,
   so no spare is allocated twice, and only a loaded spare may become
@@ -310,12 +310,11 @@ point, once failed, is in the front end, the word queue or the CAM, or lies
 on a line taken or kept. A cover reaches a repairable job of 10 fails at
 step 19.
 
-The proof task took 7 seconds of wall and CPU time, and the cover task 9
-seconds of wall time and 7 of CPU time.
+The proof task took 18 seconds of wall time and 21 seconds of CPU time, and
+the cover task 16 seconds of wall time and 14 of CPU time.
 
-The smaller size leaves out the second spare row and column of the large
-build and its six solve orders, words wider than one 16-bit chunk of the front
-end, and lines beyond eight. The verdict's exactness against an exhaustive
+The small build leaves out the second spare row and column of the large build
+and its six solve orders. The verdict's exactness against an exhaustive
 search is checked in simulation (``make test-bira_target``).
 
 Scheduler power budget

@@ -144,7 +144,7 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Link node: each command handed over once and in order across retries, acknowledged only after it ran, small build | proved | proved, unbounded | `make formal` |
 | Fail log: one entry per key, merge by OR, exact counts, overflow flag for a new key in a full log, no fail lost without it, 8 entries of a proof configuration | proved | proved, unbounded | `make formal` |
 | Fail log read-out: answer exactly 4 cycles after its request under any fail stream, 8 entries of a proof configuration | proved | proved, unbounded | `make formal` |
-| Redundancy analysis: no spare given twice or beyond the free ones, a repairable allocation covers every CAM point and every fail of the job, one spare row and one spare column | proved | proved, unbounded | `make formal` |
+| Redundancy analysis: no spare given twice or beyond the free ones, a repairable allocation covers every CAM point and every fail of the job, small build | proved | proved, unbounded | `make formal` |
 | Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
 
 Coverage per unit, from all 177 Verilator runs of `make test` in the same CI
