@@ -406,8 +406,8 @@ Not proved
   retry protocol as a whole is model-checked (see Protocol model in the link
   documentation).
 - The fail log of both builds at 64 entries, and the contents of its
-  read-out answers. An induction at 64 entries with the small build's widths
-  did not end within 15 minutes. Simulation covers both
+  read-out answers. The same induction at 64 entries with the small build's
+  widths did not end within 6 minutes. Simulation covers both
   (``make test-diag``).
 - The redundancy analysis of the large build, and the exactness of its
   verdict.
