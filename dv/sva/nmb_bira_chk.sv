@@ -450,17 +450,29 @@ module nmb_bira_chk
   endfunction
 
   // Keep the failing words of the job
-  logic [RADDR_W-1:0] job_lines[$];
-  word_t              job_maps [$];
+  logic [RADDR_W-1:0] job_lines  [$];
+  word_t              job_maps   [$];
+  logic               job_failing;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       job_lines.delete();
       job_maps.delete();
+      job_failing <= 1'b0;
     end else if (job_open && fail_valid && fail_map != '0) begin
       job_lines.push_back(fail_line);
       job_maps.push_back(fail_map);
+      job_failing <= 1'b1;
     end
+  end
+
+  // A job with a failing bit is never clean
+  a_not_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) && job_failing |->
+    verdict != VD_CLEAN)
+  else begin
+    failures++;
+    $error("%m: a_not_clean");
   end
 
   // Check every CAM point and every failing bit of the job when a
