@@ -374,11 +374,13 @@ Checker                           Properties
                                   ``a_rsp_early``, ``a_ready_free``)
 ``nmb_bira_chk``                  Spares in use kept, no line with two
                                   working spares, new spares within the free
-                                  ones, and with a repairable verdict every
-                                  CAM point and every failing bit of the job
-                                  repaired (``a_alloc_keeps``,
+                                  ones, with a repairable verdict every CAM
+                                  point and every failing bit of the job
+                                  repaired, and no clean verdict after a
+                                  failing bit (``a_alloc_keeps``,
                                   ``a_lines_once``, ``a_within_left``,
-                                  ``a_cam_repaired``, ``a_fails_repaired``)
+                                  ``a_cam_repaired``, ``a_fails_repaired``,
+                                  ``a_not_clean``)
 ``nmb_sched_chk``                 Drawn weight of the dispatcher's ports
                                   within the budget at every dispatch, one job
                                   per group (``a_drawn_budget``,
