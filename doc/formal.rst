@@ -80,10 +80,9 @@ Scheduler budget, covers Small build                    BMC, 40 steps           
                                                                                 weight at step 18
 ======================== ============================== ======================= =========================
 
-``make -j2 formal`` took two and a half minutes of wall time and under three
-minutes of CPU time on a machine shared with other work. The longest task is
-the redundancy analysis proof (a minute and a half), and every other task took
-under one.
+``make -j2 formal`` took under two minutes of wall time and a little over two
+minutes of CPU time on a machine shared with other work, and every task took
+under a minute.
 
 Host FIFO
 ---------
