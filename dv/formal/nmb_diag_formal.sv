@@ -210,14 +210,12 @@ module nmb_diag_formal
   logic s3_points;
   logic s2_points;
   logic s2_follows;
-  logic s2_allocates;
   logic s3_reads;
 
   assign s3_points = allocating ? !s3_in_log
       : (u_diag.s3_stored ? (s3_in_log && s3_log_index == u_diag.s3_index)
                           : (!s3_in_log && u_diag.log_full));
   assign s2_follows = u_diag.s3_valid && u_diag.s3_key == u_diag.s2_key;
-  assign s2_allocates = allocating && u_diag.s3_key == u_diag.s2_key;
   assign s2_points = u_diag.s2_follow ? s2_follows
       : (u_diag.s2_hit ? (u_diag.s2_stored ? (s2_in_log && s2_log_index == u_diag.s2_index)
                                            : (!s2_in_log && u_diag.log_full))
@@ -255,6 +253,8 @@ module nmb_diag_formal
   logic [COLLARS_PER_GROUP-1:0] overflow_rise;
   logic [            KEY_W-1:0] stage_key;
   logic                         stage_key_stored;
+  logic                         overflow_cause_q;
+  logic [         COLLAR_W-1:0] cause_collar_q;
 
   assign stage_key = {stage_fail[2].collar, stage_fail[2].addr};
   assign overflow_rise = diag.overflow & ~overflow_q;
@@ -266,17 +266,10 @@ module nmb_diag_formal
     end
   end
 
-  logic overflow_cause_q;
-
   always_ff @(posedge clk) begin
-    overflow_q <= diag.overflow;
+    overflow_q       <= diag.overflow;
     overflow_cause_q <= stage_valid[2] && !clear && u_diag.log_full && !stage_key_stored;
-  end
-
-  logic [COLLAR_W-1:0] cause_collar_q;
-
-  always_ff @(posedge clk) begin
-    cause_collar_q <= stage_fail[2].collar;
+    cause_collar_q   <= stage_fail[2].collar;
   end
 
   always_ff @(posedge clk) begin
