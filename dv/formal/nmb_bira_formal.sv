@@ -337,8 +337,9 @@ module nmb_bira_formal
         && u_bira.kept_bits == kept_bits && int'(u_bira.cols_free) == $countones(col_free);
   end
 
-  // Keep the word queue in shape. Every stall follows a spare taken, so the
-  // queue holds at most one word more than one per row and two per column.
+  // Keep the word queue in shape, with every bit of its words inside the
+  // word. Every stall follows a spare taken, so the queue holds at most one
+  // word more than one per row and two per column.
   function automatic logic in_width(pword_t word);
     return (!word.bit_valid[0] || int'(word.bits[0]) < MAX_WIDTH)
         && (!word.bit_valid[1] || int'(word.bits[1]) < MAX_WIDTH);
@@ -366,9 +367,9 @@ module nmb_bira_formal
     if (u_bira.u_front_a.out_valid && !in_width(u_bira.u_front_a.out_word)) queue_ok = 1'b0;
   end
 
-  // Keep the points distinct, off the lines taken or kept and within the
-  // spares left, with their pair matrix and the head word's matches in step,
-  // as the checker does
+  // Keep the points distinct, inside the word, off the lines taken or kept
+  // and within the spares left, with their pair matrix and the head word's
+  // matches in step, as the checker does
   logic points_distinct;
   logic matrix_ok;
   logic lines_ok;
