@@ -108,11 +108,11 @@ In-field window, covers  Same, one start, latency 3,    BMC, 45 and 95 steps    
 ======================== ============================== ======================= =========================
 
 ``make -j2 formal`` took five minutes of wall time and seven and a half
-minutes of CPU time on a machine shared with other work. The longest tasks
-are the window's bounded proof (two minutes), the watchdog's cover of a silent
-collar and the window's cover of a tested word (under three minutes each, run
-beside other tasks of their file), and every other task took under a minute.
-The fail log and redundancy analysis proofs take under a minute of CPU time
+minutes of CPU time on a machine shared with other work. The collar, watchdog
+and window proofs take most of it. Their longest tasks are the window's
+bounded proof, the watchdog's cover of a silent collar and the window's cover
+of a tested word, and their other tasks take under half a minute each. The
+fail log and redundancy analysis proofs take under a minute of CPU time
 together.
 
 Host FIFO
