@@ -673,7 +673,7 @@ one thread on the shared machine:
 =================================== ===========================================
 Step                                Time
 =================================== ===========================================
-Compile of the large build          About 10 s, kept in the run folder
+Compile of the large build          About 10 s, kept in ``build/sim_cache``
 ``top_keyon`` run                   About 2,000 cycles per second on about 2.4
                                     cores, so about 14 minutes in all
 ``top_infield_large`` run           121 CPU seconds for 33,165 cycles
@@ -728,3 +728,53 @@ The testbench takes these readings, and a test that depends on them says so.
 - The first free word in ``FUSE_STATUS`` is that of the last load or program.
   After a failed load it is not compared, and the last-program-failed bit is
   not compared after an aborted FUSE PROGRAM until the next one ends.
+
+Build and run time
+------------------
+
+Every Verilator binary compiles its model at -O1 and its start-up code at -O0
+(``VL_CFLAGS`` in the ``Makefile``), unless its ``test.mk`` sets
+``NAME_VL_CFLAGS``. At -O0 a run takes three to six times as long and the
+build a quarter to a half less, so -O0 pays only for a binary whose runs take
+a few seconds in all. The choice was made per binary by the sum of its build and
+of the runs of all its tests and seeds, measured with ``make vl-NAME`` at both
+levels on the shared machine, whose load of 10 to 16 on 8 cores makes each
+figure uncertain by about a fifth:
+
+=============================== ============== ============== ============
+Binary                          -O1, CPU s     -O0, CPU s     Choice
+                                build + runs   build + runs
+=============================== ============== ============== ============
+``tb_collar``, small build      145 + 0.5      105 + 3        -O0
+``nmb_link_tb``, small build    76 + 2         61 + 7         -O0
+``tb_march``, large build       204 + 15       112 + 92       -O1
+``tb_review_group``             484 + 158      230 + over 600 -O1
+=============================== ============== ============== ============
+
+The review figures are for ``review_group`` alone, whose -O0 run was stopped
+after 600 s. The other binaries of the collar and link tests, and those of
+``rbus_merge``, ``repair``, ``safe_group`` and ``safe_central``, run for under
+a second in all, so they take -O0 as well. ``bira`` compiles at -O0 for the
+reason given in its ``test.mk``. Every other binary keeps -O1.
+
+Each binary also compiles the same objects of Verilator's run-time library,
+about 17 CPU seconds. These go through ccache when it is installed, with its
+cache in ``build/vl/ccache``, so only the first build of a run compiles them.
+The build of ``nmb_safe_central_tb`` took 25 CPU seconds with them cached and
+44 s without.
+
+The simulator keeps the compiled design in ``build/sim_cache``, one folder per
+testbench, top and build, shared by all runs of those. The simulator checks
+the sources against the cache, recompiles when they differ, and writes a cache
+file whole before it replaces the old one. A run of ``top_registers`` took
+6.8 CPU seconds from an empty cache and 1.4 s from one that earlier runs had
+filled, so each of the 98 runs of the top-level testbench on the small build
+after the first few saves about 5 s. The unit testbenches compile less and
+save less. Runs that start together, such as the four campaign parts, each
+compile their own.
+
+``top_keyon`` keeps its four threads. It took 1,791 CPU seconds for 1,628,589
+cycles in CI, about 1.1 ms per cycle. The first 150,000 cycles on one thread
+took 283 CPU seconds on the shared machine, about 1.9 ms per cycle, so one
+thread would not save CPU time there and would make the longest run of
+``make test`` over twice as long.

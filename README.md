@@ -318,10 +318,15 @@ collects them. You can run one seed alone, for example
 Verilator binary, and its C++ is compiled by a make below yours that shares
 the job slots of your `-j`. A simulator run takes one thread unless its test
 sets `NAME_SIM_THREADS`, because on a full machine one thread per run costs
-the least CPU time. The key-on, fuse and campaign tests start first, because
-they take longest. Every build and run prints its wall and CPU time, and every
-mutant row its wall time, so a CI log shows where the time goes. `make mutants`
-runs `MUTANT_JOBS` rows at a time, the number of cores by default.
+the least CPU time. Runs of one testbench, top and build share the
+simulator's compiled design in `build/sim_cache`. Every binary compiles the
+objects of Verilator's run-time library through ccache when it is installed,
+so only the first build compiles them, and a binary whose runs take a few
+seconds in all compiles at -O0 (see `doc/verification.rst`). The key-on, fuse
+and campaign tests start first, because they take longest. Every build and
+run prints its wall and CPU time, and every mutant row its wall time, so a CI
+log shows where the time goes. `make mutants` runs `MUTANT_JOBS` rows at a
+time, the number of cores by default.
 
 ## Layout
 
