@@ -737,17 +737,19 @@ Every Verilator binary compiles its model at -O1 and its start-up code at -O0
 ``NAME_VL_CFLAGS``. At -O0 a run takes three to six times as long and the
 build a quarter to a half less, so -O0 pays only for a binary whose runs take
 a few seconds in all. The choice was made per binary by the sum of its build and
-of the runs of all its tests and seeds, measured with ``make vl-NAME`` at both
-levels on the shared machine, whose load of 10 to 16 on 8 cores makes each
-figure uncertain by about a fifth:
+of the runs of all its tests and seeds, measured with ``make vl-NAME`` for
+each of its tests, once with the default ``VL_CFLAGS`` and once with
+``VL_CFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0"``, on a shared machine whose load of 10
+to 16 on 8 cores makes each figure uncertain by about a fifth:
 
 =============================== ============== ============== ============
 Binary                          -O1, CPU s     -O0, CPU s     Choice
                                 build + runs   build + runs
 =============================== ============== ============== ============
-``tb_collar``, small build      145 + 0.5      105 + 3        -O0
-``nmb_link_tb``, small build    76 + 2         61 + 7         -O0
-``tb_march``, large build       204 + 15       112 + 92       -O1
+``tb_collar``, small build      145 + 0.5      102 + 3        -O0
+``nmb_link_tb``, small build    74 + 2         54 + 7         -O0
+``tb_march``, large build       188 + 15       112 + 92       -O1
+``nmb_sched_tb``, large build   194 + 19       117 + 101      -O1
 ``tb_review_group``             484 + 158      230 + over 600 -O1
 =============================== ============== ============== ============
 

@@ -2,7 +2,7 @@
 
 # Every run takes under a second, so both binaries compile at -O0. The small
 # binary took 145 s of CPU to build and 0.5 s to run its seeds at -O1, and
-# 105 s and 3 s at -O0.
+# 102 s and 3 s at -O0.
 COLLAR_VL_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0
 
 TESTS += collar

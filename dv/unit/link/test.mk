@@ -1,8 +1,8 @@
 # Link unit tests, small and large build
 
 # Every run takes under a second, so the four binaries compile at -O0. The
-# small binary of nmb_link_tb took 76 s of CPU to build and 2 s to run all its
-# tests at -O1, and 61 s and 7 s at -O0.
+# small binary of nmb_link_tb took 74 s of CPU to build and 2 s to run all its
+# tests at -O1, and 54 s and 7 s at -O0.
 LINK_VL_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0
 
 TESTS += link_smoke
