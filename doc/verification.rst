@@ -749,6 +749,7 @@ Binary                          -O1, CPU s     -O0, CPU s     Choice
 ``tb_collar``, small build      145 + 0.5      102 + 3        -O0
 ``nmb_link_tb``, small build    74 + 2         54 + 7         -O0
 ``tb_march``, large build       188 + 15       112 + 92       -O1
+``nmb_sched_tb``, small build   187 + 5        115 + 23       -O0
 ``nmb_sched_tb``, large build   194 + 19       117 + 101      -O1
 ``tb_review_group``             484 + 158      230 + over 600 -O1
 =============================== ============== ============== ============

@@ -1,8 +1,13 @@
 # Scheduler unit tests, small and large build
 
+# The small binary compiles at -O0 and the large one at -O1. The small one
+# took 187 s of CPU to build and 5 s to run its seeds at -O1, and 115 s and
+# 23 s at -O0, while the large one took 194 s and 19 s at -O1, and 117 s and
+# 101 s at -O0.
 TESTS += sched
 sched_FILES := dv/unit/sched/sched.f
 sched_TOP := nmb_sched_tb
+sched_VL_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0
 sched_BUILD := small
 sched_SEEDS := 1 2 3
 
