@@ -769,12 +769,23 @@ The build of ``nmb_safe_central_tb`` took 25 CPU seconds with them cached and
 The simulator keeps the compiled design in ``build/sim_cache``, one folder per
 testbench, top and build, shared by all runs of those. The simulator checks
 the sources against the cache, recompiles when they differ, and writes a cache
-file whole before it replaces the old one. A run of ``top_registers`` took
-6.8 CPU seconds from an empty cache and 1.4 s from one that earlier runs had
-filled, so each of the 98 runs of the top-level testbench on the small build
-after the first few saves about 5 s. The unit testbenches compile less and
-save less. Runs that start together, such as the four campaign parts, each
-compile their own.
+file whole before it replaces the old one. Two runs side by side, one from
+an empty cache and one from a cache that a ``top_budget`` run had filled, gave
+these CPU times:
+
+=================== ================= =================
+Test, seed 1        Empty cache, s    Filled cache, s
+=================== ================= =================
+``top_registers``   10.6 and 9.5      1.7 and 1.6
+``top_status``      44.7              43.9
+=================== ================= =================
+
+A short run therefore saves about 8 s, while a run of 20 s or more saves
+nothing measurable. Two ``top_budget`` runs from a cache that other tests had
+filled even took 62 and 64 s against 58 and 61 s from an empty one, which is
+within the noise of the shared machine. Note that a simulator run at one
+thread still takes about two cores of CPU time for its wall time. Runs that
+start together, such as the four campaign parts, each compile their own.
 
 ``top_keyon`` keeps its four threads. It took 1,791 CPU seconds for 1,628,589
 cycles in CI, about 1.1 ms per cycle. The first 150,000 cycles on one thread
