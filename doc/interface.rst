@@ -1141,9 +1141,10 @@ ABORT is pushed in the access cycle of its write to ``CMD_HI``, or in the
 cycle in which a JTAG push reaches the command queue. It acts in the next
 cycle, the abort cycle, in which the host and both scheduler copies see it
 from their own registers. A fault other than MEMORY acts in the cycle after
-``fault`` rises or after a later fault is detected, and that cycle counts as
-its abort cycle. The rules below hold for both, except that a fault writes no
-ABORT completion.
+``fault`` rises. A later fault, which finds ``fault`` already high, acts in
+the cycle after the one in which it would have raised ``fault``. That cycle
+counts as the fault's abort cycle. The rules below hold for both, except that
+a fault writes no ABORT completion.
 
 =============================================== ==============================
 Case                                            Outcome
