@@ -21,7 +21,7 @@ bind nmb_host nmb_host_chk u_host_chk (
     .cmd_killed     (sched.cmd_killed),
     .cmd_level      (sched.cmd_level),
     .abort          (sched.abort),
-    .status_req     (sched.status_req),
+    .status_req     (status_now),
     .res_valid      (sched.res_valid),
     .res_ready      (sched.res_ready),
     .res_level      (sched.res_level),

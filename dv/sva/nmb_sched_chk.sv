@@ -300,7 +300,7 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .dn_kind        (ring.dn_kind),
     .dn_payload     (ring.dn_payload),
     .dn_ready       (ring.dn_ready),
-    .abort          (cmd.abort),
+    .abort          (u_ring.abort),
     .lost_edge      (u_dispatch.lost_edge),
     .up_valid       (ring.up_valid),
     .up_kind        (ring.up_kind),

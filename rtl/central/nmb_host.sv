@@ -232,16 +232,17 @@ module nmb_host
     end
   end
 
-  // Pulse ABORT and STATUS
+  // Pulse STATUS. ABORT leaves in its push cycle, because the scheduler copies take it through
+  // registers of their own, so that they act on it in the same cycle as the kill count here.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sched.abort      <= 1'b0;
       sched.status_req <= 1'b0;
     end else begin
-      sched.abort      <= abort_now;
       sched.status_req <= status_now;
     end
   end
+
+  assign sched.abort = abort_now;
 
   assign sched.cmd_valid  = cmd_count != '0;
   assign sched.cmd        = queue_head;

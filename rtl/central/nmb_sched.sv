@@ -166,16 +166,35 @@ module nmb_sched
   logic [3:0] opcode;
   status_word_t status_word;
 
-  // Abort on a safety fault, and kill every command queued at that moment
+  // Register the stop inputs at the border. Both copies act on ABORT, a safety fault and a lost
+  // group only from these registers, so that no path from another unit enters the scheduler's
+  // logic, and the host's kill count takes ABORT in the same cycle as abort_q.
+  logic abort_q;
+  logic fault_abort_q;
+  logic [NUM_GROUPS-1:0] unreachable_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      fault_abort_q <= 1'b0;
+      unreachable_q <= '0;
+    end else begin
+      abort_q <= cmd.abort;
+      fault_abort_q <= fault_abort;
+      unreachable_q <= ring.unreachable;
+    end
+  end
+
+  // Abort on a safety fault, and kill every command queued at the start of its abort cycle
   logic abort_any;
   logic [3:0] fault_kill;
 
-  assign abort_any = cmd.abort || fault_abort;
+  assign abort_any = abort_q || fault_abort_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_kill <= '0;
-    end else if (fault_abort) begin
+    end else if (fault_abort_q) begin
       fault_kill <= cmd.cmd_level;
     end else if (cmd.cmd_valid && cmd.cmd_ready && fault_kill != '0) begin
       fault_kill <= fault_kill - 1'b1;
@@ -189,8 +208,8 @@ module nmb_sched
       .cmd             (cmd.cmd),
       .cmd_killed      (cmd.cmd_killed || (fault_kill != '0)),
       .cmd_ready       (cmd.cmd_ready),
-      .abort           (cmd.abort),
-      .fault_abort     (fault_abort),
+      .abort           (abort_q),
+      .fault_abort     (fault_abort_q),
       .word            (word),
       .killed          (killed),
       .dcmd            (dcmd),
@@ -324,7 +343,7 @@ module nmb_sched
       .link_ready     (ring.dn_ready),
       .ucode_pending  (ucode_pending),
       .idle           (ring.idle),
-      .unreachable    (ring.unreachable),
+      .unreachable    (unreachable_q),
       .lost_edge      (lost_edge),
       .job_valid      (job_valid),
       .job_group      (job_group),
@@ -461,7 +480,7 @@ module nmb_sched
 
   // Try an unreachable group again at the next command that needs the ring. The link keeps such
   // a group stopped until it sees another stop.
-  assign stop_request = link_retry ? ring.unreachable : '0;
+  assign stop_request = link_retry ? unreachable_q : '0;
 
   nmb_sched_ring u_ring (
       .clk            (clk),
@@ -559,13 +578,13 @@ module nmb_sched
     status_word.fault_code = fault_code;
     status_word.jtag_overflow = cmd.jtag_overflow;
     status_word.opcode = opcode;
-    status_word.unreachable = 8'(ring.unreachable);
+    status_word.unreachable = 8'(unreachable_q);
   end
 
   assign cmd.status.busy = busy;
   assign cmd.status.infield = infield;
   assign cmd.status.opcode = opcode_e'(opcode);
-  assign cmd.status.unreachable = ring.unreachable;
+  assign cmd.status.unreachable = unreachable_q;
 
   nmb_sched_records u_records (
       .clk          (clk),

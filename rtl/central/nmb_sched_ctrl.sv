@@ -125,8 +125,12 @@ module nmb_sched_ctrl
   logic diag_lost;
   logic diag_last;
 
-  // A safety fault aborts like ABORT but writes no ABORT completion
-  assign abort_seen = abort || fault_abort || (abort_pending != '0);
+  // A safety fault aborts like ABORT but writes no ABORT completion. One that meets a word in
+  // its decode cycle is kept for the next cycle, where the word is acted on, because a fault
+  // leaves no pending count behind.
+  logic fault_in_decode;
+
+  assign abort_seen = abort || fault_abort || fault_in_decode || (abort_pending != '0);
   assign busy = (state != ST_IDLE);
   assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? word[63:60] : 4'd0;
   assign cmd_ready = (state == ST_IDLE) && !abort_seen && repair_ready && ucode_settled;
@@ -264,9 +268,11 @@ module nmb_sched_ctrl
       fails_q <= '0;
       diag_lost <= 1'b0;
       abort_pending <= '0;
+      fault_in_decode <= 1'b0;
     end else begin
       abort_pending <= abort_pending + PENDING_W'(abort) -
           PENDING_W'((state == ST_ABORT_ACK) && rec_ready);
+      fault_in_decode <= fault_abort && (state == ST_DECODE);
 
       // Remember a loss of the group that DIAG reads, whatever step it is in
       if (state == ST_EXEC) diag_lost <= 1'b0;

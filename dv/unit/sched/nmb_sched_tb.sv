@@ -94,6 +94,8 @@ module nmb_sched_tb;
   logic [TIME_W-1:0] pop_time;
   bit verbose = $test$plusargs("verbose");
   int abort_count = 0;
+  // ABORT is driven in its push cycle, as the host does, and acts in the next, the abort cycle
+  logic abort_cycle = 1'b0;
   int status_count = 0;
   int ready_percent = 100;
   logic [5:0] res_level_drive = 6'd0;
@@ -109,20 +111,27 @@ module nmb_sched_tb;
       cmd.abort <= 1'b0;
       cmd.status_req <= 1'b0;
       cmd.res_ready <= 1'b0;
+      abort_cycle <= 1'b0;
     end else begin
       if (cmd.cmd_valid && cmd.cmd_ready) begin
         void'(queue_words.pop_front());
         pop_time = time_base;
       end
+
       if (push_words.size() > 0 && queue_words.size() < CMD_DEPTH) begin
         queue_words.push_back('{word: push_words.pop_front(), killed: 0});
+      end
+
+      // Kill the words queued at the start of the abort cycle
+      abort_cycle <= cmd.abort;
+      if (cmd.abort) begin
+        foreach (queue_words[i]) queue_words[i].killed = 1;
       end
       cmd.abort <= 1'b0;
       cmd.status_req <= 1'b0;
       if (abort_count > 0) begin
         abort_count--;
         cmd.abort <= 1'b1;
-        foreach (queue_words[i]) queue_words[i].killed = 1;
       end else if (status_count > 0) begin
         status_count--;
         cmd.status_req <= 1'b1;
@@ -249,6 +258,10 @@ module nmb_sched_tb;
   int run_budget = 0;
   int dispatches = 0;
   int stop_pulses[NUM_GROUPS];
+  int last_stop_at[NUM_GROUPS];
+  // Cycles in which every ready line is held low, to keep a job at the down port
+  int block_from = 0;
+  int block_until = 0;
   int ucode_msgs[NUM_GROUPS];
   logic [17:0] ucode_seen[NUM_GROUPS][32];
   bit ucode_seen_valid[NUM_GROUPS][32];
@@ -301,6 +314,7 @@ module nmb_sched_tb;
       broken[g] = 0;
       stopped[g] = 0;
       stop_pulses[g] = 0;
+      last_stop_at[g] = -1;
       ucode_msgs[g] = 0;
       lose_req[g] = 0;
       quiet_until[g] = 0;
@@ -493,7 +507,7 @@ module nmb_sched_tb;
         endcase
       end
 
-      if (cmd.abort) model.abort_run();
+      if (abort_cycle) model.abort_run();
 
       if (ring.up_valid && ring.up_ready) begin
         automatic up_msg_t msg = up_queue.pop_front();
@@ -534,6 +548,7 @@ module nmb_sched_tb;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (ring.stop[g]) begin
           stop_pulses[g]++;
+          last_stop_at[g] = now;
           take_stop(g);
           unreachable_drive[g] <= 1'b0;
           quiet_until[g] = now + QUIET;
@@ -604,7 +619,8 @@ module nmb_sched_tb;
 
       for (int g = 0; g < NUM_GROUPS; g++) begin
         dn_ready_drive[g] <= ($urandom_range(99) >= ready_random) && !unreachable_drive[g] &&
-            now >= quiet_until[g] && now >= ack_at[g];
+            now >= quiet_until[g] && now >= ack_at[g] &&
+            !(now + 1 >= block_from && now + 1 < block_until);
       end
     end
   end
@@ -894,6 +910,8 @@ module nmb_sched_tb;
     if (only == "" || only == "diag") test_diag();
     if (only == "" || only == "status") test_status();
     if (only == "" || only == "abort") test_abort();
+    if (only == "" || only == "abort_dispatch") test_abort_dispatch();
+    if (only == "" || only == "abort_queue") test_abort_queue();
     if (only == "" || only == "unreachable") test_unreachable();
     if (only == "" || only == "analyze") test_analyze();
     if (only == "" || only == "repair") test_repair();

@@ -1167,6 +1167,135 @@ task automatic test_abort();
   run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after the ABORTs");
 endtask
 
+// ABORT around a dispatch
+
+// Push a word into the idle scheduler and return the cycle of its pop
+task automatic push_and_pop(logic [63:0] w, output int popped);
+  push(w);
+  do @(negedge clk); while (!(cmd.cmd_valid && cmd.cmd_ready));
+  popped = now;
+endtask
+
+// Let the stopped groups settle and forget the weights they held
+task automatic settle_after_abort();
+  block_from  = 0;
+  block_until = 0;
+  wait_cycles(200);
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+endtask
+
+task automatic test_abort_dispatch();
+  logic [63:0] w;
+  int popped;
+  int loaded;
+  int delay;
+  int abort_at;
+  int dispatched;
+  string what;
+  $display("abort_dispatch: ABORT from three cycles before to three after a dispatch");
+  ready_percent = 100;
+  ready_random = 0;
+  port_busy_percent = 0;
+  serial = 0;
+  check_order = 0;
+  job_min = 3000;
+  job_max = 5000;
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+  w = run_word(1, 3, '0, 0, 0, 1, 0, 0, 0);
+
+  // Find the cycle of the dispatch, counted from the pop
+  begin_run(w);
+  push_and_pop(w, popped);
+  loaded = -1;
+  while (loaded < 0 && now < popped + 200) begin
+    @(negedge clk);
+    if (ring.dn_valid && ring.dn_kind == DN_JOB) loaded = now - 1;
+  end
+  if (loaded < 0) begin
+    error("abort_dispatch: no job loaded");
+    return;
+  end
+  delay = loaded - popped;
+  $display("  job loaded %0d cycles after the pop", delay);
+  abort_count = 1;
+  finish_run("RUN aborted after its dispatch");
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT after the dispatch");
+  settle_after_abort();
+
+  // Take the abort cycle from three before the dispatch to three after it. The link takes the
+  // job in the cycle after the load, or holds it at the down port for ten cycles.
+  for (int held = 0; held < 2; held++) begin
+    for (int offset = -3; offset <= 3; offset++) begin
+      what = $sformatf("ABORT %0d cycles from the dispatch, link %s", offset,
+                       held ? "not ready" : "ready");
+      dispatched = dispatches;
+      begin_run(w);
+      push_and_pop(w, popped);
+      abort_at = popped + delay + offset;
+      if (abort_at - 2 <= popped) error($sformatf("%s: pop too close to the abort", what));
+      if (held) begin
+        block_from  = popped + delay + 1;
+        block_until = block_from + 10;
+      end
+      loaded = -1;
+      while (now < abort_at + 3) begin
+        @(negedge clk);
+        if (now == abort_at - 2) abort_count = 1;
+        if (loaded < 0 && ring.dn_valid && ring.dn_kind == DN_JOB) loaded = now - 1;
+      end
+      finish_run(what);
+      expect_completion(OP_ABORT, RC_OK, '0, what);
+      if (last_stop_at[0] != abort_at + 1)
+        error($sformatf("%s: stop in cycle %0d, abort cycle %0d", what, last_stop_at[0], abort_at));
+      if ((offset > 0) != (loaded >= 0) || (loaded >= 0 && loaded != popped + delay))
+        error($sformatf("%s: job loaded in cycle %0d, dispatch due in %0d", what, loaded,
+                        popped + delay));
+      settle_after_abort();
+      if (dispatches != dispatched + ((offset > 0 && !held) ? 1 : 0))
+        error($sformatf("%s: %0d jobs reached the link", what, dispatches - dispatched));
+      check_results(what);
+    end
+  end
+
+  // The next RUN runs every memory
+  job_min = 20;
+  job_max = 200;
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after ABORTs around a dispatch");
+endtask
+
+// Words popped, queued and pushed around ABORT and a safety fault. The first word is popped in
+// the cycle of the ABORT push or of the fault, the second enters the queue before the abort
+// cycle and the third in it.
+task automatic test_abort_queue();
+  logic [31:0] value;
+  logic [31:0] kept;
+  bit err;
+  $display("abort_queue: words around ABORT and a safety fault");
+  ready_percent = 100;
+  wait_idle();
+  reg_read('h02C, kept, err);
+  for (int fault_kind = 0; fault_kind < 2; fault_kind++) begin
+    value = 32'(1000 * (fault_kind + 1));
+    @(negedge clk);
+    for (int i = 0; i < 4; i++) push(config_word('h02C, value + 32'(i)));
+    if (fault_kind == 0) abort_count = 1;
+    @(posedge clk);
+    if (fault_kind == 1) fault_abort <= 1'b1;
+    @(negedge clk);
+    if (!(cmd.cmd_valid && cmd.cmd_ready)) error("abort_queue: first word not popped at once");
+    @(posedge clk);
+    fault_abort <= 1'b0;
+    expect_completion(OP_CONFIG, RC_ABORTED, '0, "word popped in the push cycle");
+    if (fault_kind == 0) expect_completion(OP_ABORT, RC_OK, '0, "ABORT after the popped word");
+    expect_completion(OP_CONFIG, RC_ABORTED, '0, "word queued at the abort cycle");
+    expect_completion(OP_CONFIG, RC_OK, '0, "word pushed in the abort cycle");
+    expect_completion(OP_CONFIG, RC_OK, '0, "word pushed after the abort cycle");
+    read_expect('h02C, value + 3);
+    wait_idle();
+  end
+  write_ok('h02C, kept);
+endtask
+
 // Unreachable groups
 
 task automatic lose_group(int g);
