@@ -213,6 +213,51 @@ module nmb_sched_dispatch
       link_ready[dispatch_sel.group] && have;
   assign act_dispatch = job_valid && job_ready;
 
+  // Apply a retirement or a dispatch to the memory flags, work counters and refusal queues in
+  // the next cycle, from registers. The decision comes late in its cycle, and the pick pipeline
+  // reads that state again only three cycles after it, so the delay costs no pass.
+  logic retire_q;
+  logic [GROUP_W-1:0] retire_group_q;
+  logic [COLLAR_W-1:0] retire_collar_q;
+  logic retire_from_fifo_q;
+  logic [WORDS_W-1:0] retire_words_q;
+  logic dispatch_q;
+  logic [GROUP_W-1:0] dispatch_group_q;
+  logic [COLLAR_W-1:0] dispatch_collar_q;
+  logic dispatch_from_fifo_q;
+  logic [WORK_W-1:0] dispatch_work_q;
+  logic [NUM_GROUPS-1:0][CPG-1:0] taken_q;
+  logic [NUM_GROUPS-1:0][CPG-1:0] pending_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_q   <= 1'b0;
+      dispatch_q <= 1'b0;
+    end else begin
+      retire_q   <= act_retire;
+      dispatch_q <= act_dispatch;
+    end
+    retire_group_q       <= retire_sel.group;
+    retire_collar_q      <= retire_sel.collar;
+    retire_from_fifo_q   <= retire_sel.from_fifo;
+    retire_words_q       <= retire_sel.words;
+    dispatch_group_q     <= dispatch_sel.group;
+    dispatch_collar_q    <= dispatch_sel.collar;
+    dispatch_from_fifo_q <= dispatch_sel.from_fifo;
+    // A pass is acted on only if no work counter changed on its way, so the group's work that
+    // it carries is still the counter's value and spares the lookup
+    dispatch_work_q      <= dispatch_sel.work - WORK_W'(dispatch_sel.words);
+  end
+
+  // Mark the memory whose flags change at the end of this cycle, for the reads that cannot wait
+  always_comb begin
+    taken_q = '0;
+    if (retire_q) taken_q[retire_group_q][retire_collar_q] = 1'b1;
+    if (dispatch_q) taken_q[dispatch_group_q][dispatch_collar_q] = 1'b1;
+  end
+
+  assign pending_now = pending & ~taken_q;
+
   // Fetch the image entry of the proposed memory while the proposal waits
   assign image_flush = run_start;
   assign want_valid = active && !sweeping && dispatch_sel.valid;
@@ -246,7 +291,8 @@ module nmb_sched_dispatch
   logic [WORDS_W-1:0] res_words;
   logic res_requeue;
 
-  assign res_ready = !sweeping && (lost_req == '0) && upd_ready;
+  // Take no result while a retirement lands, which may touch the same group's counters
+  assign res_ready = !sweeping && (lost_req == '0) && upd_ready && !retire_q;
   assign res_take = res_valid && res_ready;
   assign res_hit = res_take && busy[res_group] && (busy_collar[res_group] == res.collar);
   assign res_mem = {res_group, res.collar};
@@ -303,10 +349,10 @@ module nmb_sched_dispatch
   end
 
   assign lost_fire = !sweeping && (lost_req != '0);
-  assign finish = active && !sweeping && (pending == '0) && (busy == '0) && (lost_req == '0);
+  assign finish = active && !sweeping && (pending_now == '0) && (busy == '0) && (lost_req == '0);
   assign drop_fire = lost_fire || sweeping;
   assign drop_group = sweeping ? sweep_group : lost_group;
-  assign drop_pending = pending[drop_group];
+  assign drop_pending = pending_now[drop_group];
 
   // Select the dropped group's state one-hot, with no encoded group on the way
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_drop
@@ -322,7 +368,7 @@ module nmb_sched_dispatch
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_pending_count[g] = '0;
       for (int unsigned c = 0; c < CPG; c++) begin
-        group_pending_count[g] += $bits(sweep_count)'(pending[g][c]);
+        group_pending_count[g] += $bits(sweep_count)'(pending_now[g][c]);
       end
       if (lost_first[g]) lost_count |= group_pending_count[g] + $bits(lost_count)'(busy[g]);
     end
@@ -475,36 +521,38 @@ module nmb_sched_dispatch
         lost_req <= (lost_req & ~(lost_fire ? lost_first : '0)) | (lost_edge & ~lost);
       end
 
+      // Retire an over-budget memory
+      if (retire_q) begin
+        pending[retire_group_q][retire_collar_q] <= 1'b0;
+        queued[retire_group_q][retire_collar_q] <= 1'b0;
+        work[retire_group_q] <= work[retire_group_q] - WORK_W'(retire_words_q);
+        if (retire_from_fifo_q) begin
+          fifo_head[retire_group_q]  <= fifo_head[retire_group_q] + 1'b1;
+          fifo_count[retire_group_q] <= fifo_count[retire_group_q] - 1'b1;
+        end
+        tally.not_tested  <= tally.not_tested + 1'b1;
+        tally.over_budget <= 1'b1;
+      end
+
+      // Take the dispatched memory off its group's work
+      if (dispatch_q) begin
+        pending[dispatch_group_q][dispatch_collar_q] <= 1'b0;
+        queued[dispatch_group_q][dispatch_collar_q] <= 1'b0;
+        work[dispatch_group_q] <= dispatch_work_q;
+        if (dispatch_from_fifo_q) begin
+          fifo_head[dispatch_group_q]  <= fifo_head[dispatch_group_q] + 1'b1;
+          fifo_count[dispatch_group_q] <= fifo_count[dispatch_group_q] - 1'b1;
+        end
+      end
+
       // Take back a job that ABORT kept from leaving, so that it counts as never started
       if (job_withdrawn) begin
         busy[withdrawn_group] <= 1'b0;
         pending[withdrawn_group][busy_collar[withdrawn_group]] <= 1'b1;
       end
 
-      // Retire an over-budget memory
-      if (act_retire) begin
-        pending[retire_sel.group][retire_sel.collar] <= 1'b0;
-        queued[retire_sel.group][retire_sel.collar] <= 1'b0;
-        work[retire_sel.group] <= work[retire_sel.group] - WORK_W'(retire_sel.words);
-        if (retire_sel.from_fifo) begin
-          fifo_head[retire_sel.group]  <= fifo_head[retire_sel.group] + 1'b1;
-          fifo_count[retire_sel.group] <= fifo_count[retire_sel.group] - 1'b1;
-        end
-        tally.not_tested  <= tally.not_tested + 1'b1;
-        tally.over_budget <= 1'b1;
-      end
-
       // Dispatch a job
       if (act_dispatch) begin
-        pending[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
-        queued[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
-        // A pass is acted on only if no work counter changed on its way, so the group's work
-        // that it carries is still the counter's value and spares the lookup
-        work[dispatch_sel.group] <= dispatch_sel.work - WORK_W'(dispatch_sel.words);
-        if (dispatch_sel.from_fifo) begin
-          fifo_head[dispatch_sel.group]  <= fifo_head[dispatch_sel.group] + 1'b1;
-          fifo_count[dispatch_sel.group] <= fifo_count[dispatch_sel.group] - 1'b1;
-        end
         busy[dispatch_sel.group] <= 1'b1;
         busy_collar[dispatch_sel.group] <= dispatch_sel.collar;
         busy_weight[dispatch_sel.group] <= dispatch_sel.weight;
