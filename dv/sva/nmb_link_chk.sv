@@ -21,6 +21,8 @@ module nmb_link_chk
     input logic    [NUM_GROUPS-1:0]                             unreachable,
     input logic    [NUM_GROUPS-1:0]                             evt_full,
     input logic    [NUM_GROUPS-1:0]                             rx_full,
+    input logic    [NUM_GROUPS-1:0]                             dn_busy,
+    input logic    [NUM_GROUPS-1:0]                             rack_due,
     input logic    [NUM_GROUPS-1:0][$clog2(QUIET_CYCLES+1)-1:0] quiet,
     input logic    [NUM_GROUPS-1:0]                             epoch,
     input logic    [NUM_GROUPS-1:0][ $clog2(RETRY_LIMIT+1)-1:0] dn_retries,
@@ -86,6 +88,13 @@ module nmb_link_chk
     ) |-> line[g] [* QUIET_CYCLES])
     else $error("group %0d quiet period cut short", g);
 
+    // A stop merged into an earlier one finds nothing to drop, because a group on its stop line
+    // takes no command and stores no frame
+    a_nothing_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line[g] |-> !dn_busy[g] && !rack_due[g] && !rx_full[g])
+    else $error("group %0d holds a command or message while stopped", g);
+
     a_unreachable_line :
     assert property (@(posedge clk) disable iff (!rst_n) unreachable[g] |-> line[g])
     else $error("group %0d unreachable without its stop line", g);
@@ -139,6 +148,8 @@ bind nmb_link_central nmb_link_chk #(
     .unreachable   (unreachable),
     .evt_full      (evt_full),
     .rx_full       (rx_full),
+    .dn_busy       (dn_busy),
+    .rack_due      (rack_due),
     .quiet         (quiet),
     .epoch         (epoch),
     .dn_retries    (dn_retries),
