@@ -239,7 +239,13 @@ centre then:
   ``dn_ready[g]`` and ``idle[g]`` low while the stop line is high.
 
 A stop request while the stop line is still high is merged into the stop in
-progress: the epoch is not toggled again, and the quiet period restarts.
+progress: the epoch is not toggled again, and the quiet period restarts. Only
+these two merge. A merged stop drops what the centre holds for the group like
+the first one, but while the line is high the centre takes no command for the
+group and stores no frame from it, so there is nothing left to drop. The
+link's checker asserts this. The scheduler withdraws a job, DIAG request or
+in-field frame that waits for the group at every stop, and sends again a
+microcode copy that a stop drops.
 
 A stop keeps the group's event register and an event in the up port. The
 group let the event go when its node took it, and the centre has acknowledged

@@ -8,8 +8,8 @@ exactly one completion record per command into the host's result FIFO. For RUN i
 job at a time to each group over the link, under the power budget, keeps the
 per-memory result table and writes every job result into the repair image. It also holds
 the configuration registers from ``0x024`` up and a shadow of the user
-microcode, which it copies to every group. STATUS and ABORT reach it as pulses
-beside the queue. In-field events from the groups are kept per memory and
+microcode, which it copies to every group. STATUS reaches it as a pulse beside
+the queue, and ABORT in its push cycle. In-field events from the groups are kept per memory and
 written as EVENT records whenever the FIFO has room.
 
 The unit is split into a sequencer (``nmb_sched_ctrl``), the command decoder
@@ -56,6 +56,8 @@ Command sequence
 
 The sequencer pops the head of the queue when it is idle, no ABORT is pending
 and the repair unit's ``ready`` is high. The word is decoded in the next cycle and acted on in the cycle after.
+A safety fault that arrives in the decode cycle is kept for the action cycle,
+so that word completes with ``ABORTED`` like any running command.
 A word that is invalid, not yet available or killed by ABORT goes straight to
 its completion record. CONFIG writes its register in the action cycle. RUN
 starts the dispatcher and waits for it to finish. DIAG reads the log of one
@@ -132,6 +134,15 @@ takes one pass, and writes ``OVER_BUDGET`` in the result table. Retirements
 go before dispatches, from the lowest group and collar up, so at the start of a
 RUN the ``RESULT`` entries of over-budget memories change in that order.
 
+A dispatch sets its group's job and reserved weight in its own cycle, and a
+retirement writes the result table there too. Both update the memory flags,
+work counters, refusal queues and the RUN's counts in the next cycle, from
+registers, because the decision comes late in its cycle and would otherwise
+drive the flags of every memory. The pipeline reads that state again three
+cycles after the decision at the earliest. The drop of a group and the end of
+a RUN see the memory flags with the update applied, and no job result is
+taken in the cycle in which a retirement lands.
+
 A group is free when it has no job, no held weight and no microcode copy still
 to send. The link's readiness is not part of the pass, because it changes with
 every message and would keep invalidating it. If the chosen group's link is
@@ -145,13 +156,30 @@ job puts its memory at the end of its group's refusal queue, which is served
 only after every fresh memory of the group. The third refusal makes the memory
 not tested. The first job of a RUN in each group carries ``clear_log``.
 
+Border registers
+----------------
+
+``abort`` from the host, ``fault_abort`` from the central safety unit and
+``unreachable`` from the link each pass through a register at the border of
+``nmb_sched``, so both copies act on the same registered values and no path
+from those units reaches the scheduler's logic. The host drives ``abort`` in
+the push cycle of ABORT and loads its kill count in the same cycle, so the
+host and both copies act on ABORT in the abort cycle. A safety fault acts in
+the cycle after ``fault_abort``, and a lost group one cycle after the link
+raises ``unreachable``. The status word shows ``unreachable`` from the same
+register.
+
 Stops and held weight
 ---------------------
 
-ABORT raises every stop line for one cycle, starting in the cycle after the
-pulse. A job or DIAG request that is still waiting for the link is withdrawn,
-and a withdrawn job counts as never started. Every group with a job holds its
-weight from that cycle. The dispatcher then sweeps the groups, one per cycle.
+ABORT raises every stop line for one cycle, in the cycle after the abort
+cycle. In the abort cycle no job is loaded for the link, and a job or DIAG
+request that is still waiting for it is withdrawn, so a withdrawn job counts
+as never started. A job that the link takes up to and including the abort
+cycle has left. The stop line and the link's epoch stop it on the ring, and it
+counts in no field. Every group with a job holds its weight from the abort
+cycle. The dispatcher then sweeps the groups, one per cycle, from the cycle
+after the abort cycle, so the sweep comes after every hand-over.
 Open jobs become ``ABORTED``, and waiting memories become ``ABORTED`` and count
 as not tested.
 The RUN then completes with ``ABORTED``, followed by the completion of each
@@ -279,6 +307,12 @@ has a marked entry, so its jobs always find the user algorithm of the RUN.
 Microcode writes by APB are refused while a command runs, so no entry is
 marked during a RUN.
 
+The link drops the command it holds for a group when the group is stopped. The
+ring side therefore follows, for every group, the copy that the link took
+until the group's ready line is high again, which the link holds low until the
+acknowledgement. A stop of the group, or its loss, before that marks the entry
+again, and the copy is sent once the group is ready.
+
 Timing
 ------
 
@@ -289,14 +323,14 @@ from the file list of the build:
 
    make synth-unit UNIT=nmb_sched
 
-=================== ============
+=================== ==============================================================
 Figure              Large build
-=================== ============
+=================== ==============================================================
 Cells               71,426
 Registers           15,404
 Area (um2)          9,903
 Slack at 1,876 ps   4 ps
-=================== ============
+=================== ==============================================================
 
 The slack is the layout estimate. The pending events take about 5,000 of the
 registers. Without wire delay three paths miss the clock, all from
@@ -318,52 +352,60 @@ the specification. Run it with ``make test-sched`` (small build, seeds 1 to 3)
 and ``make test-sched_large`` (large build, seeds 4 and 5). ``+test=NAME``
 runs one scenario, and ``+verbose`` prints every record and link message.
 
-=============== ==============================================================
-Scenario        Checks
-=============== ==============================================================
-``registers``   Reset values, read-back, refused accesses, fault clear, CONFIG
-                against APB in one cycle
-``validation``  Directed and random command words against the model's reading
-                of the validation rules, with every valid RUN, DIAG and CONFIG
-                carried out
-``order``       With results given one at a time, every dispatch is the
-                model's pick (most work, largest fitting memory), clear_log,
-                job fields, a weight change during a RUN
-``refusal``     Refused memories taken after the rest of their group, at most
-                twice
-``budget``      Random weights, budgets, answers and link readiness, the drawn
-                weight against the budget at every dispatch
-``retire``      Over-budget memories retired lowest group and collar first
-``ucode``       Shadow and written flags, copies to every group ahead of jobs,
-                user algorithm checks, writes refused while busy
-``diag``        Entries in index order, a full log, backpressure, a group lost
-                while waiting and while writing, the log's own count and flag
-                with an entry and without one
-``status``      Status word contents, STATUS behind a stalled DIAG
-``abort``       Running command, ABORT and killed words in order, a job
-                withdrawn, held weight in the next RUN, two ABORTs, ABORT in
-                DIAG
-``unreachable`` Weight held until idle or for ``STOP_BOUND``, memories not
-                tested, the group tried again at the next RUN
-``analyze``     Records of random image entries, one group and all, the kept
-                allocation of every job and the image after RUNs, ABORT while
-                records wait
-``repair``      Re-test jobs and their fields, three rounds, unrepairable
-                re-tests, random participants and answers, a memory over
-                budget, a chain error, ABORT in a pass and in the shift
-``fuse``        Codes and payloads, ABORT in FUSE PROGRAM and FUSE LOAD, no
-                command taken while the repair unit is not ready
-``retry``       ANALYZE and REPAIR SOFT stop an unreachable group
-``infield``     Accepted and refused INFIELD words (each check, the period at
-                the bound and one below, user algorithms), the frames and
-                first window times, completion after the last
-                acknowledgement, ``BUSY`` for each refused command, STATUS,
-                DIAG and CONFIG during the mode, ABORT while frames wait, a
-                safety fault, a group lost before its acknowledgement
-``events``      Merged events with the FIFO full for 3,000 cycles, saturated
-                counts, every memory pending at once, events kept past ABORT,
-                events under a slow FIFO between STATUS and DIAG records
-=============== ==============================================================
+=================== ==============================================================
+Scenario            Checks
+=================== ==============================================================
+``registers``       Reset values, read-back, refused accesses, fault clear, CONFIG
+                    against APB in one cycle
+``validation``      Directed and random command words against the model's reading
+                    of the validation rules, with every valid RUN, DIAG and CONFIG
+                    carried out
+``order``           With results given one at a time, every dispatch is the
+                    model's pick (most work, largest fitting memory), clear_log,
+                    job fields, a weight change during a RUN
+``refusal``         Refused memories taken after the rest of their group, at most
+                    twice
+``budget``          Random weights, budgets, answers and link readiness, the drawn
+                    weight against the budget at every dispatch
+``retire``          Over-budget memories retired lowest group and collar first
+``ucode``           Shadow and written flags, copies to every group ahead of jobs,
+                    user algorithm checks, writes refused while busy
+``diag``            Entries in index order, a full log, backpressure, a group lost
+                    while waiting and while writing, the log's own count and flag
+                    with an entry and without one
+``status``          Status word contents, STATUS behind a stalled DIAG
+``abort``           Running command, ABORT and killed words in order, a job
+                    withdrawn, held weight in the next RUN, two ABORTs, ABORT in
+                    DIAG
+``abort_dispatch``  The abort cycle from three cycles before a dispatch to three
+                    after it, with the link taking the job at once and holding
+                    it for ten cycles: the stop cycle, the job withdrawn or
+                    stopped on the ring, the counts and outcomes, then a RUN of
+                    every memory
+``abort_queue``     A word popped in the push cycle of ABORT and in the cycle in
+                    which ``fault_abort`` rises, a word queued at the start of the
+                    abort cycle and words pushed in it and after it
+``unreachable``     Weight held until idle or for ``STOP_BOUND``, memories not
+                    tested, the group tried again at the next RUN
+``analyze``         Records of random image entries, one group and all, the kept
+                    allocation of every job and the image after RUNs, ABORT while
+                    records wait
+``repair``          Re-test jobs and their fields, three rounds, unrepairable
+                    re-tests, random participants and answers, a memory over
+                    budget, a chain error, ABORT in a pass and in the shift
+``fuse``            Codes and payloads, ABORT in FUSE PROGRAM and FUSE LOAD, no
+                    command taken while the repair unit is not ready
+``retry``           ANALYZE and REPAIR SOFT stop an unreachable group
+``infield``         Accepted and refused INFIELD words (each check, the period at
+                    the bound and one below, user algorithms), the frames and
+                    first window times, completion after the last
+                    acknowledgement, ``BUSY`` for each refused command, STATUS,
+                    DIAG and CONFIG during the mode, ABORT while frames wait, a
+                    safety fault, a group lost before its acknowledgement
+``events``          Merged events with the FIFO full for 3,000 cycles, saturated
+                    counts, every memory pending at once, events kept past ABORT,
+                    events under a slow FIFO between STATUS and DIAG records
+=================== ==============================================================
 
 The repair unit's stand-in holds the image in a RAM with reads two cycles
 deep and random backpressure, finishes each operation after a random delay and
