@@ -385,6 +385,9 @@ Scenario            Checks
 ``abort_queue``     A word popped in the push cycle of ABORT and in the cycle in
                     which ``fault_abort`` rises, a word queued at the start of the
                     abort cycle and words pushed in it and after it
+``ucode_stop``      Microcode copies on the link when ABORT stops every group,
+                    with the link dropping a copy not yet acknowledged, then a
+                    user algorithm RUN that checks every group's entries
 ``unreachable``     Weight held until idle or for ``STOP_BOUND``, memories not
                     tested, the group tried again at the next RUN
 ``analyze``         Records of random image entries, one group and all, the kept

@@ -263,6 +263,11 @@ module nmb_sched_tb;
   int block_from = 0;
   int block_until = 0;
   int ucode_msgs[NUM_GROUPS];
+  // A microcode copy reaches its group this many cycles after the link takes it, and a stop
+  // before then drops it, as the link does. At 0 the group has it at once.
+  int ucode_ack_delay = 0;
+  bit ucode_wait[NUM_GROUPS];
+  ucode_wr_t ucode_held[NUM_GROUPS];
   logic [17:0] ucode_seen[NUM_GROUPS][32];
   bit ucode_seen_valid[NUM_GROUPS][32];
   int dispatch_log[$];
@@ -446,6 +451,7 @@ module nmb_sched_tb;
   // Abort the job on a stop. The collars are functional after the idle delay.
   function automatic void take_stop(int g);
     ack_at[g] = 0;
+    ucode_wait[g] = 0;
     if (job_mem[g] != -1) begin
       stopped[g] = 1;
       stop_at[g] = now;
@@ -476,6 +482,7 @@ module nmb_sched_tb;
         job_mem[g] = -1;
         draw[g] = 0;
         stopped[g] = 0;
+        ucode_wait[g] = 0;
       end
     end else begin
       // Messages down, then ABORT as the scheduler saw it, then messages up
@@ -494,8 +501,14 @@ module nmb_sched_tb;
           DN_UCODE: begin
             automatic ucode_wr_t u = ucode_wr_t'(ring.dn_payload[$bits(ucode_wr_t)-1:0]);
             ucode_msgs[g]++;
-            ucode_seen[g][u.entry] = u.instr;
-            ucode_seen_valid[g][u.entry] = 1;
+            if (ucode_ack_delay > 0) begin
+              ucode_wait[g] = 1;
+              ucode_held[g] = u;
+              ack_at[g] = now + ucode_ack_delay;
+            end else begin
+              ucode_seen[g][u.entry] = u.instr;
+              ucode_seen_valid[g][u.entry] = 1;
+            end
           end
           DN_INFIELD: begin
             automatic infield_t f = infield_t'(ring.dn_payload[$bits(infield_t)-1:0]);
@@ -552,6 +565,15 @@ module nmb_sched_tb;
           take_stop(g);
           unreachable_drive[g] <= 1'b0;
           quiet_until[g] = now + QUIET;
+        end
+      end
+
+      // Deliver the microcode copies whose acknowledgement time has come
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (ucode_wait[g] && now >= ack_at[g]) begin
+          ucode_wait[g] = 0;
+          ucode_seen[g][ucode_held[g].entry] = ucode_held[g].instr;
+          ucode_seen_valid[g][ucode_held[g].entry] = 1;
         end
       end
 
@@ -912,6 +934,7 @@ module nmb_sched_tb;
     if (only == "" || only == "abort") test_abort();
     if (only == "" || only == "abort_dispatch") test_abort_dispatch();
     if (only == "" || only == "abort_queue") test_abort_queue();
+    if (only == "" || only == "ucode_stop") test_ucode_stop();
     if (only == "" || only == "unreachable") test_unreachable();
     if (only == "" || only == "analyze") test_analyze();
     if (only == "" || only == "repair") test_repair();

@@ -1296,6 +1296,30 @@ task automatic test_abort_queue();
   write_ok('h02C, kept);
 endtask
 
+// Microcode copies that a stop drops on the link are sent again, so every job still finds the
+// entries as written
+task automatic test_ucode_stop();
+  $display("ucode_stop: copies dropped by ABORT on the link are sent again");
+  ready_percent = 100;
+  ready_random = 0;
+  job_min = 20;
+  job_max = 200;
+  ucode_ack_delay = 40;
+  wait_idle();
+  for (int round = 0; round < 2; round++) begin
+    for (int e = 4; e <= 9; e++) begin
+      ucode.write(e, element(e == 9, 1 + (e + round) % 4));
+      write_ok('h400 + 4 * e, 32'(ucode.entry[e]));
+    end
+    wait_cycles(10 + 30 * round);
+    abort_count = 1;
+    expect_completion(OP_ABORT, RC_OK, '0, "ABORT while microcode copies are on the link");
+    wait_cycles(100);
+    run_and_check(run_word(0, 0, 8'hFF, 3, 4, 1, 0, 0, 0), "user algorithm after the stop");
+  end
+  ucode_ack_delay = 0;
+endtask
+
 // Unreachable groups
 
 task automatic lose_group(int g);
