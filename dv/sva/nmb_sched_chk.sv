@@ -36,6 +36,8 @@ module nmb_sched_chk
 
     // Dispatch
     input logic                                               act_dispatch,
+    input logic                                               late_update,
+    input logic                                               drop_fire,
     input logic [   GROUP_W-1:0]                              dispatch_group,
     input logic [  COLLAR_W-1:0]                              dispatch_collar,
     input logic [  WEIGHT_W-1:0]                              dispatch_weight,
@@ -141,6 +143,10 @@ module nmb_sched_chk
   a_memory_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       act_dispatch |-> pending[dispatch_group][dispatch_collar]);
+
+  // Drop a group only with every dispatch and retirement applied to its flags
+  a_drop_after_update :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_fire |-> !late_update);
 
   // Dispatch from a pass that saw the group's current work
   a_work_current :
@@ -311,6 +317,8 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .event_oldest   (u_event.oldest),
     .event_head     (u_event.order[u_event.head]),
     .act_dispatch   (u_dispatch.act_dispatch),
+    .late_update    (u_dispatch.retire_q || u_dispatch.dispatch_q),
+    .drop_fire      (u_dispatch.drop_fire),
     .dispatch_group (u_dispatch.dispatch_sel.group),
     .dispatch_collar(u_dispatch.dispatch_sel.collar),
     .dispatch_weight(u_dispatch.dispatch_sel.weight),

@@ -249,7 +249,9 @@ module nmb_sched_dispatch
     dispatch_work_q      <= dispatch_sel.work - WORK_W'(dispatch_sel.words);
   end
 
-  // Mark the memory whose flags change at the end of this cycle, for the reads that cannot wait
+  // Mark the memory whose flags change at the end of this cycle, for the end of a RUN. A drop
+  // never meets a late update, because ABORT and a lost group block the pass in the cycle
+  // before, so the drop reads the flags directly.
   always_comb begin
     taken_q = '0;
     if (retire_q) taken_q[retire_group_q][retire_collar_q] = 1'b1;
@@ -352,7 +354,7 @@ module nmb_sched_dispatch
   assign finish = active && !sweeping && (pending_now == '0) && (busy == '0) && (lost_req == '0);
   assign drop_fire = lost_fire || sweeping;
   assign drop_group = sweeping ? sweep_group : lost_group;
-  assign drop_pending = pending_now[drop_group];
+  assign drop_pending = pending[drop_group];
 
   // Select the dropped group's state one-hot, with no encoded group on the way
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_drop
@@ -368,7 +370,7 @@ module nmb_sched_dispatch
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       group_pending_count[g] = '0;
       for (int unsigned c = 0; c < CPG; c++) begin
-        group_pending_count[g] += $bits(sweep_count)'(pending_now[g][c]);
+        group_pending_count[g] += $bits(sweep_count)'(pending[g][c]);
       end
       if (lost_first[g]) lost_count |= group_pending_count[g] + $bits(lost_count)'(busy[g]);
     end
