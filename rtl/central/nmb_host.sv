@@ -242,8 +242,7 @@ module nmb_host
     end
   end
 
-  assign sched.abort = abort_now;
-
+  assign sched.abort      = abort_now;
   assign sched.cmd_valid  = cmd_count != '0;
   assign sched.cmd        = queue_head;
   assign sched.cmd_killed = kill_count != '0;

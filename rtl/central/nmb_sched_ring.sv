@@ -220,13 +220,13 @@ module nmb_sched_ring
 
   // Follow the copy that the link holds for each group until the group has it. The link drops
   // the command it holds at a stop, so a copy that a stop meets there is sent again.
-  logic [UCODE_AW-1:0] withdrawn_entry;
+  logic [UCODE_AW-1:0] held_entry;
   logic [NUM_GROUPS-1:0] ucode_fire;
   logic [NUM_GROUPS-1:0] ucode_open;
   logic [NUM_GROUPS-1:0][UCODE_AW-1:0] ucode_open_entry;
   logic [NUM_GROUPS-1:0] stopped;
 
-  assign withdrawn_entry = dn_payload[$bits(instr_t)+:UCODE_AW];
+  assign held_entry = dn_payload[$bits(instr_t)+:UCODE_AW];
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_open
     assign ucode_fire[g] = dn_fire && (dn_kind == DN_UCODE) && (dn_group == GROUP_W'(g));
@@ -240,7 +240,7 @@ module nmb_sched_ring
         ucode_open[g] <= 1'b0;
       end else if (ucode_fire[g]) begin
         ucode_open[g] <= 1'b1;
-        ucode_open_entry[g] <= withdrawn_entry;
+        ucode_open_entry[g] <= held_entry;
       end else if (dn_ready[g]) begin
         ucode_open[g] <= 1'b0;
       end
@@ -260,11 +260,11 @@ module nmb_sched_ring
         sent_q[ucode_group] <= 1'b1;
       end
       if (withdraw && (dn_kind == DN_UCODE)) begin
-        dirty[dn_group][withdrawn_entry] <= 1'b1;
+        dirty[dn_group][held_entry] <= 1'b1;
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (stopped[g] && ucode_open[g]) dirty[g][ucode_open_entry[g]] <= 1'b1;
-        if (stopped[g] && ucode_fire[g]) dirty[g][withdrawn_entry] <= 1'b1;
+        if (stopped[g] && ucode_fire[g]) dirty[g][held_entry] <= 1'b1;
       end
       if (ucode_write) begin
         for (int g = 0; g < NUM_GROUPS; g++) dirty[g][ucode_entry] <= 1'b1;
