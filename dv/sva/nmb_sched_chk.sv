@@ -144,7 +144,7 @@ module nmb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       act_dispatch |-> pending[dispatch_group][dispatch_collar]);
 
-  // Drop a group only with every dispatch and retirement applied to its flags
+  // Drop a group only with every dispatch, retirement and result applied to its flags
   a_drop_after_update :
   assert property (@(posedge clk) disable iff (!rst_n) drop_fire |-> !late_update);
 
@@ -317,7 +317,7 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .event_oldest   (u_event.oldest),
     .event_head     (u_event.order[u_event.head]),
     .act_dispatch   (u_dispatch.act_dispatch),
-    .late_update    (u_dispatch.retire_q || u_dispatch.dispatch_q),
+    .late_update    (u_dispatch.retire_q || u_dispatch.dispatch_q || u_dispatch.land),
     .drop_fire      (u_dispatch.drop_fire),
     .dispatch_group (u_dispatch.dispatch_sel.group),
     .dispatch_collar(u_dispatch.dispatch_sel.collar),

@@ -129,6 +129,7 @@ module nmb_sched_dispatch
   logic [NUM_GROUPS-1:0] release_now;
   logic res_take;
   logic res_hit;
+  logic land;
   logic lost_fire;
   logic [GROUP_W-1:0] lost_group;
   logic act_retire;
@@ -139,7 +140,7 @@ module nmb_sched_dispatch
 
   assign lost_edge = unreachable & ~unreachable_q;
 
-  assign change = run_start || abort || sweeping || res_hit || lost_fire || weight_written ||
+  assign change = run_start || abort || sweeping || res_take || land || lost_fire || weight_written ||
       (|release_now) || (|lost_edge) || (ucode_pending != ucode_pending_q);
   assign stale = change || change_q || act_retire || act_dispatch;
 
@@ -288,13 +289,13 @@ module nmb_sched_dispatch
   end
   assign job_group = dispatch_sel.group;
 
-  // Take job results
+  // Take job results. No result is taken while a retirement lands, which may touch the same
+  // group's counters, nor in the cycle of ABORT, so that a result never lands beside a drop.
   logic [MEM_W-1:0] res_mem;
   logic [WORDS_W-1:0] res_words;
   logic res_requeue;
 
-  // Take no result while a retirement lands, which may touch the same group's counters
-  assign res_ready = !sweeping && (lost_req == '0) && upd_ready && !retire_q;
+  assign res_ready = !sweeping && (lost_req == '0) && upd_ready && !retire_q && !abort;
   assign res_take = res_valid && res_ready;
   assign res_hit = res_take && busy[res_group] && (busy_collar[res_group] == res.collar);
   assign res_mem = {res_group, res.collar};
@@ -326,6 +327,34 @@ module nmb_sched_dispatch
     end
   end
 
+  // Land a taken result on the counters, flags and result table in the next cycle, from
+  // registers, so that the held message's group reaches no counter in the cycle it is taken.
+  // Only the image update leaves in the cycle of the take.
+  logic [GROUP_W-1:0] land_group;
+  logic [COLLAR_W-1:0] land_collar;
+  jres_code_e land_code;
+  logic land_overflow;
+  logic [JOB_FAILS_W-1:0] land_fails;
+  logic land_requeue;
+  logic [WORDS_W-1:0] land_words;
+  logic [NUM_GROUPS-1:0] landing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) land <= 1'b0;
+    else land <= res_hit;
+    land_group    <= res_group;
+    land_collar   <= res.collar;
+    land_code     <= res.code;
+    land_overflow <= res.overflow;
+    land_fails    <= res.fails;
+    land_requeue  <= res_requeue;
+    land_words    <= res_words;
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_landing
+    assign landing[g] = land && (land_group == GROUP_W'(g));
+  end
+
   // Drop unreachable groups, and every group on ABORT, one per cycle
   logic [NUM_GROUPS-1:0] lost_first;
   logic [GROUP_W-1:0] drop_group;
@@ -350,8 +379,9 @@ module nmb_sched_dispatch
     end
   end
 
-  assign lost_fire = !sweeping && (lost_req != '0);
-  assign finish = active && !sweeping && (pending_now == '0) && (busy == '0) && (lost_req == '0);
+  assign lost_fire = !sweeping && (lost_req != '0) && !land;
+  assign finish = active && !sweeping && (pending_now == '0) && ((busy & ~landing) == '0) &&
+      (lost_req == '0) && !(land && land_requeue);
   assign drop_fire = lost_fire || sweeping;
   assign drop_group = sweeping ? sweep_group : lost_group;
   assign drop_pending = pending[drop_group];
@@ -390,23 +420,23 @@ module nmb_sched_dispatch
       wr_en = busy[drop_group];
       wr_mem = {drop_group, busy_collar[drop_group]};
       wr_outcome = sweeping ? MO_ABORTED : MO_NOT_TESTED;
-    end else if (res_hit) begin
-      wr_mem = res_mem;
-      unique case (res.code)
+    end else if (land) begin
+      wr_mem = {land_group, land_collar};
+      unique case (land_code)
         JR_PASS: begin
           wr_en = 1'b1;
           wr_outcome = MO_PASS;
-          wr_overflow = res.overflow;
-          wr_fails = res.fails;
+          wr_overflow = land_overflow;
+          wr_fails = land_fails;
         end
         JR_FAIL: begin
           wr_en = 1'b1;
           wr_outcome = MO_FAIL;
-          wr_overflow = res.overflow;
-          wr_fails = res.fails;
+          wr_overflow = land_overflow;
+          wr_fails = land_fails;
         end
         JR_REFUSED: begin
-          wr_en = !res_requeue;
+          wr_en = !land_requeue;
           wr_outcome = MO_NOT_TESTED;
         end
         JR_ABORTED: begin
@@ -434,7 +464,7 @@ module nmb_sched_dispatch
   logic [NUM_GROUPS-1:0] hold_start;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_hold
-    assign hold_start[g] = busy[g] && (lost_edge[g] ||
+    assign hold_start[g] = busy[g] && !landing[g] && (lost_edge[g] ||
         (abort && active && !finish && !(job_withdrawn && (withdrawn_group == GROUP_W'(g)))));
     assign release_now[g] = hold[g] && !busy[g] &&
         ((idle[g] && (hold_timer[g] >= HOLD_W'(IDLE_SETTLE))) ||
@@ -562,23 +592,23 @@ module nmb_sched_dispatch
       end
 
       // Take a job result
-      if (res_hit) begin
-        busy[res_group] <= 1'b0;
-        unique case (res.code)
+      if (land) begin
+        busy[land_group] <= 1'b0;
+        unique case (land_code)
           JR_PASS: tally.tested <= tally.tested + 1'b1;
           JR_FAIL: begin
             tally.tested <= tally.tested + 1'b1;
             tally.failed <= tally.failed + 1'b1;
           end
           JR_REFUSED: begin
-            if (res_requeue) begin
-              refusals[res_group][res.collar] <= refusals[res_group][res.collar] + 1'b1;
-              pending[res_group][res.collar] <= 1'b1;
-              queued[res_group][res.collar] <= 1'b1;
-              work[res_group] <= work[res_group] + WORK_W'(res_words);
-              fifo[res_group][fifo_tail[res_group]] <= res.collar;
-              fifo_tail[res_group] <= fifo_tail[res_group] + 1'b1;
-              fifo_count[res_group] <= fifo_count[res_group] + 1'b1;
+            if (land_requeue) begin
+              refusals[land_group][land_collar] <= refusals[land_group][land_collar] + 1'b1;
+              pending[land_group][land_collar] <= 1'b1;
+              queued[land_group][land_collar] <= 1'b1;
+              work[land_group] <= work[land_group] + WORK_W'(land_words);
+              fifo[land_group][fifo_tail[land_group]] <= land_collar;
+              fifo_tail[land_group] <= fifo_tail[land_group] + 1'b1;
+              fifo_count[land_group] <= fifo_count[land_group] + 1'b1;
             end else begin
               tally.not_tested <= tally.not_tested + 1'b1;
             end
