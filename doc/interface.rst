@@ -1468,7 +1468,7 @@ RUN
 - A job that had left for its group when ABORT is taken counts in no field,
   also when its collar never entered test mode, because the stop reaches the
   group after the job. At most one such job is open per group. A job whose
-  result had reached the scheduler counts as tested. A job whose collar
+  result the scheduler took before the abort cycle counts as tested. A job whose collar
   returned to functional mode less than 2 x ``TIMEOUT`` cycles (see Error
   handling) before ABORT was pushed may have its result still on the ring, so
   it counts as tested or in no field.

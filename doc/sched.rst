@@ -139,9 +139,16 @@ retirement writes the result table there too. Both update the memory flags,
 work counters, refusal queues and the RUN's counts in the next cycle, from
 registers, because the decision comes late in its cycle and would otherwise
 drive the flags of every memory. The pipeline reads that state again three
-cycles after the decision at the earliest. The drop of a group and the end of
-a RUN see the memory flags with the update applied, and no job result is
-taken in the cycle in which a retirement lands.
+cycles after the decision at the earliest. The end of a RUN sees the memory
+flags with the update applied, and a drop never meets it.
+
+A job result is taken in one cycle and lands on the job flags, counters,
+refusal queues and result table in the next, also from registers, so the
+group of the message that the ring side holds reaches none of them in the
+cycle of the take. Its image update leaves in the cycle of the take. No result
+is taken in an abort cycle or while a retirement lands, no group is dropped
+while a result lands, and the result's group holds no weight if a stop comes
+as it lands.
 
 A group is free when it has no job, no held weight and no microcode copy still
 to send. The link's readiness is not part of the pass, because it changes with
