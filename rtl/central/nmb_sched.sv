@@ -123,6 +123,7 @@ module nmb_sched
   logic [GROUP_W-1:0] drsp_group;
   diag_rsp_t drsp;
   logic [NUM_GROUPS-1:0] ucode_pending;
+  logic [NUM_GROUPS-1:0] link_ready;
   logic [NUM_GROUPS-1:0] lost_edge;
 
   // Result table
@@ -340,7 +341,7 @@ module nmb_sched
       .tally          (tally),
       .weight         (weight),
       .weight_written (weight_written),
-      .link_ready     (ring.dn_ready),
+      .link_ready     (link_ready),
       .ucode_pending  (ucode_pending),
       .idle           (ring.idle),
       .unreachable    (unreachable_q),
@@ -490,6 +491,7 @@ module nmb_sched
       .dn_kind        (ring.dn_kind),
       .dn_payload     (ring.dn_payload),
       .dn_ready       (ring.dn_ready),
+      .link_ready     (link_ready),
       .up_valid       (ring.up_valid),
       .up_group       (ring.up_group),
       .up_kind        (ring.up_kind),

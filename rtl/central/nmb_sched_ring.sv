@@ -14,6 +14,7 @@ module nmb_sched_ring
     output dn_kind_e                  dn_kind,
     output logic     [      DN_W-1:0] dn_payload,
     input  logic     [NUM_GROUPS-1:0] dn_ready,
+    output logic     [NUM_GROUPS-1:0] link_ready,
     input  logic                      up_valid,
     input  logic     [   GROUP_W-1:0] up_group,
     input  up_kind_e                  up_kind,
@@ -144,11 +145,13 @@ module nmb_sched_ring
 
   // Send to the lowest ready group. A group just served waits a cycle, until its first dirty
   // entry is found again.
+  logic [NUM_GROUPS-1:0] ready_q;
+
   always_comb begin
     ucode_valid = 1'b0;
     ucode_group = '0;
     for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (dirty_any_q[g] && dn_ready[g] && !sent_q[g]) begin
+      if (dirty_any_q[g] && ready_q[g] && !sent_q[g]) begin
         ucode_valid = 1'b1;
         ucode_group = GROUP_W'(g);
       end
@@ -166,8 +169,23 @@ module nmb_sched_ring
   logic diag_load;
   logic infield_load;
 
+  // Load a message only into an empty port, and choose it from registered ready lines, so that
+  // the link's ready reaches the hand-over alone and never the choice or the payload. A group
+  // whose message leaves or that is stopped is not ready in the next cycle. A message loaded
+  // for a group that the link has lost meanwhile is withdrawn with the loss.
   assign dn_fire = dn_valid && dn_ready[dn_group];
-  assign dn_free = !dn_valid || dn_fire;
+  assign dn_free = !dn_valid;
+  assign link_ready = ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        ready_q[g] <= dn_ready[g] && !stop[g] && !(dn_fire && (dn_group == GROUP_W'(g)));
+      end
+    end
+  end
   assign ucode_load = dn_free && ucode_valid;
   assign job_ready = dn_free && !ucode_valid && !abort;
   assign job_load = job_valid && job_ready;
