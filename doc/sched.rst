@@ -135,9 +135,9 @@ go before dispatches, from the lowest group and collar up, so at the start of a
 RUN the ``RESULT`` entries of over-budget memories change in that order.
 
 A dispatch sets its group's job and reserved weight in its own cycle, and a
-retirement writes the result table there too. Both update the memory flags,
-work counters, refusal queues and the RUN's counts in the next cycle, from
-registers, because the decision comes late in its cycle and would otherwise
+retirement decides its result table write there too. Both update the memory
+flags, work counters, refusal queues and the RUN's counts in the next cycle,
+from registers, because the decision comes late in its cycle and would otherwise
 drive the flags of every memory. The pipeline reads that state again three
 cycles after the decision at the earliest. The end of a RUN sees the memory
 flags with the update applied, and a drop never meets it.
@@ -157,6 +157,16 @@ not ready, the proposal waits for it. The proposal also waits for the image
 entry of its memory, which ``nmb_sched_image`` fetches as soon as the memory
 appears at stage 4, so the read overlaps the pass. The job carries the entry's
 allocation as ``kept``.
+
+The ring side holds one outgoing message. It loads a message only into an
+empty port, and it chooses the message from the ready lines of the cycle
+before, in which a group whose message has just left or that is being stopped
+counts as not ready. The dispatcher waits for the same registered ready line.
+The link's ``dn_ready`` therefore reaches only the hand-over of the held
+message. A message loaded for a group that the link lost in the meantime is
+withdrawn with the loss. The result table takes every write through a
+register, so an entry changes one cycle after the write that the dispatcher
+decides.
 
 The weight of a dispatched job is reserved until its result is taken. A refused
 job puts its memory at the end of its group's refusal queue, which is served
