@@ -329,19 +329,27 @@ module nmb_sched_dispatch
 
   // Land a taken result on the counters, flags and result table in the next cycle, from
   // registers, so that the held message's group reaches no counter in the cycle it is taken.
-  // Only the image update leaves in the cycle of the take.
+  // The group is kept one-hot, so that each group's counters update from their own line. Only
+  // the image update leaves in the cycle of the take.
   logic [GROUP_W-1:0] land_group;
+  logic [NUM_GROUPS-1:0] landing;
   logic [COLLAR_W-1:0] land_collar;
   jres_code_e land_code;
   logic land_overflow;
   logic [JOB_FAILS_W-1:0] land_fails;
   logic land_requeue;
   logic [WORDS_W-1:0] land_words;
-  logic [NUM_GROUPS-1:0] landing;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) land <= 1'b0;
-    else land <= res_hit;
+    if (!rst_n) begin
+      land <= 1'b0;
+      landing <= '0;
+    end else begin
+      land <= res_hit;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        landing[g] <= res_hit && (res_group == GROUP_W'(g));
+      end
+    end
     land_group    <= res_group;
     land_collar   <= res.collar;
     land_code     <= res.code;
@@ -349,10 +357,6 @@ module nmb_sched_dispatch
     land_fails    <= res.fails;
     land_requeue  <= res_requeue;
     land_words    <= res_words;
-  end
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_landing
-    assign landing[g] = land && (land_group == GROUP_W'(g));
   end
 
   // Drop unreachable groups, and every group on ABORT, one per cycle
@@ -592,8 +596,21 @@ module nmb_sched_dispatch
       end
 
       // Take a job result
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (landing[g]) begin
+          busy[g] <= 1'b0;
+          if (land_requeue) begin
+            refusals[g][land_collar] <= refusals[g][land_collar] + 1'b1;
+            pending[g][land_collar] <= 1'b1;
+            queued[g][land_collar] <= 1'b1;
+            work[g] <= work[g] + WORK_W'(land_words);
+            fifo[g][fifo_tail[g]] <= land_collar;
+            fifo_tail[g] <= fifo_tail[g] + 1'b1;
+            fifo_count[g] <= fifo_count[g] + 1'b1;
+          end
+        end
+      end
       if (land) begin
-        busy[land_group] <= 1'b0;
         unique case (land_code)
           JR_PASS: tally.tested <= tally.tested + 1'b1;
           JR_FAIL: begin
@@ -601,15 +618,7 @@ module nmb_sched_dispatch
             tally.failed <= tally.failed + 1'b1;
           end
           JR_REFUSED: begin
-            if (land_requeue) begin
-              refusals[land_group][land_collar] <= refusals[land_group][land_collar] + 1'b1;
-              pending[land_group][land_collar] <= 1'b1;
-              queued[land_group][land_collar] <= 1'b1;
-              work[land_group] <= work[land_group] + WORK_W'(land_words);
-              fifo[land_group][fifo_tail[land_group]] <= land_collar;
-              fifo_tail[land_group] <= fifo_tail[land_group] + 1'b1;
-              fifo_count[land_group] <= fifo_count[land_group] + 1'b1;
-            end else begin
+            if (!land_requeue) begin
               tally.not_tested <= tally.not_tested + 1'b1;
             end
           end

@@ -203,36 +203,52 @@ module nmb_sched_ring
   assign job_withdrawn = withdraw && (dn_kind == DN_JOB);
   assign withdrawn_group = dn_group;
 
+  // Choose the next message by the requests alone, and let an empty port take it every cycle.
+  // Only the valid bit waits for a load, so dn_valid enables the wide registers and selects
+  // nothing.
+  logic [GROUP_W-1:0] next_group;
+  dn_kind_e next_kind;
+  logic [DN_W-1:0] next_payload;
+
+  always_comb begin
+    if (ucode_valid) begin
+      next_group   = ucode_group;
+      next_kind    = DN_UCODE;
+      next_payload = DN_W'(ucode_message);
+    end else if (job_valid) begin
+      next_group   = job_group;
+      next_kind    = DN_JOB;
+      next_payload = DN_W'(job);
+    end else if (diag_valid) begin
+      next_group   = diag_group;
+      next_kind    = DN_DIAG_REQ;
+      next_payload = DN_W'(diag_req);
+    end else begin
+      next_group   = infield_group;
+      next_kind    = DN_INFIELD;
+      next_payload = DN_W'(infield);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dn_valid <= 1'b0;
+    end else if (withdraw || dn_fire) begin
+      dn_valid <= 1'b0;
+    end else if (dn_free) begin
+      dn_valid <= ucode_load || job_load || diag_load || infield_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       dn_group <= '0;
       dn_kind <= DN_JOB;
       dn_payload <= '0;
-    end else if (withdraw) begin
-      dn_valid <= 1'b0;
-    end else if (ucode_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= ucode_group;
-      dn_kind <= DN_UCODE;
-      dn_payload <= DN_W'(ucode_message);
-    end else if (job_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= job_group;
-      dn_kind <= DN_JOB;
-      dn_payload <= DN_W'(job);
-    end else if (diag_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= diag_group;
-      dn_kind <= DN_DIAG_REQ;
-      dn_payload <= DN_W'(diag_req);
-    end else if (infield_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= infield_group;
-      dn_kind <= DN_INFIELD;
-      dn_payload <= DN_W'(infield);
-    end else if (dn_fire) begin
-      dn_valid <= 1'b0;
+    end else if (dn_free) begin
+      dn_group <= next_group;
+      dn_kind <= next_kind;
+      dn_payload <= next_payload;
     end
   end
 
