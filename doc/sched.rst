@@ -340,22 +340,23 @@ from the file list of the build:
 
    make synth-unit UNIT=nmb_sched
 
-=================== ==============================================================
+=================== ============
 Figure              Large build
-=================== ==============================================================
-Cells               71,426
-Registers           15,404
-Area (um2)          9,903
-Slack at 1,876 ps   4 ps
-=================== ==============================================================
+=================== ============
+Cells               72,526
+Registers           15,584
+Area (um2)          10,021
+Slack at 1,876 ps   32 ps
+=================== ============
 
 The slack is the layout estimate. The pending events take about 5,000 of the
-registers. Without wire delay three paths miss the clock, all from
-``fault_abort`` at the 375 ps budget of a unit input: to the dispatcher's work
-counters (-69 ps), through the block of a dispatch or retirement in the cycle
-of an ABORT, to the result table (-32 ps) and to the ring side's message
-(-7 ps). The RUN tally keeps 155 ps, the in-field unit 32 ps and the pending
-events 144 ps.
+registers. ABORT, the safety abort and ``unreachable`` enter through the
+border registers, so no path from a unit input reaches the dispatcher, and
+the paths from those inputs are not among the 5,000 worst endpoints (the last
+of them has 474 ps without wire delay). Without wire delay the dispatcher keeps
+158 ps, the ring side 240 ps and the in-field unit 81 ps. The pending events
+miss the ideal clock by 3 ps in this run, on a path that starts in the ring
+side's event register.
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.
