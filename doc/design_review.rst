@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second review of the plan
 added the cases R2-1 to R2-6. The cases from L-1 on were found later, during
-unit testing. Each row gives the failing case, its severity, the fix or the
+unit testing. A review of the change that registers the scheduler's stop inputs
+added the cases from R3-1 on. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row
 marked "not yet covered" belongs to a unit that is not built, and its rule is
 already fixed in the specification.
@@ -195,3 +196,44 @@ already fixed in the specification.
        limit register follows the input in every cycle.
      - ``make test-safe_group`` (the exact give-up cycle of jobs open in the
        first and second cycle after reset, and after a reset in mid-job)
+   * - R3-1
+     - With ABORT registered again at the scheduler's border, a job loaded
+       blind in the cycle of the host's ABORT was taken by the link in the
+       next cycle while the sweep ran, so it was left open (the next RUN
+       waited for its group for good) or missed by the aborted count.
+     - Hang or wrong result
+     - The host sends ABORT in its push cycle and both scheduler copies
+       register it, so the host and the scheduler act in one abort cycle. No
+       job is loaded in it, a job still at the down port is withdrawn and
+       counts as not tested, a job that the link takes up to and including
+       the abort cycle is stopped on the ring and counts in no field, and the
+       sweep starts in the next cycle.
+     - ``make test-sched`` (``abort_dispatch``: the abort cycle from three
+       before to three after a dispatch, link ready and not ready, then a RUN
+       of every memory), ``make test-top_abort_dispatch``
+   * - R3-2
+     - A job waiting at the down port through a stop, or handed over in the
+       quiet interval of a stop that a second one merged into, was sent in the
+       new epoch and ran after ABORT with no weight reserved.
+     - Budget exceeded
+     - Every stop withdraws the job, DIAG request or in-field frame that waits
+       at the scheduler's down port, and the link drops the group's command
+       and retry copy. While a group's stop line is high the link takes
+       nothing for it, so a merged stop has nothing left to drop, which the
+       link checker asserts. A microcode copy that a stop drops is sent
+       again.
+     - ``make test-sched`` (``abort_dispatch``: a RUN behind ABORT and a
+       safety fault in the quiet interval, with the drawn-weight checker on;
+       ``ucode_stop``), the link checker in every link and top-level test
+   * - R3-4
+     - A RUN pushed in the cycle after ABORT met the registered queue clear and
+       vanished, or a command popped in the ABORT cycle escaped the clear.
+     - Wrong result
+     - The host's kill count holds the commands queued at the start of the
+       abort cycle. A command pushed in it or later runs, and a command popped
+       in the push cycle is the running command and completes with
+       ``ABORTED``. A safety fault kills from the scheduler's registered
+       ``fault_abort`` the same way, and one that meets a word in its decode
+       cycle aborts that word.
+     - ``make test-sched`` (``abort_queue``), ``make test-top_abort`` (ABORT
+       through JTAG with a RUN right behind it)

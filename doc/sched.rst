@@ -398,8 +398,9 @@ Scenario            Checks
 ``abort_dispatch``  The abort cycle from three cycles before a dispatch to three
                     after it, with the link taking the job at once and holding
                     it for ten cycles: the stop cycle, the job withdrawn or
-                    stopped on the ring, the counts and outcomes, then a RUN of
-                    every memory
+                    stopped on the ring, the counts and outcomes. A RUN behind
+                    ABORT and a safety fault in the quiet interval, with no job
+                    sent. Then a RUN of every memory
 ``abort_queue``     A word popped in the push cycle of ABORT and in the cycle in
                     which ``fault_abort`` rises, a word queued at the start of the
                     abort cycle and words pushed in it and after it

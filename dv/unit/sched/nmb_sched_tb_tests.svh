@@ -1257,6 +1257,25 @@ task automatic test_abort_dispatch();
     end
   end
 
+  // A RUN pushed right behind ABORT waits for the quiet groups, and a safety fault inside the
+  // quiet interval ends it with no job ever sent
+  dispatched = dispatches;
+  abort_count = 1;
+  expect_completion(OP_ABORT, RC_OK, '0, "ABORT ahead of a waiting RUN");
+  begin_run(w);
+  push(w);
+  wait_cycles(QUIET / 2);
+  if (dispatches != dispatched) error("job sent during the quiet interval");
+  @(posedge clk);
+  fault_abort <= 1'b1;
+  @(posedge clk);
+  fault_abort <= 1'b0;
+  model.abort_run();
+  finish_run("RUN stopped by a fault in the quiet interval");
+  settle_after_abort();
+  if (dispatches != dispatched) error("job sent after a fault in the quiet interval");
+  check_results("RUN stopped by a fault in the quiet interval");
+
   // The next RUN runs every memory
   job_min = 20;
   job_max = 200;
