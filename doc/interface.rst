@@ -1232,8 +1232,12 @@ a kind that the receiver is not collecting. The receiver drops the frame, and
 the link centre or the group's node reports LINK_PROTOCOL, which aborts like
 the other faults. A frame that fails its check, a frame of an old epoch and a
 duplicate are dropped silently, so the frames still on the ring after a stop
-never raise a fault. A multi-beat error that the CRC-8 check beat misses is
-what this check can catch.
+never raise a fault. While a group's stop line is high, and at a node that
+has given up its retries, no epoch of the group is current, so its frames are
+dropped silently too. A multi-beat error that the CRC-8 check beat misses is
+what this check can catch. The Link chapter of the design notes lists, under
+Protocol errors, which frames each end expects and the cycle in which a stop
+changes the epoch.
 
 
 Error handling
@@ -1335,8 +1339,9 @@ WATCHDOG and the engine gives up what it waits for:
   answer.
 
 Every job that gives up ends as aborted. The count starts again from zero, so
-an engine whose collar never answers ends its job after two ``WATCHDOG``
-periods at most. The same holds for every wait of the engine for a collar
+an engine whose collar never answers ends its job within 2 x ``WATCHDOG`` + 5
+cycles of taking it: two give-ups, and the steps that set up the job and send
+the enter and the exit. The same holds for every wait of the engine for a collar
 answer (enter, status read, comparator check, reads in flight, exit), so a
 collar that stops answering never holds its group for good. ``WATCHDOG`` must
 be at least 64, because an enter answer can take ``ENTER_WAIT`` cycles plus

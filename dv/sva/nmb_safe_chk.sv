@@ -14,11 +14,18 @@ module nmb_safe_chk
     input logic mismatch,
 
     // Watchdog, group units only
-    input logic job_open,
-    input logic progress,
-    input logic give_up,
+    input logic        job_open,
+    input logic        progress,
+    input logic        give_up,
+    input logic [23:0] watchdog,
+    input logic [23:0] limit,
 
-    // Fault found in this cycle, one other than MEMORY, and the latch of the central unit
+    // Link protocol error and in-field fail reported in this cycle
+    input logic link_error,
+    input logic memory,
+
+    // Fault found in this cycle, one other than MEMORY, and the latch of the central unit.
+    // A group unit gives the code it sends as fault_code.
     input logic   found,
     input logic   serious,
     input logic   fault,
@@ -45,6 +52,40 @@ module nmb_safe_chk
 
     c_give_up :
     cover property (@(posedge clk) disable iff (!rst_n) give_up);
+
+    // Count each run of open-job cycles without progress against the limit
+    // it started with, a limit of 0 acting as 1
+    logic        stall;
+    logic [24:0] quiet;
+    logic [24:0] allowed;
+
+    assign stall = job_open && !progress;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        quiet   <= '0;
+        allowed <= (watchdog == '0) ? 25'd1 : 25'(watchdog);
+      end else if (!stall || give_up) begin
+        quiet   <= '0;
+        allowed <= (limit == '0) ? 25'd1 : 25'(limit);
+      end else begin
+        quiet <= quiet + 1'b1;
+      end
+    end
+
+    // No wait without progress outlasts its limit, and the give-up comes at it
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) stall |-> quiet < allowed);
+
+    a_give_up_at_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) give_up == (stall && quiet + 1'b1 == allowed));
+    // A link protocol error is always sent, and an in-field fail never hides it
+    a_link_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      link_error |-> found && fault_code != FAULT_MEMORY);
+
+    c_link_with_memory :
+    cover property (@(posedge clk) disable iff (!rst_n) link_error && memory);
   end else begin : g_central
     // A fault is latched in the cycle after it is found
     a_found_latched :
@@ -73,6 +114,17 @@ module nmb_safe_chk
     cover property (@(posedge clk) disable iff (!rst_n)
       fault && fault_code == FAULT_MEMORY && serious);
 
+    // MEMORY is latched only when it arrives alone
+    a_memory_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      serious && (!fault || fault_clear || fault_code == FAULT_MEMORY) |=> fault_code != FAULT_MEMORY);
+
+    c_memory_beside_serious :
+    cover property (@(posedge clk) disable iff (!rst_n) memory && serious && (!fault || fault_clear));
+
+    a_link_aborts :
+    assert property (@(posedge clk) disable iff (!rst_n) link_error |=> fault && fault_abort);
+
     a_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
       fault_clear && !found |=> !fault && fault_code == FAULT_NONE);
@@ -96,10 +148,14 @@ bind nmb_safe_group nmb_safe_chk #(
     .job_open   (job_open),
     .progress   (progress),
     .give_up    (give_up),
+    .watchdog   (watchdog),
+    .limit      (limit),
+    .link_error (link_error),
+    .memory     (memory_fail),
     .found      (fault_now != FAULT_NONE),
     .serious    (1'b0),
     .fault      (1'b0),
-    .fault_code (FAULT_NONE),
+    .fault_code (fault_now),
     .fault_clear(1'b0),
     .fault_abort(1'b0)
 );
@@ -114,6 +170,10 @@ bind nmb_safe_central nmb_safe_chk #(
     .job_open   (1'b0),
     .progress   (1'b0),
     .give_up    (1'b0),
+    .watchdog   ('0),
+    .limit      ('0),
+    .link_error (link_error),
+    .memory     (seen[FAULT_MEMORY]),
     .found      (detected),
     .serious    (serious),
     .fault      (fault),
