@@ -163,6 +163,7 @@ module tb_top;
         func_wdata[m] <= env.agents[m].wdata;
       end
       env.power_tick();
+      link_monitor();
     end
   end
 

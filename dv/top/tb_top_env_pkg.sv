@@ -371,6 +371,14 @@ package tb_top_env_pkg;
     // Re-test of REPAIR SOFT, with no command of its own
     bit              retest;
 
+    // Link view at the scheduler's down and up ports, kept when the
+    // testbench watches them: edge of each job's last hand-over and of its
+    // result, and the abort cycle that stopped the RUN
+    longint unsigned handed_at[NUM_MEMS];
+    longint unsigned result_at[NUM_MEMS];
+    jres_code_e      result_code[NUM_MEMS];
+    longint unsigned abort_edge;
+
     function new(int id);
       this.id = id;
       retest  = 0;
@@ -385,7 +393,11 @@ package tb_top_env_pkg;
         failed[m]         = 0;
         start_cycle[m]    = 0;
         end_cycle[m]      = 0;
+        handed_at[m]      = 0;
+        result_at[m]      = 0;
+        result_code[m]    = JR_PASS;
       end
+      abort_edge = 0;
       aborted  = 0;
       abort_at = 0;
       done    = 0;
@@ -926,6 +938,14 @@ package tb_top_env_pkg;
     diag_point_t     diag_points[NUM_MEMS][$];
     int unsigned     started_order[NUM_GROUPS][$];
 
+    // Scheduler-to-link view, fed by the testbench's port monitor. With
+    // link_view set, an aborted RUN is checked exactly from the hand-overs
+    // and results seen there.
+    bit              link_view;
+    longint unsigned handovers[NUM_MEMS][$];
+    longint unsigned results[NUM_MEMS][$];
+    jres_code_e      result_codes[NUM_MEMS][$];
+
     // Power
     int unsigned     drawn;
     int unsigned     drawn_peak;
@@ -963,6 +983,7 @@ package tb_top_env_pkg;
       check_port_in_reset = 0;
       allow_unreachable   = 0;
       light               = 0;
+      link_view           = 0;
       infield             = new(this);
       infield_built       = 0;
       next_run_id         = 0;
@@ -1300,7 +1321,8 @@ package tb_top_env_pkg;
         return;
       end
       foreach (runs[i]) begin
-        if (!runs[i].done && runs[i].selected[m] && !runs[i].started[m]) begin
+        if (!runs[i].done && runs[i].selected[m] && !runs[i].started[m] &&
+            !handed_after_abort(runs[i], m)) begin
           run = runs[i];
           break;
         end
@@ -1334,6 +1356,29 @@ package tb_top_env_pkg;
       end
       agent.start_job(run, weights[m]);
       if (repair_built) check_port(m, $sformatf("start of a job of mem %0d", m));
+    endfunction
+
+    // A job handed to the link after a RUN's abort cycle is not that RUN's
+    function bit handed_after_abort(run_rec run, int unsigned m);
+      if (!link_view || !run.aborted || run.abort_edge == 0 || handovers[m].size() == 0) return 0;
+      return handovers[m][$] > run.abort_edge;
+    endfunction
+
+    // Down and up ports of the scheduler, one call per transfer
+    function void job_handed(int unsigned m, longint unsigned mark);
+      handovers[m].push_back(mark);
+    endfunction
+
+    function void result_reached(int unsigned m, jres_code_e code, longint unsigned mark);
+      results[m].push_back(mark);
+      result_codes[m].push_back(code);
+    endfunction
+
+    // Abort cycle of every RUN that ABORT or a fault stopped and that has no
+    // abort cycle yet
+    function void abort_edge_seen(longint unsigned mark);
+      foreach (runs[i])
+        if (!runs[i].done && runs[i].aborted && runs[i].abort_edge == 0) runs[i].abort_edge = mark;
     endfunction
 
     function void job_ended(mem_agent agent);
@@ -1536,7 +1581,8 @@ package tb_top_env_pkg;
           tb_note($sformatf("RUN %0d removed by ABORT: %s", cmd.run.id, rec_text(rec)));
         end else if (cmd.run != null) begin
           finish_run(cmd.run, 1);
-          if (cmd.run.abort_at != 0) check_aborted_run(cmd.run, rec);
+          if (cmd.run.abort_at != 0 || (link_view && cmd.run.abort_edge != 0))
+            check_aborted_run(cmd.run, rec);
         end
         if (cmd.diag_mem >= 0 && !cmd.killed) check_aborted_diag(cmd, rec);
         return;
@@ -1614,6 +1660,11 @@ package tb_top_env_pkg;
       int unsigned failed;
       int unsigned not_tested;
 
+      if (link_view && run.abort_edge != 0) begin
+        check_aborted_run_exact(run, rec);
+        return;
+      end
+
       foreach (busy_at_abort[g]) begin
         busy_at_abort[g] = 0;
         may_dispatch[g]  = 0;
@@ -1671,6 +1722,91 @@ package tb_top_env_pkg;
         tb_error($sformatf("RUN %0d aborted with %0d tested, %0d failed, %0d not tested; the model predicts %0d to %0d, %0d to %0d, %0d to %0d",
                            run.id, tested, failed, not_tested, tested_lo, tested_hi, failed_lo,
                            failed_hi, waiting - in_flight, waiting));
+    endfunction
+
+    // The same from the link view. A job handed to the link up to and
+    // including the abort cycle counts in no field unless its result reached
+    // the scheduler before that cycle, and a job never handed over counts as
+    // not tested. A result that arrives in the abort cycle itself may count
+    // either way. Every such memory takes the outcome aborted.
+    function void check_aborted_run_exact(run_rec run, word64_t rec);
+      int unsigned     tested_lo = 0;
+      int unsigned     tested_hi = 0;
+      int unsigned     failed_lo = 0;
+      int unsigned     failed_hi = 0;
+      int unsigned     not_tested = 0;
+      int unsigned     stopped = 0;
+      int unsigned     tested;
+      int unsigned     failed;
+      int unsigned     seen_not_tested;
+      longint unsigned at = run.abort_edge;
+
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        longint unsigned handed = 0;
+        longint unsigned late = 0;
+        longint unsigned reached = 0;
+        jres_code_e      code = JR_ABORTED;
+        bit              shared = 0;
+        if (!run.selected[m]) continue;
+        result_full[m] = 0;
+        result_known[m] = 1;
+
+        // Last hand-over of this RUN up to the abort cycle, and any after it
+        foreach (handovers[m][i]) begin
+          if (handovers[m][i] < run.push_cycle) continue;
+          if (handovers[m][i] <= at) handed = handovers[m][i];
+          else if (late == 0) late = handovers[m][i];
+        end
+        foreach (runs[i]) if (runs[i] != run && runs[i].selected[m]) shared = 1;
+        if (late != 0 && !shared)
+          tb_error($sformatf("RUN %0d: job of mem %0d handed to the link at cycle %0d, after the abort cycle %0d",
+                             run.id, m, late, at));
+
+        // First result after that hand-over
+        if (handed != 0) begin
+          foreach (results[m][i]) begin
+            if (results[m][i] >= handed) begin
+              reached = results[m][i];
+              code    = result_codes[m][i];
+              break;
+            end
+          end
+        end
+
+        if (handed == 0 || (reached != 0 && reached < at && code == JR_REFUSED)) begin
+          not_tested++;
+          result_outcome[m] = MO_ABORTED;
+          result_known[m]   = !(run.over[m] || run.refuse_forever[m]);
+        end else if (reached != 0 && reached < at && code inside {JR_PASS, JR_FAIL}) begin
+          tested_lo++;
+          tested_hi++;
+          failed_lo += (code == JR_FAIL);
+          failed_hi += (code == JR_FAIL);
+          result_outcome[m] = (code == JR_FAIL) ? MO_FAIL : MO_PASS;
+        end else if (reached == at && code inside {JR_PASS, JR_FAIL}) begin
+          tested_hi++;
+          failed_hi += (code == JR_FAIL);
+          result_known[m] = 0;
+        end else begin
+          stopped++;
+          result_outcome[m] = MO_ABORTED;
+        end
+      end
+
+      tested          = int'(rec[51:44]);
+      failed          = int'(rec[43:36]);
+      seen_not_tested = int'(rec[35:28]);
+      tb_note($sformatf("RUN %0d aborted in cycle %0d: predicted %0d to %0d tested, %0d to %0d failed, %0d not tested, %0d stopped; completion %s",
+                        run.id, at, tested_lo, tested_hi, failed_lo, failed_hi, not_tested,
+                        stopped, rec_text(rec)));
+      if (not_tested == 0 && stopped == 0 && tested_lo == tested_hi)
+        tb_error($sformatf("RUN %0d: every job ended before its abort cycle, yet it completed as %s",
+                           run.id, rec_text(rec)));
+      if (tested < tested_lo || tested > tested_hi || failed < failed_lo || failed > failed_hi ||
+          seen_not_tested != not_tested)
+        tb_error($sformatf("RUN %0d aborted with %0d tested, %0d failed, %0d not tested; the model predicts %0d to %0d, %0d to %0d, %0d",
+                           run.id, tested, failed, seen_not_tested, tested_lo, tested_hi, failed_lo,
+                           failed_hi, not_tested));
     endfunction
 
     // DIAG stopped by ABORT: the entry count counts the DIAG_ENTRY records

@@ -124,3 +124,9 @@ $(foreach t,$(TOP_SAFETY_HOLD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 TOP_SAFETY_INFIELD_TESTS := safety_infield_engine safety_infield_sched safety_infield_check \
   safety_infield_watchdog safety_infield_memory
 $(foreach t,$(TOP_SAFETY_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# ABORT, faults and link protocol errors at the border of a dispatch, a pop
+# and a push, with the scheduler's down and up ports watched, small build
+TOP_BORDER_TESTS := abort_border fault_border stop_quiet
+$(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))

@@ -16,6 +16,7 @@
 `include "test_infield_mode.svh"
 `include "test_safety_infield.svh"
 `include "test_infield_link.svh"
+`include "test_border.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -82,6 +83,9 @@ task automatic run_test(string name);
     "safety_infield_check":    test_safety_infield_check();
     "safety_infield_watchdog": test_safety_infield_watchdog();
     "safety_infield_memory":   test_safety_infield_memory();
+    "abort_border":     test_abort_border();
+    "fault_border":     test_fault_border();
+    "stop_quiet":       test_stop_quiet();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end

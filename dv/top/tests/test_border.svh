@@ -1,0 +1,437 @@
+// ABORT and faults at the border of a dispatch, a pop and a push
+
+// Port monitor of the scheduler's down and up ports, its stop lines, the
+// command queue level, the fault output and the APB command pushes. Every
+// value is the one just before the mark that the cycle count names.
+longint unsigned mon_stop_edges[$];
+longint unsigned mon_handed_edge[NUM_GROUPS];
+int unsigned mon_handed_mem[NUM_GROUPS];
+longint unsigned mon_held_edge[NUM_GROUPS];
+longint unsigned mon_ready_rise[NUM_GROUPS];
+longint unsigned mon_unreachable_rise[NUM_GROUPS];
+longint unsigned mon_fault_edge = 0;
+longint unsigned mon_level_rises[$];
+longint unsigned mon_apb_pushes[$];
+word64_t mon_apb_words[$];
+logic [31:0] mon_cmd_lo = '0;
+logic [3:0] mon_level = '0;
+logic mon_fault = 1'b0;
+logic [NUM_GROUPS-1:0] mon_ready = '0;
+logic [NUM_GROUPS-1:0] mon_unreachable = '0;
+bit mon_print = 0;
+
+initial begin
+  foreach (mon_handed_edge[g]) begin
+    mon_handed_edge[g] = 0;
+    mon_handed_mem[g] = 0;
+    mon_held_edge[g] = 0;
+    mon_ready_rise[g] = 0;
+    mon_unreachable_rise[g] = 0;
+  end
+end
+
+function automatic void link_monitor();
+  int unsigned g;
+
+  // Job hand-over at the down port
+  g = int'(dut.ring_bus.dn_group);
+  if (dut.ring_bus.dn_valid === 1'b1 && dut.ring_bus.dn_kind == DN_JOB && g < NUM_GROUPS) begin
+    job_t job;
+    job = job_t'(dut.ring_bus.dn_payload[$bits(job_t)-1:0]);
+    if (dut.ring_bus.dn_ready[g] === 1'b1) begin
+      mon_handed_edge[g] = cycle;
+      mon_handed_mem[g] = g * COLLARS_PER_GROUP + int'(job.collar);
+      env.job_handed(mon_handed_mem[g], cycle);
+      if (mon_print)
+        tb_note($sformatf("link view: job of mem %0d handed to the link", mon_handed_mem[g]));
+    end else begin
+      mon_held_edge[g] = cycle;
+    end
+  end
+
+  // Job result at the up port
+  g = int'(dut.ring_bus.up_group);
+  if (dut.ring_bus.up_valid === 1'b1 && dut.ring_bus.up_ready === 1'b1 &&
+      dut.ring_bus.up_kind == UP_RESULT && g < NUM_GROUPS) begin
+    jres_t res;
+    res = jres_t'(dut.ring_bus.up_payload[$bits(jres_t)-1:0]);
+    env.result_reached(g * COLLARS_PER_GROUP + int'(res.collar), res.code, cycle);
+    if (mon_print)
+      tb_note($sformatf("link view: result %s of mem %0d reached the scheduler", res.code.name(),
+                        g * COLLARS_PER_GROUP + int'(res.collar)));
+  end
+
+  // Link readiness and unreachable flags
+  for (int unsigned i = 0; i < NUM_GROUPS; i++) begin
+    if (dut.ring_bus.dn_ready[i] === 1'b1 && !mon_ready[i]) mon_ready_rise[i] = cycle;
+    if (dut.ring_bus.unreachable[i] === 1'b1 && !mon_unreachable[i]) mon_unreachable_rise[i] = cycle;
+  end
+  mon_ready = dut.ring_bus.dn_ready;
+  mon_unreachable = dut.ring_bus.unreachable;
+
+  // Stop lines of every group at once
+  if (dut.ring_bus.stop === '1) mon_stop_edges.push_back(cycle);
+  if (mon_print && dut.ring_bus.stop !== '0)
+    tb_note($sformatf("link view: stop lines 0x%0h", dut.ring_bus.stop));
+
+  // Fault output rising
+  if (fault === 1'b1 && !mon_fault) mon_fault_edge = cycle;
+  mon_fault = (fault === 1'b1);
+
+  // Queue level rising
+  if (dut.cmd_bus.cmd_level > mon_level) mon_level_rises.push_back(cycle);
+  mon_level = dut.cmd_bus.cmd_level;
+
+  // APB command pushes, in their access cycle
+  if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1 &&
+      apb.pslverr === 1'b0) begin
+    if (apb.paddr == REG_CMD_LO) mon_cmd_lo = apb.pwdata;
+    if (apb.paddr == REG_CMD_HI) begin
+      mon_apb_pushes.push_back(cycle);
+      mon_apb_words.push_back({apb.pwdata, mon_cmd_lo});
+    end
+  end
+endfunction
+
+// Wait until the cycle count reads the given mark, between edges
+task automatic wait_edge(longint unsigned mark);
+  @(negedge clk);
+  while (cycle < mark) @(negedge clk);
+endtask
+
+// Push with one APB write to CMD_HI, CMD_LO already holding the lower half.
+// Called between edges after mark e, the access cycle ends at mark e + 3.
+localparam int unsigned APB_LEAD = 3;
+
+task automatic push_hi(word64_t word, output longint unsigned mark);
+  bit error;
+  if (mon_cmd_lo !== word[31:0]) tb_error($sformatf("CMD_LO holds 0x%08h for 0x%016h", mon_cmd_lo, word));
+  env.apb.write(REG_CMD_HI, word[63:32], error);
+  if (error) tb_error($sformatf("push of 0x%016h refused", word));
+  #0.1;
+  mark = mon_apb_pushes.size() > 0 ? mon_apb_pushes[$] : 0;
+endtask
+
+// ABORT pushed at a given mark, registered with the model
+task automatic abort_at_edge(longint unsigned mark, output longint unsigned pushed);
+  wait_edge(mark - APB_LEAD);
+  push_hi(op_word(OP_ABORT), pushed);
+  if (pushed != mark) tb_note($sformatf("ABORT pushed at cycle %0d, aimed at %0d", pushed, mark));
+  void'(env.expect_command(op_word(OP_ABORT)));
+  env.abort_edge_seen(pushed + 1);
+endtask
+
+// The stop lines must rise in the cycle after the abort cycle
+task automatic expect_stop(longint unsigned abort_edge, string why);
+  bit found = 0;
+  wait_edge(abort_edge + 2);
+  foreach (mon_stop_edges[i]) if (mon_stop_edges[i] == abort_edge + 1) found = 1;
+  if (!found)
+    tb_error($sformatf("%s: stop lines not raised in cycle %0d, after the abort cycle %0d (last at %0d)",
+                       why, abort_edge + 1, abort_edge,
+                       mon_stop_edges.size() > 0 ? mon_stop_edges[$] : 0));
+endtask
+
+// Lockstep mismatch seen by the central comparator for one cycle
+task automatic upset_comparator();
+  @(negedge clk);
+  force dut.sched_shadow = dut.sched_primary ^ 1'b1;
+  @(negedge clk);
+  release dut.sched_shadow;
+endtask
+
+// Offsets of the abort from a hand-over that a sweep must reach
+localparam int BORDER_LO = -3;
+localparam int BORDER_HI = 3;
+
+typedef enum int {
+  LINK_FREE,
+  LINK_QUIET
+} link_state_e;
+
+// A RUN with a zero lower half, so that ABORT can follow it with one write
+function automatic run_args_t border_run(int unsigned mem);
+  return run_mem(mem, 0, 0, 'b1);
+endfunction
+
+// Start the case's RUN, after an ABORT that leaves the link quiet when asked.
+// Returns the reference mark from which the hand-over is predicted.
+task automatic border_start(link_state_e state, int unsigned mem, output longint unsigned ref_edge,
+                            output cmd_rec run_cmd);
+  longint unsigned pushed;
+  cmd_rec cmd;
+
+  // Keep the record reader off the APB bus until the case's pushes are done
+  env.collector_on = 0;
+  wait_cycles(16);
+  env.apb.write_ok(REG_CMD_LO, 32'd0);
+  if (state == LINK_QUIET) begin
+    @(negedge clk);
+    push_hi(op_word(OP_ABORT), ref_edge);
+    cmd = env.expect_command(op_word(OP_ABORT));
+    env.abort_edge_seen(ref_edge + 1);
+    push_hi(run_word(border_run(mem)), pushed);
+    run_cmd = env.expect_command(run_word(border_run(mem)));
+    run_cmd.run.push_cycle = pushed;
+  end else begin
+    @(negedge clk);
+    push_hi(run_word(border_run(mem)), ref_edge);
+    run_cmd = env.expect_command(run_word(border_run(mem)));
+    run_cmd.run.push_cycle = ref_edge;
+  end
+endtask
+
+// Hand-over of the case's job, zero when none came by the limit
+task automatic wait_handover(int unsigned group, longint unsigned after, longint unsigned limit,
+                             output longint unsigned mark);
+  longint unsigned start = cycle;
+  mark = 0;
+  while (cycle - start < limit) begin
+    @(negedge clk);
+    if (mon_handed_edge[group] > after) begin
+      mark = mon_handed_edge[group];
+      return;
+    end
+  end
+endtask
+
+// Classify one case: the offset of the abort's push cycle from the
+// hand-over, observed when the hand-over came, else predicted
+function automatic int border_offset(longint unsigned push, longint unsigned handed,
+                                     longint unsigned predicted, string why);
+  if (handed != 0) begin
+    if (handed > push + 1)
+      tb_error($sformatf("%s: job handed to the link at cycle %0d, after the abort cycle %0d", why,
+                         handed, push + 1));
+    if (handed != predicted && longint'(push) - longint'(predicted) >= 0)
+      tb_error($sformatf("%s: job handed over at cycle %0d, predicted %0d", why, handed, predicted));
+    return int'(longint'(push) - longint'(handed));
+  end
+  if (longint'(push) - longint'(predicted) >= 0)
+    tb_error($sformatf("%s: no hand-over by cycle %0d although the abort came %0d cycles after its cycle %0d",
+                       why, push + 1, push - predicted, predicted));
+  return int'(longint'(push) - longint'(predicted));
+endfunction
+
+// Every offset of the range reached in both link states
+function automatic void border_coverage(int hits[link_state_e][int], string name);
+  for (int s = LINK_FREE; s <= LINK_QUIET; s++) begin
+    string text = "";
+    for (int k = BORDER_LO; k <= BORDER_HI; k++) begin
+      int count = hits[link_state_e'(s)].exists(k) ? hits[link_state_e'(s)][k] : 0;
+      text = {text, $sformatf(" %0d:%0d", k, count)};
+      if (count == 0)
+        tb_error($sformatf("%s: offset %0d never reached with the link %s", name, k,
+                           s == LINK_FREE ? "ready" : "quiet"));
+    end
+    tb_note($sformatf("%s: cases per offset with the link %s:%s", name,
+                      s == LINK_FREE ? "ready" : "quiet", text));
+  end
+endfunction
+
+// Calibrate the hand-over of the case's job from its reference edge, with a
+// case like the others whose ABORT comes in mid-job
+task automatic border_calibrate(link_state_e state, int unsigned mem, int unsigned next_mem,
+                                output longint unsigned delay);
+  longint unsigned ref_edge;
+  longint unsigned handed;
+  longint unsigned pushed;
+  cmd_rec run_cmd;
+  string why = $sformatf("calibration with the link %s", state == LINK_FREE ? "ready" : "quiet");
+  border_start(state, mem, ref_edge, run_cmd);
+  wait_handover(group_of(mem), ref_edge, 2000, handed);
+  if (handed == 0) tb_error($sformatf("%s: no hand-over of mem %0d", why, mem));
+  if (state == LINK_QUIET && mon_ready_rise[group_of(mem)] <= ref_edge)
+    tb_error($sformatf("%s: the link was ready during the quiet interval", why));
+  delay = handed - ref_edge;
+  abort_at_edge(handed + 40, pushed);
+  expect_stop(pushed + 1, why);
+  env.collector_on = 1;
+  wait_all_idle(STOP_BOUND, why);
+  env.drain(50_000, why);
+  env.check_results();
+  env.run_and_check(border_run(next_mem));
+  tb_note($sformatf("%s: job of mem %0d handed over %0d cycles after the %s", why, mem, delay,
+                    state == LINK_FREE ? "RUN push" : "ABORT push"));
+endtask
+
+// ABORT from 3 cycles before to 3 after a hand-over, link ready and quiet
+task automatic test_abort_border();
+  int hits[link_state_e][int];
+  int unsigned mem = 5;
+  int unsigned next_mem = 14;
+  env.collector_on = 1;
+  env.link_view = 1;
+  mon_print = 1;
+  traffic(0);
+
+  for (int s = LINK_FREE; s <= LINK_QUIET; s++) begin
+    link_state_e state = link_state_e'(s);
+    longint unsigned delay;
+
+    // The first RUN after the power-on reset can take a cycle longer
+    border_calibrate(state, mem, next_mem, delay);
+    border_calibrate(state, mem, next_mem, delay);
+    for (int k = BORDER_LO - 2; k <= BORDER_HI + 1; k++) begin
+      longint unsigned ref_edge;
+      longint unsigned predicted;
+      longint unsigned pushed;
+      longint unsigned handed;
+      cmd_rec run_cmd;
+      int offset;
+      string why = $sformatf("abort_border: link %s, aim %0d", state == LINK_FREE ? "ready" : "quiet", k);
+      border_start(state, mem, ref_edge, run_cmd);
+      predicted = ref_edge + delay;
+      abort_at_edge(longint'(predicted) + k, pushed);
+      expect_stop(pushed + 1, why);
+      handed = (mon_handed_edge[group_of(mem)] > ref_edge) ? mon_handed_edge[group_of(mem)] : 0;
+      offset = border_offset(pushed, handed, predicted, why);
+      hits[state][offset]++;
+      tb_note($sformatf("%s: ABORT at offset %0d, job %s", why, offset,
+                        handed != 0 ? "handed over" : "not handed over"));
+      env.collector_on = 1;
+      wait_all_idle(STOP_BOUND, why);
+      env.drain(50_000, why);
+      env.check_results();
+      env.run_and_check(border_run(next_mem));
+    end
+  end
+  border_coverage(hits, "abort_border");
+  env.link_view = 0;
+  finish("abort_border");
+endtask
+
+// A fault at the same points: the abort cycle is the cycle after fault rises
+task automatic test_fault_border();
+  int hits[link_state_e][int];
+  int unsigned mem = 5;
+  int unsigned next_mem = 14;
+  longint unsigned latency = 0;
+  env.collector_on = 1;
+  env.link_view = 1;
+  traffic(0);
+
+  for (int s = LINK_FREE; s <= LINK_QUIET; s++) begin
+    link_state_e state = link_state_e'(s);
+    longint unsigned delay;
+
+    // The first RUN after the power-on reset can take a cycle longer
+    border_calibrate(state, mem, next_mem, delay);
+    border_calibrate(state, mem, next_mem, delay);
+    for (int k = BORDER_LO - 2; k <= BORDER_HI + 1; k++) begin
+      longint unsigned ref_edge;
+      longint unsigned predicted;
+      longint unsigned raised;
+      longint unsigned upset;
+      longint unsigned handed;
+      cmd_rec run_cmd;
+      int offset;
+      string why = $sformatf("fault_border: link %s, aim %0d", state == LINK_FREE ? "ready" : "quiet", k);
+      border_start(state, mem, ref_edge, run_cmd);
+      predicted = ref_edge + delay;
+
+      // Aim the upset so that fault rises at the aimed offset
+      if (latency == 0) upset = predicted + 8;
+      else upset = longint'(predicted) + k - latency;
+      wait_edge(upset - 1);
+      expect_fault_abort();
+      upset_comparator();
+      wait_fault(FAULT_LOCKSTEP_SCHD, FAULT_BOUND, why, raised);
+      raised = mon_fault_edge;
+      if (latency == 0) begin
+        latency = raised - upset;
+        tb_note($sformatf("fault_border: fault rises %0d cycles after the upset", latency));
+      end
+      env.abort_edge_seen(raised + 1);
+      expect_stop(raised + 1, why);
+      handed = (mon_handed_edge[group_of(mem)] > ref_edge) ? mon_handed_edge[group_of(mem)] : 0;
+      offset = border_offset(raised, handed, predicted, why);
+      hits[state][offset]++;
+      tb_note($sformatf("%s: fault at offset %0d, job %s", why, offset,
+                        handed != 0 ? "handed over" : "not handed over"));
+      env.collector_on = 1;
+      border_clear(why, next_mem, FAULT_LOCKSTEP_SCHD);
+    end
+  end
+  border_coverage(hits, "fault_border");
+  env.link_view = 0;
+  finish("fault_border");
+endtask
+
+// After a fault: everything aborted, code latched, cleared by APB, a RUN passes
+task automatic border_clear(string why, int unsigned next_mem, fault_e code);
+  wait_all_idle(STOP_BOUND, why);
+  env.drain(50_000, why);
+  env.check_results();
+  if (fault !== 1'b1 || fault_code !== code)
+    tb_error($sformatf("%s: fault %b code %0d, expected code %0d", why, fault, fault_code, code));
+  env.apb.expect_read(REG_FAULT, {24'd0, 4'(code), 3'd0, 1'b1}, 0, 32'hFF);
+  env.apb.write_ok(REG_FAULT, 32'h1);
+  wait_cycles(2);
+  if (fault !== 1'b0) tb_error($sformatf("%s: fault still high after the clear", why));
+  fault_allowed = 0;
+  env.run_and_check(border_run(next_mem));
+endtask
+
+// A fault inside the quiet interval of an ABORT while a new RUN's job waits
+// at the link: the job never runs, and the RUN completes as aborted
+task automatic test_stop_quiet();
+  int unsigned mem = 5;
+  int unsigned next_mem = 14;
+  longint unsigned delay;
+  int unsigned points[$];
+  env.collector_on = 1;
+  env.link_view = 1;
+  traffic(0);
+  border_calibrate(LINK_QUIET, mem, next_mem, delay);
+  for (int unsigned p = 2; p + 2 < delay; p += (delay - 4) / 5) points.push_back(p);
+  points.push_back(delay - 2);
+
+  foreach (points[i]) begin
+    for (int second = 0; second < 2; second++) begin
+      longint unsigned ref_edge;
+      longint unsigned raised;
+      longint unsigned watch_end;
+      cmd_rec run_cmd;
+      string why = $sformatf("stop_quiet: %s %0d cycles after the first ABORT",
+                             second ? "second ABORT" : "fault", points[i]);
+      border_start(LINK_QUIET, mem, ref_edge, run_cmd);
+      if (second) begin
+        abort_at_edge(ref_edge + points[i], raised);
+        expect_stop(raised + 1, why);
+      end else begin
+        wait_edge(ref_edge + points[i] - 3);
+        expect_fault_abort();
+        upset_comparator();
+        wait_fault(FAULT_LOCKSTEP_SCHD, FAULT_BOUND, why, raised);
+        raised = mon_fault_edge;
+        env.abort_edge_seen(raised + 1);
+        expect_stop(raised + 1, why);
+      end
+      env.collector_on = 1;
+      if (mon_handed_edge[group_of(mem)] > ref_edge)
+        tb_note($sformatf("%s: the link took the job at cycle %0d during its quiet interval", why,
+                          mon_handed_edge[group_of(mem)]));
+
+      // No memory may enter test mode for the withdrawn job, also long after
+      // the quiet interval of the second stop
+      watch_end = cycle + 8 * nmb_link_pkg::QUIET + 2000;
+      while (cycle < watch_end) begin
+        @(posedge clk);
+        if (func_busy != '0) begin
+          tb_error($sformatf("%s: func_busy 0x%0h for a job withdrawn by the stop", why, func_busy));
+          break;
+        end
+      end
+      if (second) begin
+        env.drain(50_000, why);
+        env.check_results();
+        env.run_and_check(border_run(next_mem));
+      end else begin
+        border_clear(why, next_mem, FAULT_LOCKSTEP_SCHD);
+      end
+    end
+  end
+  env.link_view = 0;
+  finish("stop_quiet");
+endtask
