@@ -86,6 +86,7 @@ task automatic run_test(string name);
     "abort_border":     test_abort_border();
     "fault_border":     test_fault_border();
     "stop_quiet":       test_stop_quiet();
+    "abort_push":       test_abort_push();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end

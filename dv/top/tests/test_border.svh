@@ -121,16 +121,28 @@ task automatic abort_at_edge(longint unsigned mark, output longint unsigned push
   env.abort_edge_seen(pushed + 1);
 endtask
 
-// The stop lines must rise in the cycle after the abort cycle
+// The stop lines must rise in the cycle after the abort cycle. A miss is
+// counted and reported once at the end, so that the other checks of the
+// case still run.
+int unsigned stop_misses = 0;
+
 task automatic expect_stop(longint unsigned abort_edge, string why);
   bit found = 0;
   wait_edge(abort_edge + 2);
   foreach (mon_stop_edges[i]) if (mon_stop_edges[i] == abort_edge + 1) found = 1;
-  if (!found)
-    tb_error($sformatf("%s: stop lines not raised in cycle %0d, after the abort cycle %0d (last at %0d)",
-                       why, abort_edge + 1, abort_edge,
-                       mon_stop_edges.size() > 0 ? mon_stop_edges[$] : 0));
+  if (!found) begin
+    stop_misses++;
+    tb_note($sformatf("%s: MISS stop lines not raised in cycle %0d, after the abort cycle %0d (last at %0d)",
+                      why, abort_edge + 1, abort_edge,
+                      mon_stop_edges.size() > 0 ? mon_stop_edges[$] : 0));
+  end
 endtask
+
+function automatic void report_stops(string name);
+  if (stop_misses != 0)
+    tb_error($sformatf("%s: in %0d cases the stop lines did not rise in the cycle after the abort cycle",
+                       name, stop_misses));
+endfunction
 
 // Lockstep mismatch seen by the central comparator for one cycle
 task automatic upset_comparator();
@@ -298,6 +310,7 @@ task automatic test_abort_border();
   end
   border_coverage(hits, "abort_border");
   env.link_view = 0;
+  report_stops("abort_border");
   finish("abort_border");
 endtask
 
@@ -327,16 +340,19 @@ task automatic test_fault_border();
       cmd_rec run_cmd;
       int offset;
       string why = $sformatf("fault_border: link %s, aim %0d", state == LINK_FREE ? "ready" : "quiet", k);
+      tb_note($sformatf("%s: RUN, then a lockstep upset", why));
       border_start(state, mem, ref_edge, run_cmd);
       predicted = ref_edge + delay;
 
       // Aim the upset so that fault rises at the aimed offset
       if (latency == 0) upset = predicted + 8;
-      else upset = longint'(predicted) + k - latency;
+      else upset = longint'(predicted) + longint'(k) - longint'(latency);
+      tb_note($sformatf("%s: upset in cycle %0d, hand-over predicted in %0d", why, upset, predicted));
       wait_edge(upset - 1);
       expect_fault_abort();
       upset_comparator();
       wait_fault(FAULT_LOCKSTEP_SCHD, FAULT_BOUND, why, raised);
+      #0.1;
       raised = mon_fault_edge;
       if (latency == 0) begin
         latency = raised - upset;
@@ -355,6 +371,7 @@ task automatic test_fault_border();
   end
   border_coverage(hits, "fault_border");
   env.link_view = 0;
+  report_stops("fault_border");
   finish("fault_border");
 endtask
 
@@ -404,14 +421,15 @@ task automatic test_stop_quiet();
         expect_fault_abort();
         upset_comparator();
         wait_fault(FAULT_LOCKSTEP_SCHD, FAULT_BOUND, why, raised);
+        #0.1;
         raised = mon_fault_edge;
         env.abort_edge_seen(raised + 1);
         expect_stop(raised + 1, why);
       end
       env.collector_on = 1;
       if (mon_handed_edge[group_of(mem)] > ref_edge)
-        tb_note($sformatf("%s: the link took the job at cycle %0d during its quiet interval", why,
-                          mon_handed_edge[group_of(mem)]));
+        tb_note($sformatf("%s: the link took the job at cycle %0d, before the abort cycle %0d", why,
+                          mon_handed_edge[group_of(mem)], raised + 1));
 
       // No memory may enter test mode for the withdrawn job, also long after
       // the quiet interval of the second stop
@@ -433,5 +451,183 @@ task automatic test_stop_quiet();
     end
   end
   env.link_view = 0;
+  report_stops("stop_quiet");
   finish("stop_quiet");
+endtask
+
+// A RUN pushed by APB or by JTAG in each cycle from 2 before to 3 after an
+// ABORT. RUN0 keeps the engine busy, so a RUN pushed before the abort cycle
+// is still queued and dropped, and one pushed in it or later runs.
+localparam int PUSH_LO = -2;
+localparam int PUSH_HI = 3;
+
+typedef enum int {
+  PUSH_RUN_JTAG,
+  PUSH_RUN_APB
+} push_mode_e;
+
+// Edge at which a JTAG push entered the queue, from the first rise of the
+// queue level after the given edge
+function automatic longint unsigned level_push(longint unsigned after, int unsigned lag);
+  foreach (mon_level_rises[i]) if (mon_level_rises[i] > after) return mon_level_rises[i] - lag;
+  return 0;
+endfunction
+
+// Edge at which an ABORT was pushed, from the stop lines after the given edge
+function automatic longint unsigned stop_push(longint unsigned after);
+  foreach (mon_stop_edges[i]) if (mon_stop_edges[i] > after) return mon_stop_edges[i] - 2;
+  return 0;
+endfunction
+
+// Push by JTAG, starting between edges after the given edge
+task automatic jtag_push_at(longint unsigned start, word64_t word);
+  logic [1:0] flags;
+  wait_edge(start);
+  env.jtag.push(word, flags, 0);
+endtask
+
+// APB push at a given edge with CMD_LO already zero, not yet registered
+task automatic apb_push_at(longint unsigned mark, word64_t word, output longint unsigned pushed);
+  wait_edge(mark - APB_LEAD);
+  push_hi(word, pushed);
+endtask
+
+task automatic test_abort_push();
+  int hits[push_mode_e][int];
+  cmd_rec cmd;
+  int unsigned lag = 0;
+  longint unsigned latency = 0;
+  run_args_t busy_run = run_groups(8'h02, 0, 0, 'b1);
+  run_args_t late_run = run_mem(5, 0, 0, 'b1);
+  env.collector_on = 1;
+  env.link_view = 1;
+  traffic(0);
+
+  // Select the JTAG command register once, with a STATUS
+  env.issue(op_word(OP_STATUS), cmd, 1);
+  env.drain(20_000, "STATUS");
+
+  for (int mode = PUSH_RUN_JTAG; mode <= PUSH_RUN_APB; mode++) begin
+    int aims[$];
+    if (latency == 0) aims.push_back(-20);
+    for (int o = PUSH_LO - 1; o <= PUSH_HI + 1; o++) aims.push_back(o);
+    foreach (aims[i]) begin
+      cmd_rec          run0;
+      cmd_rec          run2;
+      cmd_rec          abort_cmd;
+      longint unsigned start;
+      longint unsigned abort_push;
+      longint unsigned run_push;
+      longint unsigned apb_edge;
+      bit              dropped;
+      bit              entered = 0;
+      int              offset;
+      string why = $sformatf("abort_push: RUN by %s, aim %0d", mode == PUSH_RUN_JTAG ? "JTAG" : "APB",
+                             aims[i]);
+
+      // RUN0 in test mode, record reader off the bus. The coming ABORT stops
+      // RUN0 before the testbench can tell which push came first.
+      env.issue_run(busy_run, run0);
+      wait_busy(8);
+      run0.run.aborted  = 1;
+      run0.run.abort_at = cycle;
+      env.abort_cycle   = cycle;
+      env.collector_on = 0;
+      wait_cycles(16);
+      env.apb.write_ok(REG_CMD_LO, 32'd0);
+      start = cycle + 4;
+
+      if (mode == PUSH_RUN_JTAG) begin
+        // ABORT by APB, aimed from the JTAG push's crossing time
+        if (latency == 0) begin
+          fork
+            jtag_push_at(start, run_word(late_run));
+          join
+          wait_cycles(4);
+          run_push = level_push(start, 1);
+          latency = run_push - start;
+          tb_note($sformatf("abort_push: a JTAG push enters the queue %0d cycles after the scan starts",
+                            latency));
+          apb_push_at(run_push + 20, op_word(OP_ABORT), abort_push);
+        end else begin
+          fork
+            jtag_push_at(start, run_word(late_run));
+            apb_push_at(longint'(start + latency) - aims[i], op_word(OP_ABORT), abort_push);
+          join
+          wait_cycles(4);
+          run_push = level_push(start, 1);
+        end
+        if (run_push == abort_push)
+          tb_error($sformatf("%s: the JTAG RUN entered the queue in the push cycle of the APB ABORT", why));
+      end else begin
+        // ABORT by JTAG, RUN by APB aimed from the ABORT's crossing time
+        fork
+          jtag_push_at(start, op_word(OP_ABORT));
+          apb_push_at(longint'(start + latency) + aims[i], run_word(late_run), run_push);
+        join
+        wait_cycles(6);
+        abort_push = stop_push(start);
+        if (abort_push == 0) tb_error($sformatf("%s: no stop lines after the JTAG ABORT", why));
+      end
+      expect_stop(abort_push + 1, why);
+
+      // The JTAG side crosses in a fixed time, and a JTAG push that meets an
+      // APB push in its cycle is taken one cycle later
+      begin
+        longint unsigned jtag_aim = start + latency;
+        longint unsigned jtag_seen = (mode == PUSH_RUN_JTAG) ? run_push : abort_push;
+        longint unsigned apb_seen = (mode == PUSH_RUN_JTAG) ? abort_push : run_push;
+        if (aims[i] != -20 && jtag_seen != jtag_aim && !(jtag_seen == jtag_aim + 1 && apb_seen == jtag_aim))
+          tb_error($sformatf("%s: JTAG push entered at %0d, predicted %0d", why, jtag_seen, jtag_aim));
+        if (jtag_seen == jtag_aim + 1 && apb_seen == jtag_aim)
+          tb_note($sformatf("%s: the JTAG push met the APB push and was taken one cycle later", why));
+        offset = (mode == PUSH_RUN_JTAG) ? int'(longint'(jtag_aim) - longint'(apb_seen)) :
+            int'(longint'(apb_seen) - longint'(jtag_aim));
+      end
+
+      // Register both in the order in which the host took them
+      dropped = (run_push <= abort_push);
+      if (dropped) begin
+        run2 = env.expect_command(run_word(late_run));
+        abort_cmd = env.expect_command(op_word(OP_ABORT));
+      end else begin
+        abort_cmd = env.expect_command(op_word(OP_ABORT));
+        run2 = env.expect_command(run_word(late_run));
+      end
+      run2.run.push_cycle = run_push;
+      env.abort_edge_seen(abort_push + 1);
+      if (offset >= PUSH_LO && offset <= PUSH_HI) hits[push_mode_e'(mode)][offset]++;
+      tb_note($sformatf("%s: RUN taken at %0d, ABORT at %0d, pushed at offset %0d, the RUN must %s",
+                        why, run_push, abort_push, offset, dropped ? "be dropped" : "run"));
+
+      // Everything completes, and a dropped RUN never reaches its memory
+      env.collector_on = 1;
+      while (env.cmd_q.size() > 0) begin
+        @(posedge clk);
+        if (func_busy[5] === 1'b1) entered = 1;
+        if (cycle - abort_push > 200_000) break;
+      end
+      env.drain(10_000, why);
+      if (dropped && entered) tb_error($sformatf("%s: the dropped RUN entered test mode", why));
+      if (!dropped && !entered) tb_error($sformatf("%s: the RUN that must run never tested", why));
+      env.check_results();
+      if (dropped) env.run_and_check(run_mem(14, 0, 0, 'b1));
+    end
+  end
+
+  for (int mode = PUSH_RUN_JTAG; mode <= PUSH_RUN_APB; mode++) begin
+    string text = "";
+    for (int o = PUSH_LO; o <= PUSH_HI; o++) begin
+      int count = hits[push_mode_e'(mode)].exists(o) ? hits[push_mode_e'(mode)][o] : 0;
+      text = {text, $sformatf(" %0d:%0d", o, count)};
+      if (count == 0)
+        tb_error($sformatf("abort_push: RUN by %s never pushed at offset %0d", mode == PUSH_RUN_JTAG ?
+                           "JTAG" : "APB", o));
+    end
+    tb_note($sformatf("abort_push: cases per offset with the RUN by %s:%s",
+                      mode == PUSH_RUN_JTAG ? "JTAG" : "APB", text));
+  end
+  env.link_view = 0;
+  report_stops("abort_push");
+  finish("abort_push");
 endtask
