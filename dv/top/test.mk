@@ -127,6 +127,7 @@ $(foreach t,$(TOP_SAFETY_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 
 # ABORT, faults and link protocol errors at the border of a dispatch, a pop
 # and a push, with the scheduler's down and up ports watched, small build
-TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push
+TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push protocol_error abort_results \
+  unreachable_dispatch
 $(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))

@@ -17,6 +17,7 @@
 `include "test_safety_infield.svh"
 `include "test_infield_link.svh"
 `include "test_border.svh"
+`include "test_protocol.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -87,6 +88,9 @@ task automatic run_test(string name);
     "fault_border":     test_fault_border();
     "stop_quiet":       test_stop_quiet();
     "abort_push":       test_abort_push();
+    "protocol_error":   test_protocol_error();
+    "abort_results":    test_abort_results();
+    "unreachable_dispatch": test_unreachable_dispatch();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end

@@ -631,3 +631,161 @@ task automatic test_abort_push();
   report_stops("abort_push");
   finish("abort_push");
 endtask
+
+// The unreachable flag of group 0 rising in the cycle of a job hand-over to
+// group 1. Every acknowledgement of group 0 is lost, so its command is sent
+// nine times and the group turns unreachable a fixed time after the RUN
+// starts. Group 1 tests memory 14 and then memory 9 under the 9N March, whose
+// pause length moves the hand-over of memory 9 two cycles per step, and a
+// functional request held one cycle longer at memory 14 moves it by one.
+task automatic test_unreachable_dispatch();
+  int unsigned lost = 0;
+  int unsigned pause = 300;
+  int unsigned hold = 0;
+  longint unsigned busy_delay = 0;
+  bit near_after = 0;
+  bit near_before = 0;
+  int hits[int];
+  int unsigned eligible[$] = '{5, 14, 9};
+  env.collector_on = 1;
+  env.link_view = 1;
+  traffic(0);
+  for (int unsigned hop = 0; hop < LINK_HOPS; hop++) begin
+    fork
+      automatic int unsigned h = hop;
+      link_injector(h);
+    join_none
+  end
+
+  tb_note("unreachable_dispatch: budget 3, memories 5, 14 and 9 of weight 1, every other over budget");
+  for (int unsigned m = 0; m < NUM_MEMS; m++) env.set_weight(m, 4);
+  foreach (eligible[i]) env.set_weight(eligible[i], 1);
+
+  for (int attempt = 0; attempt < 5 && !(near_after && near_before); attempt++) begin
+    cmd_rec          cmd;
+    run_rec          run;
+    word64_t         rec;
+    longint unsigned start;
+    longint unsigned rose;
+    longint unsigned handed;
+    int              offset;
+    int unsigned     tested = 0;
+    int unsigned     tested_hi = 0;
+    int unsigned     not_tested = 0;
+    string why = $sformatf("unreachable_dispatch: pause %0d, hold %0d", pause, hold);
+
+    // Lose every acknowledgement of group 0 from the start of the RUN
+    tb_note(why);
+    env.allow_unreachable = 1;
+    env.abort_grace = 2_000_000;
+    link_target = 0;
+    link_fault = LINK_ACK_DROPS;
+    env.collector_on = 0;
+    env.issue_run(run_groups(8'h03, 1, 0, 'b1, 3, pause), cmd);
+    run = cmd.run;
+    run.aborted = 1;
+    start = cmd.push_cycle;
+
+    // Hold a functional request at memory 14 until one cycle after its
+    // enter grant of the last attempt
+    if (hold != 0) begin
+      env.agents[14].set_mode(FM_HOLD);
+      wait_edge(start + busy_delay - 2);
+      env.agents[14].set_mode(FM_IDLE);
+    end
+
+    // Wait for the completion, then stop losing frames
+    rec = '0;
+    while (rec_kind(rec) != REC_COMPLETION) begin
+      wait_cycles(50);
+      env.fetch(rec);
+      if (rec_kind(rec) != REC_EMPTY && rec_kind(rec) != REC_COMPLETION)
+        tb_error($sformatf("%s: unexpected record %s", why, rec_text(rec)));
+      if (cycle - start > 200_000) begin
+        tb_error($sformatf("%s: the RUN never completed", why));
+        break;
+      end
+    end
+    link_fault = LINK_CLEAN;
+    if (env.cmd_q.size() > 0 && env.cmd_q[0] == cmd) void'(env.cmd_q.pop_front());
+    env.finish_run(run, 1);
+
+    // Offset of the flag from the hand-over of memory 9
+    rose = mon_unreachable_rise[0];
+    handed = 0;
+    foreach (env.handovers[9][i]) if (env.handovers[9][i] > start) handed = env.handovers[9][i];
+    if (hold == 0) busy_delay = run.start_cycle[14] - start;
+    if (rose <= start || handed == 0) begin
+      tb_error($sformatf("%s: unreachable at %0d, memory 9 handed over at %0d", why, rose, handed));
+      break;
+    end
+    offset = int'(longint'(rose) - longint'(handed));
+    tb_note($sformatf("%s: group 0 unreachable at cycle %0d, job of mem 9 handed to group 1 at %0d, offset %0d (held at %0d, ready rose %0d, result of 14 at %0d)",
+                      why, rose, handed, offset, mon_held_edge[1], mon_ready_rise[1], env.results[14][$]));
+    hits[offset]++;
+
+    // Expected results: group 1 passes, group 0 counts its job only if the
+    // result reached the scheduler before the flag rose
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      env.result_known[m] = 1;
+      env.result_full[m]  = 0;
+      if (run.over[m]) begin
+        not_tested++;
+        env.result_outcome[m] = MO_OVER_BUDGET;
+      end else if (group_of(m) == 1) begin
+        tested++;
+        tested_hi++;
+        env.result_outcome[m] = MO_PASS;
+        if (!run.complete[m]) tb_error($sformatf("%s: mem %0d of group 1 was not tested in full", why, m));
+      end else begin
+        longint unsigned reached = 0;
+        foreach (env.results[m][i]) if (env.results[m][i] > start) reached = env.results[m][i];
+        if (reached != 0 && reached < rose) begin
+          tested++;
+          tested_hi++;
+          env.result_outcome[m] = MO_PASS;
+        end else if (reached != 0 && reached == rose) begin
+          tested_hi++;
+          env.result_known[m] = 0;
+        end else begin
+          not_tested++;
+          env.result_outcome[m] = MO_NOT_TESTED;
+        end
+      end
+    end
+    if (rec_opcode(rec) != OP_RUN || rec_code(rec) != RC_OVER_BUDGET || rec[43:36] != 0 ||
+        rec[51:44] < tested || rec[51:44] > tested_hi || rec[51:44] + rec[35:28] != NUM_MEMS)
+      tb_error($sformatf("%s: RUN completed as %s, expected OVER_BUDGET with %0d to %0d tested and the rest not tested",
+                         why, rec_text(rec), tested, tested_hi));
+    else tb_note($sformatf("%s: RUN completed as %s", why, rec_text(rec)));
+    env.collector_on = 1;
+    wait_all_idle(STOP_BOUND, why);
+    env.check_results();
+    if (env.drawn_peak > 3) tb_error($sformatf("%s: drawn power reached %0d of 3", why, env.drawn_peak));
+
+    // The next RUN tries group 0 again and passes
+    env.run_and_check(run_mem(5, 0, 0, 'b1));
+    env.allow_unreachable = 0;
+    env.abort_grace = 64;
+
+    // Aim the next attempt. A pause step delays the hand-over by two cycles
+    // and the held request by one, but the link takes a command only at one
+    // beat of its slot, so the hand-over moves in whole slots.
+    if (offset == 0 || offset == 1) near_after = 1;
+    if (offset <= 0 && offset > -int'(nmb_link_pkg::SLOT_BEATS)) near_before = 1;
+    begin
+      int aim = !near_after ? 0 : offset - int'(nmb_link_pkg::SLOT_BEATS);
+      int units = 2 * int'(pause) + int'(hold) + (offset - aim);
+      pause = units / 2;
+      hold  = units % 2;
+    end
+  end
+  foreach (hits[k]) tb_note($sformatf("unreachable_dispatch: offset %0d reached %0d times", k, hits[k]));
+  if (!near_after)
+    tb_error("unreachable_dispatch: the flag never rose in the cycle of a hand-over or the cycle after");
+  if (!near_before)
+    tb_error("unreachable_dispatch: no hand-over came in the slot after the flag rose");
+  env.link_view = 0;
+  report_stops("unreachable_dispatch");
+  finish("unreachable_dispatch");
+endtask
