@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second review of the plan
-added the cases R2-1 to R2-6. The cases from L-1 on were found later, during
-unit testing. Each row gives the failing case, its severity, the fix or the
+added the cases R2-1 to R2-6, and a review of the change that registers the
+scheduler's stop inputs and adds the link protocol fault added R3-1 to R3-4.
+The cases from L-1 on were found later, during unit testing. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row
 marked "not yet covered" belongs to a unit that is not built, and its rule is
 already fixed in the specification.
@@ -166,6 +167,62 @@ already fixed in the specification.
        result FIFO full for 140 periods: every memory keeps its windows, no
        group becomes unreachable, the fault is MEMORY, nothing is aborted,
        and EVENT records report every fail once the FIFO is read)
+   * - R3-1
+     - ABORT pushed in the cycle before a job hand-over: the scheduler sees
+       ABORT one cycle later through its border register, so the link takes
+       the job in the abort cycle while the open jobs are swept. The job was
+       left open, and the next RUN waited for its group for good, or it was
+       missed by the aborted count.
+     - Hang or wrong result
+     - Every job that the link takes up to and including the abort cycle is
+       stopped on the ring and counts in no field, and the sweep runs after
+       every such hand-over. A fault acts in the cycle after ``fault`` rises,
+       with the same rules.
+     - ``make test-top_abort_border`` (ABORT pushed in each cycle from 3
+       before to 3 after the hand-over, with the link ready and with the
+       link quiet after an earlier ABORT, each followed by a RUN),
+       ``make test-top_fault_border`` (the same with a lockstep fault),
+       ``make test-top_unreachable_dispatch`` (an ``unreachable`` flag rising
+       next to a hand-over to the other group)
+   * - R3-2
+     - A job waiting at the link through a stop, or handed over in the quiet
+       interval of an earlier stop with a second stop merged into it, was
+       sent in the new epoch and ran after ABORT or under a latched fault,
+       drawing power that nothing reserved.
+     - Budget exceeded, wrong result
+     - Every stop, merged or not, drops what the centre holds unsent for the
+       group. Only the epoch toggle and the quiet interval merge.
+     - ``make test-top_stop_quiet`` (a fault, and separately a second ABORT,
+       at seven points of the quiet interval of an ABORT while a new RUN's job
+       waits for the link: no memory enters test mode for 2,300 cycles, the
+       RUN completes as ABORTED, and the drawn-power monitor is on)
+   * - R3-3
+     - A result frame of the old epoch still on the ring after ABORT raised
+       the new link protocol fault, so nearly every ABORT during a RUN would
+       latch a false fault.
+     - False fault
+     - Only a frame that passes its check, carries the current epoch, is no
+       duplicate and is unexpected is a protocol error. Every other frame is
+       dropped silently.
+     - ``make test-top_abort_results`` (ABORT at six delays after a failing
+       job's result leaves each group, and at four delays after a DIAG
+       fragment: no fault, exact payloads, then a RUN and a DIAG),
+       ``make test-top_protocol_error`` (a stray acknowledgement, a DIAG
+       fragment with no DIAG running and a command out of sequence at the
+       start of an epoch, each written onto the ring with a good check beat,
+       must raise LINK_PROTOCOL and abort the RUN, and a RUN after the clear
+       passes)
+   * - R3-4
+     - A RUN pushed in the cycle after an ABORT met the registered queue
+       clear and vanished without a record, or a command popped in the ABORT
+       cycle escaped the clear.
+     - Wrong result
+     - Host and scheduler act on one registered abort. It drops only the
+       commands queued at the start of its cycle, and the sweep covers a
+       command popped in the ABORT cycle.
+     - ``make test-top_abort_push`` (a RUN pushed by JTAG around an APB ABORT
+       and by APB around a JTAG ABORT, in each cycle from 2 before to 3 after
+       it, while another RUN runs)
    * - L-1
      - ``por_n`` low alone at a group's collars in mid-job took the collar out
        of test mode. Its later reads were answered clean without touching the

@@ -202,6 +202,43 @@ ABORT and rst_n inside a transparent word of RUN   top_infield
 alg=2, then a RUN, every word of every memory kept
 ================================================== ============================
 
+ABORT and faults at a border
+----------------------------
+
+These tests watch the scheduler's down and up ports and its stop lines inside
+``nmb_top`` without driving them. The model then knows which job the link took
+before the abort cycle and which result reached the scheduler, so it predicts
+the payload of an aborted RUN exactly (see Aborts in the verification notes).
+Every case is followed by a RUN whose results are checked in full.
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+ABORT pushed in each cycle from 3 before to 3      top_abort_border
+after a job hand-over, with the link ready and
+with the link quiet after an earlier ABORT. Each
+offset must be reached in both states
+The stop lines rise in the cycle after the abort   every test below
+cycle
+A lockstep fault rising at the same offsets,       top_fault_border
+cleared by APB
+A fault, or a second ABORT, inside the quiet       top_stop_quiet
+interval of an ABORT while a new RUN's job waits
+for the link: no memory enters test mode
+A RUN pushed by JTAG around an APB ABORT, and by   top_abort_push
+APB around a JTAG ABORT, in each cycle from 2
+before to 3 after it: dropped after the ABORT
+completion or run in full, as its cycle requires
+``unreachable`` of one group rising next to a job  top_unreachable_dispatch
+hand-over to the other group, steered by the pause
+length of the 9N March
+A stray acknowledgement, a DIAG fragment with no   top_protocol_error
+DIAG running and a command out of sequence at the
+start of an epoch raise LINK_PROTOCOL and abort
+ABORT with job results and DIAG entries of the old top_abort_results
+epoch on the ring raises no fault
+================================================== ============================
+
 Transparent test
 ----------------
 
@@ -393,6 +430,20 @@ A second review added six cases.
    shut down a healthy group
 == ======================================================= ============================
 
+The review of the border registers and the link protocol fault added four.
+
+==== =================================================== ============================
+Id   Case                                                Test or status
+==== =================================================== ============================
+R3-1 ABORT or a fault at each cycle around a hand-over   top_abort_border,
+                                                         top_fault_border,
+                                                         top_unreachable_dispatch
+R3-2 A job waiting at the link through a second stop     top_stop_quiet
+R3-3 Old-epoch frames after ABORT, and real protocol     top_abort_results,
+     errors                                              top_protocol_error
+R3-4 RUN pushed around ABORT by APB and by JTAG          top_abort_push
+==== =================================================== ============================
+
 Not covered yet
 ---------------
 
@@ -402,4 +453,8 @@ hold an in-field frame past its group's first window time, so a start at a
 later window time by the late-frame rule is checked in ``group_infield`` only.
 The specification lets two cases of an aborted RUN count either way (a job
 that ended just before the ABORT, and a job on its way to a collar), so the
-tests accept both, as the verification notes describe under Aborts.
+tests that see only the ports accept both, as the verification notes describe
+under Aborts. The link hands a job over and changes ``unreachable`` on fixed
+beats of its slot, one cycle apart, so ``top_unreachable_dispatch`` reaches the
+flag in the cycle after a hand-over and one slot before one, never in the same
+cycle.

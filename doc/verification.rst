@@ -498,6 +498,37 @@ these cases allow, which is a single value when neither occurs, and a RUN whose
 jobs had all ended must not complete as ABORTED. The RESULT outcome of every
 memory whose class is certain is compared.
 
+The border tests (``top_abort_border`` and the tests of that section of the
+test plan) also watch, without driving them, the scheduler's down and up ports
+(``ring_bus`` in ``nmb_top``), its stop lines, the queue level that the host
+gives the scheduler, and the APB command pushes. The abort cycle is the cycle
+after the ABORT push, or the cycle after the one in which ``fault`` rises, and
+the stop lines must rise in the cycle after it. The model then counts each
+memory exactly:
+
+=============================================== ==============================
+Memory                                          Counts as, and its outcome
+=============================================== ==============================
+Its result reached the scheduler before the     Tested, pass or fail
+abort cycle
+Its result reached the scheduler in the abort   Tested or in no field
+cycle
+Its job was handed to the link up to and        In no field, aborted
+including the abort cycle, and no result came
+before that cycle
+Its job was never handed over                   Not tested, aborted
+=============================================== ==============================
+
+A job handed over after the abort cycle is an error. The JTAG push of a RUN
+enters the queue in the cycle before the queue level rises, and a JTAG ABORT
+is pushed two cycles before its stop lines. A RUN that entered the queue in or
+before the ABORT's push cycle must complete as ABORTED after the ABORT
+completion, and every later one must run. Link frames for
+``top_protocol_error`` are copies of frames seen on the ring with a field
+changed and a new check beat, written into an empty slot by forcing the ring
+hop, and the link checkers' assertion that no protocol error occurs is off in
+that test alone.
+
 Every command removed from the queue by ABORT must complete as ABORTED with a
 zero payload, and the RESULT entries of a removed RUN keep their values. The
 entry count of a DIAG stopped by ABORT must equal the

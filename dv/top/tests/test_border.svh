@@ -2,7 +2,7 @@
 
 // Port monitor of the scheduler's down and up ports, its stop lines, the
 // command queue level, the fault output and the APB command pushes. Every
-// value is the one just before the mark that the cycle count names.
+// value is the one just before the edge that the cycle count names.
 longint unsigned mon_stop_edges[$];
 longint unsigned mon_handed_edge[NUM_GROUPS];
 int unsigned mon_handed_mem[NUM_GROUPS];
@@ -93,14 +93,14 @@ function automatic void link_monitor();
   end
 endfunction
 
-// Wait until the cycle count reads the given mark, between edges
+// Wait until the cycle count reads the given edge, between edges
 task automatic wait_edge(longint unsigned mark);
   @(negedge clk);
   while (cycle < mark) @(negedge clk);
 endtask
 
 // Push with one APB write to CMD_HI, CMD_LO already holding the lower half.
-// Called between edges after mark e, the access cycle ends at mark e + 3.
+// Called between edges after edge e, the access cycle ends at edge e + 3.
 localparam int unsigned APB_LEAD = 3;
 
 task automatic push_hi(word64_t word, output longint unsigned mark);
@@ -112,7 +112,7 @@ task automatic push_hi(word64_t word, output longint unsigned mark);
   mark = mon_apb_pushes.size() > 0 ? mon_apb_pushes[$] : 0;
 endtask
 
-// ABORT pushed at a given mark, registered with the model
+// ABORT pushed at a given edge, registered with the model
 task automatic abort_at_edge(longint unsigned mark, output longint unsigned pushed);
   wait_edge(mark - APB_LEAD);
   push_hi(op_word(OP_ABORT), pushed);
@@ -167,7 +167,7 @@ function automatic run_args_t border_run(int unsigned mem);
 endfunction
 
 // Start the case's RUN, after an ABORT that leaves the link quiet when asked.
-// Returns the reference mark from which the hand-over is predicted.
+// Returns the reference edge from which the hand-over is predicted.
 task automatic border_start(link_state_e state, int unsigned mem, output longint unsigned ref_edge,
                             output cmd_rec run_cmd);
   longint unsigned pushed;
