@@ -509,13 +509,11 @@ memory exactly:
 =============================================== ==============================
 Memory                                          Counts as, and its outcome
 =============================================== ==============================
-Its result reached the scheduler before the     Tested, pass or fail
-abort cycle
-Its result reached the scheduler in the abort   Tested or in no field
+The scheduler took its result before the abort  Tested, pass or fail
 cycle
 Its job was handed to the link up to and        In no field, aborted
-including the abort cycle, and no result came
-before that cycle
+including the abort cycle, and the scheduler
+took no result before that cycle
 Its job was never handed over                   Not tested, aborted
 =============================================== ==============================
 

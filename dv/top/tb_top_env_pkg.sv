@@ -1725,10 +1725,9 @@ package tb_top_env_pkg;
     endfunction
 
     // The same from the link view. A job handed to the link up to and
-    // including the abort cycle counts in no field unless its result reached
-    // the scheduler before that cycle, and a job never handed over counts as
-    // not tested. A result that arrives in the abort cycle itself may count
-    // either way. Every such memory takes the outcome aborted.
+    // including the abort cycle counts in no field unless the scheduler took
+    // its result before that cycle, and a job never handed over counts as not
+    // tested. Every such memory takes the outcome aborted.
     function void check_aborted_run_exact(run_rec run, word64_t rec);
       int unsigned     tested_lo = 0;
       int unsigned     tested_hi = 0;
@@ -1783,10 +1782,6 @@ package tb_top_env_pkg;
           failed_lo += (code == JR_FAIL);
           failed_hi += (code == JR_FAIL);
           result_outcome[m] = (code == JR_FAIL) ? MO_FAIL : MO_PASS;
-        end else if (reached == at && code inside {JR_PASS, JR_FAIL}) begin
-          tested_hi++;
-          failed_hi += (code == JR_FAIL);
-          result_known[m] = 0;
         end else begin
           stopped++;
           result_outcome[m] = MO_ABORTED;

@@ -284,6 +284,25 @@ package tb_top_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Fault latch
+  // ---------------------------------------------------------------------------
+
+  // Code latched after the faults that arrive in one cycle: the lowest code
+  // other than MEMORY, MEMORY only alone. A latched code stays, except MEMORY,
+  // which any other code replaces.
+  function automatic logic [3:0] fault_latch(logic [3:0] latched, logic [3:0] arriving[$]);
+    logic [3:0] lowest = FAULT_NONE;
+    foreach (arriving[i]) begin
+      if (arriving[i] == FAULT_NONE || arriving[i] == FAULT_MEMORY) continue;
+      if (lowest == FAULT_NONE || arriving[i] < lowest) lowest = arriving[i];
+    end
+    if (lowest == FAULT_NONE) foreach (arriving[i]) if (arriving[i] == FAULT_MEMORY) lowest = FAULT_MEMORY;
+    if (latched == FAULT_NONE) return lowest;
+    if (latched == FAULT_MEMORY && lowest != FAULT_NONE && lowest != FAULT_MEMORY) return lowest;
+    return latched;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Status word
   // ---------------------------------------------------------------------------
 

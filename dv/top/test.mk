@@ -131,3 +131,4 @@ TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push protocol_err
   unreachable_dispatch
 $(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))
+$(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_ARGS += +timeout=400000))

@@ -218,6 +218,51 @@ task automatic test_protocol_error();
                   tap_last[nmb_link_pkg::FT_CMD][0].payload, 14);
   end
 
+  // A later fault keeps the latched code and aborts again: RUN 0 is stopped
+  // by a stray acknowledgement, a RUN pushed while the fault is latched runs,
+  // and a lockstep upset stops it
+  begin
+    string why = "protocol_error: a lockstep fault while LINK_PROTOCOL is latched";
+    logic [3:0] arriving[$];
+    longint unsigned done;
+    longint unsigned start;
+    int unsigned stops;
+    env.issue_run(border_run(0), cmd);
+    while (!(tap_valid[nmb_link_pkg::FT_CACK][0] && tap_last[nmb_link_pkg::FT_CACK][0].at > cmd.push_cycle))
+      @(posedge clk);
+    wait_busy(0);
+    wait_cycles(50);
+    header = tap_last[nmb_link_pkg::FT_CACK][0].header;
+    header.seq = !header.seq;
+    tb_note($sformatf("%s: write %s onto hop %0d", why, header_text(header), RING_IN_HOP));
+    expect_fault_abort();
+    slot_write(RING_IN_HOP, header, tap_last[nmb_link_pkg::FT_CACK][0].payload, done);
+    start = cycle;
+    while (fault !== 1'b1 && cycle - start < 64) @(posedge clk);
+    #0.1;
+    env.abort_edge_seen(mon_fault_edge + 1);
+    wait_all_idle(STOP_BOUND, why);
+    env.drain(50_000, why);
+
+    env.issue_run(border_run(8), cmd);
+    wait_busy(8);
+    wait_cycles(50);
+    expect_fault_abort();
+    stops = mon_stop_edges.size();
+    upset_comparator();
+    start = cycle;
+    while (mon_stop_edges.size() == stops && cycle - start < 64) @(posedge clk);
+    #0.1;
+    if (mon_stop_edges.size() == stops) tb_error($sformatf("%s: the later fault stopped nothing", why));
+    else env.abort_edge_seen(mon_stop_edges[$] - 1);
+    arriving.push_back(FAULT_LOCKSTEP_SCHD);
+    wait_cycles(4);
+    if (fault_code !== fault_latch(FAULT_LINK_PROTOCOL, arriving))
+      tb_error($sformatf("%s: fault code %0d, expected %0d", why, fault_code,
+                         fault_latch(FAULT_LINK_PROTOCOL, arriving)));
+    border_clear(why, 14, FAULT_LINK_PROTOCOL);
+  end
+
   if (tap_bad_checks != 0)
     tb_error($sformatf("protocol_error: %0d genuine frames failed their check beat in the tap",
                        tap_bad_checks));
