@@ -517,6 +517,8 @@ took no result before that cycle
 Its job was never handed over                   Not tested, aborted
 =============================================== ==============================
 
+The monitor reads the memory of a job and of a result from the low bits of
+``dn_payload`` and ``up_payload``, as ``job_t`` and ``jres_t`` of ``nmb_pkg``.
 A job handed over after the abort cycle is an error. The JTAG push of a RUN
 enters the queue in the cycle before the queue level rises, and a JTAG ABORT
 is pushed two cycles before its stop lines. A RUN that entered the queue in or
