@@ -455,6 +455,8 @@ The specification lets two cases of an aborted RUN count either way (a job
 that ended just before the ABORT, and a job on its way to a collar), so the
 tests that see only the ports accept both, as the verification notes describe
 under Aborts. The link hands a job over and changes ``unreachable`` on fixed
-beats of its slot, one cycle apart, so ``top_unreachable_dispatch`` reaches the
-flag in the cycle after a hand-over and one slot before one, never in the same
-cycle.
+beats of its slot, so ``top_unreachable_dispatch`` reaches only the offsets
+that those beats allow: the flag in the cycle of a hand-over or in the cycle
+after it, and a hand-over up to one slot after the flag. Where the two beats
+differ, the flag never rises in the cycle of a hand-over, and the test says so
+in its log.

@@ -772,7 +772,7 @@ task automatic test_unreachable_dispatch();
     // and the held request by one, but the link takes a command only at one
     // beat of its slot, so the hand-over moves in whole slots.
     if (offset == 0 || offset == 1) near_after = 1;
-    if (offset <= 0 && offset > -int'(nmb_link_pkg::SLOT_BEATS)) near_before = 1;
+    if (offset < 0 && offset >= -int'(nmb_link_pkg::SLOT_BEATS)) near_before = 1;
     begin
       int aim = !near_after ? 0 : offset - int'(nmb_link_pkg::SLOT_BEATS);
       int units = 2 * int'(pause) + int'(hold) + (offset - aim);
@@ -783,6 +783,8 @@ task automatic test_unreachable_dispatch();
   foreach (hits[k]) tb_note($sformatf("unreachable_dispatch: offset %0d reached %0d times", k, hits[k]));
   if (!near_after)
     tb_error("unreachable_dispatch: the flag never rose in the cycle of a hand-over or the cycle after");
+  else if (!hits.exists(0))
+    tb_note("unreachable_dispatch: the link's slot beats never let the flag rise in the cycle of a hand-over");
   if (!near_before)
     tb_error("unreachable_dispatch: no hand-over came in the slot after the flag rose");
   env.link_view = 0;
