@@ -271,6 +271,24 @@ task automatic test_protocol_error();
   finish("protocol_error");
 endtask
 
+// A job of the group was handed over before the abort cycle and the
+// scheduler took no result of it before that cycle, so its result frame was
+// on the ring or never sent
+function automatic bit result_dropped(int unsigned group, longint unsigned after,
+                                      longint unsigned abort_edge);
+  for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
+    int unsigned m = group * COLLARS_PER_GROUP + c;
+    longint unsigned handed = 0;
+    bit taken = 0;
+    foreach (env.handovers[m][i])
+      if (env.handovers[m][i] > after && env.handovers[m][i] <= abort_edge) handed = env.handovers[m][i];
+    if (handed == 0) continue;
+    foreach (env.results[m][i]) if (env.results[m][i] >= handed && env.results[m][i] < abort_edge) taken = 1;
+    if (!taken && tap_res_out[group] > handed) return 1;
+  end
+  return 0;
+endfunction
+
 // ABORT during a failing RUN of every group, with job results and DIAG
 // entries on the ring: the old-epoch frames are dropped silently, no fault
 task automatic test_abort_results();
@@ -296,6 +314,7 @@ task automatic test_abort_results();
   env.set_budget(2);
 
   for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+    int unsigned dropped = 0;
     for (int delay = 0; delay <= 15; delay += 3) begin
       longint unsigned seen;
       longint unsigned pushed;
@@ -313,11 +332,15 @@ task automatic test_abort_results();
       wait_all_idle(STOP_BOUND, why);
       env.drain(50_000, why);
       env.check_results();
+      if (result_dropped(g, cmd.push_cycle, pushed + 1)) dropped++;
 
       // Nothing of the old epoch runs, and the next RUN's results are exact
       env.run_and_check(run_groups(8'h03, 0, 0, 'b1));
       env.diag_and_check(victims[2 * g]);
     end
+    tb_note($sformatf("abort_results: %0d of 6 results of group %0d were still on the ring at the abort cycle",
+                      dropped, g));
+    if (dropped == 0) tb_error($sformatf("abort_results: no result of group %0d was on the ring at ABORT", g));
   end
 
   // ABORT while DIAG entries are on the ring
