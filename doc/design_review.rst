@@ -5,8 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second review of the plan
 added the cases R2-1 to R2-6, and a review of the change that registers the
 scheduler's stop inputs and adds the link protocol fault added R3-1 to R3-4.
-The cases from L-1 on were found later, during unit testing. Each row gives the failing case, its severity, the fix or the
-reason for none, and the test or run that covers it. A row
+The cases from L-1 on were found later, during unit testing. Each row gives
+the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row
 marked "not yet covered" belongs to a unit that is not built, and its rule is
 already fixed in the specification.
 
@@ -51,7 +51,8 @@ already fixed in the specification.
        ``make test-top_infield_edges`` (a functional request on each edge
        from 10 before to 4 after an in-field window's start and from 4 before
        to 1 after its end, a memory held busy refused while the round robin
-       moves on)
+       moves on), ``make formal`` (collar ownership: the port owned by one
+       side, ``func_busy`` raised only after a cycle without a request)
    * - DR-4
      - ABORT while a command's acknowledgement was on the ring made the next
        RUN reuse a sequence number, so the group dropped it as a duplicate.
@@ -98,7 +99,8 @@ already fixed in the specification.
        transparent word of RUN alg=2), ``make test-top_infield_reset``
        (``rst_n`` at each cycle of an in-field window and at random points of
        a window with read latency 3, then every word and every functional
-       read checked)
+       read checked), ``make formal`` (collar ownership: the saved word written
+       back while ``rst_n`` is low and at exit before ``func_busy`` falls)
    * - DR-10
      - The INFIELD acceptance check compared operations with cycles, and a
        window shorter than one word never advanced.
@@ -201,17 +203,23 @@ already fixed in the specification.
        the new link protocol fault, so nearly every ABORT during a RUN would
        latch a false fault.
      - False fault
-     - Only a frame that passes its check, carries the current epoch, is no
-       duplicate and is unexpected is a protocol error. Every other frame is
-       dropped silently.
-     - ``make test-top_abort_results`` (ABORT at six delays after a failing
+     - A protocol error is only a frame that passes its check, carries the
+       current epoch of its group, is no repeat and is expected by no state.
+       Everything else is dropped silently, also while the stop line is high.
+     - ``make test-link_protocol`` and ``make test-link_protocol_large``
+       (forged frames: stray acknowledgements and unexpected frames of the
+       current epoch are reported, the same frames of the old epoch, during a
+       stop, with a broken check beat or as repeats are not),
+       ``make test-top_abort_results`` (ABORT at six delays after a failing
        job's result leaves each group, and at four delays after a DIAG
        fragment: no fault, exact payloads, then a RUN and a DIAG),
        ``make test-top_protocol_error`` (a stray acknowledgement, a DIAG
        fragment with no DIAG running and a command out of sequence at the
        start of an epoch, each written onto the ring with a good check beat,
-       must raise LINK_PROTOCOL and abort the RUN, and a RUN after the clear
-       passes)
+       must raise LINK_PROTOCOL and abort the RUN, a later lockstep fault
+       keeps the code, and a RUN after the clear passes). Every other link
+       test fails on any protocol error, and every top-level test on a fault
+       that it does not expect.
    * - R3-4
      - A RUN pushed in the cycle after an ABORT met the registered queue
        clear and vanished without a record, or a command popped in the ABORT

@@ -298,6 +298,10 @@ User, 5 operations a word       50       200 cycles       314 cycles
 User, r0 w0 (cycle rule binds)  200      1030 cycles      1064 cycles
 =============================== ======== ================ ==============
 
+``make formal`` also checks the bound for a window of 9 operations on
+64-word memories with every enter delay and read latency, bounded to the
+first 120 cycles (see doc/formal.rst).
+
 Address orders
 --------------
 
@@ -341,14 +345,17 @@ operation. An element of k operations holds each address for k cycles.
   element, direction, mode or background costs no cycle.
 - The first operation of the algorithm is on the bus two cycles after the edge
   that takes the check answer.
-- A pause element lasts the job's pause length, and at least two cycles. The
-  count is 24 bits, so any length up to 16,777,215 cycles is exact.
+- A pause element lasts the job's pause length, and at least two cycles,
+  wherever it stands. The count is 24 bits, so any length up to 16,777,215
+  cycles is exact.
 - An operation is on the bus in the cycle after the edge that loads it.
   Results are matched by tag, so the engine does not depend on the collar's
   latency.
 
 The slot refill takes two cycles, which is why a pause shorter than two cycles
-is stretched. Every other element is at least 64 operations long.
+is stretched. A pause that ends the job finds the end marker in the slot at
+once, so its counter is loaded with at least two to give it the same length.
+Every other element is at least 64 operations long.
 
 Verification
 ------------

@@ -88,6 +88,9 @@ Command queue full from APB (pslverr)              top_queue_full
 Command queue full from JTAG, the sticky overflow  top_queue_full
 and its clearing by IRQ_STATUS and by a TAP reset
 APB and JTAG pushes close together                 top_queue_full
+Whole CMD scans back to back by the shortest TAP   top_jtag_back_to_back
+path at 50 MHz, all accepted and run, and 4-bit
+scans at the minimum spacing at 50 and 62.5 MHz
 ================================================== ============================
 
 Running tests
@@ -101,6 +104,10 @@ RUN by memory on every memory of up to 1024 words  top_run_mem
 March C with every background on every memory      top_run_all
 9N March with a short pause, its length from the   top_run_mem
 command and from PAUSE
+Pause lengths 0 to 3 in the middle, in a row, at   top_pause_length
+the start and at the end of a user algorithm,
+measured at the memory port
+User microcode cleared by rst_n                    top_pause_length
 User algorithms at several start entries, with     top_run_user,
 every order, address mode, pattern and 1 to 4      top_element_cost
 operations
@@ -192,9 +199,17 @@ under a tight budget: the group unreachable by the
 retry rule, exact NOT_TESTED payload and RESULT
 outcomes, weight held within the budget, the group
 tried again by the next RUN
+A frame of the current epoch that no state         link_protocol,
+expects raises a protocol error at the right end,  link_protocol_large
+the same frame of an old epoch, during a stop,
+with a broken check beat or as a repeat does not
+MEMORY and LINK_PROTOCOL in one cycle latch        safe_central, safe_group
+LINK_PROTOCOL, which replaces a latched MEMORY
 rst_n alone in mid-traffic, with an APB and a      top_reset_clk
 functional access in the first cycle after it
 JTAG push and RESULT capture while rst_n is low    top_reset_clk
+JTAG push edge around the end of rst_n, from a     top_jtag_back_to_back
+TAP left in Update-DR
 trst_n alone and a TMS reset in mid-scan, with an  top_reset_tap
 IDCODE scan from the first TCK after it
 TAP reset while a push crosses to clk              top_reset_tap

@@ -132,3 +132,8 @@ TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push protocol_err
 $(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_ARGS += +timeout=400000))
+
+# Pause lengths at the memory port and JTAG pushes by the shortest TAP path,
+# small build
+TOP_PAUSE_PUSH_TESTS := pause_length jtag_back_to_back
+$(foreach t,$(TOP_PAUSE_PUSH_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

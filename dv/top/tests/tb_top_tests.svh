@@ -18,6 +18,7 @@
 `include "test_infield_link.svh"
 `include "test_border.svh"
 `include "test_protocol.svh"
+`include "test_pause_push.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -91,6 +92,8 @@ task automatic run_test(string name);
     "protocol_error":   test_protocol_error();
     "abort_results":    test_abort_results();
     "unreachable_dispatch": test_unreachable_dispatch();
+    "pause_length":      test_pause_length();
+    "jtag_back_to_back": test_jtag_back_to_back();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
