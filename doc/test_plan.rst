@@ -455,7 +455,9 @@ R3-1 ABORT or a fault at each cycle around a hand-over   top_abort_border,
                                                          top_unreachable_dispatch
 R3-2 A job waiting at the link through a second stop     top_stop_quiet
 R3-3 Old-epoch frames after ABORT, and real protocol     top_abort_results,
-     errors                                              top_protocol_error
+     errors                                              top_protocol_error,
+                                                         link_protocol,
+                                                         link_protocol_large
 R3-4 RUN pushed around ABORT by APB and by JTAG          top_abort_push
 ==== =================================================== ============================
 
