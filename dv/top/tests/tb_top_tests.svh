@@ -16,6 +16,8 @@
 `include "test_infield_mode.svh"
 `include "test_safety_infield.svh"
 `include "test_infield_link.svh"
+`include "test_border.svh"
+`include "test_protocol.svh"
 `include "test_pause_push.svh"
 
 task automatic run_test(string name);
@@ -83,6 +85,13 @@ task automatic run_test(string name);
     "safety_infield_check":    test_safety_infield_check();
     "safety_infield_watchdog": test_safety_infield_watchdog();
     "safety_infield_memory":   test_safety_infield_memory();
+    "abort_border":     test_abort_border();
+    "fault_border":     test_fault_border();
+    "stop_quiet":       test_stop_quiet();
+    "abort_push":       test_abort_push();
+    "protocol_error":   test_protocol_error();
+    "abort_results":    test_abort_results();
+    "unreachable_dispatch": test_unreachable_dispatch();
     "pause_length":      test_pause_length();
     "jtag_back_to_back": test_jtag_back_to_back();
     default: begin
