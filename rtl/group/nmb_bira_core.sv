@@ -83,8 +83,7 @@ module nmb_bira_core
   logic [WORD_POINTS-1:0][SPARE_COLS-1:0] taken_col_equal;
 
   // Cascade from the registered CAM
-  logic [CAM_DEPTH-1:0][POINT_CNT_W-1:0] row_count;
-  logic [CAM_DEPTH-1:0][POINT_CNT_W-1:0] col_count;
+  (* keep *) logic [CAM_DEPTH-1:0] count_valid;
   logic [CAM_DEPTH-1:0] row_over;
   logic [CAM_DEPTH-1:0] col_over;
   logic [CAM_DEPTH-1:0] row_pick;
@@ -117,14 +116,12 @@ module nmb_bira_core
   logic row_over_word;
   logic need_row;
   logic [WORD_POINTS-1:0] point;
-  logic [WORD_POINTS-1:0][POINT_CNT_W-1:0] col_points;
+  logic [WORD_POINTS-1:0] col_filled;
   logic [WORD_POINTS-1:0] need_col;
   logic [WORD_POINTS-1:0] insert;
 
   // Allocation and CAM update
-  logic alloc_row;
   logic [RADDR_W-1:0] alloc_line;
-  logic [SPARE_CNT_W-1:0] alloc_cols;
   logic [WORD_POINTS-1:0][BIT_W-1:0] alloc_bit;
   logic [WORD_POINTS-1:0][WORD_POINTS-1:0] alloc_repeat;
   logic [CAM_DEPTH-1:0] word_clear;
@@ -138,6 +135,15 @@ module nmb_bira_core
   logic [WORD_POINTS-1:0] have_beside;
   logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] ins_slot;
   logic [SPARE_ROWS-1:0] row_write;
+  logic take_row;
+  logic take_one_col;
+  logic take_two_cols;
+  logic rows_none;
+  logic cols_none;
+  logic cols_below_two;
+  logic [SPARE_CNT_W-1:0] rows_less_one;
+  logic [SPARE_CNT_W-1:0] cols_less_one;
+  logic [SPARE_CNT_W-1:0] cols_less_two;
 
   // Pending CAM write and the held entries
   logic [WORD_POINTS-1:0][CAM_DEPTH-1:0] write_slot;
@@ -158,9 +164,6 @@ module nmb_bira_core
   logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] view_same_col;
   logic [WORD_POINTS-1:0][SPARE_COLS-1:0] col_write;
   logic no_room;
-  logic short_rows;
-  logic short_cols;
-  logic commit;
 
   function automatic logic [CAM_DEPTH-1:0] first_one(logic [CAM_DEPTH-1:0] vector);
     logic [CAM_DEPTH-1:0] onehot;
@@ -181,6 +184,31 @@ module nmb_bira_core
       end
     end
     return pair;
+  endfunction
+
+  // Tell whether three or more bits are set
+  function automatic logic more_than_two(logic [CAM_DEPTH-1:0] vector);
+    logic triple;
+    triple = 1'b0;
+    for (int i = 0; i < CAM_DEPTH; i++) begin
+      for (int k = i + 1; k < CAM_DEPTH; k++) begin
+        for (int m = k + 1; m < CAM_DEPTH; m++) begin
+          triple = triple || (vector[i] && vector[k] && vector[m]);
+        end
+      end
+    end
+    return triple;
+  endfunction
+
+  // Tell whether more bits are set than the limit. The limits are spares
+  // left, at most 2, so the set bits are never added up.
+  function automatic logic count_above(logic [CAM_DEPTH-1:0] vector, logic [SPARE_CNT_W-1:0] limit);
+    unique case (limit)
+      SPARE_CNT_W'(0): return vector != '0;
+      SPARE_CNT_W'(1): return more_than_one(vector);
+      SPARE_CNT_W'(2): return more_than_two(vector);
+      default:         return 1'b0;
+    endcase
   endfunction
 
   // Queue the words
@@ -334,12 +362,13 @@ module nmb_bira_core
 
   // Find lines that must take a spare after an allocation. The count reads
   // the held matrix, so it is valid only once no point is being written.
+  // It masks the matrix with a copy of the valid flags of its own, which
+  // synthesis must keep apart, so that its 16 masks do not load the word
+  // path.
   always_comb begin
     for (int i = 0; i < CAM_DEPTH; i++) begin
-      row_count[i] = POINT_CNT_W'($countones(cam_valid & held_same_row[i]));
-      col_count[i] = POINT_CNT_W'($countones(cam_valid & held_same_col[i]));
-      row_over[i]  = cam_valid[i] && (row_count[i] > POINT_CNT_W'(cols_left));
-      col_over[i]  = cam_valid[i] && (col_count[i] > POINT_CNT_W'(rows_left));
+      row_over[i] = count_valid[i] && count_above(count_valid & held_same_row[i], cols_left);
+      col_over[i] = count_valid[i] && count_above(count_valid & held_same_col[i], rows_left);
     end
   end
 
@@ -368,7 +397,7 @@ module nmb_bira_core
         col_clear   = held_same_col[i];
       end
     end
-    cascade_clear = cam_valid & (cascade_row ? row_clear : col_clear);
+    cascade_clear = count_valid & (cascade_row ? row_clear : col_clear);
   end
 
   // Look for lines above the limit in the cycle after every allocation, and
@@ -376,7 +405,7 @@ module nmb_bira_core
   // so the word path never waits for the cascade test. A word that takes a
   // column may also write a point, and the test then waits one more cycle
   // for the write to reach the held matrix.
-  assign check_next = (commit && (alloc_row || (alloc_cols != '0))) || (check && writing);
+  assign check_next = take_row || take_one_col || take_two_cols || (check && writing);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -434,8 +463,8 @@ module nmb_bira_core
     need_row = !row_taken && (head.wide || row_over_word);
     for (int j = 0; j < WORD_POINTS; j++) begin
       point[j]      = fresh[j] && !row_taken && !need_row;
-      col_points[j] = POINT_CNT_W'($countones(col_hit[j])) + 1'b1;
-      need_col[j]   = point[j] && (col_points[j] > POINT_CNT_W'(rows_left));
+      col_filled[j] = rows_none || count_above(col_hit[j], rows_less_one);
+      need_col[j]   = point[j] && col_filled[j];
       insert[j]     = point[j] && !need_col[j];
     end
   end
@@ -448,28 +477,22 @@ module nmb_bira_core
     end
   end
 
-  // Choose the allocations of this cycle
+  // Choose the allocations of this cycle. In a cascade step the line and bit
+  // of the pick are taken whether or not a spare follows, because they are
+  // written only into spares that are not in use.
   always_comb begin
-    alloc_row    = 1'b0;
     alloc_line   = head.line;
-    alloc_cols   = '0;
     alloc_bit    = '0;
     alloc_repeat = '0;
     clear_mask   = '0;
     if (check) begin
-      if (pending && cascade_row) begin
-        alloc_row  = 1'b1;
-        alloc_line = cascade_line;
-      end else if (pending) begin
-        alloc_cols   = SPARE_CNT_W'(1);
-        alloc_bit[0] = cascade_bit;
-        for (int j = 0; j < WORD_POINTS; j++) begin
-          alloc_repeat[0][j] = ((col_pick & lookup_kept.col_match[j]) != '0);
-        end
+      alloc_line   = cascade_line;
+      alloc_bit[0] = cascade_bit;
+      for (int j = 0; j < WORD_POINTS; j++) begin
+        alloc_repeat[0][j] = ((col_pick & lookup_kept.col_match[j]) != '0);
       end
       if (pending) clear_mask = cascade_clear;
     end else if (use_word) begin
-      alloc_row  = need_row;
       clear_mask = word_clear;
       for (int j = WORD_POINTS - 1; j >= 0; j--) begin
         if (need_col[j]) begin
@@ -477,21 +500,31 @@ module nmb_bira_core
           alloc_bit[0]    = head.bits[j];
           alloc_repeat[1] = alloc_repeat[0];
           alloc_repeat[0] = bit_repeat[j];
-          alloc_cols      = alloc_cols + 1'b1;
         end
       end
     end
   end
 
-  assign short_rows  = alloc_row && (rows_left == '0);
-  assign short_cols  = (alloc_cols > cols_left);
+  // Sort the allocations by the spares they take. The spare counts after
+  // each are formed from registers, so that the decision only selects one.
+  assign take_row = check ? (pending && cascade_row) : (use_word && need_row);
+  assign take_one_col = check ? (pending && !cascade_row) :
+      (use_word && (need_col[0] != need_col[1]));
+  assign take_two_cols = !check && use_word && need_col[0] && need_col[1];
+
+  assign rows_none = (rows_left == '0);
+  assign cols_none = (cols_left == '0);
+  assign cols_below_two = (cols_left < SPARE_CNT_W'(2));
+  assign rows_less_one = rows_left - 1'b1;
+  assign cols_less_one = cols_left - 1'b1;
+  assign cols_less_two = cols_left - SPARE_CNT_W'(2);
 
   // Place new points in free slots, counting slots that the word frees. A
   // word that takes a spare row inserts nothing, and a word that takes a
   // column frees slots only for its other bit, so every candidate slot is
   // found from registers before the tests end.
-  assign open_slots  = ~cam_valid;
-  assign slot_first  = first_one(open_slots);
+  assign open_slots = ~cam_valid;
+  assign slot_first = first_one(open_slots);
   assign slot_second = first_one(open_slots & ~slot_first);
 
   always_comb begin
@@ -531,7 +564,8 @@ module nmb_bira_core
   end
 
   // Record failure: a must-repair line with no spare left, or a full CAM
-  assign failed_next = failed || ((pending || use_word) && (short_rows || short_cols || no_room));
+  assign failed_next = failed || (take_row && rows_none) || (take_one_col && cols_none) ||
+      (take_two_cols && cols_below_two) || no_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -544,17 +578,14 @@ module nmb_bira_core
   // Update the state in every cycle that takes a word or a cascade step. After
   // a failure the state is never read again, so the update is not held back
   // for the failure test, which is the latest signal of the stage.
-  assign commit = pending || use_word;
-
   always_comb begin
     for (int k = 0; k < SPARE_ROWS; k++) begin
-      row_write[k] = commit && alloc_row &&
-          (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_row_used)));
+      row_write[k] = take_row && (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_row_used)));
     end
     for (int k = 0; k < SPARE_COLS; k++) begin
-      col_write[0][k] = commit && (alloc_cols != '0) &&
+      col_write[0][k] = (take_one_col || take_two_cols) &&
           (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used)));
-      col_write[1][k] = commit && (alloc_cols > SPARE_CNT_W'(1)) &&
+      col_write[1][k] = take_two_cols &&
           (SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_col_used)) + 1'b1);
     end
   end
@@ -571,23 +602,12 @@ module nmb_bira_core
       mr_col_used <= '0;
       rows_left   <= rows_free;
       cols_left   <= cols_free;
-    end else if (commit) begin
-      for (int k = 0; k < SPARE_ROWS; k++) begin
-        if (alloc_row && SPARE_CNT_W'(k) == SPARE_CNT_W'($countones(mr_row_used))) begin
-          mr_row_used[k] <= 1'b1;
-        end
-      end
-      for (int k = 0; k < SPARE_COLS; k++) begin
-        if (SPARE_CNT_W'(k) >= SPARE_CNT_W'($countones(
-                mr_col_used
-            )) && SPARE_CNT_W'(k) < SPARE_CNT_W'($countones(
-                mr_col_used
-            )) + alloc_cols) begin
-          mr_col_used[k] <= 1'b1;
-        end
-      end
-      rows_left <= rows_left - SPARE_CNT_W'(alloc_row);
-      cols_left <= cols_left - alloc_cols;
+    end else begin
+      mr_row_used <= mr_row_used | row_write;
+      mr_col_used <= mr_col_used | col_write[0] | col_write[1];
+      if (take_row) rows_left <= rows_less_one;
+      if (take_two_cols) cols_left <= cols_less_two;
+      else if (take_one_col) cols_left <= cols_less_one;
     end
   end
 
@@ -610,9 +630,11 @@ module nmb_bira_core
   // nothing, so the flags need no enable.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      cam_valid <= '0;
+      cam_valid   <= '0;
+      count_valid <= '0;
     end else begin
-      cam_valid <= (cam_valid & ~clear_mask) | ins_slot[0] | ins_slot[1];
+      cam_valid   <= (cam_valid & ~clear_mask) | ins_slot[0] | ins_slot[1];
+      count_valid <= (cam_valid & ~clear_mask) | ins_slot[0] | ins_slot[1];
     end
   end
 
