@@ -168,9 +168,13 @@ Cycle Stage
 4+L   Return register, the result is on ``rbus``
 ===== ======================================================================
 
-The descriptor, the address bits that the pattern needs and the tag travel
-through L + 1 delay registers beside the memory, so they reach the compare
-stage with the read data. The fail flag is an OR over up to 144 bits and
+The input register also holds the decoded memory access (read, write or save)
+and whether it is a write, so that the access register takes its selects from
+flops. The operation field is the same in every collar of a group, and its
+register is marked ``keep`` so that synthesis does not share one copy between
+collars that are placed at memories far apart. The descriptor, the address
+bits that the pattern needs and the tag travel through L + 1 delay registers
+beside the memory, so they reach the compare stage with the read data. The fail flag is an OR over up to 144 bits and
 follows the fail map by one register to meet 533 MHz.
 
 ======= ============= ================= =================== ===============

@@ -13,6 +13,8 @@ module nmb_collar_chk
 
     input logic in_hit,
     input top_e in_op,
+    input logic in_access,
+    input logic in_write,
     input tag_t in_tag,
 
     input logic                 func_req,
@@ -210,6 +212,11 @@ module nmb_collar_chk
   assert property (disable iff (!ctrl_rst_n) enter_refuse |=> !func_busy)
   else $error("collar %0d: busy after a refusal", MEM);
 
+  a_access_decode :
+  assert property (disable iff (!ctrl_rst_n) in_access == (in_hit && (in_op inside {TOP_READ, TOP_WRITE, TOP_SAVE})) &&
+      in_write == (in_hit && (in_op == TOP_WRITE)))
+  else $error("collar %0d: access decode differs from the operation register", MEM);
+
   a_enter_alone :
   assert property (disable iff (!ctrl_rst_n) enter_open_q |-> !in_hit)
   else $error("collar %0d: operation issued while an enter request was open", MEM);
@@ -337,6 +344,8 @@ bind nmb_collar nmb_collar_chk #(
     .por_n        (por_n),
     .in_hit       (in_hit),
     .in_op        (in_op),
+    .in_access    (in_access),
+    .in_write     (in_write),
     .in_tag       (in_tag),
     .func_req     (func_req),
     .func_we      (func_we),

@@ -92,7 +92,9 @@ module nmb_collar
   logic ctrl_rst_n;
 
   logic in_hit;
-  top_e in_op;
+  (* keep *) top_e in_op;
+  logic in_access;
+  logic in_write;
   maddr_t in_addr;
   desc_t in_desc;
   logic in_invert;
@@ -160,14 +162,25 @@ module nmb_collar
   // Hold control state in reset when either reset is low
   assign ctrl_rst_n = rst_n & por_n;
 
-  // Capture the forward bus
+  // Capture the forward bus. Every collar of a group registers the same
+  // operation, so its register is kept apart from its copies in the other
+  // collars, which lie at their own memories. The memory accesses are
+  // decoded at capture, because they select the wide access register.
+  logic bus_hit;
+
+  assign bus_hit = tbus.valid && (tbus.target == COLLAR_W'(INDEX));
+
   always_ff @(posedge clk) begin
     if (!ctrl_rst_n) begin
-      in_hit <= 1'b0;
-      in_op  <= TOP_IDLE;
+      in_hit    <= 1'b0;
+      in_op     <= TOP_IDLE;
+      in_access <= 1'b0;
+      in_write  <= 1'b0;
     end else begin
-      in_hit <= tbus.valid && (tbus.target == COLLAR_W'(INDEX));
-      in_op  <= tbus.op;
+      in_hit    <= bus_hit;
+      in_op     <= tbus.op;
+      in_access <= bus_hit && (tbus.op inside {TOP_READ, TOP_WRITE, TOP_SAVE});
+      in_write  <= bus_hit && (tbus.op == TOP_WRITE);
     end
   end
 
@@ -182,7 +195,7 @@ module nmb_collar
   );
 
   always_ff @(posedge clk) begin
-    if (tbus.valid && (tbus.target == COLLAR_W'(INDEX))) begin
+    if (bus_hit) begin
       in_addr   <= tbus.addr;
       in_desc   <= tbus.desc;
       in_invert <= bus_invert;
@@ -192,13 +205,13 @@ module nmb_collar
 
   // Decode the operation
   assign is_read     = in_hit && (in_op == TOP_READ);
-  assign is_write    = in_hit && (in_op == TOP_WRITE);
+  assign is_write    = in_write;
   assign is_save     = in_hit && (in_op == TOP_SAVE);
   assign is_check    = in_hit && (in_op == TOP_CHECK);
   assign is_status   = in_hit && (in_op == TOP_STATUS);
   assign is_enter    = in_hit && (in_op == TOP_ENTER);
   assign is_exit     = in_hit && (in_op == TOP_EXIT);
-  assign is_access   = test_q && (is_read || is_write || is_save);
+  assign is_access   = test_q && in_access;
 
   // Enter handshake
   assign enter_now   = is_enter || enter_wait_q;
