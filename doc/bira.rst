@@ -285,17 +285,27 @@ before the tests end, because a word that takes a spare row brings no new point
 and a word that takes a column frees slots only for its other bit. The chosen
 one-hot slots are registered, and the CAM entries and the pair matrix are
 written from that register in the next cycle, so the slot choice drives only
-the valid flags and the registered matches. The entries and the matrix are
-read through a bypass of the pending write, except by the cascade count, which
-reads the held matrix and therefore waits for the write (see `Must-repair
-stage`_), and by the solve, which reads the held entries in every stage. The
-analysis counts as idle only once the last point is written, so that the solve
-finds the entries complete. The cascade picks the first row and the first column above the limit
-apart, so that the choice between them selects only the points to clear. The
-line of every spare not yet taken is written in every cycle, so the write
-enables depend only on the spares in use. The stage state is written in every
-cycle that takes a word or a cascade step, also in the cycle that fails,
+the valid flags and the registered matches. The entries and the matrix are read
+through a bypass of the pending write, except by the cascade count, which reads
+the held matrix and therefore waits for the write (see `Must-repair stage`_),
+and by the solve, which reads the held entries in every stage. The analysis
+counts as idle only once the last point is written, so that the solve finds the
+entries complete. The cascade picks the first row and the first column above
+the limit apart, so that the choice between them selects only the points to
+clear. The line of every spare not yet taken is written in every cycle, so the
+write enables depend only on the spares in use. The stage state is written in
+every cycle that takes a word or a cascade step, also in the cycle that fails,
 because the state of a failed analysis is never read.
+
+No count of points is ever added up. A line is compared with the spares left
+of the other kind, which are at most 2, so the tests only tell whether one,
+two or three points are present. The cascade reads its own copy of the CAM's
+valid flags, which synthesis must keep apart from the first (the RTL marks it
+``keep``), so that the 16 masks of its count do not load the word path. The
+decision of a cycle is sorted into a spare row, one spare column or two spare
+columns, and the spares left after each of them, and whether the analysis fails
+for lack of one, are formed from registers. The decision then only selects a
+count and sets the failure flag.
 
 Each solve stage does one priority pick over 8 entries and one masked update
 per order. The order choice has a scoring stage and a selection stage of its
@@ -308,20 +318,22 @@ The shortest period comes from the same target with ``SYNTH_FREE_PERIOD=1``.
 ================================ ============ ============
 Figure                           Small build  Large build
 ================================ ============ ============
-Cells                            6,563        22,824
-Registers                        1,279        3,837
-Slack, layout estimate (ps)      687          138
-Slack, ideal clock (ps)          672          173
-Shortest period (ps)             648          842
+Cells                            6,567        23,888
+Registers                        1,283        3,853
+Slack, layout estimate (ps)      453          224
+Slack, ideal clock (ps)          474          255
+Shortest period (ps)             632          816
 ================================ ============ ============
 
-The worst ideal-clock endpoint of the large build is a registered column match
-of the next head word (``u_core_a.col_equal``), reached from the CAM's valid
-flags through the tests and the slot choice. At the shortest period the latest
-path of both builds runs from the queue's read pointer to the registered lookup
-of the next head word. Synthesis gives spare time to area, so the ideal-clock
-slack of the large build moved by up to about 70 ps between runs of nearly the
-same RTL.
+The worst ideal-clock endpoint of the large build is a registered match of the
+next head word with the spare columns taken (``u_core_b.taken_col_equal``),
+and that of the small build is a solve stage (``u_solve_a.stage``). At the
+shortest period the latest path of the large build runs from the start
+allocation into the solve's scoring stage, and that of the small build from
+``start`` into the CAM's valid flags. Synthesis gives spare time to area, so
+the ideal-clock slack of a unit moved by up to about 200 ps between runs of
+nearly the same RTL, and by more inside the whole design, where the wires of a
+net with many loads are estimated from the area of the whole die.
 
 Checks
 ------
