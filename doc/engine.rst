@@ -252,7 +252,7 @@ comparator see them. While the mode is on, ``job_ready`` stays low.
 The timer is the specification's time base: a 32-bit count that is zero in the
 first cycle after ``rst_n``. It compares the count with the next window time in
 a register stage, and precomputes the following time (next plus the period) in
-two more, the low 24 bits and then the high 8 bits by their carry, so no
+two more, the low 16 bits and then the high 16 bits with their carry, so no
 compare or add is chained with a second one. A window time T is seen in cycle
 T+1, which is also the cycle in which the next time moves on by one period. A
 new frame first steps past every window time that is not at least four cycles

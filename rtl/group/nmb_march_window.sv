@@ -47,27 +47,36 @@ module nmb_march_window
   // A late frame steps past every window time less than this far ahead
   localparam int unsigned CATCH_LEAD = 4;
 
+  // Low half of the times, added and compared a stage ahead of the high half
+  localparam int unsigned LOW_W = TIME_W / 2;
+
   logic                           mode;
   infield_t                       cfg;
   logic     [         TIME_W-1:0] now;
   logic     [         TIME_W-1:0] now_lead;
   logic     [         TIME_W-1:0] next_time;
   logic     [         TIME_W-1:0] following;
-  logic     [         TIME_W-1:0] lag;
-  logic     [         TIME_W-1:0] lead_lag;
+  logic     [         TIME_W-1:0] next_time_d;
+  logic     [          LOW_W-1:0] now_ahead;
+  logic     [          LOW_W-1:0] lead_ahead;
+  logic                           low_borrow;
+  logic                           low_equal;
+  logic                           lead_borrow;
+  logic     [          LOW_W-1:0] lag;
+  logic     [          LOW_W-1:0] lead_lag;
   logic                           settled;
   logic                           catching;
   logic                           hit;
   logic                           passed;
   logic                           near;
   logic                           step;
-  logic     [         PERIOD_W:0] low_sum;
+  logic     [            LOW_W:0] low_sum;
   logic                           carry;
   logic                           ready;
 
   logic     [       COLLAR_W-1:0] pointer;
   maddr_t                         resume_q;
-  maddr_t                         progress  [COLLARS_PER_GROUP];
+  maddr_t                         progress    [COLLARS_PER_GROUP];
   logic     [       WINDOW_W-1:0] ops_left;
   logic     [       WORD_OPS_W:0] two_words;
   logic                           another;
@@ -108,10 +117,29 @@ module nmb_march_window
   assign alg       = cfg.alg;
   assign alg_start = cfg.start;
 
+  // Compare the low halves of the time base and the next window time a cycle
+  // ahead, from counts that run one cycle ahead and the next time that this
+  // cycle loads. The 32-bit compares then need only their high halves.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_ahead   <= LOW_W'(1);
+      lead_ahead  <= LOW_W'(CATCH_LEAD + 1);
+      low_borrow  <= 1'b0;
+      low_equal   <= 1'b1;
+      lead_borrow <= 1'b0;
+    end else begin
+      now_ahead   <= now_ahead + 1'b1;
+      lead_ahead  <= lead_ahead + 1'b1;
+      low_borrow  <= (now_ahead < next_time_d[LOW_W-1:0]);
+      low_equal   <= (now_ahead == next_time_d[LOW_W-1:0]);
+      lead_borrow <= (lead_ahead < next_time_d[LOW_W-1:0]);
+    end
+  end
+
   // Compare the time base with the next window time, one cycle late. The
   // compares are valid once the next time has held for a cycle (settled).
-  assign lag       = now - next_time;
-  assign lead_lag  = now_lead - next_time;
+  assign lag = now[TIME_W-1:LOW_W] - next_time[TIME_W-1:LOW_W] - LOW_W'(low_borrow);
+  assign lead_lag = now_lead[TIME_W-1:LOW_W] - next_time[TIME_W-1:LOW_W] - LOW_W'(lead_borrow);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,26 +147,27 @@ module nmb_march_window
       passed <= 1'b0;
       near   <= 1'b0;
     end else begin
-      hit    <= (now == next_time);
-      passed <= !lag[TIME_W-1];
-      near   <= !lead_lag[TIME_W-1];
+      hit    <= low_equal && (now[TIME_W-1:LOW_W] == next_time[TIME_W-1:LOW_W]);
+      passed <= !lag[LOW_W-1];
+      near   <= !lead_lag[LOW_W-1];
     end
   end
 
-  // Add the period in two stages, the low bits first and the high bits by
-  // their carry a cycle later, because a 32-bit add in one cycle missed the
-  // clock at the slow corner. The following time is valid once the next time
-  // has held for two cycles (ready).
-  assign low_sum = {1'b0, next_time[PERIOD_W-1:0]} + {1'b0, cfg.period};
+  // Add the period in two stages, the low half first and the high half with
+  // its carry a cycle later, because a 24-bit add in one cycle missed the
+  // clock at the slow corner in the whole design. The following time is valid
+  // once the next time has held for two cycles (ready).
+  assign low_sum = {1'b0, next_time[LOW_W-1:0]} + {1'b0, LOW_W'(cfg.period)};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       following <= '0;
       carry     <= 1'b0;
     end else begin
-      following[PERIOD_W-1:0] <= low_sum[PERIOD_W-1:0];
-      carry <= low_sum[PERIOD_W];
-      following[TIME_W-1:PERIOD_W] <= next_time[TIME_W-1:PERIOD_W] + (TIME_W - PERIOD_W)'(carry);
+      following[LOW_W-1:0] <= low_sum[LOW_W-1:0];
+      carry <= low_sum[LOW_W];
+      following[TIME_W-1:LOW_W] <= next_time[TIME_W-1:LOW_W] +
+          (TIME_W - LOW_W)'(cfg.period >> LOW_W) + (TIME_W - LOW_W)'(carry);
     end
   end
 
@@ -148,21 +177,35 @@ module nmb_march_window
   // races the time base.
   assign step = mode && ready && (catching ? near : passed);
 
+  always_comb begin
+    next_time_d = next_time;
+    if (start && !stop) begin
+      next_time_d = setup.first;
+    end else if (step) begin
+      next_time_d = following;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_time <= '0;
-      settled   <= 1'b0;
-      ready     <= 1'b0;
-      catching  <= 1'b0;
+    end else begin
+      next_time <= next_time_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled  <= 1'b0;
+      ready    <= 1'b0;
+      catching <= 1'b0;
     end else if (start && !stop) begin
-      next_time <= setup.first;
-      settled   <= 1'b0;
-      ready     <= 1'b0;
-      catching  <= 1'b1;
+      settled  <= 1'b0;
+      ready    <= 1'b0;
+      catching <= 1'b1;
     end else if (step) begin
-      next_time <= following;
-      settled   <= 1'b0;
-      ready     <= 1'b0;
+      settled <= 1'b0;
+      ready   <= 1'b0;
     end else begin
       settled <= 1'b1;
       ready   <= settled;
