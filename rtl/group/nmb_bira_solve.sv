@@ -138,8 +138,11 @@ module nmb_bira_solve
     end
   end
 
+  // Load the first stage in every cycle, so that the launch drives only the
+  // token and not the enables of every order's trial
   always_ff @(posedge clk) begin
-    for (int t = 0; t < STEPS; t++) begin
+    stage[1] <= trial_next[0];
+    for (int t = 1; t < STEPS; t++) begin
       if (token[t]) stage[t+1] <= trial_next[t];
     end
   end
