@@ -57,6 +57,7 @@ module nmb_march_window
   logic     [         TIME_W-1:0] next_time;
   logic     [         TIME_W-1:0] following;
   logic     [         TIME_W-1:0] next_time_d;
+  logic     [          LOW_W-1:0] ahead_low;
   logic     [          LOW_W-1:0] now_ahead;
   logic     [          LOW_W-1:0] lead_ahead;
   logic                           low_borrow;
@@ -119,7 +120,19 @@ module nmb_march_window
 
   // Compare the low halves of the time base and the next window time a cycle
   // ahead, from counts that run one cycle ahead and the next time that this
-  // cycle loads. The 32-bit compares then need only their high halves.
+  // cycle loads. The 32-bit compares then need only their high halves. A stop
+  // in the cycle of a start is left out of the loaded time, to keep the stop
+  // off these compares. The mode is then off, and no compare is read before
+  // the next start loads the time again.
+  always_comb begin
+    ahead_low = next_time[LOW_W-1:0];
+    if (start) begin
+      ahead_low = setup.first[LOW_W-1:0];
+    end else if (step) begin
+      ahead_low = following[LOW_W-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now_ahead   <= LOW_W'(1);
@@ -130,9 +143,9 @@ module nmb_march_window
     end else begin
       now_ahead   <= now_ahead + 1'b1;
       lead_ahead  <= lead_ahead + 1'b1;
-      low_borrow  <= (now_ahead < next_time_d[LOW_W-1:0]);
-      low_equal   <= (now_ahead == next_time_d[LOW_W-1:0]);
-      lead_borrow <= (lead_ahead < next_time_d[LOW_W-1:0]);
+      low_borrow  <= (now_ahead < ahead_low);
+      low_equal   <= (now_ahead == ahead_low);
+      lead_borrow <= (lead_ahead < ahead_low);
     end
   end
 
