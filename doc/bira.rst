@@ -308,8 +308,8 @@ for lack of one, are formed from registers. The decision then only selects a
 count and sets the failure flag.
 
 Each solve stage does one priority pick over 8 entries and one masked update
-per order. The order choice has a scoring stage and a selection stage of its
-own.
+per order. The first stage loads in every cycle, so the launch only starts its
+token. The order choice has a scoring stage and a selection stage of its own.
 
 These are the figures of the unit synthesized alone at the slow corner by
 ``make synth-unit UNIT=nmb_bira`` (with ``BUILD=small`` for the small build).
@@ -318,20 +318,20 @@ The shortest period comes from the same target with ``SYNTH_FREE_PERIOD=1``.
 ================================ ============ ============
 Figure                           Small build  Large build
 ================================ ============ ============
-Cells                            6,567        23,888
-Registers                        1,283        3,853
-Slack, layout estimate (ps)      453          224
-Slack, ideal clock (ps)          474          255
-Shortest period (ps)             632          816
+Cells                            6,556        22,995
+Registers                        1,283        3,715
+Slack, layout estimate (ps)      766          182
+Slack, ideal clock (ps)          757          187
+Shortest period (ps)             621          804
 ================================ ============ ============
 
-The worst ideal-clock endpoint of the large build is a registered match of the
-next head word with the spare columns taken (``u_core_b.taken_col_equal``),
-and that of the small build is a solve stage (``u_solve_a.stage``). At the
-shortest period the latest path of the large build runs from the start
-allocation into the solve's scoring stage, and that of the small build from
-``start`` into the CAM's valid flags. Synthesis gives spare time to area, so
-the ideal-clock slack of a unit moved by up to about 200 ps between runs of
+The worst ideal-clock endpoint of both builds is a registered match of the next
+head word, with the spare columns taken in the large build
+(``u_core_b.taken_col_equal``) and with the CAM in the small build
+(``u_core_b.known``). At the shortest period the latest path of the large build
+runs from ``start`` into the allocation result, and that of the small build
+through the chunk stage of the front end. Synthesis gives spare time to area,
+so the ideal-clock slack of a unit moved by up to about 200 ps between runs of
 nearly the same RTL, and by more inside the whole design, where the wires of a
 net with many loads are estimated from the area of the whole die.
 
