@@ -225,8 +225,6 @@ module nmb_march
   assign read_back = answer && (rbus.kind == RK_READ) && testing;
   assign saved = answer && (rbus.kind == RK_SAVED) && testing;
 
-  // Algorithm 2 and every in-field window run word by word on the saved data
-  assign transparent = (job_q.alg == ALG_TRANSPARENT) || window_q;
   assign check_miss = (state == S_CHECK_WAIT) && !abort && answer && (rbus.kind == RK_CHECK) &&
       !check_ok;
 
@@ -291,15 +289,16 @@ module nmb_march
   // Job, epoch and outcome
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_q     <= '0;
-      window_q  <= 1'b0;
-      epoch     <= '0;
-      stopped   <= 1'b0;
-      invalid   <= 1'b0;
-      refused   <= 1'b0;
-      check_bad <= 1'b0;
-      test_lost <= 1'b0;
-      repair    <= '0;
+      job_q       <= '0;
+      window_q    <= 1'b0;
+      transparent <= 1'b0;
+      epoch       <= '0;
+      stopped     <= 1'b0;
+      invalid     <= 1'b0;
+      refused     <= 1'b0;
+      check_bad   <= 1'b0;
+      test_lost   <= 1'b0;
+      repair      <= '0;
     end else begin
       if (take_job || take_window) begin
         epoch     <= epoch + 1'b1;
@@ -311,9 +310,13 @@ module nmb_march
         repair    <= '0;
       end
 
+      // Algorithm 2 and every in-field window run word by word on the saved
+      // data. The flag is loaded with the job, so that the element sequencer
+      // does not decode it behind the window flag, which has many loads.
       if (take_job) begin
-        job_q    <= job;
-        window_q <= 1'b0;
+        job_q       <= job;
+        window_q    <= 1'b0;
+        transparent <= (job.alg == ALG_TRANSPARENT);
       end else if (take_window) begin
         job_q.collar    <= window_collar;
         job_q.alg       <= window_alg;
@@ -323,6 +326,7 @@ module nmb_march
         job_q.clear_log <= 1'b0;
         job_q.kept      <= '0;
         window_q        <= 1'b1;
+        transparent     <= 1'b1;
       end
 
       if ((stop || give_up) && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
