@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and who worked concrete cases through it. A second review of the plan
-added the cases R2-1 to R2-6. The cases from L-1 on were found later, during
+added the cases R2-1 to R2-6, and a review of the link protocol fault added
+R3-3. The cases from L-1 on were found later, during
 unit testing. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. A row
 marked "not yet covered" belongs to a unit that is not built, and its rule is
@@ -50,7 +51,8 @@ already fixed in the specification.
        ``make test-top_infield_edges`` (a functional request on each edge
        from 10 before to 4 after an in-field window's start and from 4 before
        to 1 after its end, a memory held busy refused while the round robin
-       moves on)
+       moves on), ``make formal`` (collar ownership: the port owned by one
+       side, ``func_busy`` raised only after a cycle without a request)
    * - DR-4
      - ABORT while a command's acknowledgement was on the ring made the next
        RUN reuse a sequence number, so the group dropped it as a duplicate.
@@ -97,7 +99,8 @@ already fixed in the specification.
        transparent word of RUN alg=2), ``make test-top_infield_reset``
        (``rst_n`` at each cycle of an in-field window and at random points of
        a window with read latency 3, then every word and every functional
-       read checked)
+       read checked), ``make formal`` (collar ownership: the saved word written
+       back while ``rst_n`` is low and at exit before ``func_busy`` falls)
    * - DR-10
      - The INFIELD acceptance check compared operations with cycles, and a
        window shorter than one word never advanced.
@@ -195,3 +198,18 @@ already fixed in the specification.
        limit register follows the input in every cycle.
      - ``make test-safe_group`` (the exact give-up cycle of jobs open in the
        first and second cycle after reset, and after a reset in mid-job)
+   * - R3-3
+     - A result frame of the old epoch still on the ring after ABORT would
+       raise the new link protocol fault, so nearly every ABORT during a RUN
+       would latch a false fault.
+     - False fault
+     - A protocol error is only a frame that passes its check, carries the
+       current epoch of its group, is no repeat and is expected by no state.
+       Everything else is dropped silently, also while the stop line is high.
+     - ``make test-link_protocol`` and ``make test-link_protocol_large``
+       (forged frames: stray acknowledgements and unexpected frames of the
+       current epoch are reported, the same frames of the old epoch, during a
+       stop, with a broken check beat or as repeats are not). Every other
+       link test fails on any protocol error, and every top-level test on a
+       fault it does not expect, ABORT tests such as ``make
+       test-top_abort_sweep`` included.
