@@ -1185,9 +1185,10 @@ ABORT is pushed in the access cycle of its write to ``CMD_HI``, or in the
 cycle in which a JTAG push reaches the command queue. It acts in the next
 cycle, the abort cycle, in which the host and both scheduler copies see it
 from their own registers. A fault other than MEMORY acts in the cycle after
-``fault`` rises or after a later fault is detected, and that cycle counts as
-its abort cycle. The rules below hold for both, except that a fault writes no
-ABORT completion.
+``fault`` rises. A later fault, which finds ``fault`` already high, acts in
+the cycle after the one in which it would have raised ``fault``. That cycle
+counts as the fault's abort cycle. The rules below hold for both, except that
+a fault writes no ABORT completion.
 
 =============================================== ==============================
 Case                                            Outcome
@@ -1521,7 +1522,7 @@ RUN
 - A job that had left for its group when ABORT is taken counts in no field,
   also when its collar never entered test mode, because the stop reaches the
   group after the job. At most one such job is open per group. A job whose
-  result had reached the scheduler counts as tested. A job whose collar
+  result the scheduler took before the abort cycle counts as tested. A job whose collar
   returned to functional mode less than 2 x ``TIMEOUT`` cycles (see Error
   handling) before ABORT was pushed may have its result still on the ring, so
   it counts as tested or in no field.
