@@ -132,8 +132,6 @@ TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push protocol_err
 $(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_ARGS += +timeout=400000))
-top_fault_border_KNOWN_ISSUE := the scheduler acts on a safety fault one cycle before the abort cycle, so its stop lines rise one cycle early
-top_stop_quiet_KNOWN_ISSUE := the scheduler acts on a safety fault one cycle before the abort cycle, so its stop lines rise one cycle early
 
 # Pause lengths at the memory port and JTAG pushes by the shortest TAP path,
 # small build

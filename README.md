@@ -283,16 +283,10 @@ names (`nmb_host_fifo.sv` belongs to host):
   scheduler's down and up ports inside `nmb_top`, which they read as `job_t`
   and `jres_t` in the low bits of the payloads, and they aim their ABORTs,
   faults and pushes from hand-over and crossing times that they measure first.
-- `top_fault_border` and `top_stop_quiet` fail. The scheduler of this version
-  acts on a safety fault in the cycle in which `fault` rises, one cycle before
-  the abort cycle that the specification gives, so its stop lines rise one
-  cycle early. Every count and outcome of the aborted RUNs matches the model,
-  no withdrawn job runs and the drawn power stays within the budget.
-- `top_unreachable_dispatch` can reach only the offsets between an
-  `unreachable` flag and a job hand-over that the link's slot beats allow. In
-  this version the link changes the flag one cycle after the beat on which it
-  takes a command, so the flag never rises in the cycle of a hand-over, and
-  the test covers the cycle after one and a hand-over one slot after the flag.
+- `top_unreachable_dispatch` reaches three offsets between an `unreachable`
+  flag and a job hand-over to another group: the same cycle, the flag 14
+  cycles before the hand-over and 112 cycles after it. Other offsets are set
+  by the link's slot beats and are not swept.
 - CI is slightly over its aim of half an hour. A full `.ci/run` on a clean
   clone of this version took 1,972 s of wall time and 13,993 s user and 483 s
   system CPU time on 8 cores of an otherwise idle machine. It is bound by CPU
