@@ -125,6 +125,14 @@ TOP_SAFETY_INFIELD_TESTS := safety_infield_engine safety_infield_sched safety_in
   safety_infield_watchdog safety_infield_memory
 $(foreach t,$(TOP_SAFETY_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 
+# ABORT, faults and link protocol errors at the border of a dispatch, a pop
+# and a push, with the scheduler's down and up ports watched, small build
+TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push protocol_error abort_results \
+  unreachable_dispatch
+$(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))
+$(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_ARGS += +timeout=400000))
+
 # Pause lengths at the memory port and JTAG pushes by the shortest TAP path,
 # small build
 TOP_PAUSE_PUSH_TESTS := pause_length jtag_back_to_back

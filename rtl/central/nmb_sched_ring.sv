@@ -14,6 +14,7 @@ module nmb_sched_ring
     output dn_kind_e                  dn_kind,
     output logic     [      DN_W-1:0] dn_payload,
     input  logic     [NUM_GROUPS-1:0] dn_ready,
+    output logic     [NUM_GROUPS-1:0] link_ready,
     input  logic                      up_valid,
     input  logic     [   GROUP_W-1:0] up_group,
     input  up_kind_e                  up_kind,
@@ -144,11 +145,13 @@ module nmb_sched_ring
 
   // Send to the lowest ready group. A group just served waits a cycle, until its first dirty
   // entry is found again.
+  logic [NUM_GROUPS-1:0] ready_q;
+
   always_comb begin
     ucode_valid = 1'b0;
     ucode_group = '0;
     for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (dirty_any_q[g] && dn_ready[g] && !sent_q[g]) begin
+      if (dirty_any_q[g] && ready_q[g] && !sent_q[g]) begin
         ucode_valid = 1'b1;
         ucode_group = GROUP_W'(g);
       end
@@ -166,8 +169,23 @@ module nmb_sched_ring
   logic diag_load;
   logic infield_load;
 
+  // Load a message only into an empty port, and choose it from registered ready lines, so that
+  // the link's ready reaches the hand-over alone and never the choice or the payload. A group
+  // whose message leaves or that is stopped is not ready in the next cycle. A message loaded
+  // for a group that the link has lost meanwhile is withdrawn with the loss.
   assign dn_fire = dn_valid && dn_ready[dn_group];
-  assign dn_free = !dn_valid || dn_fire;
+  assign dn_free = !dn_valid;
+  assign link_ready = ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        ready_q[g] <= dn_ready[g] && !stop[g] && !(dn_fire && (dn_group == GROUP_W'(g)));
+      end
+    end
+  end
   assign ucode_load = dn_free && ucode_valid;
   assign job_ready = dn_free && !ucode_valid && !abort;
   assign job_load = job_valid && job_ready;
@@ -185,56 +203,102 @@ module nmb_sched_ring
   assign job_withdrawn = withdraw && (dn_kind == DN_JOB);
   assign withdrawn_group = dn_group;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dn_valid <= 1'b0;
-      dn_group <= '0;
-      dn_kind <= DN_JOB;
-      dn_payload <= '0;
-    end else if (withdraw) begin
-      dn_valid <= 1'b0;
-    end else if (ucode_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= ucode_group;
-      dn_kind <= DN_UCODE;
-      dn_payload <= DN_W'(ucode_message);
-    end else if (job_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= job_group;
-      dn_kind <= DN_JOB;
-      dn_payload <= DN_W'(job);
-    end else if (diag_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= diag_group;
-      dn_kind <= DN_DIAG_REQ;
-      dn_payload <= DN_W'(diag_req);
-    end else if (infield_load) begin
-      dn_valid <= 1'b1;
-      dn_group <= infield_group;
-      dn_kind <= DN_INFIELD;
-      dn_payload <= DN_W'(infield);
-    end else if (dn_fire) begin
-      dn_valid <= 1'b0;
+  // Choose the next message by the requests alone, and let an empty port take it every cycle.
+  // Only the valid bit waits for a load, so dn_valid enables the wide registers and selects
+  // nothing.
+  logic [GROUP_W-1:0] next_group;
+  dn_kind_e next_kind;
+  logic [DN_W-1:0] next_payload;
+
+  always_comb begin
+    if (ucode_valid) begin
+      next_group   = ucode_group;
+      next_kind    = DN_UCODE;
+      next_payload = DN_W'(ucode_message);
+    end else if (job_valid) begin
+      next_group   = job_group;
+      next_kind    = DN_JOB;
+      next_payload = DN_W'(job);
+    end else if (diag_valid) begin
+      next_group   = diag_group;
+      next_kind    = DN_DIAG_REQ;
+      next_payload = DN_W'(diag_req);
+    end else begin
+      next_group   = infield_group;
+      next_kind    = DN_INFIELD;
+      next_payload = DN_W'(infield);
     end
   end
 
-  // Mark every copy on a write, clear one as it is loaded, mark it again if it is withdrawn
-  logic [UCODE_AW-1:0] withdrawn_entry;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_valid <= 1'b0;
+    end else if (withdraw || dn_fire) begin
+      dn_valid <= 1'b0;
+    end else if (dn_free) begin
+      dn_valid <= ucode_load || job_load || diag_load || infield_load;
+    end
+  end
 
-  assign withdrawn_entry = dn_payload[$bits(instr_t)+:UCODE_AW];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_group <= '0;
+      dn_kind <= DN_JOB;
+      dn_payload <= '0;
+    end else if (dn_free) begin
+      dn_group <= next_group;
+      dn_kind <= next_kind;
+      dn_payload <= next_payload;
+    end
+  end
 
+  // Follow the copy that the link holds for each group until the group has it. The link drops
+  // the command it holds at a stop, so a copy that a stop meets there is sent again.
+  logic [UCODE_AW-1:0] held_entry;
+  logic [NUM_GROUPS-1:0] ucode_fire;
+  logic [NUM_GROUPS-1:0] ucode_open;
+  logic [NUM_GROUPS-1:0][UCODE_AW-1:0] ucode_open_entry;
+  logic [NUM_GROUPS-1:0] stopped;
+
+  assign held_entry = dn_payload[$bits(instr_t)+:UCODE_AW];
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_open
+    assign ucode_fire[g] = dn_fire && (dn_kind == DN_UCODE) && (dn_group == GROUP_W'(g));
+    assign stopped[g] = stop[g] || lost_edge[g];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ucode_open[g] <= 1'b0;
+        ucode_open_entry[g] <= '0;
+      end else if (stopped[g]) begin
+        ucode_open[g] <= 1'b0;
+      end else if (ucode_fire[g]) begin
+        ucode_open[g] <= 1'b1;
+        ucode_open_entry[g] <= held_entry;
+      end else if (dn_ready[g]) begin
+        ucode_open[g] <= 1'b0;
+      end
+    end
+  end
+
+  // Mark every copy on a write, clear one as it is loaded, mark it again if it is withdrawn or
+  // dropped by a stop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty  <= '0;
       sent_q <= '0;
     end else begin
       sent_q <= '0;
-      if (withdraw && (dn_kind == DN_UCODE)) begin
-        dirty[dn_group][withdrawn_entry] <= 1'b1;
-      end
       if (ucode_load) begin
         dirty[ucode_group][dirty_first_q[ucode_group]] <= 1'b0;
         sent_q[ucode_group] <= 1'b1;
+      end
+      if (withdraw && (dn_kind == DN_UCODE)) begin
+        dirty[dn_group][held_entry] <= 1'b1;
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (stopped[g] && ucode_open[g]) dirty[g][ucode_open_entry[g]] <= 1'b1;
+        if (stopped[g] && ucode_fire[g]) dirty[g][held_entry] <= 1'b1;
       end
       if (ucode_write) begin
         for (int g = 0; g < NUM_GROUPS; g++) dirty[g][ucode_entry] <= 1'b1;

@@ -94,6 +94,8 @@ module nmb_sched_tb;
   logic [TIME_W-1:0] pop_time;
   bit verbose = $test$plusargs("verbose");
   int abort_count = 0;
+  // ABORT is driven in its push cycle, as the host does, and acts in the next, the abort cycle
+  logic abort_cycle = 1'b0;
   int status_count = 0;
   int ready_percent = 100;
   logic [5:0] res_level_drive = 6'd0;
@@ -109,20 +111,27 @@ module nmb_sched_tb;
       cmd.abort <= 1'b0;
       cmd.status_req <= 1'b0;
       cmd.res_ready <= 1'b0;
+      abort_cycle <= 1'b0;
     end else begin
       if (cmd.cmd_valid && cmd.cmd_ready) begin
         void'(queue_words.pop_front());
         pop_time = time_base;
       end
+
       if (push_words.size() > 0 && queue_words.size() < CMD_DEPTH) begin
         queue_words.push_back('{word: push_words.pop_front(), killed: 0});
+      end
+
+      // Kill the words queued at the start of the abort cycle
+      abort_cycle <= cmd.abort;
+      if (cmd.abort) begin
+        foreach (queue_words[i]) queue_words[i].killed = 1;
       end
       cmd.abort <= 1'b0;
       cmd.status_req <= 1'b0;
       if (abort_count > 0) begin
         abort_count--;
         cmd.abort <= 1'b1;
-        foreach (queue_words[i]) queue_words[i].killed = 1;
       end else if (status_count > 0) begin
         status_count--;
         cmd.status_req <= 1'b1;
@@ -249,7 +258,16 @@ module nmb_sched_tb;
   int run_budget = 0;
   int dispatches = 0;
   int stop_pulses[NUM_GROUPS];
+  int last_stop_at[NUM_GROUPS];
+  // Cycles in which every ready line is held low, to keep a job at the down port
+  int block_from = 0;
+  int block_until = 0;
   int ucode_msgs[NUM_GROUPS];
+  // A microcode copy reaches its group this many cycles after the link takes it, and a stop
+  // before then drops it, as the link does. At 0 the group has it at once.
+  int ucode_ack_delay = 0;
+  bit ucode_wait[NUM_GROUPS];
+  ucode_wr_t ucode_held[NUM_GROUPS];
   logic [17:0] ucode_seen[NUM_GROUPS][32];
   bit ucode_seen_valid[NUM_GROUPS][32];
   int dispatch_log[$];
@@ -301,6 +319,7 @@ module nmb_sched_tb;
       broken[g] = 0;
       stopped[g] = 0;
       stop_pulses[g] = 0;
+      last_stop_at[g] = -1;
       ucode_msgs[g] = 0;
       lose_req[g] = 0;
       quiet_until[g] = 0;
@@ -432,6 +451,7 @@ module nmb_sched_tb;
   // Abort the job on a stop. The collars are functional after the idle delay.
   function automatic void take_stop(int g);
     ack_at[g] = 0;
+    ucode_wait[g] = 0;
     if (job_mem[g] != -1) begin
       stopped[g] = 1;
       stop_at[g] = now;
@@ -462,6 +482,7 @@ module nmb_sched_tb;
         job_mem[g] = -1;
         draw[g] = 0;
         stopped[g] = 0;
+        ucode_wait[g] = 0;
       end
     end else begin
       // Messages down, then ABORT as the scheduler saw it, then messages up
@@ -480,8 +501,14 @@ module nmb_sched_tb;
           DN_UCODE: begin
             automatic ucode_wr_t u = ucode_wr_t'(ring.dn_payload[$bits(ucode_wr_t)-1:0]);
             ucode_msgs[g]++;
-            ucode_seen[g][u.entry] = u.instr;
-            ucode_seen_valid[g][u.entry] = 1;
+            if (ucode_ack_delay > 0) begin
+              ucode_wait[g] = 1;
+              ucode_held[g] = u;
+              ack_at[g] = now + ucode_ack_delay;
+            end else begin
+              ucode_seen[g][u.entry] = u.instr;
+              ucode_seen_valid[g][u.entry] = 1;
+            end
           end
           DN_INFIELD: begin
             automatic infield_t f = infield_t'(ring.dn_payload[$bits(infield_t)-1:0]);
@@ -493,7 +520,7 @@ module nmb_sched_tb;
         endcase
       end
 
-      if (cmd.abort) model.abort_run();
+      if (abort_cycle) model.abort_run();
 
       if (ring.up_valid && ring.up_ready) begin
         automatic up_msg_t msg = up_queue.pop_front();
@@ -534,9 +561,19 @@ module nmb_sched_tb;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (ring.stop[g]) begin
           stop_pulses[g]++;
+          last_stop_at[g] = now;
           take_stop(g);
           unreachable_drive[g] <= 1'b0;
           quiet_until[g] = now + QUIET;
+        end
+      end
+
+      // Deliver the microcode copies whose acknowledgement time has come
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (ucode_wait[g] && now >= ack_at[g]) begin
+          ucode_wait[g] = 0;
+          ucode_seen[g][ucode_held[g].entry] = ucode_held[g].instr;
+          ucode_seen_valid[g][ucode_held[g].entry] = 1;
         end
       end
 
@@ -604,7 +641,8 @@ module nmb_sched_tb;
 
       for (int g = 0; g < NUM_GROUPS; g++) begin
         dn_ready_drive[g] <= ($urandom_range(99) >= ready_random) && !unreachable_drive[g] &&
-            now >= quiet_until[g] && now >= ack_at[g];
+            now >= quiet_until[g] && now >= ack_at[g] &&
+            !(now + 1 >= block_from && now + 1 < block_until);
       end
     end
   end
@@ -894,6 +932,9 @@ module nmb_sched_tb;
     if (only == "" || only == "diag") test_diag();
     if (only == "" || only == "status") test_status();
     if (only == "" || only == "abort") test_abort();
+    if (only == "" || only == "abort_dispatch") test_abort_dispatch();
+    if (only == "" || only == "abort_queue") test_abort_queue();
+    if (only == "" || only == "ucode_stop") test_ucode_stop();
     if (only == "" || only == "unreachable") test_unreachable();
     if (only == "" || only == "analyze") test_analyze();
     if (only == "" || only == "repair") test_repair();

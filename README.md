@@ -120,10 +120,11 @@ in [syn/README.rst](syn/README.rst):
 | small | 171,867 | 26,309 um2 | +13 ps | +91 ps |
 | large | 1,052,662 | 162,207 um2 | -16 ps, the clock is missed on four paths into the scheduler | -326 ps (scheduler's repair image buffer) |
 
-Mutants (`make mutants`, the 38 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs; rows 31 and 45 left the table when their lines in the
-scheduler's ring and in the reset of the group watchdog changed): in one CI
-run of this version (see Known issues), 36 were killed by their catching test and rows 8 (return-bus merge
+Mutants (`make mutants`, the 37 rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs; rows 31, 36 and 45 left the table when their lines in the
+scheduler's ring, in the redundancy analysis's column test and in the reset of
+the group watchdog changed): in one CI run of the version before row 36 left
+(see Known issues), 36 were killed by their catching test and rows 8 (return-bus merge
 node bound) and 16 (link node fragment count) were proved equivalent on both
 builds, which waives them with the reason in the table. None survived.
 
@@ -277,6 +278,15 @@ names (`nmb_host_fifo.sv` belongs to host):
   cases change only the payload field that counts a job, never a memory word
   or the progress of a command, and the simulator runs every top-level test
   with X on read data outside its cycle.
+  The border tests (`top_abort_border` and the others of its section in
+  [doc/test_plan.rst](doc/test_plan.rst)) count both cases exactly from the
+  scheduler's down and up ports inside `nmb_top`, which they read as `job_t`
+  and `jres_t` in the low bits of the payloads, and they aim their ABORTs,
+  faults and pushes from hand-over and crossing times that they measure first.
+- `top_unreachable_dispatch` reaches three offsets between an `unreachable`
+  flag and a job hand-over to another group: the same cycle, the flag 14
+  cycles before the hand-over and 112 cycles after it. Other offsets are set
+  by the link's slot beats and are not swept.
 - CI is slightly over its aim of half an hour. A full `.ci/run` on a clean
   clone of this version took 1,972 s of wall time and 13,993 s user and 483 s
   system CPU time on 8 cores of an otherwise idle machine. It is bound by CPU
