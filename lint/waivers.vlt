@@ -9,6 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/nmb_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/nmb_geom_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/cfg/*/nmb_cfg.sv"
 
+// The readers of the command word and of the records take a whole word and return one field.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_pkg.sv" -match "*function variable*"
+
 // Elaboration-time helpers take integer arguments whose upper bits are never set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nmb_geom_pkg.sv"
 

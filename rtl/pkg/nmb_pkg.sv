@@ -312,21 +312,64 @@ package nmb_pkg;
     OP_CONFIG       = 4'hA
   } opcode_e;
 
-  // Command word fields, bit positions
+  // Command word fields, lowest bit and width. Fields of different commands
+  // share bits, so the word is read through these and not through one struct.
   localparam int unsigned CF_OP_LSB      = 60;
+  localparam int unsigned CF_OP_W        = 4;
   localparam int unsigned CF_BY_MEM      = 59;
   localparam int unsigned CF_ALG_LSB     = 57;
+  localparam int unsigned CF_ALG_W       = 2;
   localparam int unsigned CF_START_LSB   = 52;
+  localparam int unsigned CF_START_W     = 5;
   localparam int unsigned CF_BG_ALL      = 51;
   localparam int unsigned CF_BG_LSB      = 42;
+  localparam int unsigned CF_BG_W        = 9;
   localparam int unsigned CF_WINDOW_LSB  = 42;
+  localparam int unsigned CF_WINDOW_W    = 10;
   localparam int unsigned CF_GROUPS_LSB  = 34;
+  localparam int unsigned CF_GROUPS_W    = 8;
   localparam int unsigned CF_MEM_LSB     = 34;
+  localparam int unsigned CF_MEM_W       = 7;
   localparam int unsigned CF_BUDGET_LSB  = 26;
+  localparam int unsigned CF_BUDGET_W    = 8;
   localparam int unsigned CF_PAUSE_LSB   = 2;
+  localparam int unsigned CF_PAUSE_W     = 24;
   localparam int unsigned CF_PERIOD_LSB  = 2;
+  localparam int unsigned CF_PERIOD_W    = 24;
   localparam int unsigned CF_REG_LSB     = 48;
+  localparam int unsigned CF_REG_W       = 12;
   localparam int unsigned CF_DATA_LSB    = 0;
+  localparam int unsigned CF_DATA_W      = 32;
+
+  typedef logic [63:0] cmd_word_t;
+
+  // Bits of one field
+  function automatic cmd_word_t cf_bits(int unsigned lsb, int unsigned width);
+    return ((64'd1 << width) - 64'd1) << lsb;
+  endfunction
+
+  // Bits that each command uses, besides the opcode
+  localparam cmd_word_t CF_RUN_COMMON = cf_bits(CF_BY_MEM, 1) | cf_bits(CF_ALG_LSB, CF_ALG_W) |
+      cf_bits(CF_START_LSB, CF_START_W) | cf_bits(CF_BG_ALL, 1) | cf_bits(CF_BG_LSB, CF_BG_W) |
+      cf_bits(CF_BUDGET_LSB, CF_BUDGET_W) | cf_bits(CF_PAUSE_LSB, CF_PAUSE_W);
+  localparam cmd_word_t CF_RUN_GROUPS_USED = CF_RUN_COMMON | cf_bits(CF_GROUPS_LSB, CF_GROUPS_W);
+  localparam cmd_word_t CF_RUN_MEM_USED = CF_RUN_COMMON | cf_bits(CF_MEM_LSB, CF_MEM_W);
+  localparam cmd_word_t CF_DIAG_USED = cf_bits(CF_MEM_LSB, CF_MEM_W);
+  localparam cmd_word_t CF_ANALYZE_USED = cf_bits(CF_GROUPS_LSB, CF_GROUPS_W);
+  localparam cmd_word_t CF_INFIELD_USED = cf_bits(CF_ALG_LSB, CF_ALG_W) |
+      cf_bits(CF_START_LSB, CF_START_W) | cf_bits(CF_WINDOW_LSB, CF_WINDOW_W) |
+      cf_bits(CF_GROUPS_LSB, CF_GROUPS_W) | cf_bits(CF_PERIOD_LSB, CF_PERIOD_W);
+  localparam cmd_word_t CF_CONFIG_USED = cf_bits(CF_REG_LSB, CF_REG_W) |
+      cf_bits(CF_DATA_LSB, CF_DATA_W);
+
+  // Read the opcode, and the bits below it
+  function automatic logic [CF_OP_W-1:0] cmd_opcode(cmd_word_t word);
+    return word[CF_OP_LSB+:CF_OP_W];
+  endfunction
+
+  function automatic logic [CF_OP_LSB-1:0] cmd_fields(cmd_word_t word);
+    return word[CF_OP_LSB-1:0];
+  endfunction
 
   typedef enum logic [3:0] {
     RC_OK            = 4'h0,
@@ -341,7 +384,7 @@ package nmb_pkg;
     RC_CHAIN_ERROR   = 4'h9
   } rcode_e;
 
-  // Result record kinds in bits 63:60
+  // Result record kinds, in the top four bits of every record
   typedef enum logic [3:0] {
     REC_EMPTY      = 4'h0,
     REC_COMPLETION = 4'h1,
@@ -568,5 +611,123 @@ package nmb_pkg;
     RO_FUSE_PROGRAM = 2'd1,
     RO_FUSE_LOAD    = 2'd2
   } repair_op_e;
+
+  // ---------------------------------------------------------------------------
+  // Result records, each 64 bits
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned REC_MEM_W = 7;
+  localparam int unsigned REC_PAYLOAD_W = 52;
+
+  typedef struct packed {
+    rec_kind_e                kind;
+    logic [CF_OP_W-1:0]       opcode;
+    rcode_e                   code;
+    logic [REC_PAYLOAD_W-1:0] payload;
+  } rec_completion_t;
+
+  // Every record has its kind where the completion record has it
+  function automatic rec_kind_e record_kind(logic [63:0] record);
+    rec_completion_t fields;
+    fields = record;
+    return fields.kind;
+  endfunction
+
+  // Completion payloads
+  typedef struct packed {
+    logic [7:0]  tested;
+    logic [7:0]  failed;
+    logic [7:0]  not_tested;
+    logic [27:0] zero;
+  } pay_run_t;
+
+  typedef struct packed {
+    logic [7:0]  entries;
+    logic        overflow;
+    logic [15:0] fails;
+    outcome_e    outcome;
+    logic [22:0] zero;
+  } pay_diag_t;
+
+  typedef struct packed {
+    status_word_t status;
+    logic [19:0]  zero;
+  } pay_status_t;
+
+  // Memories by verdict: clean, repairable, spares exhausted, unrepairable
+  typedef struct packed {
+    logic [3:0][7:0] by_verdict;
+    logic [19:0]     zero;
+  } pay_analyze_t;
+
+  // Memories repaired, not repaired, and whose re-test was not run
+  typedef struct packed {
+    logic [2:0][7:0] by_result;
+    logic [27:0]     zero;
+  } pay_repair_t;
+
+  // Fuse commands: the repair unit's report
+  typedef struct packed {
+    logic [31:0] info;
+    logic [19:0] zero;
+  } pay_fuse_t;
+
+  typedef struct packed {
+    logic [7:0]  records;
+    logic [8:0]  free_word;
+    logic [14:0] zero;
+  } fuse_program_info_t;
+
+  typedef struct packed {
+    logic [7:0] applied;
+    logic [7:0] skipped;
+    logic [1:0] loads;
+    logic [8:0] free_word;
+    logic [4:0] zero;
+  } fuse_load_info_t;
+
+  // DIAG_ENTRY, and EVENT with a zero index
+  typedef struct packed {
+    rec_kind_e              kind;
+    logic [REC_MEM_W-1:0]   mem;
+    logic [1:0]             bank;
+    logic [11:0]            row;
+    logic [3:0]             col;
+    logic [ELEM_W-1:0]      element;
+    logic [BG_W-1:0]        bg;
+    logic [LOG_COUNT_W-1:0] count;
+    logic [LOG_AW-1:0]      index;
+    logic [11:0]            zero;
+  } rec_entry_t;
+
+  typedef struct packed {
+    rec_kind_e              kind;
+    logic [REC_MEM_W-1:0]   mem;
+    logic [1:0]             chunk;
+    logic [2:0]             zero;
+    logic [MAP_CHUNK_W-1:0] map;
+  } rec_map_t;
+
+  typedef struct packed {
+    rec_kind_e            kind;
+    logic [REC_MEM_W-1:0] mem;
+    verdict_e             verdict;
+    logic                 tested;
+    logic                 analysed;
+    logic                 repaired;
+    logic [3:0]           algs;
+    logic [8:0]           bg;
+    logic [34:0]          zero;
+  } rec_verdict_t;
+
+  typedef struct packed {
+    rec_kind_e            kind;
+    logic [REC_MEM_W-1:0] mem;
+    logic                 column;
+    logic                 spare;
+    spare_state_t         state;
+    logic [30:0]          zero;
+    logic [13:0]          line;
+  } rec_spare_t;
 
 endpackage
