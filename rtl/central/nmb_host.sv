@@ -55,8 +55,8 @@ module nmb_host
   // completes them as INVALID.
   function automatic logic is_bypass(logic [63:0] word);
     opcode_e opcode;
-    opcode = opcode_e'(word[63:60]);
-    return (opcode == OP_ABORT || opcode == OP_STATUS) && word[59:0] == '0;
+    opcode = opcode_e'(cmd_opcode(word));
+    return (opcode == OP_ABORT || opcode == OP_STATUS) && cmd_fields(word) == '0;
   endfunction
 
   // APB side
@@ -203,10 +203,15 @@ module nmb_host
   assign queue_word = apb_cmd_write ? apb_cmd_word : jtag_cmd;
   assign queue_pop = sched.cmd_valid && sched.cmd_ready;
 
-  assign abort_now = (apb_cmd_write && apb_bypass && opcode_e'(apb_cmd_word[63:60]) == OP_ABORT)
-                   || (jtag_cmd_take && jtag_bypass && opcode_e'(jtag_cmd[63:60]) == OP_ABORT);
-  assign status_now = (apb_cmd_write && apb_bypass && opcode_e'(apb_cmd_word[63:60]) == OP_STATUS)
-                    || (jtag_cmd_take && jtag_bypass && opcode_e'(jtag_cmd[63:60]) == OP_STATUS);
+  logic [CF_OP_W-1:0] apb_opcode;
+  logic [CF_OP_W-1:0] jtag_opcode;
+
+  assign apb_opcode = cmd_opcode(apb_cmd_word);
+  assign jtag_opcode = cmd_opcode(jtag_cmd);
+  assign abort_now = (apb_cmd_write && apb_bypass && apb_opcode == OP_ABORT)
+                   || (jtag_cmd_take && jtag_bypass && jtag_opcode == OP_ABORT);
+  assign status_now = (apb_cmd_write && apb_bypass && apb_opcode == OP_STATUS)
+                    || (jtag_cmd_take && jtag_bypass && jtag_opcode == OP_STATUS);
 
   nmb_host_fifo #(
       .WIDTH(64),
@@ -318,7 +323,7 @@ module nmb_host
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       completion_seen <= 1'b0;
-    end else if (res_push && rec_kind_e'(sched.res[63:60]) == REC_COMPLETION) begin
+    end else if (res_push && record_kind(sched.res) == REC_COMPLETION) begin
       completion_seen <= 1'b1;
     end else if (irq_clear[IRQ_COMPLETION]) begin
       completion_seen <= 1'b0;

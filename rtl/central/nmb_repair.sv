@@ -87,6 +87,21 @@ module nmb_repair
   logic [1:0] load_loads_q;
   logic [FUSE_AW:0] load_free_q;
 
+  // Report of the fuse commands, in the completion payload
+  fuse_program_info_t program_info;
+  fuse_load_info_t load_info;
+
+  always_comb begin
+    program_info = '0;
+    program_info.records = program_records;
+    program_info.free_word = program_free;
+    load_info = '0;
+    load_info.applied = load_applied_q;
+    load_info.skipped = load_skipped_q;
+    load_info.loads = load_loads_q;
+    load_info.free_word = load_free_q;
+  end
+
   // Image ports of the sequences
   logic seq_rd_en;
   logic [MEM_W-1:0] seq_rd_mem;
@@ -202,7 +217,7 @@ module nmb_repair
           if (program_done) begin
             repair.done        <= 1'b1;
             repair.done_code   <= program_code;
-            repair.done_info   <= {program_records, program_free, 15'd0};
+            repair.done_info   <= program_info;
             fuse_status[28:20] <= program_free;
             fuse_status[19]    <= program_code == RC_FUSE_ERROR;
             commanded_q        <= 1'b0;
@@ -235,7 +250,7 @@ module nmb_repair
             fuse_status[7:0]   <= load_applied_q;
             repair.done        <= commanded_q;
             repair.done_code   <= load_failed_q ? RC_FUSE_ERROR : RC_OK;
-            repair.done_info   <= {load_applied_q, load_skipped_q, load_loads_q, load_free_q, 5'd0};
+            repair.done_info   <= load_info;
             started_q          <= 1'b1;
             commanded_q        <= 1'b0;
             open_q             <= 1'b1;

@@ -105,7 +105,7 @@ module nmb_sched_ctrl
   logic [PENDING_W-1:0] abort_pending;
   logic abort_seen;
   logic [3:0] finish_code;
-  logic [51:0] finish_payload;
+  logic [REC_PAYLOAD_W-1:0] finish_payload;
 
   // DIAG progress
   logic [GROUP_W-1:0] group_q;
@@ -128,7 +128,7 @@ module nmb_sched_ctrl
   // A safety fault aborts like ABORT but writes no ABORT completion
   assign abort_seen = abort || fault_abort || (abort_pending != '0);
   assign busy = (state != ST_IDLE);
-  assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? word[63:60] : 4'd0;
+  assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? cmd_opcode(word) : 4'd0;
   assign cmd_ready = (state == ST_IDLE) && !abort_seen && repair_ready && ucode_settled;
 
   // Feed the registers and the dispatcher from the decoded word
@@ -143,11 +143,11 @@ module nmb_sched_ctrl
   assign infield_period = dcmd.period;
   assign link_retry = (state == ST_EXEC) && !abort_seen &&
       ((dcmd.action == ACT_RUN) || (dcmd.action == ACT_DIAG) || (dcmd.action == ACT_INFIELD) ||
-       ((dcmd.action == ACT_REPAIR) && (word[63:60] == OP_ANALYZE || word[63:60] == OP_REPAIR_SOFT)));
+       ((dcmd.action == ACT_REPAIR) && (rep_opcode == OP_ANALYZE || rep_opcode == OP_REPAIR_SOFT)));
   assign run_groups = dcmd.groups;
 
   assign rep_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_REPAIR);
-  assign rep_opcode = opcode_e'(word[63:60]);
+  assign rep_opcode = opcode_e'(cmd_opcode(word));
   assign rep_groups = dcmd.groups;
   assign run_by_mem = dcmd.by_mem;
   assign run_mem = dcmd.mem;
@@ -174,45 +174,64 @@ module nmb_sched_ctrl
   assign map_chunks = $bits(map_chunks)'(entry_map_q);
 
   // Build the records
+  rec_entry_t entry_rec;
+  rec_map_t map_rec;
+  rec_completion_t finish_rec;
+  rec_completion_t abort_rec;
+
+  always_comb begin
+    entry_rec = '0;
+    entry_rec.kind = REC_DIAG_ENTRY;
+    entry_rec.mem = REC_MEM_W'(diag_mem);
+    entry_rec.bank = 2'(entry_addr_q.bank);
+    entry_rec.row = 12'(entry_addr_q.row);
+    entry_rec.col = 4'(entry_addr_q.col);
+    entry_rec.element = entry_element_q;
+    entry_rec.bg = entry_bg_q;
+    entry_rec.count = entry_count_q;
+    entry_rec.index = index_q;
+
+    map_rec = '0;
+    map_rec.kind = REC_DIAG_MAP;
+    map_rec.mem = REC_MEM_W'(diag_mem);
+    map_rec.chunk = 2'(chunk_q);
+    map_rec.map = map_chunks[chunk_q];
+
+    finish_rec = '0;
+    finish_rec.kind = REC_COMPLETION;
+    finish_rec.opcode = cmd_opcode(word);
+    finish_rec.code = rcode_e'(finish_code);
+    finish_rec.payload = finish_payload;
+
+    abort_rec = '0;
+    abort_rec.kind = REC_COMPLETION;
+    abort_rec.opcode = OP_ABORT;
+    abort_rec.code = RC_OK;
+  end
+
   always_comb begin
     rec = '0;
     rec_valid = 1'b0;
     unique case (state)
       ST_DIAG_ENTRY: begin
-        rec_valid  = !abort_seen;
-        rec[63:60] = REC_DIAG_ENTRY;
-        rec[59:53] = 7'(diag_mem);
-        rec[52:51] = 2'(entry_addr_q.bank);
-        rec[50:39] = 12'(entry_addr_q.row);
-        rec[38:35] = 4'(entry_addr_q.col);
-        rec[34:30] = entry_element_q;
-        rec[29:26] = entry_bg_q;
-        rec[25:18] = entry_count_q;
-        rec[17:12] = index_q;
+        rec_valid = !abort_seen;
+        rec = entry_rec;
       end
       ST_DIAG_MAP: begin
         rec_valid = !abort_seen;
-        rec[63:60] = REC_DIAG_MAP;
-        rec[59:53] = 7'(diag_mem);
-        rec[52:51] = 2'(chunk_q);
-        rec[MAP_CHUNK_W-1:0] = map_chunks[chunk_q];
+        rec = map_rec;
       end
       ST_REPAIR: begin
         rec_valid = rep_rec_valid;
         rec = rep_rec;
       end
       ST_FINISH: begin
-        rec_valid  = 1'b1;
-        rec[63:60] = REC_COMPLETION;
-        rec[59:56] = word[63:60];
-        rec[55:52] = finish_code;
-        rec[51:0]  = finish_payload;
+        rec_valid = 1'b1;
+        rec = finish_rec;
       end
       ST_ABORT_ACK: begin
-        rec_valid  = 1'b1;
-        rec[63:60] = REC_COMPLETION;
-        rec[59:56] = OP_ABORT;
-        rec[55:52] = RC_OK;
+        rec_valid = 1'b1;
+        rec = abort_rec;
       end
       default: ;
     endcase
@@ -220,8 +239,9 @@ module nmb_sched_ctrl
 
   // Work out the RUN code and the payloads
   rcode_e run_code;
-  logic [51:0] run_payload;
-  logic [51:0] diag_payload;
+  pay_run_t run_payload;
+  pay_diag_t diag_payload;
+  pay_diag_t diag_answer_payload;
 
   always_comb begin
     if (tally.aborted) run_code = RC_ABORTED;
@@ -230,14 +250,17 @@ module nmb_sched_ctrl
     else if (tally.failed != '0) run_code = RC_FAIL;
     else run_code = RC_OK;
     run_payload = '0;
-    run_payload[51:44] = tally.tested;
-    run_payload[43:36] = tally.failed;
-    run_payload[35:28] = tally.not_tested;
+    run_payload.tested = tally.tested;
+    run_payload.failed = tally.failed;
+    run_payload.not_tested = tally.not_tested;
     diag_payload = '0;
-    diag_payload[51:44] = entries_q;
-    diag_payload[43] = overflow_q;
-    diag_payload[42:27] = fails_q;
-    diag_payload[26:23] = outcome_q;
+    diag_payload.entries = entries_q;
+    diag_payload.overflow = overflow_q;
+    diag_payload.fails = fails_q;
+    diag_payload.outcome = outcome_q;
+    diag_answer_payload = diag_payload;
+    diag_answer_payload.overflow = drsp.overflow;
+    diag_answer_payload.fails = drsp.fails;
   end
 
   // Sequence the commands
@@ -378,9 +401,7 @@ module nmb_sched_ctrl
               state <= ST_DIAG_ENTRY;
             end else begin
               finish_code <= RC_OK;
-              finish_payload <= diag_payload;
-              finish_payload[43] <= drsp.overflow;
-              finish_payload[42:27] <= drsp.fails;
+              finish_payload <= diag_answer_payload;
               state <= ST_FINISH;
             end
           end

@@ -16,55 +16,47 @@ module nmb_sched_decode
     output dcmd_t                                   dcmd
 );
 
-  localparam logic [7:0] ALL_GROUPS = 8'hFF;
-  localparam logic [7:0] BUILD_GROUPS = 8'((1 << NUM_GROUPS) - 1);
-  localparam logic [8:0] BUILD_BGS = 9'((1 << NUM_BG) - 1);
+  localparam logic [CF_GROUPS_W-1:0] ALL_GROUPS = '1;
+  localparam logic [CF_GROUPS_W-1:0] BUILD_GROUPS = CF_GROUPS_W'((1 << NUM_GROUPS) - 1);
+  localparam logic [CF_BG_W-1:0] BUILD_BGS = CF_BG_W'((1 << NUM_BG) - 1);
 
   // Split the fields
-  logic [3:0] opcode;
+  logic [CF_OP_W-1:0] opcode;
   logic by_mem;
   alg_e alg;
   logic [UCODE_AW-1:0] start;
   logic bg_all;
-  logic [8:0] bg;
-  logic [7:0] groups;
-  logic [6:0] mem;
+  logic [CF_BG_W-1:0] bg;
+  logic [CF_GROUPS_W-1:0] groups;
+  logic [CF_MEM_W-1:0] mem;
   logic [PADDR_W-1:0] reg_addr;
   logic [WINDOW_W-1:0] window;
   logic [PERIOD_W-1:0] period;
+  logic [CF_DATA_W-1:0] data;
 
-  assign opcode = word[CF_OP_LSB+:4];
+  assign opcode = cmd_opcode(word);
   assign by_mem = word[CF_BY_MEM];
-  assign alg = alg_e'(word[CF_ALG_LSB+:2]);
-  assign start = word[CF_START_LSB+:UCODE_AW];
+  assign alg = alg_e'(word[CF_ALG_LSB+:CF_ALG_W]);
+  assign start = word[CF_START_LSB+:CF_START_W];
   assign bg_all = word[CF_BG_ALL];
-  assign bg = word[CF_BG_LSB+:9];
-  assign groups = word[CF_GROUPS_LSB+:8];
-  assign mem = word[CF_MEM_LSB+:7];
-  assign reg_addr = word[CF_REG_LSB+:PADDR_W];
-  assign window = word[CF_WINDOW_LSB+:WINDOW_W];
-  assign period = word[CF_PERIOD_LSB+:PERIOD_W];
+  assign bg = word[CF_BG_LSB+:CF_BG_W];
+  assign groups = word[CF_GROUPS_LSB+:CF_GROUPS_W];
+  assign mem = word[CF_MEM_LSB+:CF_MEM_W];
+  assign reg_addr = word[CF_REG_LSB+:CF_REG_W];
+  assign window = word[CF_WINDOW_LSB+:CF_WINDOW_W];
+  assign period = word[CF_PERIOD_LSB+:CF_PERIOD_W];
+  assign data = word[CF_DATA_LSB+:CF_DATA_W];
 
   // Mark the bits each command uses
-  logic [59:0] used;
+  cmd_word_t used;
 
   always_comb begin
-    used = '0;
     unique case (opcode)
-      OP_RUN: begin
-        used[59:2] = '1;
-        if (by_mem) used[41] = 1'b0;
-      end
-      OP_DIAG: used[40:34] = '1;
-      OP_ANALYZE: used[41:34] = '1;
-      OP_INFIELD: begin
-        used[58:34] = '1;
-        used[25:2]  = '1;
-      end
-      OP_CONFIG: begin
-        used[59:48] = '1;
-        used[31:0]  = '1;
-      end
+      OP_RUN: used = by_mem ? CF_RUN_MEM_USED : CF_RUN_GROUPS_USED;
+      OP_DIAG: used = CF_DIAG_USED;
+      OP_ANALYZE: used = CF_ANALYZE_USED;
+      OP_INFIELD: used = CF_INFIELD_USED;
+      OP_CONFIG: used = CF_CONFIG_USED;
       default: used = '0;
     endcase
   end
@@ -75,21 +67,20 @@ module nmb_sched_decode
   logic mem_bad;
   logic bg_bad;
   logic alg_bad;
+  logic weight_zero;
   logic config_bad;
   cfg_reg_e target;
 
-  assign stray_bits = |(word[59:0] & ~used);
-  assign groups_bad = (groups == 8'd0) ||
-      ((groups != ALL_GROUPS) && ((groups & ~BUILD_GROUPS) != 8'd0));
-  assign mem_bad = {1'b0, mem} >= 8'(NUM_MEMS);
+  assign stray_bits = |(cmd_fields(word) & ~cmd_fields(used));
+  assign groups_bad = (groups == '0) || ((groups != ALL_GROUPS) && ((groups & ~BUILD_GROUPS) != '0));
+  assign mem_bad = {1'b0, mem} >= (CF_MEM_W + 1)'(NUM_MEMS);
   assign bg_bad = (alg == ALG_TRANSPARENT) ? !bg_all :
-      (!bg_all && (bg == 9'd0)) || ((bg & ~BUILD_BGS) != 9'd0);
+      (!bg_all && (bg == '0)) || ((bg & ~BUILD_BGS) != '0);
   assign alg_bad = (alg == ALG_USER) ? !ucode_ok[start] : (start != '0);
   assign target = cfg_reg(reg_addr);
+  assign weight_zero = !weights_nonzero(data);
   assign config_bad = (target == CR_NONE) || (target == CR_RESULT) || (target == CR_FUSE_STATUS) ||
-      ((target == CR_WEIGHT) && !weights_nonzero(
-      word[31:0]
-  ));
+      ((target == CR_WEIGHT) && weight_zero);
 
   // Check an in-field start: a transparent algorithm, a window of at least one word, and a
   // period slice that holds the longest window
@@ -134,10 +125,10 @@ module nmb_sched_decode
     next.bg_mask = bg_all ? '1 : bg[NUM_BG-1:0];
     next.groups = (groups == ALL_GROUPS) ? '1 : groups[NUM_GROUPS-1:0];
     next.mem = mem[MEM_W-1:0];
-    next.budget = word[CF_BUDGET_LSB+:BUDGET_W];
-    next.pause = word[CF_PAUSE_LSB+:PAUSE_W];
+    next.budget = word[CF_BUDGET_LSB+:CF_BUDGET_W];
+    next.pause = word[CF_PAUSE_LSB+:CF_PAUSE_W];
     next.reg_addr = reg_addr;
-    next.reg_data = word[CF_DATA_LSB+:32];
+    next.reg_data = data;
     next.window = window;
     next.word_ops = word_ops;
     next.period = period;

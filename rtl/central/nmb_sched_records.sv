@@ -31,7 +31,8 @@ module nmb_sched_records
   logic [PENDING_W-1:0] status_pending;
   logic out_free;
   logic status_load;
-  logic [63:0] status_record;
+  rec_completion_t status_record;
+  pay_status_t status_payload;
 
   assign out_free = !res_valid || res_ready;
   assign status_load = out_free && (status_pending != '0);
@@ -40,11 +41,13 @@ module nmb_sched_records
   assign evt_rec_ready = res_ready && (status_pending == '0) && !rec_valid;
 
   always_comb begin
+    status_payload = '0;
+    status_payload.status = status_word;
     status_record = '0;
-    status_record[63:60] = REC_COMPLETION;
-    status_record[59:56] = OP_STATUS;
-    status_record[55:52] = RC_OK;
-    status_record[51:20] = status_word;
+    status_record.kind = REC_COMPLETION;
+    status_record.opcode = OP_STATUS;
+    status_record.code = RC_OK;
+    status_record.payload = status_payload;
   end
 
   // Count STATUS requests not yet written

@@ -128,10 +128,10 @@ module nmb_sched_regs
         unique case (apb_target)
           CR_BUDGET: budget <= apb_data[BUDGET_W-1:0];
           CR_PAUSE: pause <= apb_data[PAUSE_W-1:0];
-          CR_WATCHDOG: watchdog <= apb_data[23:0];
-          CR_FUSE_PROG: fuse_prog <= apb_data[15:0];
-          CR_FUSE_SENSE: fuse_sense <= apb_data[15:0];
-          CR_FUSE_RETRY: fuse_retry <= apb_data[7:0];
+          CR_WATCHDOG: watchdog <= apb_data[$bits(watchdog)-1:0];
+          CR_FUSE_PROG: fuse_prog <= apb_data[$bits(fuse_prog)-1:0];
+          CR_FUSE_SENSE: fuse_sense <= apb_data[$bits(fuse_sense)-1:0];
+          CR_FUSE_RETRY: fuse_retry <= apb_data[$bits(fuse_retry)-1:0];
           default: ;
         endcase
       end
@@ -139,10 +139,10 @@ module nmb_sched_regs
         unique case (cfg_target)
           CR_BUDGET: budget <= cfg_data[BUDGET_W-1:0];
           CR_PAUSE: pause <= cfg_data[PAUSE_W-1:0];
-          CR_WATCHDOG: watchdog <= cfg_data[23:0];
-          CR_FUSE_PROG: fuse_prog <= cfg_data[15:0];
-          CR_FUSE_SENSE: fuse_sense <= cfg_data[15:0];
-          CR_FUSE_RETRY: fuse_retry <= cfg_data[7:0];
+          CR_WATCHDOG: watchdog <= cfg_data[$bits(watchdog)-1:0];
+          CR_FUSE_PROG: fuse_prog <= cfg_data[$bits(fuse_prog)-1:0];
+          CR_FUSE_SENSE: fuse_sense <= cfg_data[$bits(fuse_sense)-1:0];
+          CR_FUSE_RETRY: fuse_retry <= cfg_data[$bits(fuse_retry)-1:0];
           default: ;
         endcase
       end
