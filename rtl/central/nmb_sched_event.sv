@@ -35,28 +35,43 @@ module nmb_sched_event
   logic [MEM_W:0] pending_count;
   logic [MEM_W-1:0] tail;
 
+  // Take each frame through a register, with its memory decoded one-hot, so
+  // that the update of the pending events starts from flops
+  logic frame_valid;
   logic [MEM_W-1:0] arrived;
+  pending_t frame;
+  logic [NUM_MEMS-1:0] hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_valid <= 1'b0;
+      arrived <= '0;
+      frame <= '0;
+      hit <= '0;
+    end else begin
+      frame_valid <= evt_valid;
+      arrived <= {evt_group, evt.collar};
+      frame <= '{addr: evt.addr, element: evt.element, bg: evt.bg, count: evt.count};
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        hit[m] <= evt_valid && ({evt_group, evt.collar} == MEM_W'(m));
+      end
+    end
+  end
+
   logic [MEM_W-1:0] oldest;
   logic [MEM_W-1:0] head_next;
   logic write_out;
   logic merge;
   logic open_new;
 
-  assign arrived   = {evt_group, evt.collar};
+  // Hold the oldest record back while a frame for its memory merges, so that
+  // a record never leaves in the cycle its count changes
   assign head_next = (head == MEM_W'(NUM_MEMS - 1)) ? '0 : head + 1'b1;
-  assign rec_valid = (pending_count != '0);
+  assign rec_valid = (pending_count != '0) && !(frame_valid && (arrived == oldest));
   assign write_out = rec_valid && rec_ready;
 
-  // A frame for the memory being written out starts a new event, since the record already
-  // carries the old one
-  logic [NUM_MEMS-1:0] kept;
-
-  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_kept
-    assign kept[m] = held[m] && !(write_out && (oldest == MEM_W'(m)));
-  end
-
-  assign merge = evt_valid && held[arrived] && !(write_out && (oldest == arrived));
-  assign open_new = evt_valid && !merge;
+  assign merge = |(hit & held);
+  assign open_new = frame_valid && !merge;
 
   // Keep the oldest pending memory in a register, ahead of the order array. It is the entry
   // at the head, or the frame's memory when that entry is written in the same cycle.
@@ -72,45 +87,47 @@ module nmb_sched_event
   end
 
   // Build the record from the oldest event
-  pending_t out;
+  pending_t   out;
+  rec_entry_t event_rec;
 
   always_comb begin
     out = store[oldest];
-    rec = '0;
-    rec[63:60] = REC_EVENT;
-    rec[59:53] = 7'(oldest);
-    rec[52:51] = 2'(out.addr.bank);
-    rec[50:39] = 12'(out.addr.row);
-    rec[38:35] = 4'(out.addr.col);
-    rec[34:30] = out.element;
-    rec[29:26] = out.bg;
-    rec[25:18] = out.count;
+    event_rec = '0;
+    event_rec.kind = REC_EVENT;
+    event_rec.mem = REC_MEM_W'(oldest);
+    event_rec.bank = 2'(out.addr.bank);
+    event_rec.row = 12'(out.addr.row);
+    event_rec.col = 4'(out.addr.col);
+    event_rec.element = out.element;
+    event_rec.bg = out.bg;
+    event_rec.count = out.count;
   end
 
-  // Add the counts of repeated frames, saturating
-  logic [  LOG_COUNT_W:0] sum;
-  logic [LOG_COUNT_W-1:0] merged_count;
+  assign rec = event_rec;
 
-  assign sum = {1'b0, store[arrived].count} + {1'b0, evt.count};
-  assign merged_count = sum[LOG_COUNT_W] ? '1 : sum[LOG_COUNT_W-1:0];
+  // Add a repeated frame's count in each memory's own adder, saturating
+  logic [NUM_MEMS-1:0][LOG_COUNT_W-1:0] merged_count;
 
-  // Update each memory's entry from its own flags, so that no entry waits for the lookup of
-  // the frame's memory. A frame in the cycle its record is taken keeps the memory held.
+  for (genvar m = 0; m < NUM_MEMS; m++) begin : g_merge
+    logic [LOG_COUNT_W:0] sum;
+
+    assign sum = {1'b0, store[m].count} + {1'b0, frame.count};
+    assign merged_count[m] = sum[LOG_COUNT_W] ? '1 : sum[LOG_COUNT_W-1:0];
+  end
+
+  // Update each memory's entry from its own flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held  <= '0;
       store <= '0;
     end else begin
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-        held[m] <= (evt_valid && (arrived == MEM_W'(m))) || kept[m];
-        if (evt_valid && (arrived == MEM_W'(m))) begin
-          if (kept[m]) begin
-            store[m].count <= merged_count;
+        held[m] <= hit[m] || (held[m] && !(write_out && (oldest == MEM_W'(m))));
+        if (hit[m]) begin
+          if (held[m]) begin
+            store[m].count <= merged_count[m];
           end else begin
-            store[m].addr <= evt.addr;
-            store[m].element <= evt.element;
-            store[m].bg <= evt.bg;
-            store[m].count <= evt.count;
+            store[m] <= frame;
           end
         end
       end
