@@ -99,6 +99,7 @@ module nmb_sched_repair
   localparam logic [NUM_MEMS-1:0][WORDS_W-1:0] MEM_WORDS = word_table();
 
   state_e state;
+  logic writing;
   scan_e scan;
   opcode_e opcode_q;
   logic aborting;
@@ -148,7 +149,7 @@ module nmb_sched_repair
   // Drive the image and the repair unit
   assign rd_valid = (state == S_READ);
   assign rd_mem   = mem;
-  assign wr_valid = (state == S_WRITE);
+  assign wr_valid = writing;
   assign wr_mem   = mem;
   assign wr_data  = entry;
   assign op_valid = (state == S_OP);
@@ -196,33 +197,38 @@ module nmb_sched_repair
   end
 
   // Build the records
-  verdict_e shown_verdict;
+  rec_verdict_t verdict_rec;
+  rec_spare_t   spare_rec;
 
+  always_comb begin
+    verdict_rec = '0;
+    verdict_rec.kind = REC_VERDICT;
+    verdict_rec.mem = REC_MEM_W'(mem);
+    verdict_rec.verdict = entry.tested ? entry.verdict : VD_CLEAN;
+    verdict_rec.tested = entry.tested;
+    verdict_rec.analysed = entry.analysed;
+    verdict_rec.repaired = (scan == SC_FINAL) && passed[mem];
+    verdict_rec.algs = entry.failing.algs;
+    verdict_rec.bg = 9'(entry.failing.bg_mask);
 
-  assign shown_verdict = entry.tested ? entry.verdict : VD_CLEAN;
-
+    spare_rec = '0;
+    spare_rec.kind = REC_SPARE;
+    spare_rec.mem = REC_MEM_W'(mem);
+    spare_rec.column = spare_is_col;
+    spare_rec.spare = spare_number;
+    spare_rec.state = spare_state;
+    spare_rec.line = spare_line;
+  end
 
   always_comb begin
     rec = '0;
     rec_valid = 1'b0;
     if (state == S_VERDICT) begin
       rec_valid = !abort && !aborting;
-      rec[63:60] = REC_VERDICT;
-      rec[59:53] = 7'(mem);
-      rec[52:51] = shown_verdict;
-      rec[50] = entry.tested;
-      rec[49] = entry.analysed;
-      rec[48] = (scan == SC_FINAL) && passed[mem];
-      rec[47:44] = entry.failing.algs;
-      rec[43:35] = 9'(entry.failing.bg_mask);
+      rec = verdict_rec;
     end else if (state == S_SPARE) begin
       rec_valid = !abort && !aborting && spare_shown;
-      rec[63:60] = REC_SPARE;
-      rec[59:53] = 7'(mem);
-      rec[52] = spare_is_col;
-      rec[51] = spare_number;
-      rec[50:45] = spare_state;
-      rec[13:0] = spare_line;
+      rec = spare_rec;
     end
   end
 
@@ -239,21 +245,34 @@ module nmb_sched_repair
     else repair_code = RC_OK;
   end
 
+  pay_analyze_t analyze_payload;
+  pay_repair_t repair_payload;
+  pay_fuse_t fuse_payload;
+
+  always_comb begin
+    analyze_payload = '0;
+    analyze_payload.by_verdict = counts;
+    repair_payload = '0;
+    repair_payload.by_result = counts[2:0];
+    fuse_payload = '0;
+    fuse_payload.info = op_info_q;
+  end
+
   always_comb begin
     code = RC_OK;
     payload = '0;
     unique case (opcode_q)
       OP_ANALYZE: begin
         code = analyze_code;
-        payload[51:20] = counts;
+        payload = analyze_payload;
       end
       OP_REPAIR_SOFT: begin
         code = repair_code;
-        payload[51:28] = counts[2:0];
+        payload = repair_payload;
       end
       default: begin
         code = op_code_q;
-        payload[51:20] = op_info_q;
+        payload = fuse_payload;
       end
     endcase
     if (aborting) begin
@@ -340,6 +359,36 @@ module nmb_sched_repair
     work_sum <= rt_work[mem_group] + WORK_W'(MEM_WORDS[mem]);
   end
 
+  // Mark a memory of the re-test pass one cycle after its entry is read, from
+  // registered flags, so that the read data and the state do not fan out to
+  // the 128 mask bits. The pass starts no earlier than two cycles later.
+  logic rt_mark;
+  logic [MEM_W-1:0] rt_mark_mem;
+  logic rt_clear;
+
+  assign rt_clear = ((state == S_OP_WAIT) && op_done) || ((state == S_PASS_WAIT) && pass_end);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rt_mark <= 1'b0;
+      rt_mark_mem <= '0;
+    end else begin
+      rt_mark <= (state == S_WAIT) && rd_data_valid && (scan == SC_PASS) &&
+          rd_data.failing.algs[rt_alg];
+      rt_mark_mem <= mem;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rt_mask <= '0;
+    end else if (rt_clear) begin
+      rt_mask <= '0;
+    end else if (rt_mark) begin
+      rt_mask[rt_mark_mem] <= 1'b1;
+    end
+  end
+
   // Step to the algorithm after alg, or to the end of the round
   function automatic logic last_alg(alg_e alg);
     return alg == ALG_USER;
@@ -353,6 +402,7 @@ module nmb_sched_repair
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
+      writing <= 1'b0;
       scan <= SC_ANALYZE;
       opcode_q <= OP_ANALYZE;
       aborting <= 1'b0;
@@ -372,7 +422,6 @@ module nmb_sched_repair
       passed <= '0;
       counts <= '0;
       rt_alg <= ALG_MARCH_C;
-      rt_mask <= '0;
       rt_any <= 1'b0;
       rt_work <= '0;
     end else begin
@@ -437,7 +486,6 @@ module nmb_sched_repair
               rt_alg <= ALG_MARCH_C;
               scan <= SC_PASS;
               scan_set <= pass_set;
-              rt_mask <= '0;
               rt_any <= 1'b0;
               rt_work <= '0;
               index <= '0;
@@ -515,7 +563,6 @@ module nmb_sched_repair
               end
               SC_PASS: begin
                 if (rd_data.failing.algs[rt_alg]) begin
-                  rt_mask[mem] <= 1'b1;
                   rt_any <= 1'b1;
                   rt_work[mem_group] <= work_sum;
                 end
@@ -548,8 +595,10 @@ module nmb_sched_repair
             if (scan == SC_ANALYZE) counts[verdict_slot] <= counts[verdict_slot] + 1'b1;
             spare <= '0;
             if (scan == SC_ANALYZE) state <= S_SPARE;
-            else if (passed[mem]) state <= S_WRITE;
-            else begin
+            else if (passed[mem]) begin
+              writing <= 1'b1;
+              state   <= S_WRITE;
+            end else begin
               index <= index + 1'b1;
               state <= S_SCAN;
             end
@@ -563,6 +612,7 @@ module nmb_sched_repair
             spare <= spare + 1'b1;
             if (spare == SPARE_W'(SPARES - 1)) begin
               entry.analysed <= 1'b1;
+              writing <= 1'b1;
               state <= S_WRITE;
             end
           end
@@ -570,8 +620,9 @@ module nmb_sched_repair
 
         S_WRITE: begin
           if (wr_ready) begin
-            index <= index + 1'b1;
-            state <= S_SCAN;
+            writing <= 1'b0;
+            index   <= index + 1'b1;
+            state   <= S_SCAN;
           end
         end
 
@@ -582,7 +633,6 @@ module nmb_sched_repair
 
         S_PASS_WAIT: begin
           if (pass_end) begin
-            rt_mask <= '0;
             rt_any <= 1'b0;
             rt_work <= '0;
             scan <= SC_PASS;
