@@ -73,6 +73,7 @@ module nmb_sched_image
 
   // Hold the job result being written back
   update_state_e up_state;
+  logic up_writing;
   logic [MEM_W-1:0] up_mem;
   logic up_failed;
   logic up_retest;
@@ -119,7 +120,7 @@ module nmb_sched_image
   // Grant the write port, job results first
   logic wr_update;
 
-  assign wr_update = (up_state == UP_WRITE);
+  assign wr_update = up_writing;
   assign wr_valid = wr_update || seq_wr_valid;
   assign wr_mem = wr_update ? up_mem : seq_wr_mem;
   assign wr_data = wr_update ? up_entry : seq_wr_data;
@@ -162,6 +163,15 @@ module nmb_sched_image
     return entry;
   endfunction
 
+  logic prefetch_back;
+
+  assign prefetch_back = rd_data_valid && (owner == OWN_PREFETCH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) buf_entry <= '0;
+    else if (prefetch_back) buf_entry <= rd_data;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owner <= OWN_NONE;
@@ -169,8 +179,8 @@ module nmb_sched_image
       owner_stale <= 1'b0;
       buf_valid <= 1'b0;
       buf_mem <= '0;
-      buf_entry <= '0;
       up_state <= UP_IDLE;
+      up_writing <= 1'b0;
       up_mem <= '0;
       up_failed <= 1'b0;
       up_retest <= 1'b0;
@@ -191,12 +201,12 @@ module nmb_sched_image
       // Drop a prefetch that a write or a new command has overtaken
       if ((wr_fire && (wr_mem == owner_mem)) || flush) owner_stale <= 1'b1;
 
-      // Fill and invalidate the prefetch buffer
-      if (rd_data_valid && (owner == OWN_PREFETCH) && !owner_stale && !flush &&
-          !(wr_fire && (wr_mem == owner_mem))) begin
-        buf_valid <= 1'b1;
+      // Fill and invalidate the prefetch buffer. The entry takes every prefetch
+      // read, and a read that a write or a new command has overtaken leaves the
+      // buffer empty, so that the wide load follows two registers alone.
+      if (prefetch_back) begin
+        buf_valid <= !owner_stale && !flush && !(wr_fire && (wr_mem == owner_mem));
         buf_mem   <= owner_mem;
-        buf_entry <= rd_data;
       end else if (flush || (wr_fire && (wr_mem == buf_mem))) begin
         buf_valid <= 1'b0;
       end
@@ -219,12 +229,16 @@ module nmb_sched_image
         end
         UP_WAIT: begin
           if (rd_data_valid) begin
-            up_entry <= merged(rd_data, up_failed, up_retest, up_verdict, up_repair, up_settings);
-            up_state <= UP_WRITE;
+            up_entry   <= merged(rd_data, up_failed, up_retest, up_verdict, up_repair, up_settings);
+            up_writing <= 1'b1;
+            up_state   <= UP_WRITE;
           end
         end
         UP_WRITE: begin
-          if (wr_ready) up_state <= UP_IDLE;
+          if (wr_ready) begin
+            up_writing <= 1'b0;
+            up_state   <= UP_IDLE;
+          end
         end
         default: up_state <= UP_IDLE;
       endcase
