@@ -40,11 +40,24 @@ module nmb_sched_infield
     else time_base <= time_base + 1'b1;
   end
 
+  // Add the start delay one cycle ahead, so that a start loads a register
+  logic [TIME_W-1:0] start_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) start_first <= TIME_W'(INFIELD_START_DELAY);
+    else start_first <= time_base + TIME_W'(INFIELD_START_DELAY + 1);
+  end
+
   // Settings of the running mode
   infield_t settings;
   logic [PERIOD_W-1:0] slice;
   logic [NUM_GROUPS-1:0] selected;
+  logic [TIME_W-1:0] first_next;
+  logic [TIME_W-1:0] first_sum;
   logic walking;
+  logic primed;
+  logic settled;
+  logic prime;
   logic [GROUP_W-1:0] walk_group;
   logic walk_step;
   logic walk_last;
@@ -60,18 +73,52 @@ module nmb_sched_infield
       settings.window <= window;
       settings.word_ops <= word_ops;
       settings.period <= period;
-      settings.first <= time_base + TIME_W'(INFIELD_START_DELAY);
+      settings.first <= start_first;
       slice <= period >> GROUP_SHIFT;
       selected <= groups;
     end else if (walk_step) begin
-      settings.first <= settings.first + TIME_W'(slice);
+      settings.first <= first_next;
+    end
+  end
+
+  // Keep the next group's first window time in a register, and add the slice
+  // in two halves, the lower one registered. So every change of first_next is
+  // followed by a cycle in which the walk waits. A start loads the first time,
+  // and the slice is added once before the first step.
+  localparam int unsigned HALF_W = TIME_W / 2;
+
+  logic [HALF_W:0] low_sum;
+
+  assign first_sum[HALF_W-1:0] = low_sum[HALF_W-1:0];
+  assign first_sum[TIME_W-1:HALF_W] = first_next[TIME_W-1:HALF_W] +
+      HALF_W'(slice >> HALF_W) + HALF_W'(low_sum[HALF_W]);
+  assign prime = walking && !primed && settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) low_sum <= '0;
+    else low_sum <= {1'b0, first_next[HALF_W-1:0]} + {1'b0, HALF_W'(slice)};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= 1'b0;
+      primed <= 1'b0;
+      first_next <= '0;
+    end else begin
+      settled <= !start && !prime && !walk_step;
+      if (start) primed <= 1'b0;
+      else if (prime) primed <= 1'b1;
+      if (start) first_next <= start_first;
+      else if (prime || walk_step) first_next <= first_sum;
     end
   end
 
   // Walk the groups in order, one frame each, the first time one slice later per group
-  assign walk_step = walking && (!selected[walk_group] || lost_edge[walk_group] || frame_ready);
+  assign walk_step = walking && primed && settled &&
+      (!selected[walk_group] || lost_edge[walk_group] || frame_ready);
   assign walk_last = (walk_group == GROUP_W'(NUM_GROUPS - 1));
-  assign frame_valid = walking && selected[walk_group] && !lost_edge[walk_group];
+  assign frame_valid = walking && primed && settled && selected[walk_group] &&
+      !lost_edge[walk_group];
   assign frame_group = walk_group;
   assign frame = settings;
 
