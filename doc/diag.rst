@@ -172,7 +172,8 @@ Cycle         Action
               read-out copy of the RAM. When an entry is found, the fail count
               and overflow flag are sampled again
 3             The answer is built, with the record forwarded from a write in
-              cycle 2 to the same entry
+              cycle 2 to the same entry. A clear in cycles 1 to 3 sets a flag
+              that empties the answer at the output
 4             ``rsp_valid`` is high
 ============= ===============================================================
 

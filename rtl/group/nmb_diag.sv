@@ -424,11 +424,21 @@ module nmb_diag
     end
   end
 
-  // Build the answer, empty after a clear
+  // Build the answer, and empty it at the output after a clear. The clear is
+  // kept in a flag of its own, so that the engine's clear does not fan out to
+  // every bit of the answer.
+  logic ro_empty;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ro_rsp <= '0;
-    end else if (ro_clear || ro_cleared) begin
+      ro_empty <= 1'b0;
+    end else if (ro_state == RO_DATA) begin
+      ro_empty <= ro_clear || ro_cleared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       ro_rsp <= '0;
     end else if (ro_state == RO_DATA) begin
       ro_rsp          <= '0;
@@ -450,7 +460,7 @@ module nmb_diag
   // Accept nothing while in reset
   assign diag.req_ready = (ro_state == RO_IDLE) && rst_n;
   assign diag.rsp_valid = (ro_state == RO_REPLY);
-  assign diag.rsp = ro_rsp;
+  assign diag.rsp = ro_empty ? '0 : ro_rsp;
   assign diag.overflow = overflow;
   assign diag.fails = fails;
 
