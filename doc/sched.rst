@@ -176,7 +176,8 @@ Repair image
 read in flight and grants the read port to a job result first, then to the
 repair command sequencer, then to the dispatcher's prefetch. The prefetched
 entry is dropped at the start of every RUN and re-test pass, and whenever the
-entry is written.
+entry is written. Every prefetch read is loaded into the buffer, and one that a
+write or a new RUN has overtaken leaves the buffer empty.
 
 A job that passes or fails in a RUN is written back by read, merge and write,
 one result at a time. The dispatcher takes no further job result until the
@@ -241,7 +242,9 @@ unit raises ``infield`` and loads the first window time ``t + 4096``. It then
 walks the groups in order. A selected group gets its frame through the ring
 side, which offers it after microcode copies, jobs and DIAG requests. After
 every group, selected or not, the first window time grows by one period slice,
-so group g gets ``t + 4096 + g x slice`` from adds alone.
+so group g gets ``t + 4096 + g x slice`` from adds alone. The next group's time
+is kept in a register and the slice is added in two registered halves, so the
+walk waits three cycles after the start and one cycle after every group.
 
 The link has no acknowledgement line of its own. It holds ``dn_ready[g]`` low
 from the transfer of a frame until the group acknowledges it, so a frame
@@ -259,14 +262,18 @@ The ring side takes an ``UP_EVENT`` message in every cycle, also while it
 holds a job result for the dispatcher, and passes it on through one register.
 ``nmb_sched_event`` keeps one pending event per memory in flops: the address,
 element and background of the first frame and a count that adds the count of
-every later frame, saturating at 255. A second array holds the numbers of the
+every later frame, saturating at 255. Each frame is registered once more, with
+its memory decoded one-hot, and every memory has its own count adder, so no
+frame's lookup reaches the 128 entries. A second array holds the numbers of the
 pending memories in the order in which they became pending, so a memory is in
 it at most once and it never overflows.
 
 The oldest pending event is offered to the record writer, which takes it only
 when the FIFO has room, no STATUS record is due and the sequencer offers no
-record. While the FIFO is full the frames therefore keep merging. A frame for
-the memory whose record is taken in the same cycle starts a new pending event.
+record. While the FIFO is full the frames therefore keep merging. The oldest
+event is not offered in a cycle in which a frame merges into it, so its record
+never leaves in the cycle its count changes, and the store never waits for the
+record writer.
 Pending events are kept when the mode ends and are cleared only by ``rst_n``.
 
 Microcode copies
