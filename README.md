@@ -119,10 +119,11 @@ in [syn/README.rst](syn/README.rst):
 | small | 171,867 | 26,309 um2 | +13 ps | +91 ps |
 | large | 1,052,662 | 162,207 um2 | -16 ps, the clock is missed on four paths into the scheduler | -326 ps (scheduler's repair image buffer) |
 
-Mutants (`make mutants`, the 38 rows of `dv/mutants/table.tsv`, which are
+Mutants (`make mutants`, the 36 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs; rows 31 and 45 left the table when their lines in the
-scheduler's ring and in the reset of the group watchdog changed): in one CI
-run of this version (see Known issues), 36 were killed by their catching test and rows 8 (return-bus merge
+scheduler's ring and in the reset of the group watchdog changed, and rows 29
+and 33 when the decoder's used-bit masks moved into the package): in one CI
+run of the version before that move, with 38 rows (see Known issues), 36 were killed by their catching test and rows 8 (return-bus merge
 node bound) and 16 (link node fragment count) were proved equivalent on both
 builds, which waives them with the reason in the table. None survived.
 
