@@ -130,7 +130,9 @@ the earliest seven cycles after the last change, and jobs leave at most one
 every seven cycles. Retiring a memory whose weight exceeds the RUN budget also
 takes one pass, and writes ``OVER_BUDGET`` in the result table. Retirements
 go before dispatches, from the lowest group and collar up, so at the start of a
-RUN the ``RESULT`` entries of over-budget memories change in that order.
+RUN the ``RESULT`` entries of over-budget memories change in that order. The
+result table registers every write at its input and changes one cycle after
+the dispatcher writes it.
 
 A group is free when it has no job, no held weight and no microcode copy still
 to send. The link's readiness is not part of the pass, because it changes with

@@ -30,6 +30,35 @@ module nmb_sched_result
 
   result_t table_q[NUM_MEMS];
 
+  // Register both writes before the memory decode, so that the dispatcher's
+  // write decision does not fan out to every entry. The table changes one
+  // cycle after each write.
+  logic wr_en_q;
+  logic [MEM_W-1:0] wr_mem_q;
+  result_t wr_entry_q;
+  logic clr_en_q;
+  logic [GROUP_W-1:0] clr_group_q;
+  logic [COLLARS_PER_GROUP-1:0] clr_mask_q;
+  outcome_e clr_outcome_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_en_q  <= 1'b0;
+      clr_en_q <= 1'b0;
+    end else begin
+      wr_en_q  <= wr_en;
+      clr_en_q <= clr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_mem_q      <= wr_mem;
+    wr_entry_q    <= '{fails: wr_fails, overflow: wr_overflow, outcome: wr_outcome};
+    clr_group_q   <= clr_group;
+    clr_mask_q    <= clr_mask;
+    clr_outcome_q <= clr_outcome;
+  end
+
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned GROUP = m / COLLARS_PER_GROUP;
     localparam int unsigned COLLAR = m % COLLARS_PER_GROUP;
@@ -37,16 +66,16 @@ module nmb_sched_result
     logic single;
     logic cleared;
 
-    assign single  = wr_en && (wr_mem == MEM_W'(m));
-    assign cleared = clr_en && (clr_group == GROUP_W'(GROUP)) && clr_mask[COLLAR];
+    assign single  = wr_en_q && (wr_mem_q == MEM_W'(m));
+    assign cleared = clr_en_q && (clr_group_q == GROUP_W'(GROUP)) && clr_mask_q[COLLAR];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: MO_NONE};
       end else if (single) begin
-        table_q[m] <= '{fails: wr_fails, overflow: wr_overflow, outcome: wr_outcome};
+        table_q[m] <= wr_entry_q;
       end else if (cleared) begin
-        table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: clr_outcome};
+        table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: clr_outcome_q};
       end
     end
   end
