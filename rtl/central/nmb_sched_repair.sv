@@ -359,23 +359,25 @@ module nmb_sched_repair
     work_sum <= rt_work[mem_group] + WORK_W'(MEM_WORDS[mem]);
   end
 
-  // Mark a memory of the re-test pass one cycle after its entry is read, from
-  // registered flags, so that the read data and the state do not fan out to
-  // the 128 mask bits. The pass starts no earlier than two cycles later.
+  // Mark a memory of the re-test pass one cycle after its entry is read, and
+  // clear the mask one cycle after a shift or a pass ends, from registered
+  // flags alone, so that neither the read data nor the repair unit's answer
+  // fans out to the 128 mask bits. The next pass starts two cycles later at
+  // the earliest.
   logic rt_mark;
   logic [MEM_W-1:0] rt_mark_mem;
   logic rt_clear;
-
-  assign rt_clear = ((state == S_OP_WAIT) && op_done) || ((state == S_PASS_WAIT) && pass_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rt_mark <= 1'b0;
       rt_mark_mem <= '0;
+      rt_clear <= 1'b0;
     end else begin
       rt_mark <= (state == S_WAIT) && rd_data_valid && (scan == SC_PASS) &&
           rd_data.failing.algs[rt_alg];
       rt_mark_mem <= mem;
+      rt_clear <= ((state == S_OP_WAIT) && op_done) || ((state == S_PASS_WAIT) && pass_end);
     end
   end
 
