@@ -301,19 +301,20 @@ from the file list of the build:
 =================== ============
 Figure              Large build
 =================== ============
-Cells               71,426
-Registers           15,404
-Area (um2)          9,903
-Slack at 1,876 ps   4 ps
+Cells               73,083
+Registers           15,691
+Area (um2)          10,193
+Slack at 1,876 ps   62 ps
 =================== ============
 
 The slack is the layout estimate. The pending events take about 5,000 of the
-registers. Without wire delay three paths miss the clock, all from
-``fault_abort`` at the 375 ps budget of a unit input: to the dispatcher's work
-counters (-69 ps), through the block of a dispatch or retirement in the cycle
-of an ABORT, to the result table (-32 ps) and to the ring side's message
-(-7 ps). The RUN tally keeps 155 ps, the in-field unit 32 ps and the pending
-events 144 ps.
+registers. Without wire delay every endpoint meets the clock. The latest path
+starts at ``abort`` with the 375 ps budget of a unit input and ends at the
+REPAIR SOFT sequencer's scan set (+73 ps). The next ones run from the ring
+side's registered result to the dispatcher's work counters (+136 ps) and to the
+ring side's message (+143 ps). The image port keeps 708 ps,
+the result table 334 ps, the in-field unit 256 ps and the pending events
+418 ps.
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.

@@ -351,12 +351,16 @@ module nmb_sched_repair
   end
 
   // Add the memory's word count to its group's work while its entry is read.
-  // The sum is registered in every cycle, and neither the memory nor the work
-  // changes between the read request and the read data.
-  logic [WORK_W-1:0] work_sum;
+  // The count is looked up and the sum is formed in two registered steps in
+  // every cycle. The memory holds from the cycle before its read request until
+  // the read data, which come two cycles after the request at the earliest, and
+  // the work changes only with read data and between passes.
+  logic [WORDS_W-1:0] read_words;
+  logic [ WORK_W-1:0] work_sum;
 
   always_ff @(posedge clk) begin
-    work_sum <= rt_work[mem_group] + WORK_W'(MEM_WORDS[mem]);
+    read_words <= MEM_WORDS[mem];
+    work_sum   <= rt_work[mem_group] + WORK_W'(read_words);
   end
 
   // Mark a memory of the re-test pass one cycle after its entry is read, and
