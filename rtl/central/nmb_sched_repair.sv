@@ -351,16 +351,18 @@ module nmb_sched_repair
   end
 
   // Add the memory's word count to its group's work while its entry is read.
-  // The count is looked up and the sum is formed in two registered steps in
-  // every cycle. The memory holds from the cycle before its read request until
-  // the read data, which come two cycles after the request at the earliest, and
-  // the work changes only with read data and between passes.
+  // Both are picked in one registered step and added in the next, in every
+  // cycle. The memory holds from the cycle before its read request until the
+  // read data, which come two cycles after the request at the earliest, and the
+  // work changes only with read data and between passes.
   logic [WORDS_W-1:0] read_words;
+  logic [ WORK_W-1:0] group_work;
   logic [ WORK_W-1:0] work_sum;
 
   always_ff @(posedge clk) begin
     read_words <= MEM_WORDS[mem];
-    work_sum   <= rt_work[mem_group] + WORK_W'(read_words);
+    group_work <= rt_work[mem_group];
+    work_sum   <= group_work + WORK_W'(read_words);
   end
 
   // Mark a memory of the re-test pass one cycle after its entry is read, and
