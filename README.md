@@ -111,13 +111,15 @@ a `TARGET` line.
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
-and `make synth-large`, outside CI), of this version with every unit, described
-in [syn/README.rst](syn/README.rst):
+and `make synth-large`, outside CI), with every unit, described in
+[syn/README.rst](syn/README.rst). The small build's figures are those of the
+version before the central endpoints were cut with registers, and the large
+build's those of the version after:
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
 |---|---|---|---|---|
 | small | 171,867 | 26,309 um2 | +13 ps | +91 ps |
-| large | 1,052,662 | 162,207 um2 | -16 ps, the clock is missed on four paths into the scheduler | -326 ps (scheduler's repair image buffer) |
+| large | 1,051,260 | 162,229 um2 | -17 ps, the clock is missed on four paths into the scheduler | -77 ps (shadow engine's address generator) |
 
 Mutants (`make mutants`, the 36 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs; rows 31 and 45 left the table when their lines in the
