@@ -189,7 +189,7 @@ module nmb_sched_ctrl
     entry_rec.element = entry_element_q;
     entry_rec.bg = entry_bg_q;
     entry_rec.count = entry_count_q;
-    entry_rec.index = index_q;
+    entry_rec.index = REC_INDEX_W'(index_q);
 
     map_rec = '0;
     map_rec.kind = REC_DIAG_MAP;

@@ -24,9 +24,7 @@ package nmb_pkg;
   localparam int unsigned BUDGET_W    = 8;
   localparam int unsigned JOB_FAILS_W = 16;
 
-  // Fail log
-  localparam int unsigned LOG_DEPTH   = 64;
-  localparam int unsigned LOG_AW      = 6;
+  // Fail log record count width
   localparam int unsigned LOG_COUNT_W = 8;
 
   // Host queues
@@ -617,6 +615,7 @@ package nmb_pkg;
   // ---------------------------------------------------------------------------
 
   localparam int unsigned REC_MEM_W = 7;
+  localparam int unsigned REC_INDEX_W = 6;
   localparam int unsigned REC_PAYLOAD_W = 52;
 
   typedef struct packed {
@@ -696,7 +695,7 @@ package nmb_pkg;
     logic [ELEM_W-1:0]      element;
     logic [BG_W-1:0]        bg;
     logic [LOG_COUNT_W-1:0] count;
-    logic [LOG_AW-1:0]      index;
+    logic [REC_INDEX_W-1:0] index;
     logic [11:0]            zero;
   } rec_entry_t;
 

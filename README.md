@@ -89,8 +89,9 @@ eFuses, and a safety unit checks the controllers themselves.
   rebuild from the chain after `rst_n` alone that keeps soft repairs.
 - Safety: a lockstep copy of every engine and of the scheduler compared every
   cycle, forced mismatches into the comparators at every job and command, a
-  watchdog on engine progress, and a latched `fault` with its code that aborts
-  all work until software clears it.
+  watchdog on engine progress, a check of every link frame against the
+  protocol state, and a latched `fault` with its code that aborts all work
+  until software clears it.
 - Scheduling under a power budget with per-memory weights, and a serial ring
   with a CRC-8 check beat, sequence numbers, retry and per-group stop lines.
 
@@ -145,8 +146,14 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
 | Link node: each command handed over once and in order across retries, acknowledged only after it ran, small build | proved | proved, unbounded | `make formal` |
-| Fail log: one entry per key, merge by OR, exact counts, no fail lost without overflow, 64 entries, small build | proved | bounded, no failure in 14 cycles from reset, which does not reach a full log | `make formal` |
+| Fail log: one entry per key, merge by OR, exact counts, overflow flag for a new key in a full log, no fail lost without it, 8 entries of a proof configuration | proved | proved, unbounded | `make formal` |
+| Fail log read-out: answer exactly 4 cycles after its request under any fail stream, 8 entries of a proof configuration | proved | proved, unbounded | `make formal` |
+| Redundancy analysis: no spare given twice or beyond the free ones, a repairable allocation covers every CAM point and every fail of the job, small build | proved | proved, unbounded | `make formal` |
 | Scheduler: drawn weight within the budget at every dispatch, one job per group, small build | proved | proved, unbounded | `make formal` |
+| Collar: memory port owned by one side, exact `func_busy`, no functional request lost, saved word written back at exit and in reset, every answer at its fixed latency, small build memories 9 and 14 | proved | proved, unbounded | `make formal` |
+| Engine watchdog: no wait without progress past `WATCHDOG`, only the exit after a give-up, job ended within `WATCHDOG` + 3 cycles of it, small build, any `WATCHDOG` from 64 | proved | proved, unbounded | `make formal` |
+| Engine watchdog: a job whose collar never answers ends, small build, any `WATCHDOG` from 64 | within 2 x `WATCHDOG` + 5 cycles of the job's start | proved, unbounded | `make formal` |
+| In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles) | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 
 Coverage per unit, from all 177 Verilator runs of `make test` in the same CI
 run. A unit is named by the second word of its file
@@ -211,6 +218,13 @@ names (`nmb_host_fifo.sv` belongs to host):
   and taken after it. When the rules are kept, none of this corrupts
   data or hangs: a dropped or refused push reads as not accepted at the next
   Capture-DR of CMD and gives no completion record.
+- The `WATCHDOG` register takes any value, and the proofs hold from the
+  specification's minimum of 64. Below it, a give-up can come while the enter
+  request is still undecided, since an enter answer can take over
+  `ENTER_WAIT` (16) cycles. The engine then sends the exit, which the collar discards or answers as not in test
+  mode, and a collar that grants afterwards keeps `func_busy` high until a
+  later job on it exits or `rst_n`, so the functional side of that memory
+  waits. This is a hang only under a setting that the specification forbids.
 - The microcode entries are cleared by `rst_n`, so you load a user algorithm
   again after a reset, and until then RUN and INFIELD with alg=3 complete with
   INVALID and do nothing else (`top_pause_length`). The engine's 2-bit epoch
