@@ -129,6 +129,7 @@ module nmb_sched_dispatch
   logic [NUM_GROUPS-1:0] release_now;
   logic res_take;
   logic res_hit;
+  logic land;
   logic lost_fire;
   logic [GROUP_W-1:0] lost_group;
   logic act_retire;
@@ -139,7 +140,7 @@ module nmb_sched_dispatch
 
   assign lost_edge = unreachable & ~unreachable_q;
 
-  assign change = run_start || abort || sweeping || res_hit || lost_fire || weight_written ||
+  assign change = run_start || abort || sweeping || res_take || land || lost_fire || weight_written ||
       (|release_now) || (|lost_edge) || (ucode_pending != ucode_pending_q);
   assign stale = change || change_q || act_retire || act_dispatch;
 
@@ -213,6 +214,53 @@ module nmb_sched_dispatch
       link_ready[dispatch_sel.group] && have;
   assign act_dispatch = job_valid && job_ready;
 
+  // Apply a retirement or a dispatch to the memory flags, work counters and refusal queues in
+  // the next cycle, from registers. The decision comes late in its cycle, and the pick pipeline
+  // reads that state again only three cycles after it, so the delay costs no pass.
+  logic retire_q;
+  logic [GROUP_W-1:0] retire_group_q;
+  logic [COLLAR_W-1:0] retire_collar_q;
+  logic retire_from_fifo_q;
+  logic [WORDS_W-1:0] retire_words_q;
+  logic dispatch_q;
+  logic [GROUP_W-1:0] dispatch_group_q;
+  logic [COLLAR_W-1:0] dispatch_collar_q;
+  logic dispatch_from_fifo_q;
+  logic [WORK_W-1:0] dispatch_work_q;
+  logic [NUM_GROUPS-1:0][CPG-1:0] taken_q;
+  logic [NUM_GROUPS-1:0][CPG-1:0] pending_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_q   <= 1'b0;
+      dispatch_q <= 1'b0;
+    end else begin
+      retire_q   <= act_retire;
+      dispatch_q <= act_dispatch;
+    end
+    retire_group_q       <= retire_sel.group;
+    retire_collar_q      <= retire_sel.collar;
+    retire_from_fifo_q   <= retire_sel.from_fifo;
+    retire_words_q       <= retire_sel.words;
+    dispatch_group_q     <= dispatch_sel.group;
+    dispatch_collar_q    <= dispatch_sel.collar;
+    dispatch_from_fifo_q <= dispatch_sel.from_fifo;
+    // A pass is acted on only if no work counter changed on its way, so the group's work that
+    // it carries is still the counter's value and spares the lookup
+    dispatch_work_q      <= dispatch_sel.work - WORK_W'(dispatch_sel.words);
+  end
+
+  // Mark the memory whose flags change at the end of this cycle, for the end of a RUN. A drop
+  // never meets a late update, because ABORT and a lost group block the pass in the cycle
+  // before, so the drop reads the flags directly.
+  always_comb begin
+    taken_q = '0;
+    if (retire_q) taken_q[retire_group_q][retire_collar_q] = 1'b1;
+    if (dispatch_q) taken_q[dispatch_group_q][dispatch_collar_q] = 1'b1;
+  end
+
+  assign pending_now = pending & ~taken_q;
+
   // Fetch the image entry of the proposed memory while the proposal waits
   assign image_flush = run_start;
   assign want_valid = active && !sweeping && dispatch_sel.valid;
@@ -241,12 +289,13 @@ module nmb_sched_dispatch
   end
   assign job_group = dispatch_sel.group;
 
-  // Take job results
+  // Take job results. No result is taken while a retirement lands, which may touch the same
+  // group's counters, nor in the cycle of ABORT, so that a result never lands beside a drop.
   logic [MEM_W-1:0] res_mem;
   logic [WORDS_W-1:0] res_words;
   logic res_requeue;
 
-  assign res_ready = !sweeping && (lost_req == '0) && upd_ready;
+  assign res_ready = !sweeping && (lost_req == '0) && upd_ready && !retire_q && !abort;
   assign res_take = res_valid && res_ready;
   assign res_hit = res_take && busy[res_group] && (busy_collar[res_group] == res.collar);
   assign res_mem = {res_group, res.collar};
@@ -278,6 +327,38 @@ module nmb_sched_dispatch
     end
   end
 
+  // Land a taken result on the counters, flags and result table in the next cycle, from
+  // registers, so that the held message's group reaches no counter in the cycle it is taken.
+  // The group is kept one-hot, so that each group's counters update from their own line. Only
+  // the image update leaves in the cycle of the take.
+  logic [GROUP_W-1:0] land_group;
+  logic [NUM_GROUPS-1:0] landing;
+  logic [COLLAR_W-1:0] land_collar;
+  jres_code_e land_code;
+  logic land_overflow;
+  logic [JOB_FAILS_W-1:0] land_fails;
+  logic land_requeue;
+  logic [WORDS_W-1:0] land_words;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      land <= 1'b0;
+      landing <= '0;
+    end else begin
+      land <= res_hit;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        landing[g] <= res_hit && (res_group == GROUP_W'(g));
+      end
+    end
+    land_group    <= res_group;
+    land_collar   <= res.collar;
+    land_code     <= res.code;
+    land_overflow <= res.overflow;
+    land_fails    <= res.fails;
+    land_requeue  <= res_requeue;
+    land_words    <= res_words;
+  end
+
   // Drop unreachable groups, and every group on ABORT, one per cycle
   logic [NUM_GROUPS-1:0] lost_first;
   logic [GROUP_W-1:0] drop_group;
@@ -302,8 +383,9 @@ module nmb_sched_dispatch
     end
   end
 
-  assign lost_fire = !sweeping && (lost_req != '0);
-  assign finish = active && !sweeping && (pending == '0) && (busy == '0) && (lost_req == '0);
+  assign lost_fire = !sweeping && (lost_req != '0) && !land;
+  assign finish = active && !sweeping && (pending_now == '0) && ((busy & ~landing) == '0) &&
+      (lost_req == '0) && !(land && land_requeue);
   assign drop_fire = lost_fire || sweeping;
   assign drop_group = sweeping ? sweep_group : lost_group;
   assign drop_pending = pending[drop_group];
@@ -342,23 +424,23 @@ module nmb_sched_dispatch
       wr_en = busy[drop_group];
       wr_mem = {drop_group, busy_collar[drop_group]};
       wr_outcome = sweeping ? MO_ABORTED : MO_NOT_TESTED;
-    end else if (res_hit) begin
-      wr_mem = res_mem;
-      unique case (res.code)
+    end else if (land) begin
+      wr_mem = {land_group, land_collar};
+      unique case (land_code)
         JR_PASS: begin
           wr_en = 1'b1;
           wr_outcome = MO_PASS;
-          wr_overflow = res.overflow;
-          wr_fails = res.fails;
+          wr_overflow = land_overflow;
+          wr_fails = land_fails;
         end
         JR_FAIL: begin
           wr_en = 1'b1;
           wr_outcome = MO_FAIL;
-          wr_overflow = res.overflow;
-          wr_fails = res.fails;
+          wr_overflow = land_overflow;
+          wr_fails = land_fails;
         end
         JR_REFUSED: begin
-          wr_en = !res_requeue;
+          wr_en = !land_requeue;
           wr_outcome = MO_NOT_TESTED;
         end
         JR_ABORTED: begin
@@ -386,7 +468,7 @@ module nmb_sched_dispatch
   logic [NUM_GROUPS-1:0] hold_start;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_hold
-    assign hold_start[g] = busy[g] && (lost_edge[g] ||
+    assign hold_start[g] = busy[g] && !landing[g] && (lost_edge[g] ||
         (abort && active && !finish && !(job_withdrawn && (withdrawn_group == GROUP_W'(g)))));
     assign release_now[g] = hold[g] && !busy[g] &&
         ((idle[g] && (hold_timer[g] >= HOLD_W'(IDLE_SETTLE))) ||
@@ -475,36 +557,38 @@ module nmb_sched_dispatch
         lost_req <= (lost_req & ~(lost_fire ? lost_first : '0)) | (lost_edge & ~lost);
       end
 
+      // Retire an over-budget memory
+      if (retire_q) begin
+        pending[retire_group_q][retire_collar_q] <= 1'b0;
+        queued[retire_group_q][retire_collar_q] <= 1'b0;
+        work[retire_group_q] <= work[retire_group_q] - WORK_W'(retire_words_q);
+        if (retire_from_fifo_q) begin
+          fifo_head[retire_group_q]  <= fifo_head[retire_group_q] + 1'b1;
+          fifo_count[retire_group_q] <= fifo_count[retire_group_q] - 1'b1;
+        end
+        tally.not_tested  <= tally.not_tested + 1'b1;
+        tally.over_budget <= 1'b1;
+      end
+
+      // Take the dispatched memory off its group's work
+      if (dispatch_q) begin
+        pending[dispatch_group_q][dispatch_collar_q] <= 1'b0;
+        queued[dispatch_group_q][dispatch_collar_q] <= 1'b0;
+        work[dispatch_group_q] <= dispatch_work_q;
+        if (dispatch_from_fifo_q) begin
+          fifo_head[dispatch_group_q]  <= fifo_head[dispatch_group_q] + 1'b1;
+          fifo_count[dispatch_group_q] <= fifo_count[dispatch_group_q] - 1'b1;
+        end
+      end
+
       // Take back a job that ABORT kept from leaving, so that it counts as never started
       if (job_withdrawn) begin
         busy[withdrawn_group] <= 1'b0;
         pending[withdrawn_group][busy_collar[withdrawn_group]] <= 1'b1;
       end
 
-      // Retire an over-budget memory
-      if (act_retire) begin
-        pending[retire_sel.group][retire_sel.collar] <= 1'b0;
-        queued[retire_sel.group][retire_sel.collar] <= 1'b0;
-        work[retire_sel.group] <= work[retire_sel.group] - WORK_W'(retire_sel.words);
-        if (retire_sel.from_fifo) begin
-          fifo_head[retire_sel.group]  <= fifo_head[retire_sel.group] + 1'b1;
-          fifo_count[retire_sel.group] <= fifo_count[retire_sel.group] - 1'b1;
-        end
-        tally.not_tested  <= tally.not_tested + 1'b1;
-        tally.over_budget <= 1'b1;
-      end
-
       // Dispatch a job
       if (act_dispatch) begin
-        pending[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
-        queued[dispatch_sel.group][dispatch_sel.collar] <= 1'b0;
-        // A pass is acted on only if no work counter changed on its way, so the group's work
-        // that it carries is still the counter's value and spares the lookup
-        work[dispatch_sel.group] <= dispatch_sel.work - WORK_W'(dispatch_sel.words);
-        if (dispatch_sel.from_fifo) begin
-          fifo_head[dispatch_sel.group]  <= fifo_head[dispatch_sel.group] + 1'b1;
-          fifo_count[dispatch_sel.group] <= fifo_count[dispatch_sel.group] - 1'b1;
-        end
         busy[dispatch_sel.group] <= 1'b1;
         busy_collar[dispatch_sel.group] <= dispatch_sel.collar;
         busy_weight[dispatch_sel.group] <= dispatch_sel.weight;
@@ -512,24 +596,29 @@ module nmb_sched_dispatch
       end
 
       // Take a job result
-      if (res_hit) begin
-        busy[res_group] <= 1'b0;
-        unique case (res.code)
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (landing[g]) begin
+          busy[g] <= 1'b0;
+          if (land_requeue) begin
+            refusals[g][land_collar] <= refusals[g][land_collar] + 1'b1;
+            pending[g][land_collar] <= 1'b1;
+            queued[g][land_collar] <= 1'b1;
+            work[g] <= work[g] + WORK_W'(land_words);
+            fifo[g][fifo_tail[g]] <= land_collar;
+            fifo_tail[g] <= fifo_tail[g] + 1'b1;
+            fifo_count[g] <= fifo_count[g] + 1'b1;
+          end
+        end
+      end
+      if (land) begin
+        unique case (land_code)
           JR_PASS: tally.tested <= tally.tested + 1'b1;
           JR_FAIL: begin
             tally.tested <= tally.tested + 1'b1;
             tally.failed <= tally.failed + 1'b1;
           end
           JR_REFUSED: begin
-            if (res_requeue) begin
-              refusals[res_group][res.collar] <= refusals[res_group][res.collar] + 1'b1;
-              pending[res_group][res.collar] <= 1'b1;
-              queued[res_group][res.collar] <= 1'b1;
-              work[res_group] <= work[res_group] + WORK_W'(res_words);
-              fifo[res_group][fifo_tail[res_group]] <= res.collar;
-              fifo_tail[res_group] <= fifo_tail[res_group] + 1'b1;
-              fifo_count[res_group] <= fifo_count[res_group] + 1'b1;
-            end else begin
+            if (!land_requeue) begin
               tally.not_tested <= tally.not_tested + 1'b1;
             end
           end

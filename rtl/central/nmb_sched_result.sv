@@ -30,12 +30,13 @@ module nmb_sched_result
 
   result_t table_q[NUM_MEMS];
 
-  // Register both writes before the memory decode, so that the dispatcher's
-  // write decision does not fan out to every entry. The table changes one
-  // cycle after each write.
+  // Take every write through a register, so that a late decision in the dispatcher reaches one
+  // port register rather than every entry
   logic wr_en_q;
   logic [MEM_W-1:0] wr_mem_q;
-  result_t wr_entry_q;
+  outcome_e wr_outcome_q;
+  logic wr_overflow_q;
+  logic [JOB_FAILS_W-1:0] wr_fails_q;
   logic clr_en_q;
   logic [GROUP_W-1:0] clr_group_q;
   logic [COLLARS_PER_GROUP-1:0] clr_mask_q;
@@ -49,11 +50,10 @@ module nmb_sched_result
       wr_en_q  <= wr_en;
       clr_en_q <= clr_en;
     end
-  end
-
-  always_ff @(posedge clk) begin
     wr_mem_q      <= wr_mem;
-    wr_entry_q    <= '{fails: wr_fails, overflow: wr_overflow, outcome: wr_outcome};
+    wr_outcome_q  <= wr_outcome;
+    wr_overflow_q <= wr_overflow;
+    wr_fails_q    <= wr_fails;
     clr_group_q   <= clr_group;
     clr_mask_q    <= clr_mask;
     clr_outcome_q <= clr_outcome;
@@ -73,7 +73,7 @@ module nmb_sched_result
       if (!rst_n) begin
         table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: MO_NONE};
       end else if (single) begin
-        table_q[m] <= wr_entry_q;
+        table_q[m] <= '{fails: wr_fails_q, overflow: wr_overflow_q, outcome: wr_outcome_q};
       end else if (cleared) begin
         table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: clr_outcome_q};
       end
