@@ -375,7 +375,10 @@ the paths from those inputs are not among the 5,000 worst endpoints (the last
 of them has 474 ps without wire delay). Without wire delay the dispatcher keeps
 158 ps, the ring side 240 ps and the in-field unit 81 ps. The pending events
 miss the ideal clock by 3 ps in this run, on a path that starts in the ring
-side's event register.
+side's event register. The run came before the central endpoints were cut with
+registers, and the unit figures after that change, from a version without the
+border registers, are in the synthesis notes under Central endpoints cut with
+registers.
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.
