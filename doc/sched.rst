@@ -132,7 +132,9 @@ the earliest seven cycles after the last change, and jobs leave at most one
 every seven cycles. Retiring a memory whose weight exceeds the RUN budget also
 takes one pass, and writes ``OVER_BUDGET`` in the result table. Retirements
 go before dispatches, from the lowest group and collar up, so at the start of a
-RUN the ``RESULT`` entries of over-budget memories change in that order.
+RUN the ``RESULT`` entries of over-budget memories change in that order. The
+result table registers every write at its input and changes one cycle after
+the dispatcher writes it.
 
 A dispatch sets its group's job and reserved weight in its own cycle, and a
 retirement decides its result table write there too. Both update the memory
@@ -221,7 +223,8 @@ Repair image
 read in flight and grants the read port to a job result first, then to the
 repair command sequencer, then to the dispatcher's prefetch. The prefetched
 entry is dropped at the start of every RUN and re-test pass, and whenever the
-entry is written.
+entry is written. Every prefetch read is loaded into the buffer, and one that a
+write or a new RUN has overtaken leaves the buffer empty.
 
 A job that passes or fails in a RUN is written back by read, merge and write,
 one result at a time. The dispatcher takes no further job result until the
@@ -286,7 +289,9 @@ unit raises ``infield`` and loads the first window time ``t + 4096``. It then
 walks the groups in order. A selected group gets its frame through the ring
 side, which offers it after microcode copies, jobs and DIAG requests. After
 every group, selected or not, the first window time grows by one period slice,
-so group g gets ``t + 4096 + g x slice`` from adds alone.
+so group g gets ``t + 4096 + g x slice`` from adds alone. The next group's time
+is kept in a register and the slice is added in two registered halves, so the
+walk waits three cycles after the start and one cycle after every group.
 
 The link has no acknowledgement line of its own. It holds ``dn_ready[g]`` low
 from the transfer of a frame until the group acknowledges it, so a frame
@@ -304,14 +309,18 @@ The ring side takes an ``UP_EVENT`` message in every cycle, also while it
 holds a job result for the dispatcher, and passes it on through one register.
 ``nmb_sched_event`` keeps one pending event per memory in flops: the address,
 element and background of the first frame and a count that adds the count of
-every later frame, saturating at 255. A second array holds the numbers of the
+every later frame, saturating at 255. Each frame is registered once more, with
+its memory decoded one-hot, and every memory has its own count adder, so no
+frame's lookup reaches the 128 entries. A second array holds the numbers of the
 pending memories in the order in which they became pending, so a memory is in
 it at most once and it never overflows.
 
 The oldest pending event is offered to the record writer, which takes it only
 when the FIFO has room, no STATUS record is due and the sequencer offers no
-record. While the FIFO is full the frames therefore keep merging. A frame for
-the memory whose record is taken in the same cycle starts a new pending event.
+record. While the FIFO is full the frames therefore keep merging. The oldest
+event is not offered in a cycle in which a frame merges into it, so its record
+never leaves in the cycle its count changes, and the store never waits for the
+record writer.
 Pending events are kept when the mode ends and are cleared only by ``rst_n``.
 
 Microcode copies
@@ -343,6 +352,16 @@ from the file list of the build:
 =================== ============
 Figure              Large build
 =================== ============
+
+The slack is the layout estimate. The pending events take about 5,000 of the
+registers. Without wire delay every endpoint meets the clock. The latest path
+starts at ``abort`` with the 375 ps budget of a unit input and ends at the
+REPAIR SOFT sequencer's scan set (+73 ps). The next ones run from the ring
+side's registered result to the dispatcher's work counters (+136 ps) and to the
+ring side's message (+143 ps). The image port keeps 708 ps,
+the result table 334 ps, the in-field unit 256 ps and the pending events
+418 ps.
+=======
 Cells               72,526
 Registers           15,584
 Area (um2)          10,021
@@ -356,7 +375,10 @@ the paths from those inputs are not among the 5,000 worst endpoints (the last
 of them has 474 ps without wire delay). Without wire delay the dispatcher keeps
 158 ps, the ring side 240 ps and the in-field unit 81 ps. The pending events
 miss the ideal clock by 3 ps in this run, on a path that starts in the ring
-side's event register.
+side's event register. The run came before the central endpoints were cut with
+registers, and the unit figures after that change, from a version without the
+border registers, are in the synthesis notes under Central endpoints cut with
+registers.
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.
