@@ -112,15 +112,13 @@ a `TARGET` line.
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
-and `make synth-large`, outside CI), with every unit, described in
-[syn/README.rst](syn/README.rst). The small build's figures are those of the
-version before the central endpoints were cut with registers, and the large
-build's those of the version after:
+and `make synth-large`, outside CI), of this version with every unit, described in
+[syn/README.rst](syn/README.rst):
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
 |---|---|---|---|---|
-| small | 171,867 | 26,309 um2 | +13 ps | +91 ps |
-| large | 1,051,260 | 162,229 um2 | -17 ps, the clock is missed on four paths into the scheduler | -77 ps (shadow engine's address generator) |
+| small | 174,788 | 26,741 um2 | +4.6 ps | +214 ps |
+| large | 1,060,876 | 163,442 um2 | +1.0 ps | -11.1 ps (an engine's address generator, see Known issues) |
 
 Mutants (`make mutants`, the 35 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs; rows 29, 31, 33, 36 and 45 left the table when their
@@ -257,22 +255,19 @@ names (`nmb_host_fifo.sv` belongs to host):
   frame past its group's first window time, so a start at a later window time
   by the late-frame rule is tested in `group_infield` only. Both are limits of
   the top-level tests, not of the design.
-- Timing: `make synth-large` exits 1. The whole large design meets the clock
-  by the layout estimate (+13 ps), but four paths that enter the scheduler,
-  built as a module of its own to keep the lockstep copies apart, miss the
-  share of the period that its inside leaves them: `abort` from the host
-  (-16.5 ps), `fault_abort` from the central safety unit (-13.8 ps) and the
-  link's `unreachable` flags (-13.2 ps). Endpoints of the large build that miss
-  the ideal clock, all in the central unit but one: the scheduler's repair
-  image buffer (-326 ps), its REPAIR SOFT mask (-98 ps), its event store
-  (-87 ps), the write enable of the repair image's RAM macro (-42 ps), the
-  dispatch queue flags (-39 ps), the in-field settings (-24 ps) and the fail
-  log's read answer (-9 ps), listed in [syn/README.rst](syn/README.rst). The
-  small build meets the clock at every endpoint. The figures of the scheduler's
-  endpoints moved by up to 200 ps between whole-design runs of nearly the same
-  RTL. `make pnr` laid out every unit alone with no negative setup or hold
-  slack at either corner, on the version before the last timing repairs, and
-  no layout of the whole design was run.
+- Timing: `make synth-large` and `make synth-small` exit 0 on this version,
+  and both builds meet the clock by the layout estimate (+1.0 ps large,
+  +4.6 ps small). In the large build two endpoints still miss the ideal clock,
+  both in one engine's address generator: `u_agen.mirror` of group 2's first
+  engine copy, at -11.1 ps, on a path that starts at its `on_mirror` flag and
+  runs through the engine's address select back into the mirror step. Its
+  best figure in this version's four whole-design runs was that -11.1 ps, and
+  the address generator's worst endpoint moved between -140 ps and +21 ps
+  across those runs of nearly the same RTL, so the path must be cut with a
+  register before the layout. The small build meets the ideal clock at every
+  endpoint (+214 ps). `make pnr` laid out every unit alone with no negative
+  setup or hold slack at either corner, on a version before this one, and no
+  layout of the whole design was run.
 - The top-level model accepts either count for the two cases of an aborted RUN
   that the specification leaves open and the ports do not show: a job that
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
