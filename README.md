@@ -260,11 +260,10 @@ names (`nmb_host_fifo.sv` belongs to host):
   +4.6 ps small). In the large build two endpoints still miss the ideal clock,
   both in one engine's address generator: `u_agen.mirror` of group 2's first
   engine copy, at -11.1 ps, on a path that starts at its `on_mirror` flag and
-  runs through the engine's address select back into the mirror step. Its
-  best figure in this version's four whole-design runs was that -11.1 ps, and
-  the address generator's worst endpoint moved between -140 ps and +21 ps
-  across those runs of nearly the same RTL, so the path must be cut with a
-  register before the layout. The small build meets the ideal clock at every
+  runs through the engine's address select back into the mirror step. In two
+  whole-design runs of earlier drafts the address generator's worst endpoint
+  was -19 ps and -140 ps, so the path must be cut with a register before the
+  layout. The small build meets the ideal clock at every
   endpoint (+214 ps). `make pnr` laid out every unit alone with no negative
   setup or hold slack at either corner, on a version before this one, and no
   layout of the whole design was run.
