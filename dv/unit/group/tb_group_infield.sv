@@ -109,6 +109,7 @@ module tb_group_infield;
       .rbus     (rbus),
       .watchdog (24'd65535),
       .fault_in ('0),
+      .link_error(1'b0),
       .fault_out(fault_out)
   );
 

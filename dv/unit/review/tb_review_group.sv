@@ -142,6 +142,7 @@ module tb_review_group;
         .rbus     (rbus),
         .watchdog (watchdog),
         .fault_in ('0),
+        .link_error(1'b0),
         .fault_out(fault_out)
     );
 
