@@ -22,6 +22,10 @@ package nmb_cfg;
   localparam int unsigned SPARE_ROWS = 1;
   localparam int unsigned SPARE_COLS = 1;
 
+  // Fail log entries per group
+  localparam int unsigned LOG_DEPTH = 64;
+  localparam int unsigned LOG_AW    = $clog2(LOG_DEPTH);
+
   // Word backgrounds, ceil(log2(MAX_WIDTH)) + 1
   localparam int unsigned NUM_BG = 8;
 
