@@ -174,6 +174,7 @@ cases:
   a read returns zero,
 - a write whose ``pstrb`` is not ``4'b1111``,
 - a write to a ``WEIGHT`` register with a zero weight in any field,
+- a write to ``WATCHDOG`` whose bits 23:0 are below 64,
 - a write to ``UCODE`` while a command is running or INFIELD runs.
 
 While ``rst_n`` is low, ``pready`` is low and no transfer completes.
@@ -305,8 +306,8 @@ A command completes with ``INVALID`` and has no other effect when:
   ``start`` to entry 31 has the last flag, or an entry between ``start`` and
   the first last flag was never written,
 - ``start`` is nonzero with an algorithm other than 3,
-- CONFIG names an address that is not a writable configuration register, or
-  writes a zero weight.
+- CONFIG names an address that is not a writable configuration register,
+  writes a zero weight, or writes ``WATCHDOG`` with bits 23:0 below 64.
 
 
 Running tests
@@ -1249,6 +1250,8 @@ Case                                            Response
 Unknown opcode, field out of range, empty       Completion with ``INVALID``
 selection, undefined algorithm
 RUN, ANALYZE, REPAIR or FUSE during INFIELD     Completion with ``BUSY``
+Zero weight or ``WATCHDOG`` below 64, written   APB ``pslverr``, CONFIG
+by APB or CONFIG                                ``INVALID``, register kept
 Push into a full command queue                  APB ``pslverr``, JTAG
                                                 ``jtag_overflow``
 Read of an empty result FIFO                    APB zero with ``pslverr``,
@@ -1343,9 +1346,15 @@ an engine whose collar never answers ends its job within 2 x ``WATCHDOG`` + 5
 cycles of taking it: two give-ups, and the steps that set up the job and send
 the enter and the exit. The same holds for every wait of the engine for a collar
 answer (enter, status read, comparator check, reads in flight, exit), so a
-collar that stops answering never holds its group for good. ``WATCHDOG`` must
-be at least 64, because an enter answer can take ``ENTER_WAIT`` cycles plus
-the bus delays in normal operation. A new value applies from the next cycle count.
+collar that stops answering never holds its group for good. A new value
+applies from the next cycle count.
+
+``WATCHDOG`` is at least 64. A write whose bits 23:0 are below 64 is refused
+and leaves the register as it was. By APB it answers ``pslverr``, and as a
+CONFIG command it completes with ``INVALID``. The minimum is there because an
+enter answer can take ``ENTER_WAIT`` cycles plus the bus delays in normal
+operation. A shorter limit could give up while the enter request is still
+undecided, and a collar that granted afterwards would keep ``func_busy`` high.
 
 Latching and clear
 ~~~~~~~~~~~~~~~~~~
