@@ -340,15 +340,15 @@ task automatic test_invalid();
     if (model != cases[i].code)
       tb_error($sformatf("model classifies %s as %s", cases[i].why, code_name(model)));
     command_expect(cases[i].word);
-    if (rec_opcode(cases[i].word) == OP_INFIELD && cases[i].code == RC_OK)
+    if (cmd_opcode(cases[i].word) == OP_INFIELD && cases[i].code == RC_OK)
       command_expect(op_word(OP_ABORT));
   end
 
   tb_note("invalid: the same commands queued back to back through JTAG");
   for (int i = 0; i < cases.size(); i += 3) begin
     cmd_rec cmd;
-    if (rec_opcode(cases[i].word) inside {OP_STATUS, OP_ABORT}) continue;
-    if (rec_opcode(cases[i].word) == OP_INFIELD && cases[i].code == RC_OK) continue;
+    if (cmd_opcode(cases[i].word) inside {OP_STATUS, OP_ABORT}) continue;
+    if (cmd_opcode(cases[i].word) == OP_INFIELD && cases[i].code == RC_OK) continue;
     env.issue(cases[i].word, cmd, 1);
   end
   env.drain(100_000, "queued invalid commands");
