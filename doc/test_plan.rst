@@ -74,6 +74,10 @@ Read of an empty result FIFO                       top_registers, top_reset_clk
 CONFIG to every kind of configuration register     top_registers, top_run_user,
                                                    top_budget
 APB write and CONFIG on one register               top_registers
+WATCHDOG below 64 in bits 23:0 refused by APB      top_registers, top_invalid
+(pslverr) and by CONFIG (INVALID) with the
+register kept, and RUNs under WATCHDOG 64 with
+pauses and traffic
 Interrupt status, enables and irq                  top_registers,
                                                    top_diag_backpressure
 Every INVALID rule, pushed through APB and JTAG    top_invalid

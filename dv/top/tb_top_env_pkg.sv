@@ -911,6 +911,7 @@ package tb_top_env_pkg;
     int unsigned     weights[NUM_MEMS];
     int unsigned     budget_reg;
     int unsigned     pause_reg;
+    int unsigned     watchdog_reg;
     logic [17:0]     ucode[UCODE_DEPTH];
     bit              ucode_written[UCODE_DEPTH];
     int unsigned     result_outcome[NUM_MEMS];
@@ -1005,6 +1006,7 @@ package tb_top_env_pkg;
       foreach (weights[m]) weights[m] = mem_default_weight(m);
       budget_reg = DEFAULT_BUDGET;
       pause_reg  = DEFAULT_PAUSE;
+      watchdog_reg = 65535;
       fuse_prog_reg  = DEFAULT_FUSE_PROG;
       fuse_sense_reg = DEFAULT_FUSE_SENSE;
       fuse_retry_reg = 32'h33;
@@ -1114,6 +1116,7 @@ package tb_top_env_pkg;
 
     function bit config_writable(int unsigned addr, logic [31:0] data);
       if (addr[1:0] != 0) return 0;
+      if (addr == REG_WATCHDOG) return watchdog_setting_valid(data);
       if (addr inside {REG_BUDGET, REG_PAUSE, REG_WATCHDOG, REG_FUSE_PROG, REG_FUSE_SENSE,
                        REG_FUSE_RETRY, REG_FAULT})
         return 1;
@@ -1129,6 +1132,7 @@ package tb_top_env_pkg;
     function void apply_config(int unsigned addr, logic [31:0] data);
       if (addr == REG_BUDGET) budget_reg = data[7:0];
       else if (addr == REG_PAUSE) pause_reg = data[23:0];
+      else if (addr == REG_WATCHDOG) watchdog_reg = data[23:0];
       else if (addr inside {REG_FUSE_PROG, REG_FUSE_SENSE, REG_FUSE_RETRY})
         fuse_timing(addr, data);
       else if (addr >= REG_WEIGHT_BASE && addr < REG_WEIGHT_BASE + 4 * (NUM_MEMS / 8)) begin
@@ -2070,6 +2074,18 @@ package tb_top_env_pkg;
     task automatic set_budget(int unsigned budget);
       budget_reg = budget;
       apb.write_ok(REG_BUDGET, 32'(budget));
+    endtask
+
+    // Write WATCHDOG through APB, which answers pslverr and keeps its value
+    // for a setting below 64
+    task automatic write_watchdog(logic [31:0] data);
+      bit error;
+      bit refused = !watchdog_setting_valid(data);
+      apb.write(REG_WATCHDOG, data, error);
+      if (error != refused)
+        tb_error($sformatf("APB write of 0x%08h to WATCHDOG: pslverr %0d, expected %0d", data,
+                           error, refused));
+      if (!refused) watchdog_reg = data[23:0];
     endtask
 
     // Forget every shadow word of the memories, for example after faults

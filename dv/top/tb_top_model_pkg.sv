@@ -187,6 +187,11 @@ package tb_top_model_pkg;
     return word;
   endfunction
 
+  // WATCHDOG takes no setting below 64 in bits 23:0
+  function automatic bit watchdog_setting_valid(logic [31:0] data);
+    return data[23:0] >= 24'd64;
+  endfunction
+
   // Bits a command may use, by opcode
   function automatic word64_t field_mask(opcode_e op, bit by_mem = 0);
     word64_t mask = '0;

@@ -249,6 +249,7 @@ typedef struct {
 task automatic test_invalid();
   invalid_case_t cases[$];
   logic [11:0] targets[$];
+  logic [31:0] watchdog_settings[$] = '{32'd0, 32'd1, 32'd63, 32'h0100_0000, 32'hFF00_003F, 32'd64};
   program_t prog;
   env.collector_on = 1;
   env.infield_built = 1;
@@ -328,6 +329,12 @@ task automatic test_invalid();
   foreach (targets[i]) cases.push_back('{config_word(targets[i], 32'h1), RC_INVALID, "CONFIG target not writable"});
   cases.push_back('{config_word(REG_WEIGHT_BASE, 32'h1111_0111), RC_INVALID, "CONFIG zero weight"});
   cases.push_back('{config_word(REG_FAULT, 32'h1), RC_OK, "CONFIG clearing FAULT"});
+  cases.push_back('{config_word(REG_WATCHDOG, 32'd0), RC_INVALID, "CONFIG WATCHDOG 0"});
+  cases.push_back('{config_word(REG_WATCHDOG, 32'd1), RC_INVALID, "CONFIG WATCHDOG 1"});
+  cases.push_back('{config_word(REG_WATCHDOG, 32'd63), RC_INVALID, "CONFIG WATCHDOG 63"});
+  cases.push_back('{config_word(REG_WATCHDOG, 32'h0100_0000), RC_INVALID, "CONFIG WATCHDOG 0 with bit 24"});
+  cases.push_back('{config_word(REG_WATCHDOG, 32'd64), RC_OK, "CONFIG WATCHDOG 64"});
+  cases.push_back('{config_word(REG_WATCHDOG, 32'd65535), RC_OK, "CONFIG WATCHDOG 65535"});
 
   // INFIELD, ended by ABORT once accepted
   cases.push_back('{infield_word(1, 64, 512), RC_INVALID, "INFIELD period below the window bound"});
@@ -358,6 +365,23 @@ task automatic test_invalid();
   for (int w = 0; w < NUM_MEMS / 8; w++) env.apb.expect_read(REG_WEIGHT_BASE + 12'(4 * w), env.weight_word(w));
   env.apb.expect_read(REG_BUDGET, 32'(env.budget_reg), 0, 32'hFF);
   env.apb.expect_read(REG_UCODE_BASE + 12'(4 * 20), 32'h0);
+  env.apb.expect_read(REG_WATCHDOG, 32'(env.watchdog_reg), 0, 32'hFF_FFFF);
+
+  tb_note("invalid: CONFIG of WATCHDOG below 64 keeps the register");
+  command_expect(config_word(REG_WATCHDOG, 32'd1000));
+  env.apb.expect_read(REG_WATCHDOG, 32'd1000, 0, 32'hFF_FFFF);
+  foreach (watchdog_settings[i]) begin
+    command_expect(config_word(REG_WATCHDOG, watchdog_settings[i]));
+    env.apb.expect_read(REG_WATCHDOG, 32'(env.watchdog_reg), 0, 32'hFF_FFFF);
+  end
+  if (env.watchdog_reg != 64) tb_error($sformatf("WATCHDOG shadow %0d, expected 64", env.watchdog_reg));
+
+  tb_note("invalid: RUN under WATCHDOG 64 set by CONFIG");
+  env.run_and_check(run_mem(9, 1, 0, 'b10, 0, 200));
+  env.run_and_check(run_groups(8'hFF, 0, 0, 'b100));
+  env.apb.expect_read(REG_FAULT, 32'h0);
+  command_expect(config_word(REG_WATCHDOG, 32'd65535));
+  env.apb.expect_read(REG_WATCHDOG, 32'd65535, 0, 32'hFF_FFFF);
   traffic(0);
   wait_cycles(100);
   expect_idle_status("after invalid commands");

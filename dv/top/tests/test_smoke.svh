@@ -48,6 +48,7 @@ task automatic test_registers();
   logic [11:0] read_only[$];
   logic [11:0] writable[$];
   logic [31:0] masks[$];
+  logic [31:0] watchdog_settings[$] = '{32'd0, 32'd1, 32'd63, 32'h0100_0000, 32'hFF00_003F, 32'd64};
 
   tb_note("registers: reset values");
   env.apb.expect_read(REG_STATUS, 32'h0008_0000);
@@ -165,5 +166,29 @@ task automatic test_registers();
     end
   end
   env.set_budget(24);
+
+  tb_note("registers: WATCHDOG settings below 64 are refused and keep the register");
+  env.write_watchdog(32'd1000);
+  env.apb.expect_read(REG_WATCHDOG, 32'd1000, 0, 32'hFF_FFFF);
+  foreach (watchdog_settings[i]) begin
+    env.write_watchdog(watchdog_settings[i]);
+    env.apb.expect_read(REG_WATCHDOG, 32'(env.watchdog_reg), 0, 32'hFF_FFFF);
+  end
+  if (env.watchdog_reg != 64) tb_error($sformatf("WATCHDOG shadow %0d, expected 64", env.watchdog_reg));
+
+  tb_note("registers: RUNs under WATCHDOG 64 with traffic at 60 percent");
+  traffic(60);
+  env.run_and_check(run_mem(5, 1, 0, 'b1, 0, 200));
+  env.run_and_check(run_groups(8'hFF, 0, 0, 'b1));
+  traffic(0);
+  env.apb.expect_read(REG_FAULT, 32'h0);
+
+  tb_note("registers: WATCHDOG at 65535 and at 64 with bits 31:24 set");
+  env.write_watchdog(32'd65535);
+  env.apb.expect_read(REG_WATCHDOG, 32'd65535, 0, 32'hFF_FFFF);
+  env.write_watchdog(32'h0100_0040);
+  env.apb.expect_read(REG_WATCHDOG, 32'd64, 0, 32'hFF_FFFF);
+  env.write_watchdog(32'd65535);
+  env.apb.expect_read(REG_WATCHDOG, 32'd65535, 0, 32'hFF_FFFF);
   finish("registers");
 endtask
