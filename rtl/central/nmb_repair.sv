@@ -28,10 +28,10 @@ module nmb_repair
     input  logic [FUSE_DW-1:0] fuse_rdata,
 
     // Timing registers and status
-    input  logic [15:0] fuse_prog_time,
-    input  logic [15:0] fuse_sense_time,
-    input  logic [ 7:0] fuse_retry,
-    output logic [31:0] fuse_status,
+    input logic [15:0] fuse_prog_time,
+    input logic [15:0] fuse_sense_time,
+    input logic [7:0] fuse_retry,
+    output reg_fuse_status_t fuse_status,
 
     output logic repair_ready,
     output logic repair_error
@@ -215,15 +215,15 @@ module nmb_repair
 
         ST_PROGRAM: begin
           if (program_done) begin
-            repair.done        <= 1'b1;
-            repair.done_code   <= program_code;
-            repair.done_info   <= program_info;
-            fuse_status[28:20] <= program_free;
-            fuse_status[19]    <= program_code == RC_FUSE_ERROR;
-            commanded_q        <= 1'b0;
-            open_q             <= 1'b1;
-            abort_q            <= 1'b0;
-            state_q            <= ST_IDLE;
+            repair.done                <= 1'b1;
+            repair.done_code           <= program_code;
+            repair.done_info           <= program_info;
+            fuse_status.free_word      <= program_free;
+            fuse_status.program_failed <= program_code == RC_FUSE_ERROR;
+            commanded_q                <= 1'b0;
+            open_q                     <= 1'b1;
+            abort_q                    <= 1'b0;
+            state_q                    <= ST_IDLE;
           end
         end
 
@@ -241,21 +241,21 @@ module nmb_repair
 
         ST_LOAD_SHIFT: begin
           if (chain_done) begin
-            repair_ready       <= 1'b1;
-            repair_error       <= load_failed_q;
-            fuse_status[28:20] <= load_free_q;
-            fuse_status[18]    <= load_failed_q;
-            fuse_status[17:16] <= load_loads_q;
-            fuse_status[15:8]  <= load_skipped_q;
-            fuse_status[7:0]   <= load_applied_q;
-            repair.done        <= commanded_q;
-            repair.done_code   <= load_failed_q ? RC_FUSE_ERROR : RC_OK;
-            repair.done_info   <= load_info;
-            started_q          <= 1'b1;
-            commanded_q        <= 1'b0;
-            open_q             <= 1'b1;
-            abort_q            <= 1'b0;
-            state_q            <= ST_IDLE;
+            repair_ready            <= 1'b1;
+            repair_error            <= load_failed_q;
+            fuse_status.free_word   <= load_free_q;
+            fuse_status.load_failed <= load_failed_q;
+            fuse_status.loads       <= load_loads_q;
+            fuse_status.skipped     <= load_skipped_q;
+            fuse_status.applied     <= load_applied_q;
+            repair.done             <= commanded_q;
+            repair.done_code        <= load_failed_q ? RC_FUSE_ERROR : RC_OK;
+            repair.done_info        <= load_info;
+            started_q               <= 1'b1;
+            commanded_q             <= 1'b0;
+            open_q                  <= 1'b1;
+            abort_q                 <= 1'b0;
+            state_q                 <= ST_IDLE;
           end
         end
 

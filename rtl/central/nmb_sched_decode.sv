@@ -68,6 +68,7 @@ module nmb_sched_decode
   logic bg_bad;
   logic alg_bad;
   logic weight_zero;
+  logic watchdog_low;
   logic config_bad;
   cfg_reg_e target;
 
@@ -79,8 +80,9 @@ module nmb_sched_decode
   assign alg_bad = (alg == ALG_USER) ? !ucode_ok[start] : (start != '0);
   assign target = cfg_reg(reg_addr);
   assign weight_zero = !weights_nonzero(data);
+  assign watchdog_low = !watchdog_allowed(data[WATCHDOG_W-1:0]);
   assign config_bad = (target == CR_NONE) || (target == CR_RESULT) || (target == CR_FUSE_STATUS) ||
-      ((target == CR_WEIGHT) && weight_zero);
+      ((target == CR_WEIGHT) && weight_zero) || ((target == CR_WATCHDOG) && watchdog_low);
 
   // Check an in-field start: a transparent algorithm, a window of at least one word, and a
   // period slice that holds the longest window

@@ -140,6 +140,11 @@ package nmb_sched_pkg;
     return ok;
   endfunction
 
+  // Refuse a WATCHDOG value below the minimum
+  function automatic logic watchdog_allowed(logic [WATCHDOG_W-1:0] limit);
+    return limit >= WATCHDOG_W'(WATCHDOG_MIN);
+  endfunction
+
   // Decoded command
   typedef enum logic [2:0] {
     ACT_FINISH,

@@ -30,7 +30,7 @@ module nmb_sched_regs
     // Values
     output logic   [   BUDGET_W-1:0]                 budget,
     output logic   [    PAUSE_W-1:0]                 pause,
-    output logic   [           23:0]                 watchdog,
+    output logic   [ WATCHDOG_W-1:0]                 watchdog,
     output logic   [           15:0]                 fuse_prog,
     output logic   [           15:0]                 fuse_sense,
     output logic   [            7:0]                 fuse_retry,
@@ -55,7 +55,7 @@ module nmb_sched_regs
     input  result_t             result
 );
 
-  localparam logic [23:0] WATCHDOG_RESET = 24'd65535;
+  localparam logic [WATCHDOG_W-1:0] WATCHDOG_RESET = WATCHDOG_W'(65535);
   localparam logic [15:0] FUSE_PROG_RESET = 16'd2665;
   localparam logic [15:0] FUSE_SENSE_RESET = 16'd54;
   localparam logic [7:0] FUSE_RETRY_RESET = 8'h33;
@@ -70,10 +70,12 @@ module nmb_sched_regs
   logic [UCODE_AW-1:0] apb_ucode_entry;
   logic [31:0] apb_data;
   cfg_reg_e setup_target;
-  logic setup_fields_ok;
+  logic setup_weight_ok;
+  logic setup_watchdog_ok;
 
   assign setup_target = cfg_reg(setup_addr);
-  assign setup_fields_ok = weights_nonzero(setup_data);
+  assign setup_weight_ok = weights_nonzero(setup_data);
+  assign setup_watchdog_ok = watchdog_allowed(setup_data[WATCHDOG_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,7 +86,8 @@ module nmb_sched_regs
       apb_target <= setup_target;
       apb_refused <= (setup_target == CR_NONE) || (setup_target == CR_RESULT) ||
           (setup_target == CR_FUSE_STATUS) ||
-          ((setup_target == CR_WEIGHT) && !setup_fields_ok);
+          ((setup_target == CR_WEIGHT) && !setup_weight_ok) ||
+          ((setup_target == CR_WATCHDOG) && !setup_watchdog_ok);
       apb_to_ucode <= (setup_target == CR_UCODE);
     end
   end
@@ -316,6 +319,26 @@ module nmb_sched_regs
   assign fault_clear = (apb_write && (apb_target == CR_FAULT) && apb_data[0]) ||
       (cfg_valid && (cfg_target == CR_FAULT) && cfg_data[0]);
 
+  // Assemble the read-back words
+  reg_fault_t  fault_word;
+  reg_result_t result_word;
+  reg_ucode_t  ucode_word;
+
+  always_comb begin
+    fault_word = '0;
+    fault_word.code = fault_code;
+    fault_word.latched = fault;
+
+    result_word = '0;
+    result_word.fails = result.fails;
+    result_word.overflow = result.overflow;
+    result_word.outcome = result.outcome;
+
+    ucode_word = '0;
+    ucode_word.written = written[apb_ucode_entry];
+    ucode_word.entry = ucode[apb_ucode_entry];
+  end
+
   // Read back
   logic [31:0] rd_value;
 
@@ -328,14 +351,11 @@ module nmb_sched_regs
       CR_FUSE_PROG: rd_value = 32'(fuse_prog);
       CR_FUSE_SENSE: rd_value = 32'(fuse_sense);
       CR_FUSE_RETRY: rd_value = 32'(fuse_retry);
-      CR_FAULT: rd_value = {24'd0, fault_code, 3'd0, fault};
+      CR_FAULT: rd_value = fault_word;
       CR_FUSE_STATUS: rd_value = fuse_status;
       CR_WEIGHT: rd_value = weight[8*apb_weight_word+:8];
-      CR_RESULT: rd_value = {result.fails, 11'd0, result.overflow, result.outcome};
-      CR_UCODE: begin
-        rd_value[31] = written[apb_ucode_entry];
-        rd_value[INSTR_W-1:0] = ucode[apb_ucode_entry];
-      end
+      CR_RESULT: rd_value = result_word;
+      CR_UCODE: rd_value = ucode_word;
       default: rd_value = '0;
     endcase
   end

@@ -38,6 +38,11 @@ package nmb_pkg;
   // Collar enter wait before a refusal, in cycles
   localparam int unsigned ENTER_WAIT = 16;
 
+  // Engine progress limit. A smaller limit could give up before an enter answer that takes
+  // ENTER_WAIT cycles plus the bus delays, so writes below WATCHDOG_MIN are refused.
+  localparam int unsigned WATCHDOG_W   = 24;
+  localparam int unsigned WATCHDOG_MIN = 64;
+
   // In-field window bound: W + ((W >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD cycles
   localparam int unsigned SAVE_WAIT_LOG2  = 3;
   localparam int unsigned WINDOW_OVERHEAD = 64;
@@ -728,5 +733,39 @@ package nmb_pkg;
     logic [30:0]          zero;
     logic [13:0]          line;
   } rec_spare_t;
+
+  // ---------------------------------------------------------------------------
+  // Register read-back words
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [23:0]        zero;
+    logic [FAULT_W-1:0] code;
+    logic [2:0]         zero_low;
+    logic               latched;
+  } reg_fault_t;
+
+  typedef struct packed {
+    logic [2:0] zero;
+    logic [8:0] free_word;
+    logic       program_failed;
+    logic       load_failed;
+    logic [1:0] loads;
+    logic [7:0] skipped;
+    logic [7:0] applied;
+  } reg_fuse_status_t;
+
+  typedef struct packed {
+    logic [JOB_FAILS_W-1:0] fails;
+    logic [10:0]            zero;
+    logic                   overflow;
+    outcome_e               outcome;
+  } reg_result_t;
+
+  typedef struct packed {
+    logic                written;
+    logic [30-INSTR_W:0] zero;
+    instr_t              entry;
+  } reg_ucode_t;
 
 endpackage
