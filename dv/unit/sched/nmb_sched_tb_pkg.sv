@@ -75,6 +75,13 @@ package nmb_sched_tb_pkg;
     endfunction
   endclass
 
+  // Smallest WATCHDOG value that the specification accepts, in bits 23:0
+  localparam int WATCHDOG_LEAST = 64;
+
+  function automatic bit watchdog_refused(logic [31:0] data);
+    return int'(data[23:0]) < WATCHDOG_LEAST;
+  endfunction
+
   function automatic bit weight_reg(int addr);
     return addr >= 'h100 && addr < 'h100 + 4 * (NUM_MEMS / 8) && addr % 4 == 0;
   endfunction
@@ -173,6 +180,7 @@ package nmb_sched_tb_pkg;
         if (weight_reg(int'(w[59:48]))) begin
           for (int j = 0; j < 8; j++) if (w[4*j+:4] == 0) return EXP_CODE;
         end
+        if (int'(w[59:48]) == 'h02C && watchdog_refused(w[31:0])) return EXP_CODE;
         code = RC_OK;
         return EXP_CONFIG;
       end

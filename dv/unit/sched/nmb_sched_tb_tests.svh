@@ -92,6 +92,37 @@ endfunction
 
 // Registers
 
+// Each value is written by APB and then by CONFIG. Bits 31:24 take no part in the check.
+task automatic test_watchdog_minimum();
+  logic [31:0] values[$];
+  logic [31:0] kept;
+  bit err;
+  values = '{32'd0, 32'd1, 32'd63, 32'd64, 32'd65535, 32'hFF00_003F, 32'h0100_0000, 32'hFF00_0040};
+  kept = 32'(watchdog);
+  foreach (values[i]) begin
+    bit refused = watchdog_refused(values[i]);
+    logic [31:0] expected = refused ? kept : {8'd0, values[i][23:0]};
+    string what = $sformatf("WATCHDOG %h", values[i]);
+
+    // Write by APB
+    reg_write('h02C, values[i], err);
+    if (err != refused) error($sformatf("%s by APB: pslverr %0b", what, err));
+    read_expect('h02C, expected);
+    wait_cycles(1);
+    if (32'(watchdog) != expected) error($sformatf("%s by APB: output %h", what, watchdog));
+
+    // Put back the previous value, then write by CONFIG
+    write_ok('h02C, kept);
+    push(config_word('h02C, values[i]));
+    expect_completion(OP_CONFIG, refused ? RC_INVALID : RC_OK, '0, {what, " by CONFIG"});
+    wait_idle();
+    read_expect('h02C, expected);
+    if (32'(watchdog) != expected) error($sformatf("%s by CONFIG: output %h", what, watchdog));
+    kept = expected;
+  end
+  write_ok('h02C, 32'h00C0_FFEE);
+endtask
+
 task automatic test_registers();
   logic [31:0] data;
   bit err;
@@ -154,6 +185,9 @@ task automatic test_registers();
   read_expect('h100, weight_word(0));
   reg_write('h100, 32'h0111_1111, err);
   if (!err) error("zero weight in the top field accepted");
+
+  // Refuse WATCHDOG values below the minimum by APB and by CONFIG
+  test_watchdog_minimum();
 
   // Weights
   for (int j = 0; j < 8; j++) model.weight[j] = j + 8;
@@ -563,6 +597,12 @@ task automatic test_validation();
   cases.push_back(config_word('h100, weight_word(0)));
   cases.push_back(config_word('h100, weight_word(0)) | (64'h1 << 40));
   cases.push_back(config_word('h03C, 0));
+  cases.push_back(config_word('h02C, 0));
+  cases.push_back(config_word('h02C, 1));
+  cases.push_back(config_word('h02C, 63));
+  cases.push_back(config_word('h02C, 64));
+  cases.push_back(config_word('h02C, 65535));
+  cases.push_back(config_word('h02C, 32'hFF00_003F));
   foreach (cases[i]) check_command(cases[i], $sformatf("directed case %0d", i));
 
   // Random words
