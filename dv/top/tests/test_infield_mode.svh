@@ -327,6 +327,18 @@ task automatic test_infield_reset();
   tb_note("infield_reset: rst_n at random points of mem 2's window, read latency 3");
   for (int i = 0; i < 4; i++) infield_reset_in_window(2, $urandom_range(40));
 
+  // A collar leaves test mode at the top only through rst_n, which ends the
+  // mode too, so no window may follow without a new INFIELD
+  tb_note("infield_reset: no memory enters test mode in the three periods after rst_n");
+  for (int unsigned c = 0; c < 3 * 600; c++) begin
+    @(posedge clk);
+    if (func_busy != '0) begin
+      tb_error($sformatf("func_busy 0x%0h %0d cycles after rst_n ended the in-field mode", func_busy, c));
+      break;
+    end
+  end
+  infield_check_contents("three periods after rst_n");
+
   tb_note("infield_reset: the mode again with traffic");
   traffic(20);
   infield_start(8'hFF, 27, 600);
