@@ -214,6 +214,13 @@ functional access in the first cycle after it
 JTAG push and RESULT capture while rst_n is low    top_reset_clk
 JTAG push edge around the end of rst_n, from a     top_jtag_back_to_back
 TAP left in Update-DR
+JTAG pushes 5 to 7 TCK cycles apart: the first     top_jtag_rules
+taken whole, the second taken or read as not
+accepted with no record
+First TCK edge of a TAP that powered up in         top_jtag_rules
+Update-DR of CMD without trst_n: refused during
+por_n, queued and checked like any word during the
+fuse load and after it, every memory word kept
 trst_n alone and a TMS reset in mid-scan, with an  top_reset_tap
 IDCODE scan from the first TCK after it
 TAP reset while a push crosses to clk              top_reset_tap
@@ -288,6 +295,8 @@ Functional requests around a window's start and in top_infield_edges
 its last cycle, a refusal (DR-3)
 ABORT inside a window at every position of a word  top_infield_abort
 rst_n inside a window (DR-9)                       top_infield_reset
+No window in the three periods after such a rst_n, top_infield_reset
+which ends the mode
 Acceptance bound in cycles, INVALID rules (DR-10)  top_infield_bound
 Fails, EVENT records, MEMORY fault, full result    top_infield_events
 FIFO (R2-6)

@@ -587,6 +587,25 @@ capture of ``CMD`` must read not accepted for the first two and accepted for
 the others, and the register must show the CONFIG value only when the push was
 taken.
 
+``top_jtag_rules`` breaks the rules for the tester. It first shifts a CONFIG
+word into ``CMD`` and at once a scan of 1 to 3 bits, so that the two Update-DR
+states are 5 to 7 TCK cycles apart, at 50 MHz and 66 MHz. The second word is
+STATUS over the captured flags. The CONFIG word must be taken whole and the
+second push must either give its one record or read as not accepted at the
+next capture of ``CMD`` and give none.
+
+The same test then stands in for a TAP that powers up in Update-DR with
+``CMD`` selected and ``trst_n`` high. No port sets the TAP's power-up state,
+so the test shifts a word into ``CMD``, stops ``tck`` in Update-DR and then
+powers the block up with ``por_n``, with ``trst_n`` kept high. The first
+``tck`` edge comes during ``por_n``, during the fuse load after it, or after
+the load. The next capture of ``CMD`` must read not accepted for the first and
+accepted for the others, and an accepted word must give exactly the completion
+record that the model predicts. Six random words, three of them with the RUN
+opcode, must each leave every memory word as it was, and a CONFIG word and two
+RUN words must run as commands. A crossing request that powers up high cannot
+be set from the ports, so that case of the specification is not tested.
+
 Order of STATUS records
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -221,8 +221,9 @@ module tb_top;
     repeat (cycles) @(posedge clk);
   endtask
 
-  // Power-on reset of the whole subsystem
-  task automatic power_on();
+  // Power-on reset of the whole subsystem. With tap_held the TAP and its pins
+  // are left as they are, as for a TAP that powers up without trst_n.
+  task automatic power_on(bit tap_held = 0);
     longint unsigned start;
     wait (efuse_registry != null);
     foreach (sram_registry[m]) sram_registry[m].quiet = 1;
@@ -232,13 +233,15 @@ module tb_top;
     efuse_registry.armed = 0;
     rst_n = 1'b0;
     por_n = 1'b0;
-    jtag.trst_n = 1'b0;
-    jtag.tck = 1'b0;
-    jtag.tms = 1'b1;
-    jtag.tdi = 1'b0;
+    if (!tap_held) begin
+      jtag.trst_n = 1'b0;
+      jtag.tck = 1'b0;
+      jtag.tms = 1'b1;
+      jtag.tdi = 1'b0;
+    end
     env.apb.idle();
     fork
-      env.jtag.trst(4);
+      if (!tap_held) env.jtag.trst(4);
       wait_cycles(12);
     join
     @(posedge clk);
@@ -267,7 +270,7 @@ module tb_top;
     end
     foreach (env.agents[m]) env.agents[m].sync_reference();
     env.armed = 1;
-    env.jtag.tms_reset();
+    if (!tap_held) env.jtag.tms_reset();
     tb_note("power-on reset done");
   endtask
 

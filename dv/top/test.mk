@@ -137,3 +137,10 @@ $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_ARGS += +timeout=400000))
 # small build
 TOP_PAUSE_PUSH_TESTS := pause_length jtag_back_to_back
 $(foreach t,$(TOP_PAUSE_PUSH_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# JTAG tester rules broken: pushes closer than eight TCK cycles, and the
+# first TCK edge of a TAP that powered up in Update-DR of CMD without trst_n,
+# during por_n, during the fuse load and after it, small build
+TOP_JTAG_RULE_TESTS := jtag_rules
+$(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval top_$(t)_SEEDS := 1))

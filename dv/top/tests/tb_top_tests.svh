@@ -41,6 +41,7 @@ task automatic run_test(string name);
     "reset_clk":        test_reset_clk();
     "reset_tap":        test_reset_tap();
     "tck_stopped":      test_tck_stopped();
+    "jtag_rules":       test_jtag_rules();
     "link_errors":      test_link_errors();
     "element_cost":     test_element_cost();
     "campaign":         test_campaign();

@@ -203,11 +203,18 @@ names (`nmb_host_fifo.sv` belongs to host):
   tester. Whole 64-bit scans of CMD are at least 68 TCK cycles apart, so they
   always keep them, and `top_jtag_back_to_back` shows every such scan taken
   and run at 50 MHz with the shortest TAP path between them (the crossing was
-  idle again at most 6 TCK cycles after a push, as its design gives). A TAP that powers up in Update-DR with CMD selected pushes
+  idle again at most 6 TCK cycles after a push, as its design gives).
+  `top_jtag_rules` pushes twice 5 to 7 TCK cycles apart: the first word is
+  always taken whole, and the second is taken, or dropped and then read as
+  not accepted with no record. A TAP that powers up in Update-DR with CMD selected pushes
   its random register at the first `tck` edge, so the specification requires
   `trst_n` low at power-up. Without it the word is refused while `clk` is in
   reset, and otherwise queued, where it nearly always completes with INVALID
-  but runs if it happens to be a valid command. A command written by
+  but runs if it happens to be a valid command. `top_jtag_rules` shows
+  these cases from the ports, with a word left in `CMD`, the TAP in Update-DR
+  and `trst_n` high through a power-up: a first edge during `por_n` is
+  refused, and one during the fuse load or after it is queued, completes as
+  the model predicts and changes no memory word. A command written by
   Update-DR shortly before `rst_n` falls is pushed after the reset when the
   reset ends before the next `tck` edge, because its request rises only at
   that edge (a cover of `make formal`). The specification counts a push at
@@ -243,7 +250,9 @@ names (`nmb_host_fifo.sv` belongs to host):
   takes a collar out of test mode at the top, and it ends the mode too. In a
   group used alone, the words after the collar left test mode would count as
   tested without being tested, but they keep their data, because a collar
-  outside test mode never touches the memory.
+  outside test mode never touches the memory. `top_infield_reset` shows the
+  case of the top: after `rst_n` inside a window no memory enters test mode
+  in the next three periods, and every word keeps its data.
 - A planted fault that drops the redundancy analysis cascade's wait for a
   pending CAM write is caught by `bira_target` (19 of 5,000 maps disagree and
   a checker assertion fires) but not by the random `bira_large` seed. This is
