@@ -97,6 +97,12 @@ its access cycle. A read samples the registers in its first access cycle and
 returns ``rd_data`` and ``rd_error`` in the next, which is the wait state of a
 configuration read.
 
+The value checks of a write (no zero weight, no ``WATCHDOG`` value below
+``WATCHDOG_MIN``) are functions of ``nmb_sched_pkg`` that the decoder also
+applies to a CONFIG word, so both paths refuse the same values. The words read
+back from ``FAULT``, ``FUSE_STATUS``, ``RESULT`` and ``UCODE`` are packed
+structs of ``nmb_pkg`` (``reg_fault_t`` and the like).
+
 RUN dispatch
 ------------
 
@@ -396,7 +402,8 @@ runs one scenario, and ``+verbose`` prints every record and link message.
 Scenario            Checks
 =================== ==============================================================
 ``registers``       Reset values, read-back, refused accesses, fault clear, CONFIG
-                    against APB in one cycle
+                    against APB in one cycle, ``WATCHDOG`` values from 0 to 65535
+                    around its minimum by APB and by CONFIG
 ``validation``      Directed and random command words against the model's reading
                     of the validation rules, with every valid RUN, DIAG and CONFIG
                     carried out

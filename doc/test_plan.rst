@@ -70,6 +70,8 @@ ID, BUILD and every register reset value           top_registers
 IDCODE, BYPASS and an unused instruction           top_smoke
 Unmapped address, read-only register, partial      top_registers
 strobe and zero weight answer pslverr
+``WATCHDOG`` below 64 refused by APB and by        sched (``registers`` and
+CONFIG, 64 and above accepted                      ``validation``)
 Read of an empty result FIFO                       top_registers, top_reset_clk
 CONFIG to every kind of configuration register     top_registers, top_run_user,
                                                    top_budget

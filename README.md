@@ -217,13 +217,6 @@ names (`nmb_host_fifo.sv` belongs to host):
   and taken after it. When the rules are kept, none of this corrupts
   data or hangs: a dropped or refused push reads as not accepted at the next
   Capture-DR of CMD and gives no completion record.
-- The `WATCHDOG` register takes any value, and the proofs hold from the
-  specification's minimum of 64. Below it, a give-up can come while the enter
-  request is still undecided, since an enter answer can take over
-  `ENTER_WAIT` (16) cycles. The engine then sends the exit, which the collar discards or answers as not in test
-  mode, and a collar that grants afterwards keeps `func_busy` high until a
-  later job on it exits or `rst_n`, so the functional side of that memory
-  waits. This is a hang only under a setting that the specification forbids.
 - The microcode entries are cleared by `rst_n`, so you load a user algorithm
   again after a reset, and until then RUN and INFIELD with alg=3 complete with
   INVALID and do nothing else (`top_pause_length`). The engine's 2-bit epoch
