@@ -352,16 +352,6 @@ from the file list of the build:
 =================== ============
 Figure              Large build
 =================== ============
-
-The slack is the layout estimate. The pending events take about 5,000 of the
-registers. Without wire delay every endpoint meets the clock. The latest path
-starts at ``abort`` with the 375 ps budget of a unit input and ends at the
-REPAIR SOFT sequencer's scan set (+73 ps). The next ones run from the ring
-side's registered result to the dispatcher's work counters (+136 ps) and to the
-ring side's message (+143 ps). The image port keeps 708 ps,
-the result table 334 ps, the in-field unit 256 ps and the pending events
-418 ps.
-=======
 Cells               72,526
 Registers           15,584
 Area (um2)          10,021
@@ -376,9 +366,10 @@ of them has 474 ps without wire delay). Without wire delay the dispatcher keeps
 158 ps, the ring side 240 ps and the in-field unit 81 ps. The pending events
 miss the ideal clock by 3 ps in this run, on a path that starts in the ring
 side's event register. The run came before the central endpoints were cut with
-registers, and the unit figures after that change, from a version without the
-border registers, are in the synthesis notes under Central endpoints cut with
-registers.
+registers. The unit figures after that change, from a version without the
+border registers, are given in Synthesis and timing, under Central endpoints
+cut with registers.
+
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.
