@@ -6,9 +6,10 @@ in it and who worked concrete cases through it. A second review of the plan
 added the cases R2-1 to R2-6, and a review of the change that registers the
 scheduler's stop inputs and adds the link protocol fault added R3-1 to R3-4.
 The cases from L-1 on were found later, during unit testing. Each row gives
-the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row
-marked "not yet covered" belongs to a unit that is not built, and its rule is
-already fixed in the specification.
+the failing case, its severity, the fix and the test or run that covers it.
+Every fix is part of the specification. Every ``test-`` target named here
+runs in ``make test`` and ``make formal`` runs in CI, while ``make model``
+runs outside it.
 
 .. list-table::
    :header-rows: 1
