@@ -1093,8 +1093,9 @@ clear it. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 
 The reset weight of a memory is ``min(15, 1 + floor(words x width / 2^18))``.
 A weight change takes effect for jobs dispatched after it. The registers from
-``0x024`` up, except ``RESULT``, can also be written by a CONFIG command, so
-a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched fault. When an APB write and a
+``0x024`` up, except ``FUSE_STATUS`` and ``RESULT``, can also be written by a
+CONFIG command, so a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched
+fault. When an APB write and a
 CONFIG command write one register in the same cycle, the CONFIG value is kept.
 
 Memory outcomes in ``RESULT``: 0 none, 1 pass, 2 fail, 3 not tested, 4 over
