@@ -120,14 +120,14 @@ and `make synth-large`, outside CI), of this version with every unit, described 
 | small | 174,788 | 26,741 um2 | +4.6 ps | +214 ps |
 | large | 1,060,876 | 163,442 um2 | +1.0 ps | -11.1 ps (an engine's address generator, see Known issues) |
 
-Mutants (`make mutants`, the 35 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs; rows 29, 31, 33, 36 and 45 left the table when their
-lines changed: the decoder's used-bit masks moved into the package, and the
+`make mutants` runs the 35 rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs. Rows 29, 31, 33, 36 and 45 left the table when their
+lines changed (the decoder's used-bit masks moved into the package, and the
 scheduler's ring, the redundancy analysis's column test and the reset of the
-group watchdog were rewritten): in the CI run of this version, 33 were killed
-by their catching test and rows 8 (return-bus merge node bound) and 16 (link
-node fragment count) were proved equivalent on both builds, which waives them
-with the reason in the table. None survived.
+group watchdog were rewritten). In the CI run of this version, 33 rows were
+killed by their catching test, and rows 8 (return-bus merge node bound) and
+16 (link node fragment count) were proved equivalent on both builds, which
+waives them with the reason in the table. None survived.
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
@@ -154,8 +154,8 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Engine watchdog: a job whose collar never answers ends, small build, any `WATCHDOG` from 64 | within 2 x `WATCHDOG` + 5 cycles of the job's start | proved, unbounded | `make formal` |
 | In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles) | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 
-Coverage per unit, from all 190 Verilator runs of `make test` in the same CI
-run. A unit is named by the second word of its file
+Coverage per unit (`make coverage`), from all 190 Verilator runs of
+`make test` in the same CI run. A unit is named by the second word of its file
 names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
@@ -181,42 +181,42 @@ names (`nmb_host_fifo.sv` belongs to host):
 
 ## Known issues
 
-- Every test on the large build and the campaign parts run in the simulator
-  alone, because Verilator takes over 20 minutes to compile the large build and
-  the campaign build. `top_keyon` runs 1,628,589 cycles, which took 1,247 s of
-  wall time and 1,791 s of CPU time in the CI run below. About a sixth of a
-  Verilator run of the key-on test was spent in Verilator's assertion-control
-  lookups, which every concurrent assertion of the bound checkers makes in
-  every cycle.
+- Every test on the large build and the four campaign parts run in the
+  simulator alone, so their runs add nothing to the coverage figures. The
+  reason is Verilator's compile time, over 20 minutes for the large build and
+  for the campaign build.
 - The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
-  more than one beat with different changes. The Murphi model leaves out slot
-  timing and fairness, and checks sequence-number wrap only with one group.
-  The first is the residual rate of the check, not a path of the design. It
-  takes upsets in two beats of one frame, which is beyond a single fault. A
-  frame that then passes can carry a wrong field (a job for another collar,
-  say), and the link protocol check catches it only when no state expects the
-  frame, so under such a double fault a memory that no RUN selected can be
-  tested. The second is a limit of the proof, with no known fault behind it.
+  more than one beat with different changes. A frame that then passes can
+  carry a wrong field (a job for another collar, say), and the link protocol
+  check catches it only when no state expects the frame, so under such a
+  double fault a memory that no RUN selected can be tested. This is the
+  residual rate of the check, not a path of the design, and it takes upsets
+  in two beats of one frame, which is beyond a single fault.
+- The Murphi model of the link protocol (`make model`) leaves out slot timing
+  and fairness, and checks sequence-number wrap only with one group. This is
+  a limit of the proof, with no known fault behind it.
 - JTAG: a push within eight TCK cycles of the previous one can be dropped and
   then reads as not accepted, and the crossing needs `clk` at least eight
   times faster than `tck`. The specification gives both as rules for the
-  tester. Whole 64-bit scans of CMD are at least 68 TCK cycles apart, so they
-  always keep them, and `top_jtag_back_to_back` shows every such scan taken
-  and run at 50 MHz with the shortest TAP path between them (the crossing was
-  idle again at most 6 TCK cycles after a push, as its design gives). A TAP that powers up in Update-DR with CMD selected pushes
-  its random register at the first `tck` edge, so the specification requires
-  `trst_n` low at power-up. Without it the word is refused while `clk` is in
-  reset, and otherwise queued, where it nearly always completes with INVALID
-  but runs if it happens to be a valid command. A command written by
-  Update-DR shortly before `rst_n` falls is pushed after the reset when the
-  reset ends before the next `tck` edge, because its request rises only at
-  that edge (a cover of `make formal`). The specification counts a push at
-  that edge, so the command is one pushed after the reset and runs once with
-  its own completion record. `top_jtag_back_to_back` shows such a push refused
-  when its edge comes before the first `clk` edge that samples `rst_n` high,
-  and taken after it. When the rules are kept, none of this corrupts
-  data or hangs: a dropped or refused push reads as not accepted at the next
-  Capture-DR of CMD and gives no completion record.
+  tester, and whole 64-bit scans of CMD always keep them, because they are at
+  least 68 TCK cycles apart. `top_jtag_back_to_back` shows every such scan
+  taken and run at 50 MHz with the shortest TAP path between them (the
+  crossing was idle again at most 6 TCK cycles after a push, as its design
+  gives). A dropped push gives no completion record and reads as not accepted
+  at the next Capture-DR of CMD, so it neither corrupts data nor hangs.
+- JTAG: a TAP that powers up in Update-DR with CMD selected pushes its random
+  register at the first `tck` edge, because the TAP reset is synchronous and
+  no reset by `tms` comes before that edge. The specification therefore
+  requires `trst_n` low at power-up. Without it the word is refused while
+  `clk` is in reset, and otherwise queued, where it nearly always completes
+  with INVALID but runs if it happens to be a valid command.
+- JTAG: a command written by Update-DR shortly before `rst_n` falls is pushed
+  after the reset when the reset ends before the next `tck` edge, because its
+  request rises only at that edge (a cover of `make formal`). The
+  specification counts a push at that edge, so the command is one pushed after
+  the reset and runs once with its own completion record.
+  `top_jtag_back_to_back` shows such a push refused when its edge comes before
+  the first `clk` edge that samples `rst_n` high, and taken after it.
 - The `WATCHDOG` register takes any value, and the proofs hold from the
   specification's minimum of 64. Below it, a give-up can come while the enter
   request is still undecided, since an enter answer can take over
@@ -226,13 +226,15 @@ names (`nmb_host_fifo.sv` belongs to host):
   waits. This is a hang only under a setting that the specification forbids.
 - The microcode entries are cleared by `rst_n`, so you load a user algorithm
   again after a reset, and until then RUN and INFIELD with alg=3 complete with
-  INVALID and do nothing else (`top_pause_length`). The engine's 2-bit epoch
-  relies on the collars' bounded latency. An old answer is never taken for a
-  new one, because a collar answers in issue order and every job and window
-  ends only after its collar's exit answer or refusal, so no answer of an
-  earlier job is in flight when the next one takes a new epoch. Only the
-  watchdog's give-up ends a job without the exit answer, and the WATCHDOG
-  fault that it raises aborts all work.
+  INVALID and do nothing else (`top_pause_length`). The specification gives
+  this, because `rst_n` resets every register of the `clk` domain except the
+  repair and save state of the collars.
+- The engine's 2-bit epoch relies on the collars' bounded latency. An old
+  answer is never taken for a new one, because a collar answers in issue order
+  and every job and window ends only after its collar's exit answer or
+  refusal, so no answer of an earlier job is in flight when the next one takes
+  a new epoch. Only the watchdog's give-up ends a job without the exit answer,
+  and the WATCHDOG fault that it raises aborts all work.
 - A collar discards an operation sent while its enter answer is still
   undecided (a protocol violation that its checker flags). The engine sends
   its collar nothing between the enter request and the answer, so this does
@@ -250,49 +252,57 @@ names (`nmb_host_fifo.sv` belongs to host):
   a weakness of the random test, not of the design.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
-  write and one just after it look alike there. `top_infield_late_frame` drops
-  in-field frames at the top, but in the small build the link cannot hold a
-  frame past its group's first window time, so a start at a later window time
-  by the late-frame rule is tested in `group_infield` only. Both are limits of
-  the top-level tests, not of the design.
+  write and one just after it look alike there. This is a limit of the
+  top-level test, not of the design.
+- In-field: `top_infield_late_frame` drops in-field frames at the top, but in
+  the small build the link cannot hold a frame past its group's first window
+  time, so a start at a later window time by the late-frame rule is tested in
+  `group_infield` only. This is a limit of the top-level test, not of the
+  design.
 - Timing: `make synth-large` and `make synth-small` exit 0 on this version,
   and both builds meet the clock by the layout estimate (+1.0 ps large,
-  +4.6 ps small). In the large build two endpoints still miss the ideal clock,
-  both in one engine's address generator: `u_agen.mirror` of group 2's first
-  engine copy, at -11.1 ps, on a path that starts at its `on_mirror` flag and
-  runs through the engine's address select back into the mirror step. In two
-  whole-design runs of earlier drafts the address generator's worst endpoint
-  was -19 ps and -140 ps, so the path must be cut with a register before the
-  layout. The small build meets the ideal clock at every
-  endpoint (+214 ps). `make pnr` laid out every unit alone with no negative
-  setup or hold slack at either corner, on a version before this one, and no
-  layout of the whole design was run.
+  +4.6 ps small), but in the large build two endpoints still miss the ideal
+  clock, both in one engine's address generator: `u_agen.mirror` of group 2's
+  first engine copy, at -11.1 ps, on a path that starts at its `on_mirror`
+  flag and runs through the engine's address select back into the mirror
+  step. In two whole-design runs of earlier drafts the address generator's
+  worst endpoint was -19 ps and -140 ps, so the path must be cut with a
+  register before the layout. The small build meets the ideal clock at every endpoint (+214 ps).
+- Layout: `make pnr` laid out every unit alone with no negative setup or hold
+  slack at either corner, on a version before this one, and no layout of the
+  whole design was run. Each build is far past the 40,000 cells that one
+  layout takes in reasonable time, so the layout runs unit by unit.
 - The top-level model accepts either count for the two cases of an aborted RUN
   that the specification leaves open and the ports do not show: a job that
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
-  to the collar of a group that was free. In Verilator, read data outside its
-  cycle is random rather than X. Both are limits of the testbench. The two
-  cases change only the payload field that counts a job, never a memory word
-  or the progress of a command, and the simulator runs every top-level test
-  with X on read data outside its cycle.
-  The border tests (`top_abort_border` and the others of its section in
+  to the collar of a group that was free. This is a limit of the testbench.
+  The two cases change only the payload field that counts a job, never a
+  memory word or the progress of a command. The border tests
+  (`top_abort_border` and the others of its section in
   [doc/test_plan.rst](doc/test_plan.rst)) count both cases exactly from the
   scheduler's down and up ports inside `nmb_top`, which they read as `job_t`
   and `jres_t` in the low bits of the payloads, and they aim their ABORTs,
   faults and pushes from hand-over and crossing times that they measure first.
+- In Verilator, read data outside its cycle is random rather than X. This is
+  a limit of Verilator, which has no X, and the simulator runs every
+  top-level test with X on read data outside its cycle.
 - `top_unreachable_dispatch` reaches three offsets between an `unreachable`
   flag and a job hand-over to another group: the same cycle, the flag 14
   cycles before the hand-over and 112 cycles after it. Other offsets are set
   by the link's slot beats and are not swept.
 - CI is over its aim of half an hour. A full `.ci/run` on a clean clone of a
   draft of this version took 2,223 s of wall time and 14,078 s user and 519 s
-  system CPU time on 8 cores, while other runs shared the machine. In that run
-  the four campaign parts failed to compile, because the campaign's own build
+  system CPU time on 8 cores, while other runs shared the machine. The longest
+  chain is the key-on run (1,982 s of wall time in that run). `top_keyon` runs
+  1,628,589 cycles, which took 1,247 s of wall time and 1,791 s of CPU time in
+  that CI run, and about a sixth of a Verilator run of the key-on test was
+  spent in Verilator's assertion-control lookups, which every concurrent
+  assertion of the bound checkers makes in every cycle. In that run the four
+  campaign parts failed to compile, because the campaign's own build
   configuration lacked the fail log depth that had just moved into the build
-  configurations; with the fix they pass (`make test-top_campaign_0` and the
+  configurations. With the fix they pass (`make test-top_campaign_0` and the
   other three, 100.00% of 2,000 faults located), and their CPU time, about
-  1,000 s, comes on top of the figures above. The longest chain is the key-on
-  run (1,982 s of wall time in that run). Everything else passed: 9 proof
+  1,000 s, comes on top of the figures above. Everything else passed: 9 proof
   units, every test, coverage, 35 mutant rows, lint and elab.
 
 ## Testing
