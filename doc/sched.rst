@@ -4,13 +4,14 @@ Scheduler
 The scheduler, ``nmb_sched``, runs the commands. It takes them one at a time
 from the host's command queue, checks each word, carries out RUN, DIAG,
 ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD, INFIELD and CONFIG, and writes
-exactly one completion record per command into the host's result FIFO. For RUN it sends one
-job at a time to each group over the link, under the power budget, keeps the
-per-memory result table and writes every job result into the repair image. It also holds
-the configuration registers from ``0x024`` up and a shadow of the user
-microcode, which it copies to every group. STATUS reaches it as a pulse beside
-the queue, and ABORT in its push cycle. In-field events from the groups are kept per memory and
-written as EVENT records whenever the FIFO has room.
+exactly one completion record per command into the host's result FIFO. For
+RUN it sends one job at a time to each group over the link, under the power
+budget, keeps the per-memory result table and writes every job result into
+the repair image. It also holds the configuration registers from ``0x024`` up
+and a shadow of the user microcode, which it copies to every group. STATUS
+reaches it as a pulse beside the queue, and ABORT in its push cycle. In-field
+events from the groups are kept per memory and written as EVENT records
+whenever the FIFO has room.
 
 The unit is split into a sequencer (``nmb_sched_ctrl``), the command decoder
 (``nmb_sched_decode``), the RUN dispatcher (``nmb_sched_dispatch``) with its
@@ -166,9 +167,7 @@ before, in which a group whose message has just left or that is being stopped
 counts as not ready. The dispatcher waits for the same registered ready line.
 The link's ``dn_ready`` therefore reaches only the hand-over of the held
 message. A message loaded for a group that the link lost in the meantime is
-withdrawn with the loss. The result table takes every write through a
-register, so an entry changes one cycle after the write that the dispatcher
-decides.
+withdrawn with the loss.
 
 The weight of a dispatched job is reserved until its result is taken. A refused
 job puts its memory at the end of its group's refusal queue, which is served
@@ -209,8 +208,9 @@ of the RUN. Its open job and its waiting memories are not tested, and the
 weight of its open job is held. The link stops such a group itself and keeps it
 stopped. A message to it that the link has not taken yet is withdrawn, so that
 it cannot block the messages to other groups, and a DIAG of the group completes
-with ``NOT_TESTED``. At the start of each later RUN, DIAG, ANALYZE and REPAIR SOFT the scheduler
-stops every unreachable group once more, which tells the link to try it again.
+with ``NOT_TESTED``. At the start of each later RUN, DIAG, ANALYZE, REPAIR
+SOFT and INFIELD the scheduler stops every unreachable group once more, which
+tells the link to try it again.
 
 A held weight is released when the group's ``idle`` line is high at least 16
 cycles after the stop, or 1024 cycles (``STOP_BOUND``) after it. The 16 cycles
