@@ -356,5 +356,5 @@ the stability of the repair port.
 Run the tests with ``make test-collar`` (small build, seeds 1 to 3) and
 ``make test-collar_large`` (large build, seeds 4 and 5). ``make formal`` proves
 the ownership of the memory port, ``func_busy``, the write-back and the
-answer timing for memories 9 and 14 of the small build (see
-doc/formal.rst).
+answer timing for memories 9 and 14 of the small build (see Formal
+proofs).
