@@ -76,8 +76,8 @@ Macro                      Words   Bits  Wrapper
 
 The single-port list holds the platform's general sizes. Its other single-port
 RAMs, whose widths of 20 to 46 bits suit particular designs, are left out. The
-upper address bits select a row of macros and the lower bits the word inside them. The last column
-of macros is padded with zeros when ``WIDTH`` is not a multiple of the macro
+upper address bits select a row of macros and the lower bits the word inside
+them. The last column of macros is padded with zeros when ``WIDTH`` is not a multiple of the macro
 width, and a write mask, where the macro has one, is driven to all ones.
 
 The read data leave the macro from a register, so the wrapper registers the row
@@ -105,10 +105,10 @@ Repair image, small build       16 x 76        none (1,216 bits of flops)
 =============================== ============== ================================
 
 The fail log keeps two copies of its record RAM, one read by the fail pipeline
-and one by the read-out (see ``doc/diag.rst``). The small build therefore
-places 8 ``fakeregfile_64x64`` in all (two groups), and the large build places
-48 ``fakeregfile_64x64`` (eight groups) and, once the repair unit is in the
-build, 2 ``fakeregfile_128x64``. No single-port RAM of the design is over
+and one by the read-out (see Fail log). The small build therefore places 8
+``fakeregfile_64x64`` in all (two groups), and the large build places 48
+``fakeregfile_64x64`` (eight groups) and 2 ``fakeregfile_128x64`` for the
+repair image. No single-port RAM of the design is over
 4,096 bits, so no ``fakeram`` macro is placed in either build.
 
 Choosing the body
@@ -166,4 +166,4 @@ cycle in eight, and both kinds read the last written word and leave the read
 data idle for whole cycles, so that the hold of ``rd_data`` is checked.
 
 Every other test runs the flop body. The fail log's own tests can run the macro
-body through the models with ``diag_macro.f`` (see ``doc/diag.rst``).
+body through the models with ``diag_macro.f`` (see Fail log).
