@@ -28,7 +28,9 @@ runs outside it.
      - The first stage also compares with the keys in stages two and three,
        and a match is a hit with the map and count forwarded.
      - ``make test-diag`` (stuck bit at address 0 and at the last address
-       under March C and under up(r0,r0)), ``make test-group``
+       under March C and under up(r0,r0)), ``make test-group``,
+       ``make test-top_faults``, ``make test-bira`` and ``make
+       test-bira_large`` (one new address in consecutive cycles counted once)
    * - DR-2
      - Redundancy analysis counted fails on lines it had just allocated, so a
        stuck I/O turned into must-repair rows and an unrepairable verdict.
@@ -49,6 +51,8 @@ runs outside it.
      - The collar grants or refuses test mode through an enter handshake.
      - ``make test-collar`` (functional requests in every cycle around entry
        and exit, refusal), ``make test-review_group`` (enter scenario),
+       ``make test-top_refusal`` (functional requests around every enter
+       handshake of a RUN),
        ``make test-top_infield_edges`` (a functional request on each edge
        from 10 before to 4 after an in-field window's start and from 4 before
        to 1 after its end, a memory held busy refused while the round robin
@@ -60,7 +64,8 @@ runs outside it.
      - Hang
      - A stop resets sequence numbers and retry state at both ends, and
        duplicates are detected on epoch and sequence together.
-     - ``make model``, ``make test-link_dr4``, ``make test-top_abort``
+     - ``make model``, ``make test-link_dr4``, ``make test-top_abort``,
+       ``make test-top_abort_dispatch``
    * - DR-5
      - Two aborts within one ring lap returned a one-bit epoch to its old
        value, so an old command frame was accepted.
@@ -138,14 +143,16 @@ runs outside it.
      - Wrong result
      - Analysis state and failing settings are kept until the memory is
        repaired, and REPAIR SOFT repeats every failing setting.
-     - ``make test-top_repair_retention``
+     - ``make test-top_repair_retention``, ``make test-bira`` and ``make
+       test-bira_large`` (fails only on kept lines give repairable)
    * - R2-3
      - A new wordline fault crossing a column replaced by a loaded spare
        condemned that good spare.
      - Wrong result
      - A fail on a replaced line is an ordinary point, and the spare is marked
        defective only if the solution must replace the line again.
-     - ``make test-top_repair_wordline``
+     - ``make test-top_repair_wordline``, ``make test-bira`` and ``make
+       test-bira_large`` (row 7 failing in every bit across a loaded column)
    * - R2-4
      - With ``tck`` stopped, the TAP kept random power-up state, and a request
        flop at 1 pushed a random command after ``rst_n``.
