@@ -2,8 +2,8 @@ Test plan
 =========
 
 Every feature of Neapolis-MBIST is checked by at least one self-checking test
-that runs under ``make test``, in the simulator and in Verilator, on fixed
-seeds. Most features are checked at the top level, where the testbench drives
+that runs under ``make test`` on fixed seeds, in the simulator and, except the
+tests of the large build and the campaign, in Verilator. Most features are checked at the top level, where the testbench drives
 ``nmb_top`` only through its ports and predicts every outcome from the
 interface specification. The hardest units also have testbenches of their own,
 and where a unit test is the better place for a check, the tables below name
@@ -45,7 +45,7 @@ Every completion record matches the command model, Scoreboard
 in queue order, with the ABORT order and the
 STATUS bypass
 No APB transfer completes while rst_n is low       APB monitor
-fault stays low                                    Output monitor
+fault stays low unless the test expects a fault    Output monitor
 Every read of a repaired memory returns what the   Memory agent, with the
 reference memory with the same repair port         repair ports of each edge
 predicts
@@ -77,7 +77,6 @@ APB write and CONFIG on one register               top_registers
 Interrupt status, enables and irq                  top_registers,
                                                    top_diag_backpressure
 Every INVALID rule, pushed through APB and JTAG    top_invalid
-Commands of units not yet built give NOT_AVAILABLE top_invalid
 STATUS at any time, its record ahead of the        top_status
 running command
 STATUS with the result FIFO full: its record after top_status
@@ -399,70 +398,12 @@ whole campaign meets it when all four pass.
 Design review findings
 ----------------------
 
-===== ======================================================= ============================
-Id    Case                                                    Test or status
-===== ======================================================= ============================
-DR-1  Two fails at one new address in consecutive cycles      top_faults, diag, bira,
-                                                              bira_large
-DR-2  BIRA counting fails on lines it had just allocated      bira, bira_large,
-                                                              bira_target,
-                                                              review_analysis,
-                                                              top_repair_rows_cols,
-                                                              top_fuse_retire
-DR-3  Functional request meeting the start of test mode       top_refusal for RUN,
-                                                              top_infield_edges
-DR-4  ABORT while an acknowledgement is on the ring, then RUN top_abort_dispatch
-DR-5  Two ABORTs a few cycles apart during dispatch           top_abort_dispatch
-DR-6  Retiring a defective spare burned in fuses              top_fuse_retire
-DR-7  Segment cut off during FUSE PROGRAM                     top_fuse_cut
-DR-8  Lost acknowledgements to one group, weight held         top_link_errors
-DR-9  rst_n during a transparent window                       top_infield for a word of
-                                                              RUN alg=2,
-                                                              top_infield_reset
-DR-10 INFIELD acceptance bound in cycles                      top_infield_bound
-DR-11 Campaign and schedule within the CI time                top_campaign_* and
-                                                              top_keyon, whose logs give
-                                                              the cycles
-===== ======================================================= ============================
+Every case of the design review, DR-1 to DR-11, R2-1 to R2-6, R3-1 to R3-4
+and L-1 to L-3, names the tests or runs that cover it in its row of the
+Design review table.
 
-A second review added six cases.
-
-== ======================================================= ============================
-#  Case                                                    Test or status
-== ======================================================= ============================
-1  rst_n during an in-field window with a soft repair      top_repair_reset,
-   keeps every word                                        top_fuse_reset,
-                                                           top_infield_repair_reset
-2  A later RUN does not hide an earlier failing verdict    top_repair_retention,
-                                                           bira, bira_large
-3  BIRA does not condemn a good spare when a new fault     top_repair_wordline, bira,
-                                                           bira_large
-   crosses its line
-4  TCK stopped with the TAP in a random state, then rst_n: top_tck_stopped
-   no command appears
-5  A misread commit bit does not drop a fuse segment       top_fuse_commit_weak
-6  In-field fail events with the result FIFO full do not   top_infield_events
-   shut down a healthy group
-== ======================================================= ============================
-
-The review of the border registers and the link protocol fault added four.
-
-==== =================================================== ============================
-Id   Case                                                Test or status
-==== =================================================== ============================
-R3-1 ABORT or a fault at each cycle around a hand-over   top_abort_border,
-                                                         top_fault_border,
-                                                         top_unreachable_dispatch
-R3-2 A job waiting at the link through a second stop     top_stop_quiet
-R3-3 Old-epoch frames after ABORT, and real protocol     top_abort_results,
-     errors                                              top_protocol_error,
-                                                         link_protocol,
-                                                         link_protocol_large
-R3-4 RUN pushed around ABORT by APB and by JTAG          top_abort_push
-==== =================================================== ============================
-
-Not covered yet
----------------
+Limits of the top-level tests
+-----------------------------
 
 The fail count saturating at 65535 needs more failing reads than a short test
 gives, and is left to the diag unit test. In the small build the link cannot
@@ -472,8 +413,7 @@ The specification lets two cases of an aborted RUN count either way (a job
 that ended just before the ABORT, and a job on its way to a collar), so the
 tests that see only the ports accept both, as the verification notes describe
 under Aborts. The link hands a job over and changes ``unreachable`` on fixed
-beats of its slot, so ``top_unreachable_dispatch`` reaches only the offsets
-that those beats allow: the flag in the cycle of a hand-over or in the cycle
-after it, and a hand-over up to one slot after the flag. Where the two beats
-differ, the flag never rises in the cycle of a hand-over, and the test says so
-in its log.
+beats of its slot, so ``top_unreachable_dispatch`` reaches three offsets
+between the flag and a job hand-over to another group: the same cycle, the
+flag 14 cycles before the hand-over and 112 cycles after it. Other offsets are
+not swept.
