@@ -889,7 +889,8 @@ Code Name             Meaning
 0x5  NOT_TESTED       At least one memory was not tested (refused three times,
                       or its group is unreachable)
 0x6  ABORTED          Stopped by ABORT, or removed from the queue by ABORT
-0x7  NOT_AVAILABLE    The command's unit is not built
+0x7  NOT_AVAILABLE    Reserved. Every unit is built in both builds, so
+                      no command gives this code
 0x8  FUSE_ERROR       The fuse program or load failed
 0x9  CHAIN_ERROR      The repair chain read back other bits than the image
 ==== ================ ========================================================
