@@ -205,8 +205,8 @@ walk, FUSE LOAD and the rebuild after ``rst_n``  ``fuse_crc``, ``walk_segments``
 
 ``ref_block.execute`` takes a command word and appends the records it expects
 to ``expected``, with the bits to compare in ``expected_mask``. It checks every
-rule that makes a command INVALID, answers NOT_AVAILABLE for the units not yet
-built, and runs a RUN job by job on the ``ref_memory`` of each selected memory.
+rule that makes a command INVALID, answers NOT_AVAILABLE for the units that a
+test marks as not built, and runs a RUN job by job on the ``ref_memory`` of each selected memory.
 Give each memory under test a ``ref_memory`` with the same seed and faults as
 its memory model, or the block creates a fault-free one with zero contents.
 It predicts each command as if it ran to its end, so aborts, refusals and
@@ -349,7 +349,7 @@ both, because the repair image and the collar agree outside a repair.
 Port checks
 ~~~~~~~~~~~
 
-Every job checks the port timing of the unit description (doc/bira.rst):
+Every job checks the port timing of Redundancy analysis, under Protocol:
 
 - ``done`` is low after reset and in the cycle after every ``start``.
 - ``done`` rises at most ``2 x (SPARE_ROWS + SPARE_COLS) + 6`` cycles after
