@@ -5,10 +5,8 @@ Neapolis-MBIST tests, diagnoses and repairs the embedded SRAMs of a SoC. You
 drive it with 64-bit command words written through APB or JTAG, and it answers
 each command with 64-bit result records in a result FIFO. Every memory is
 reached through a collar that sits between the SoC's functional port and the
-memory's test port. This page describes everything you see at the ports of
-``nmb_top``: the port timing, the registers, the command words, the result
-records and what each reset does. It is the reference for integration and for
-verification.
+memory's test port. This page specifies what you see at the ports of
+``nmb_top``, fully enough for integration and for verification.
 
 Two builds share one RTL source. The build is chosen by its file list
 (``rtl/small.f`` or ``rtl/large.f``).
