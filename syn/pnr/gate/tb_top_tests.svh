@@ -3,6 +3,10 @@
 `include "test_common.svh"
 `include "test_smoke.svh"
 
+// Give the model no view of the scheduler's ports, which the netlist does not keep
+function automatic void link_monitor();
+endfunction
+
 // Every control output of the top level must be known from the first edge
 // after the power-on reset, although the netlist starts from unknown values
 longint unsigned known_cycles = 0;
