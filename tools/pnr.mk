@@ -143,23 +143,44 @@ gate-smoke: $(GATE_DIR)/gate.f
 gate-reset: $(GATE_DIR)/gate.f
 	$(call GATE_RUN,reset_known)
 
-# Take every unit of the list through the layout, one at a time, then run
-# the small build's netlist, and go on past a failure so that the table is
-# complete
-PNR_UNITS ?= syn/pnr/units.txt
+# Take every unit of the list through the layout, then run the small build's
+# netlist. Each line of the list is a target of its own, so `make -j3 pnr`
+# lays out three units at once (two cores each). A failed unit is recorded
+# and the others go on, so that the table is complete.
+PNR_UNITS  ?= syn/pnr/units.txt
+PNR_STATUS  = $(abspath $(BUILD_DIR))/pnr/status
+PNR_LINES   = $(shell awk '$$1 != "" && $$1 !~ /^\#/ {print NR}' $(PNR_UNITS) 2>/dev/null)
+
+.PHONY: pnr-gate $(addprefix pnr-line-,$(PNR_LINES))
+
+$(addprefix pnr-line-,$(PNR_LINES)): pnr-line-%:
+	@mkdir -p $(PNR_STATUS)
+	@set -- $$(sed -n '$*p' $(PNR_UNITS)); build=$$1; unit=$$2; shift 2; params="$$*"; \
+	  echo "pnr: ==== $$unit $$params ($$build build)"; \
+	  if $(MAKE) --no-print-directory pnr-unit BUILD=$$build UNIT=$$unit PARAMS="$$params" \
+	    > $(PNR_STATUS)/$*.log 2>&1 < /dev/null; then result=passed; else result=FAILED; fi; \
+	  grep -E '^pnr: (eqcheck|.* FAILED)' $(PNR_STATUS)/$*.log; \
+	  echo "$$result $$build $$unit$${params:+ $$params}" > $(PNR_STATUS)/$*; \
+	  echo "pnr: $$unit$${params:+ $$params} ($$build build) $$result"
+
+pnr-gate:
+	@mkdir -p $(PNR_STATUS)
+	@echo "pnr: ==== gate-level runs of the small build"
+	@if { $(MAKE) --no-print-directory synth-small SYNTH_THREADS=$(PNR_CORES) \
+	    && $(MAKE) --no-print-directory gate-smoke \
+	    && $(MAKE) --no-print-directory gate-reset; } > $(PNR_STATUS)/gate.log 2>&1 < /dev/null; \
+	  then result=passed; else result=FAILED; fi; \
+	  grep -E '^gate: ' $(PNR_STATUS)/gate.log; \
+	  echo "$$result gate-level runs" > $(PNR_STATUS)/gate
 
 pnr:
 	@test -f $(PNR_UNITS) || { echo "pnr: no unit list $(PNR_UNITS)"; exit 1; }
-	@failed=""; \
-	  while read -r build unit params; do \
-	    case "$$build" in ''|'#'*) continue;; esac; \
-	    echo "pnr: ==== $$unit $$params ($$build build)"; \
-	    $(MAKE) --no-print-directory pnr-unit BUILD=$$build UNIT=$$unit PARAMS="$$params" \
-	      < /dev/null || failed="$$failed $$unit$${params:+($$params)}"; \
-	  done < $(PNR_UNITS); \
-	  echo "pnr: ==== gate-level runs of the small build"; \
-	  { $(MAKE) --no-print-directory synth-small SYNTH_THREADS=$(PNR_CORES) \
-	    && $(MAKE) --no-print-directory gate-smoke \
-	    && $(MAKE) --no-print-directory gate-reset; } < /dev/null || failed="$$failed gate-level"; \
-	  if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	@test -n "$(PNR_LINES)" || { echo "pnr: no unit in $(PNR_UNITS)"; exit 1; }
+	@rm -rf $(PNR_STATUS)
+	@$(MAKE) --no-print-directory $(addprefix pnr-line-,$(PNR_LINES)) pnr-gate
+	@failed=0; for line in $(PNR_LINES) gate; do \
+	    if [ ! -f $(PNR_STATUS)/$$line ]; then echo "pnr: no result for line $$line"; failed=1; \
+	    elif ! grep -q '^passed ' $(PNR_STATUS)/$$line; then cat $(PNR_STATUS)/$$line; failed=1; fi; \
+	  done; \
+	  if [ $$failed -ne 0 ]; then echo "pnr: FAILED (logs in $(PNR_STATUS))"; exit 1; fi; \
 	  echo "pnr: every unit and the gate-level runs passed"
