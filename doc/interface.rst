@@ -5,10 +5,8 @@ Neapolis-MBIST tests, diagnoses and repairs the embedded SRAMs of a SoC. You
 drive it with 64-bit command words written through APB or JTAG, and it answers
 each command with 64-bit result records in a result FIFO. Every memory is
 reached through a collar that sits between the SoC's functional port and the
-memory's test port. This page describes everything you see at the ports of
-``nmb_top``: the port timing, the registers, the command words, the result
-records and what each reset does. It is the reference for integration and for
-verification.
+memory's test port. This page specifies what you see at the ports of
+``nmb_top``, fully enough for integration and for verification.
 
 Two builds share one RTL source. The build is chosen by its file list
 (``rtl/small.f`` or ``rtl/large.f``).
@@ -890,7 +888,8 @@ Code Name             Meaning
 0x5  NOT_TESTED       At least one memory was not tested (refused three times,
                       or its group is unreachable)
 0x6  ABORTED          Stopped by ABORT, or removed from the queue by ABORT
-0x7  NOT_AVAILABLE    The command's unit is not built
+0x7  NOT_AVAILABLE    Reserved. Every unit is built in both builds, so
+                      no command gives this code
 0x8  FUSE_ERROR       The fuse program or load failed
 0x9  CHAIN_ERROR      The repair chain read back other bits than the image
 ==== ================ ========================================================
@@ -1094,8 +1093,9 @@ clear it. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 
 The reset weight of a memory is ``min(15, 1 + floor(words x width / 2^18))``.
 A weight change takes effect for jobs dispatched after it. The registers from
-``0x024`` up, except ``RESULT``, can also be written by a CONFIG command, so
-a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched fault. When an APB write and a
+``0x024`` up, except ``FUSE_STATUS`` and ``RESULT``, can also be written by a
+CONFIG command, so a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched
+fault. When an APB write and a
 CONFIG command write one register in the same cycle, the CONFIG value is kept.
 
 Memory outcomes in ``RESULT``: 0 none, 1 pass, 2 fail, 3 not tested, 4 over
