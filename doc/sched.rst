@@ -440,6 +440,14 @@ Scenario            Checks
 ``events``          Merged events with the FIFO full for 3,000 cycles, saturated
                     counts, every memory pending at once, events kept past ABORT,
                     events under a slow FIFO between STATUS and DIAG records
+``diag_lost``       A group lost while its DIAG request waits behind microcode
+                    copies at the link's port, and while the records of an entry
+                    wait for room: whole entries in index order, then
+                    ``NOT_TESTED`` with the entries streamed, and the group
+                    tried again at the next DIAG
+``ucode_pending``   A microcode copy held back by one group's link, written by
+                    APB and by CONFIG: that group gets no job until the copy
+                    leaves, and the first job of the RUN goes to the other group
 =================== ==============================================================
 
 The repair unit's stand-in holds the image in a RAM with reads two cycles
@@ -448,8 +456,12 @@ applies the shift and load to the image as the repair unit does. The model of
 the image is written from the specification, and the image is compared with it
 after every command. The link stand-in holds a group's ready line low after an
 in-field frame until a random acknowledgement time, as the link does, and
-reports event frames through the up port. The testbench keeps its own time
-base and its own model of the pending events.
+reports event frames through the up port. It can also hold one group's ready
+line low, or raise the ready lines in one cycle out of N only, so that a
+message waits at the port. For the microcode writes that a scenario marks, it
+tracks the copies that each group has still to send, and the model leaves such
+a group out of its pick. The testbench keeps its own time base and its own
+model of the pending events.
 
 The central safety unit has a small testbench of its own in the same folder
 (``make test-safe_central``). It drives the group fault lines and the

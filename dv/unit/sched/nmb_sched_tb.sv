@@ -270,6 +270,12 @@ module nmb_sched_tb;
   ucode_wr_t ucode_held[NUM_GROUPS];
   logic [17:0] ucode_seen[NUM_GROUPS][32];
   bit ucode_seen_valid[NUM_GROUPS][32];
+  // Copies written and not yet taken by the link, which keep their group from being free
+  bit copy_unsent[NUM_GROUPS][32];
+  // The link's ready line of a group stays low until ready_hold_until. With ready_every at N it
+  // is high in one cycle out of N only, so a message chosen after that cycle waits at the port.
+  int ready_hold_until[NUM_GROUPS];
+  int ready_every = 0;
   int dispatch_log[$];
   job_t expect_job;
   bit hold_results = 1'b0;
@@ -448,9 +454,26 @@ module nmb_sched_tb;
     up_queue.push_back(msg);
   endfunction
 
-  // Abort the job on a stop. The collars are functional after the idle delay.
+  // Mark a microcode write as a copy still to send for every group
+  function automatic void mark_copies(int e);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      copy_unsent[g][e] = 1;
+      model.copying[g] = 1;
+    end
+  endfunction
+
+  // Note a copy taken by the link, or dropped by a stop and to be sent again
+  function automatic void copy_taken(int g, int e, bit taken);
+    copy_unsent[g][e] = !taken;
+    model.copying[g] = 0;
+    for (int i = 0; i < 32; i++) if (copy_unsent[g][i]) model.copying[g] = 1;
+  endfunction
+
+  // Abort the job on a stop. The collars are functional after the idle delay, and a copy that
+  // the group has not acknowledged is dropped, so it is to be sent again.
   function automatic void take_stop(int g);
     ack_at[g] = 0;
+    if (ucode_wait[g]) copy_taken(g, int'(ucode_held[g].entry), 0);
     ucode_wait[g] = 0;
     if (job_mem[g] != -1) begin
       stopped[g] = 1;
@@ -501,6 +524,7 @@ module nmb_sched_tb;
           DN_UCODE: begin
             automatic ucode_wr_t u = ucode_wr_t'(ring.dn_payload[$bits(ucode_wr_t)-1:0]);
             ucode_msgs[g]++;
+            copy_taken(g, int'(u.entry), 1);
             if (ucode_ack_delay > 0) begin
               ucode_wait[g] = 1;
               ucode_held[g] = u;
@@ -641,7 +665,8 @@ module nmb_sched_tb;
 
       for (int g = 0; g < NUM_GROUPS; g++) begin
         dn_ready_drive[g] <= ($urandom_range(99) >= ready_random) && !unreachable_drive[g] &&
-            now >= quiet_until[g] && now >= ack_at[g] &&
+            now >= quiet_until[g] && now >= ack_at[g] && now >= ready_hold_until[g] &&
+            (ready_every == 0 || (now + 1) % ready_every == 0) &&
             !(now + 1 >= block_from && now + 1 < block_until);
       end
     end
@@ -942,6 +967,8 @@ module nmb_sched_tb;
     if (only == "" || only == "retry") test_retry();
     if (only == "" || only == "infield") test_infield();
     if (only == "" || only == "events") test_events();
+    if (only == "" || only == "diag_lost") test_diag_lost();
+    if (only == "" || only == "ucode_pending") test_ucode_pending();
 
     if (records.size() != 0) error($sformatf("%0d records left over", records.size()));
     if (event_records.size() != 0)

@@ -193,6 +193,8 @@ package nmb_sched_tb_pkg;
     int busy_weight[NUM_GROUPS];
     int held[NUM_GROUPS];
     bit lost[NUM_GROUPS];
+    // A microcode copy still to send, set by the link stand-in
+    bit copying[NUM_GROUPS];
     bit first_job[NUM_GROUPS];
     int tested;
     int failed;
@@ -286,7 +288,7 @@ package nmb_sched_tb_pkg;
       if (!active) return 0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         int m;
-        if (busy_mem[g] >= 0 || held[g] != 0 || lost[g]) continue;
+        if (busy_mem[g] >= 0 || held[g] != 0 || lost[g] || copying[g]) continue;
         m = candidate(g, free);
         if (m < 0) continue;
         if (work(g) > best_work) begin

@@ -2143,3 +2143,225 @@ task automatic test_events();
   $display("  %0d event frames taken in all", events_taken);
   wait_idle();
 endtask
+
+// DIAG of a group lost before its next request
+
+task automatic next_record_by(int deadline, output logic [63:0] rec, output bit got);
+  while (records.size() == 0 && now < deadline) @(posedge clk);
+  got = records.size() > 0;
+  rec = got ? records.pop_front() : '0;
+endtask
+
+// Take the records of a DIAG that the loss of its group cut short: whole entries of the memory
+// in index order, then NOT_TESTED with the entries streamed and the log's last answer
+task automatic expect_diag_cut(int m, int bound, string what);
+  int g = m / CPG;
+  int deadline = now + bound;
+  int index[$];
+  int streamed = 0;
+  bit got;
+  logic [63:0] rec;
+  logic [51:0] payload;
+  for (int i = 0; i < logs[g].size(); i++) if (logs[g][i].collar == m % CPG) index.push_back(i);
+  forever begin
+    next_record_by(deadline, rec, got);
+    if (!got) begin
+      error($sformatf("%s: no completion within %0d cycles", what, bound));
+      return;
+    end
+    if (rec[63:60] == REC_COMPLETION) break;
+    if (streamed >= index.size()) begin
+      error($sformatf("%s: record %h after the last entry", what, rec));
+      return;
+    end
+    begin
+      int i = index[streamed];
+      log_entry_t e = logs[g][i].entry;
+      logic [MAP_CHUNKS*48-1:0] map = (MAP_CHUNKS * 48)'(e.map);
+      if (rec != {REC_DIAG_ENTRY, 7'(m), 2'(e.addr.bank), 12'(e.addr.row), 4'(e.addr.col),
+                  5'(e.element), 4'(e.bg), 8'(e.count), 6'(i), 12'd0})
+        error($sformatf("%s: entry record %h for log index %0d", what, rec, i));
+      for (int c = 0; c < MAP_CHUNKS; c++) begin
+        next_record_by(deadline, rec, got);
+        if (!got || rec != {REC_DIAG_MAP, 7'(m), 2'(c), 3'd0, map[48*c+:48]})
+          error($sformatf("%s: map record %h, chunk %0d of index %0d", what, rec, c, i));
+      end
+      streamed++;
+    end
+  end
+  if (streamed == index.size())
+    error($sformatf("%s: all %0d entries streamed from a lost group", what, streamed));
+  payload = diag_payload(m, streamed > 0);
+  payload[51:44] = 8'(streamed);
+  if (rec != {REC_COMPLETION, OP_DIAG, RC_NOT_TESTED, payload})
+    error($sformatf("%s: completion %h after %0d entries, expected payload %h", what, rec,
+                    streamed, payload));
+  $display("  %s: NOT_TESTED after %0d of %0d entries", what, streamed, index.size());
+endtask
+
+// Bring the lost group back with the next DIAG, which must stream every entry
+task automatic diag_after_loss(int m, string what);
+  broken[m/CPG] = 0;
+  ready_every = 0;
+  ready_percent = 100;
+  push(diag_word(m));
+  expect_diag(m, RC_OK, what);
+endtask
+
+task automatic test_diag_lost();
+  int m = 2;
+  int g = 0;
+  int hits = 0;
+  $display("diag_lost: DIAG of a group lost while its request waits and between entries");
+  ready_percent = 100;
+  ready_random = 0;
+  ucode_ack_delay = 0;
+  wait_idle();
+  for (int h = 0; h < NUM_GROUPS; h++) logs[h].delete();
+  for (int i = 0; i < 12; i++) begin
+    int c = (i % 2 == 0) ? m : 5;
+    logs[g].push_back('{collar: c, entry: random_entry(c)});
+  end
+
+  // Hold the request behind copies waiting at the port, for the lost group and for another
+  for (int round = 0; round < 2; round++) begin
+    int stuck_group = (round == 0) ? g : 1;
+    int requests;
+    int deadline;
+    bit seen = 0;
+    bit was_valid = 0;
+    ready_every = 48;
+    for (int e = 24; e <= 27; e++) begin
+      ucode.write(e, element(e == 27, 1 + (e + round) % 4));
+      mark_copies(e);
+      write_ok('h400 + 4 * e, 32'(ucode.entry[e]));
+    end
+
+    // Push the DIAG as a copy for the chosen group is loaded, and lose the group while it waits
+    deadline = now + 64 * ready_every;
+    while (!seen && now < deadline) begin
+      @(posedge clk);
+      seen = ring.dn_valid && !was_valid && ring.dn_kind == DN_UCODE &&
+          int'(ring.dn_group) == stuck_group && !ring.dn_ready[ring.dn_group];
+      was_valid = ring.dn_valid;
+    end
+    if (!seen) error($sformatf("no copy for group %0d waited at the port", stuck_group));
+    requests = diag_requests;
+    push(diag_word(m));
+    while (push_words.size() > 0 || queue_words.size() > 0) @(posedge clk);
+    wait_cycles(6);
+    if (!ring.dn_valid || ring.dn_kind != DN_UCODE)
+      $display("  the copy for group %0d left before the loss", stuck_group);
+    lose_group(g);
+    expect_diag_cut(m, 3000, $sformatf("DIAG lost behind a copy for group %0d", stuck_group));
+    if (diag_requests == requests) hits++;
+    diag_after_loss(m, "DIAG after the group returns");
+  end
+  if (hits == 0) error("the link took the request before every loss");
+
+  // Let k records pass, then lose the group while the next ones wait for room
+  for (int k = 0; k < 2 * (1 + MAP_CHUNKS); k++) begin
+    ready_percent = 0;
+    wait_cycles(4);
+    push(diag_word(m));
+    while (records.size() < k) begin
+      ready_percent = 100;
+      @(posedge clk);
+    end
+    ready_percent = 0;
+    wait_cycles(80);
+    lose_group(g);
+    wait_cycles(20);
+    ready_percent = 100;
+    expect_diag_cut(m, 3000, $sformatf("DIAG lost after %0d records", k));
+    diag_after_loss(m, "DIAG after the group returns");
+  end
+
+  // Check that every group holds every copy again
+  wait_idle();
+  wait_cycles(100);
+  for (int h = 0; h < NUM_GROUPS; h++) begin
+    for (int e = 0; e < 32; e++) begin
+      if (ucode.written[e] && (!ucode_seen_valid[h][e] || ucode_seen[h][e] != ucode.entry[e]))
+        error($sformatf("group %0d lacks microcode entry %0d after the losses", h, e));
+    end
+  end
+  if (unreachable_drive[g]) error("link stand-in kept the group unreachable");
+endtask
+
+// Jobs beside a microcode copy still to send
+
+task automatic test_ucode_pending();
+  logic [63:0] w = run_word(0, 0, 8'h03, 0, 0, 1, 0, 0, 0);
+  int late;
+  int m;
+  $display("ucode_pending: no job for a group with a copy to send, the other group served");
+  serial = 1;
+  check_order = 1;
+  ready_percent = 100;
+  ready_random = 0;
+  ready_every = 0;
+  ucode_ack_delay = 0;
+  job_min = 40;
+  job_max = 200;
+  clear_scripts();
+  default_weights();
+  wait_idle();
+
+  // Find the group that the RUN would serve first, whose copies are held back
+  wait_cycles(50);
+  for (int h = 0; h < NUM_GROUPS; h++)
+    if (model.copying[h]) error($sformatf("group %0d still has a copy to send", h));
+  begin_run(w);
+  if (!model.pick(late, m)) error("model picks no group for the RUN");
+  model.active = 0;
+
+  // Write one entry by APB, then three by CONFIG
+  for (int round = 0; round < 2; round++) begin
+    int entries = (round == 0) ? 1 : 3;
+    int dispatched;
+    int deadline;
+    ready_hold_until[late] = now + 4000;
+    for (int e = 28; e < 28 + entries; e++) begin
+      ucode.write(e, element(e == 28 + entries - 1, 2 + round));
+      mark_copies(e);
+      if (round == 0) begin
+        write_ok('h400 + 4 * e, 32'(ucode.entry[e]));
+      end else begin
+        push(config_word('h400 + 4 * e, 32'(ucode.entry[e])));
+        expect_completion(OP_CONFIG, RC_OK, '0, "CONFIG of a microcode entry");
+      end
+    end
+
+    // Wait for the other groups to take their copies
+    deadline = now + 1000;
+    for (int h = 0; h < NUM_GROUPS; h++) begin
+      while (h != late && model.copying[h] && now < deadline) @(posedge clk);
+      if (h != late && model.copying[h]) error($sformatf("group %0d never took its copy", h));
+    end
+
+    // Expect the first job in a free group while the held group's copy waits
+    dispatched = dispatches;
+    begin_run(w);
+    push(w);
+    while (dispatches == dispatched && now < ready_hold_until[late]) @(posedge clk);
+    if (dispatches == dispatched)
+      error($sformatf("no job while group %0d waited for its copy", late));
+    else if (!model.copying[late])
+      error($sformatf("copy for group %0d taken while its link was not ready", late));
+    else
+      $display("  round %0d: memory %0d dispatched while group %0d waits for its copy", round,
+               dispatch_log[$], late);
+    ready_hold_until[late] = 0;
+    finish_run($sformatf("RUN with a copy to send, round %0d", round));
+    wait_idle();
+    for (int h = 0; h < NUM_GROUPS; h++) begin
+      for (int e = 0; e < 32; e++) begin
+        if (ucode.written[e] && (!ucode_seen_valid[h][e] || ucode_seen[h][e] != ucode.entry[e]))
+          error($sformatf("group %0d lacks microcode entry %0d", h, e));
+      end
+    end
+  end
+  serial = 0;
+  check_order = 0;
+endtask
