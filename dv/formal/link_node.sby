@@ -12,7 +12,7 @@ order: depth 20
 cover_accept: mode cover
 cover_accept: depth 40
 cover_order: mode cover
-cover_order: depth 34
+cover_order: depth 36
 timeout 900
 
 [engines]

@@ -16,9 +16,10 @@ module nmb_link_frame_formal
 
   logic [BEAT_W-1:0] beat;
   logic [BODY_W-1:0] body;
-  logic [LANE_W-1:0] check;
+  logic [      15:0] check;
+  logic [LANE_W-1:0] check_high;
 
-  // Count beats from the start flag, idle past the check beat
+  // Count beats from the start flag, idle past the last check beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat <= BEAT_W'(SLOT_BEATS);
@@ -37,22 +38,24 @@ module nmb_link_frame_formal
     end else if (int'(beat) < BODY_BEATS) begin
       body  <= {body[BODY_W-LANE_W-1:0], lane.data};
       check <= crc_beat(check, lane.data);
+    end else if (int'(beat) == BODY_BEATS) begin
+      check_high <= lane.data;
     end
   end
 
-  // Step the CRC-8 (x^8 + x^4 + x^3 + x^2 + 1) one bit at a time
-  function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] data);
+  // Step the CRC-16 (x^16 + x^12 + x^5 + 1) one bit at a time
+  function automatic logic [15:0] crc_beat(logic [15:0] crc, logic [LANE_W-1:0] data);
     logic feedback;
     for (int bit_index = LANE_W - 1; bit_index >= 0; bit_index--) begin
-      feedback = crc[7] ^ data[bit_index];
-      crc = {crc[6:0], 1'b0};
-      if (feedback) crc = crc ^ 8'h1D;
+      feedback = crc[15] ^ data[bit_index];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc = crc ^ 16'h1021;
     end
     return crc;
   endfunction
 
   assign check_beat = !lane.start && (beat == BEAT_W'(SLOT_BEATS - 1));
-  assign good = check_beat && (lane.data == check);
+  assign good = check_beat && ({check_high, lane.data} == check);
   assign header = body[BODY_W-1-:HEADER_W];
   assign payload = body[PAYLOAD_W-1:0];
 

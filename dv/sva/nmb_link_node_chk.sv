@@ -103,25 +103,26 @@ module nmb_link_node_chk
     rx_ok && !stopped && !stop_next |-> rx_header.epoch == epoch)
   else $error("group %0d frame of an old epoch outlived the quiet period", GROUP);
 
-  // Decode slots independently of the node, CRC-8 bit by bit
+  // Decode slots independently of the node, with the CRC-16 (x^16 + x^12 +
+  // x^5 + 1) run bit by bit over the whole slot, which leaves zero on a good one
   localparam logic [GROUP_W-1:0] ME = GROUP_W'(GROUP);
 
-  function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] data);
+  function automatic logic [15:0] crc_beat(logic [15:0] crc, logic [LANE_W-1:0] data);
     logic feedback;
     for (int bit_index = LANE_W - 1; bit_index >= 0; bit_index--) begin
-      feedback = crc[LANE_W-1] ^ data[bit_index];
-      crc = {crc[LANE_W-2:0], 1'b0};
-      if (feedback) crc = crc ^ CHECK_POLY;
+      feedback = crc[15] ^ data[bit_index];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc = crc ^ 16'h1021;
     end
     return crc;
   endfunction
 
   logic [BEAT_W-1:0] in_beat;
   logic [BODY_W-1:0] in_body;
-  logic [LANE_W-1:0] in_crc;
+  logic [      15:0] in_crc;
   logic [BEAT_W-1:0] out_beat_seen;
   logic [BODY_W-1:0] out_body;
-  logic [LANE_W-1:0] out_crc;
+  logic [      15:0] out_crc;
   logic              in_good;
   logic              out_good;
   logic              out_check;
@@ -141,23 +142,24 @@ module nmb_link_node_chk
     if (ring_in.start) begin
       in_body <= BODY_W'(ring_in.data);
       in_crc  <= crc_beat('0, ring_in.data);
-    end else if (int'(in_beat) < BODY_BEATS) begin
-      in_body <= {in_body[BODY_W-LANE_W-1:0], ring_in.data};
-      in_crc  <= crc_beat(in_crc, ring_in.data);
+    end else if (int'(in_beat) < SLOT_BEATS - 1) begin
+      if (int'(in_beat) < BODY_BEATS) in_body <= {in_body[BODY_W-LANE_W-1:0], ring_in.data};
+      in_crc <= crc_beat(in_crc, ring_in.data);
     end
     if (ring_out.start) begin
       out_body <= BODY_W'(ring_out.data);
       out_crc  <= crc_beat('0, ring_out.data);
-    end else if (int'(out_beat_seen) < BODY_BEATS) begin
-      out_body <= {out_body[BODY_W-LANE_W-1:0], ring_out.data};
-      out_crc  <= crc_beat(out_crc, ring_out.data);
+    end else if (int'(out_beat_seen) < SLOT_BEATS - 1) begin
+      if (int'(out_beat_seen) < BODY_BEATS) out_body <= {out_body[BODY_W-LANE_W-1:0], ring_out.data};
+      out_crc <= crc_beat(out_crc, ring_out.data);
     end
   end
 
-  assign in_good    = !ring_in.start && in_beat == BEAT_W'(SLOT_BEATS - 1) && ring_in.data == in_crc;
+  assign in_good    = !ring_in.start && in_beat == BEAT_W'(SLOT_BEATS - 1)
+                      && crc_beat(in_crc, ring_in.data) == '0;
   assign in_header  = in_body[BODY_W-1-:HEADER_W];
   assign out_check  = !ring_out.start && out_beat_seen == BEAT_W'(SLOT_BEATS - 1);
-  assign out_good   = out_check && ring_out.data == out_crc;
+  assign out_good   = out_check && crc_beat(out_crc, ring_out.data) == '0;
   assign out_header = out_body[BODY_W-1-:HEADER_W];
 
   // Follow the node with a reference receiver that holds the expected

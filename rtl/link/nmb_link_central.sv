@@ -79,7 +79,7 @@ module nmb_link_central
   // Transmitter
   logic     [    BEAT_W-1:0]              tx_beat;
   logic     [    BODY_W-1:0]              tx_body;
-  logic     [    LANE_W-1:0]              tx_check;
+  logic     [   CHECK_W-1:0]              tx_check;
   logic                                   tx_filled;
   group_t                                 tx_pointer;
 
@@ -87,7 +87,8 @@ module nmb_link_central
   logic     [    LANE_W-1:0]              rx_data;
   logic     [    BEAT_W-1:0]              rx_beat;
   logic     [    BODY_W-1:0]              rx_body;
-  logic     [    LANE_W-1:0]              rx_check;
+  logic     [   CHECK_W-1:0]              rx_check;
+  logic                                   rx_check_high;
 
   // Check the slot on its check beat
   header_t                                rx_header;
@@ -101,7 +102,8 @@ module nmb_link_central
     rx_payload = rx_body[PAYLOAD_W-1:0];
     rx_group = rx_header.group;
     rx_end = (rx_beat == BEAT_W'(SLOT_BEATS - 1));
-    rx_ok = rx_end && (rx_check == rx_data) && rx_header.occupied;
+    rx_ok = rx_end && rx_check_high && (rx_check[CHECK_W-1-:LANE_W] == rx_data)
+            && rx_header.occupied;
   end
 
   // Act on the slot one cycle later, while rx_body still holds it. The register
@@ -272,8 +274,9 @@ module nmb_link_central
       ring_out.data <= tx_next[BODY_W-1-:LANE_W];
       tx_body       <= tx_next << LANE_W;
       tx_check      <= check_step('0, tx_next[BODY_W-1-:LANE_W]);
-    end else if (tx_beat == BEAT_W'(SLOT_BEATS - 1)) begin
-      ring_out.data <= tx_check;
+    end else if (int'(tx_beat) >= BODY_BEATS) begin
+      ring_out.data <= tx_check[CHECK_W-1-:LANE_W];
+      tx_check      <= tx_check << LANE_W;
     end else begin
       ring_out.data <= tx_body[BODY_W-1-:LANE_W];
       tx_body       <= tx_body << LANE_W;
@@ -299,12 +302,15 @@ module nmb_link_central
     end
   end
 
-  // Receive slots
+  // Receive slots, comparing the first check beat a cycle ahead of the last
   always_ff @(posedge clk) begin
     rx_data <= ring_in.data;
     if (int'(rx_beat) < BODY_BEATS) begin
       rx_body  <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
       rx_check <= check_step((rx_beat == '0) ? '0 : rx_check, rx_data);
+    end else if (rx_beat == BEAT_W'(BODY_BEATS)) begin
+      rx_check      <= rx_check << LANE_W;
+      rx_check_high <= (rx_check[CHECK_W-1-:LANE_W] == rx_data);
     end
 
     if (!rst_n) begin

@@ -65,12 +65,13 @@ module nmb_link_node
   mode_e                       mode;
   logic     [      BEAT_W-1:0] out_beat;
   logic     [      BODY_W-1:0] tx_body;
-  logic     [      LANE_W-1:0] tx_check;
+  logic     [     CHECK_W-1:0] tx_check;
 
   // Receiver
   logic     [      BEAT_W-1:0] rx_beat;
   logic     [      BODY_W-1:0] rx_body;
-  logic     [      LANE_W-1:0] rx_check;
+  logic     [     CHECK_W-1:0] rx_check;
+  logic                        rx_check_high;
 
   assign stopped   = stop_out[GROUP];
   assign stop_rise = stop_in[GROUP] && !stopped;
@@ -165,8 +166,9 @@ module nmb_link_node
     end else begin
       case (mode)
         MODE_FILL: begin
-          if (out_beat == BEAT_W'(SLOT_BEATS - 1)) begin
-            ring_out.data <= tx_check;
+          if (int'(out_beat) >= BODY_BEATS) begin
+            ring_out.data <= tx_check[CHECK_W-1-:LANE_W];
+            tx_check      <= tx_check << LANE_W;
           end else begin
             ring_out.data <= tx_body[BODY_W-1-:LANE_W];
             tx_body       <= tx_body << LANE_W;
@@ -196,7 +198,8 @@ module nmb_link_node
     end
   end
 
-  // Collect every slot and check it
+  // Collect every slot and check it. The first check beat is compared a cycle
+  // ahead, so that the decision sees one byte compare as before.
   logic [LANE_W-1:0] rx_data;
 
   always_ff @(posedge clk) begin
@@ -204,6 +207,9 @@ module nmb_link_node
     if (int'(rx_beat) < BODY_BEATS) begin
       rx_body  <= {rx_body[BODY_W-LANE_W-1:0], rx_data};
       rx_check <= check_step((rx_beat == '0) ? '0 : rx_check, rx_data);
+    end else if (rx_beat == BEAT_W'(BODY_BEATS)) begin
+      rx_check      <= rx_check << LANE_W;
+      rx_check_high <= (rx_check[CHECK_W-1-:LANE_W] == rx_data);
     end
 
     if (!rst_n) begin
@@ -233,7 +239,8 @@ module nmb_link_node
   always_comb begin
     rx_header = rx_body[BODY_W-1-:HEADER_W];
     rx_payload = rx_body[PAYLOAD_W-1:0];
-    rx_ok      = (rx_beat == BEAT_W'(SLOT_BEATS - 1)) && (rx_check == rx_data)
+    rx_ok      = (rx_beat == BEAT_W'(SLOT_BEATS - 1)) && rx_check_high
+                 && (rx_check[CHECK_W-1-:LANE_W] == rx_data)
                  && rx_header.occupied && (rx_header.group == ME)
                  && ((rx_header.frame == FT_CMD) || (rx_header.frame == FT_RACK));
     rx_match = rx_ok && !stopped && !stop_rise && !fault && (rx_header.epoch == epoch);

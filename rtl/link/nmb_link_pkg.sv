@@ -39,7 +39,9 @@ package nmb_link_pkg;
   localparam int unsigned PAYLOAD_W = PAYLOAD_BEATS * LANE_W;
   localparam int unsigned BODY_BEATS = HEADER_BEATS + PAYLOAD_BEATS;
   localparam int unsigned BODY_W = BODY_BEATS * LANE_W;
-  localparam int unsigned SLOT_BEATS = BODY_BEATS + 1;
+  localparam int unsigned CHECK_W = 16;
+  localparam int unsigned CHECK_BEATS = CHECK_W / LANE_W;
+  localparam int unsigned SLOT_BEATS = BODY_BEATS + CHECK_BEATS;
   localparam int unsigned BEAT_W = $clog2(SLOT_BEATS + 1);
 
   // Messages longer than one payload travel as fragments
@@ -55,18 +57,16 @@ package nmb_link_pkg;
   localparam int unsigned TIMEOUT = 2 * LAP + 4 * NUM_GROUPS * SLOT_BEATS;
   localparam int unsigned RETRY_LIMIT = 8;
 
-  // Slot check beat: a CRC-8 over the header and payload beats, one beat per
-  // step from zero. The polynomial x^8 + x^4 + x^3 + x^2 + 1 is primitive, so
-  // the check also finds two beats changed by the same value, which a parity
-  // beat misses (two lost beats that each held one bit in the same position).
-  localparam logic [LANE_W-1:0] CHECK_POLY = 8'h1D;
+  // Slot check beats: a CRC-16 with x^16 + x^12 + x^5 + 1 over the header and
+  // payload beats, one beat per step from zero, sent high byte first
+  localparam logic [CHECK_W-1:0] CHECK_POLY = 16'h1021;
 
-  function automatic logic [LANE_W-1:0] check_step(logic [LANE_W-1:0] check,
-                                                   logic [LANE_W-1:0] beat);
-    logic [LANE_W-1:0] value;
-    value = check ^ beat;
+  function automatic logic [CHECK_W-1:0] check_step(logic [CHECK_W-1:0] check,
+                                                    logic [LANE_W-1:0] beat);
+    logic [CHECK_W-1:0] value;
+    value = check ^ (CHECK_W'(beat) << (CHECK_W - LANE_W));
     for (int step = 0; step < LANE_W; step++) begin
-      value = value[LANE_W-1] ? ((value << 1) ^ CHECK_POLY) : (value << 1);
+      value = value[CHECK_W-1] ? ((value << 1) ^ CHECK_POLY) : (value << 1);
     end
     return value;
   endfunction

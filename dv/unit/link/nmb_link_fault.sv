@@ -20,18 +20,20 @@ module nmb_link_fault
   int unsigned              delay = 0;
 
   // Directed loss of frames matching a group and a set of frame types. The whole
-  // check beat is inverted, so that a bit error elsewhere cannot hide the loss.
+  // last check beat is inverted, so that a bit error elsewhere cannot hide the loss.
   bit                       filter_on = 0;
   int unsigned              filter_group = 0;
   bit          [       3:0] filter_frames = '0;
   int                       filter_left = -1;
 
-  // Directed loss of one payload beat of the next frame of a group and type
+  // Directed change of one payload beat of the next frame of a group and type,
+  // by an XOR with beat_mask
   bit                       beat_on = 0;
   int unsigned              beat_group = 0;
   frame_e                   beat_frame = FT_CMD;
   int unsigned              beat_index = 0;
-  int unsigned              beats_lost = 0;
+  logic        [LANE_W-1:0] beat_mask = '0;
+  int unsigned              beats_changed = 0;
 
   // Directed frame written into the next empty slot, with a good or a broken check beat
   bit                       forge_on = 0;
@@ -39,7 +41,7 @@ module nmb_link_fault
   logic        [BODY_W-1:0] forge_body;
   int unsigned              forged;
   bit                       forging;
-  logic        [LANE_W-1:0] forge_check;
+  logic        [      15:0] forge_check;
 
   // What passed, counted at the output
   int unsigned              frames              [         4] [NUM_GROUPS];
@@ -67,15 +69,20 @@ module nmb_link_fault
   logic        [BODY_W-1:0] in_body;
   lane_t                    pipe                [         $];
 
-  // CRC-8 with x^8 + x^4 + x^3 + x^2 + 1, fed one bit at a time, most significant first
-  function automatic logic [LANE_W-1:0] crc_beat(logic [LANE_W-1:0] crc, logic [LANE_W-1:0] beat);
+  // CRC-16 with x^16 + x^12 + x^5 + 1, fed one bit at a time, most significant first
+  function automatic logic [15:0] crc_beat(logic [15:0] crc, logic [LANE_W-1:0] beat);
     for (int i = LANE_W - 1; i >= 0; i--) begin
       logic feedback;
-      feedback = crc[LANE_W-1] ^ beat[i];
+      feedback = crc[15] ^ beat[i];
       crc = crc << 1;
-      if (feedback) crc = crc ^ 8'b0001_1101;
+      if (feedback) crc = crc ^ 16'h1021;
     end
     return crc;
+  endfunction
+
+  // Check beat k of a slot, high byte first
+  function automatic logic [LANE_W-1:0] check_byte(logic [15:0] crc, int unsigned beat);
+    return crc[15-(beat-BODY_BEATS)*LANE_W-:LANE_W];
   endfunction
 
   function automatic bit roll(int unsigned rate);
@@ -136,8 +143,8 @@ module nmb_link_fault
           header_t header;
           header = in_body[BODY_W-1-:HEADER_W];
           if (header.occupied && int'(header.group) == beat_group && header.frame == beat_frame) begin
-            lane.data = '0;
-            beats_lost++;
+            lane.data = lane.data ^ beat_mask;
+            beats_changed++;
             beat_on = 0;
           end
         end
@@ -152,7 +159,7 @@ module nmb_link_fault
           lane.data   = forge_body[(BODY_BEATS-1-beat)*LANE_W+:LANE_W];
           forge_check = crc_beat((beat == 0) ? '0 : forge_check, lane.data);
         end else if (forging) begin
-          lane.data = forge_broken ? ~forge_check : forge_check;
+          lane.data = forge_broken ? ~check_byte(forge_check, beat) : check_byte(forge_check, beat);
         end
         if (beat < BODY_BEATS) in_body[(BODY_BEATS-1-beat)*LANE_W+:LANE_W] = lane.data;
         if (beat == SLOT_BEATS - 1 && filter_on && filter_left != 0) begin
@@ -175,7 +182,8 @@ module nmb_link_fault
   // Decode the slots that leave
   int unsigned              out_beat = SLOT_BEATS;
   logic        [BODY_W-1:0] out_body;
-  logic        [LANE_W-1:0] out_check;
+  logic        [      15:0] out_check;
+  logic        [LANE_W-1:0] out_high;
 
 
   always @(posedge clk) begin
@@ -187,10 +195,12 @@ module nmb_link_fault
       if (out_beat < BODY_BEATS) begin
         out_body[(BODY_BEATS-1-out_beat)*LANE_W+:LANE_W] = ring_out.data;
         out_check = crc_beat((out_beat == 0) ? '0 : out_check, ring_out.data);
+      end else if (out_beat < SLOT_BEATS - 1) begin
+        out_high = ring_out.data;
       end else if (out_beat == SLOT_BEATS - 1) begin
         header_t header;
         header = out_body[BODY_W-1-:HEADER_W];
-        if (out_check != ring_out.data) begin
+        if (out_check != {out_high, ring_out.data}) begin
           bad_slots++;
         end else if (header.occupied && int'(header.group) < NUM_GROUPS) begin
           frames[header.frame][header.group]++;

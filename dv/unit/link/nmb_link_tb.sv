@@ -779,10 +779,12 @@ module nmb_link_tb
       u_fault_out.beat_group                 = LAST;
       u_fault_out.beat_frame                 = FT_CMD;
       u_fault_out.beat_index                 = BODY_BEATS - 1 - first;
+      u_fault_out.beat_mask                  = LANE_W'(1) << (round % LANE_W);
       u_fault_out.beat_on                    = 1;
       u_fault_mid.beat_group                 = LAST;
       u_fault_mid.beat_frame                 = FT_CMD;
       u_fault_mid.beat_index                 = BODY_BEATS - 1 - second;
+      u_fault_mid.beat_mask                  = LANE_W'(1) << (round % LANE_W);
       u_fault_mid.beat_on                    = 1;
       ran_before                             = executed_by[LAST];
       queue.push_back(request);
@@ -793,9 +795,107 @@ module nmb_link_tb
         fail("command with two lost beats did not run exactly once");
       end
     end
-    $display("[%0d] %0d and %0d beats lost at two hops", cycle, u_fault_out.beats_lost,
-             u_fault_mid.beats_lost);
-    if (u_fault_out.beats_lost != 8 || u_fault_mid.beats_lost != 8) fail("beats were not lost");
+    $display("[%0d] %0d and %0d beats lost at two hops", cycle, u_fault_out.beats_changed,
+             u_fault_mid.beats_changed);
+    if (u_fault_out.beats_changed != 8 || u_fault_mid.beats_changed != 8) fail("beats were not lost");
+    drain();
+  endtask
+
+  // CRC of a slot body from zero, bit by bit, most significant first
+  function automatic logic [15:0] body_crc(logic [BODY_W-1:0] body, int unsigned width,
+                                           logic [15:0] poly);
+    logic [15:0] crc;
+    crc = '0;
+    for (int i = BODY_W - 1; i >= 0; i--) begin
+      logic feedback;
+      feedback = crc[width-1] ^ body[i];
+      crc = (crc << 1) & ((17'(1) << width) - 1);
+      if (feedback) crc = crc ^ poly;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [BODY_W-1:0] beat_error(int unsigned beat, logic [LANE_W-1:0] mask);
+    logic [BODY_W-1:0] error;
+    error = '0;
+    error[(BODY_BEATS-1-beat)*LANE_W+:LANE_W] = mask;
+    return error;
+  endfunction
+
+  // Two payload beats of one command changed by different values at two hops,
+  // the second value chosen so that a CRC-8 (x^8 + x^4 + x^3 + x^2 + 1) over
+  // the body would not see the error. The frame must be dropped and the
+  // command run once, unchanged, after its retry. Even rounds change adjacent
+  // beats, which the CRC-16 always finds. Odd rounds change beats further
+  // apart, and a pattern that the CRC-16 also misses is drawn again.
+  task automatic test_pairs();
+    int unsigned redrawn;
+    redrawn = 0;
+    for (int round = 0; round < 16; round++) begin
+      request_t          request;
+      int unsigned       first;
+      int unsigned       second;
+      logic [LANE_W-1:0] first_mask;
+      logic [LANE_W-1:0] second_mask;
+      int unsigned       ran_before;
+      int unsigned       bad_before;
+      int unsigned       sent_before;
+      forever begin
+        logic [BODY_W-1:0] error;
+        if (round % 2 == 0) begin
+          first  = HEADER_BEATS + $urandom_range(PAYLOAD_BEATS - 2);
+          second = first + 1;
+        end else begin
+          first  = HEADER_BEATS + $urandom_range(PAYLOAD_BEATS - 3);
+          second = first + 2 + $urandom_range(BODY_BEATS - 3 - first);
+        end
+        first_mask  = LANE_W'($urandom_range(1, (1 << LANE_W) - 1));
+        second_mask = '0;
+        for (int value = 1; value < (1 << LANE_W); value++) begin
+          if (body_crc(beat_error(second, LANE_W'(value)), 8, 16'h1D)
+              == body_crc(beat_error(first, first_mask), 8, 16'h1D)) begin
+            second_mask = LANE_W'(value);
+          end
+        end
+        error = beat_error(first, first_mask) | beat_error(second, second_mask);
+        if (second_mask == '0 || second_mask == first_mask) begin
+          fail($sformatf("no CRC-8 blind pair for beats %0d and %0d", first, second));
+        end
+        if (body_crc(error, 16, 16'h1021) != '0) break;
+        if (round % 2 == 0) fail($sformatf("CRC-16 misses a change of beats %0d and %0d", first, second));
+        redrawn++;
+      end
+      wait_until_ready(LAST, 20 * TIMEOUT);
+      request                = make_request(LAST, DN_JOB);
+      u_fault_out.beat_group = LAST;
+      u_fault_out.beat_frame = FT_CMD;
+      u_fault_out.beat_index = first;
+      u_fault_out.beat_mask  = first_mask;
+      u_fault_out.beat_on    = 1;
+      u_fault_mid.beat_group = LAST;
+      u_fault_mid.beat_frame = FT_CMD;
+      u_fault_mid.beat_index = second;
+      u_fault_mid.beat_mask  = second_mask;
+      u_fault_mid.beat_on    = 1;
+      ran_before             = executed_by[LAST];
+      bad_before             = u_fault_mid.bad_slots;
+      sent_before            = u_fault_mid.frames[FT_CMD][LAST];
+      queue.push_back(request);
+      waiting[LAST] = WAIT_QUEUED;
+      wait_cycles(2);
+      wait_until_ready(LAST, 20 * TIMEOUT);
+      $display("[%0d] beat %0d ^ %h, beat %0d ^ %h: %0d dropped, %0d good copies", cycle, first,
+               first_mask, second, second_mask, u_fault_mid.bad_slots - bad_before,
+               u_fault_mid.frames[FT_CMD][LAST] - sent_before);
+      if (u_fault_mid.bad_slots - bad_before != 1 || u_fault_mid.frames[FT_CMD][LAST] - sent_before != 1)
+        fail("changed command was not dropped once and sent again");
+      if (executed_by[LAST] != ran_before + 1 || sb_pending(LAST) != 0) begin
+        fail("command with two changed beats did not run exactly once");
+      end
+    end
+    $display("[%0d] %0d and %0d beats changed at two hops, %0d patterns drawn again", cycle,
+             u_fault_out.beats_changed, u_fault_mid.beats_changed, redrawn);
+    if (u_fault_out.beats_changed != 16 || u_fault_mid.beats_changed != 16) fail("beats were not changed");
     drain();
   endtask
 
@@ -978,6 +1078,7 @@ module nmb_link_tb
       "backpressure": test_backpressure();
       "infield":      test_infield();
       "beats":        test_beats();
+      "pairs":        test_pairs();
       "protocol":     test_protocol();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase

@@ -126,6 +126,18 @@ link_beats_large_TOP := nmb_link_tb
 link_beats_large_BUILD := large
 link_beats_large_ARGS := +test=beats
 
+TESTS += link_pairs
+link_pairs_FILES := dv/unit/link/link.f
+link_pairs_TOP := nmb_link_tb
+link_pairs_BUILD := small
+link_pairs_ARGS := +test=pairs
+
+TESTS += link_pairs_large
+link_pairs_large_FILES := dv/unit/link/link.f
+link_pairs_large_TOP := nmb_link_tb
+link_pairs_large_BUILD := large
+link_pairs_large_ARGS := +test=pairs
+
 # Proof that mutant row 16 is equivalent to the link node in both builds, and
 # a control mutant that the same proof must refuse (outside CI)
 LINK_PROOF_DIR := $(BUILD_DIR)/link_proof
