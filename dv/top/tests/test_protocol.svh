@@ -26,17 +26,28 @@ function automatic logic [nmb_link_pkg::LANE_W-1:0] body_beat(
   return body[nmb_link_pkg::BODY_W-1-beat*nmb_link_pkg::LANE_W-:nmb_link_pkg::LANE_W];
 endfunction
 
-function automatic logic [nmb_link_pkg::LANE_W-1:0] body_check(logic [nmb_link_pkg::BODY_W-1:0] body);
-  logic [nmb_link_pkg::LANE_W-1:0] check = '0;
-  for (int unsigned b = 0; b < nmb_link_pkg::BODY_BEATS; b++)
-    check = nmb_link_pkg::check_step(check, body_beat(body, b));
+// CRC-16 (x^16 + x^12 + x^5 + 1) of a slot body from zero, bit by bit, first beat most significant
+function automatic logic [15:0] body_check(logic [nmb_link_pkg::BODY_W-1:0] body);
+  logic [15:0] check = '0;
+  for (int i = nmb_link_pkg::BODY_W - 1; i >= 0; i--) begin
+    logic feedback;
+    feedback = check[15] ^ body[i];
+    check = check << 1;
+    if (feedback) check = check ^ 16'h1021;
+  end
   return check;
+endfunction
+
+// Check beat b of a slot, high byte first
+function automatic logic [nmb_link_pkg::LANE_W-1:0] check_beat(logic [15:0] check, int unsigned beat);
+  return check[15-(beat-nmb_link_pkg::BODY_BEATS)*nmb_link_pkg::LANE_W-:nmb_link_pkg::LANE_W];
 endfunction
 
 // Collect every slot of one hop at its driver, one beat per cycle
 task automatic slot_tap(int unsigned hop);
   int unsigned beat = nmb_link_pkg::SLOT_BEATS;
   logic [nmb_link_pkg::BODY_W-1:0] body = '0;
+  logic [nmb_link_pkg::LANE_W-1:0] check_high = '0;
   forever begin
     nmb_link_pkg::lane_t lane;
     @(posedge clk);
@@ -45,11 +56,13 @@ task automatic slot_tap(int unsigned hop);
     if (lane.start) beat = 0;
     if (beat < nmb_link_pkg::BODY_BEATS) begin
       body[nmb_link_pkg::BODY_W-1-beat*nmb_link_pkg::LANE_W-:nmb_link_pkg::LANE_W] = lane.data;
-    end else if (beat == nmb_link_pkg::BODY_BEATS) begin
+    end else if (beat < nmb_link_pkg::SLOT_BEATS - 1) begin
+      check_high = lane.data;
+    end else if (beat == nmb_link_pkg::SLOT_BEATS - 1) begin
       nmb_link_pkg::header_t header;
       header = body[nmb_link_pkg::BODY_W-1-:nmb_link_pkg::HEADER_W];
       if (header.occupied && int'(header.group) < NUM_GROUPS) begin
-        if (lane.data !== body_check(body)) tap_bad_checks++;
+        if ({check_high, lane.data} !== body_check(body)) tap_bad_checks++;
         if (hop == 0 && header.frame inside {nmb_link_pkg::FT_CMD, nmb_link_pkg::FT_RACK} ||
             hop == RING_IN_HOP && header.frame inside {nmb_link_pkg::FT_CACK, nmb_link_pkg::FT_RES}) begin
           tap_last[header.frame][header.group].header = header;
@@ -65,7 +78,7 @@ task automatic slot_tap(int unsigned hop);
       if (header.occupied && header.frame == nmb_link_pkg::FT_RES && hop == int'(header.group) + 1)
         tap_res_out[header.group] = cycle;
     end
-    if (beat <= nmb_link_pkg::BODY_BEATS) beat++;
+    if (beat < nmb_link_pkg::SLOT_BEATS) beat++;
   end
 endtask
 
@@ -73,7 +86,7 @@ endtask
 task automatic slot_write(int unsigned hop, nmb_link_pkg::header_t header,
                           logic [nmb_link_pkg::PAYLOAD_W-1:0] payload, output longint unsigned done);
   logic [nmb_link_pkg::BODY_W-1:0] body;
-  logic [nmb_link_pkg::LANE_W-1:0] check;
+  logic [15:0] check;
   nmb_link_pkg::lane_t lane;
   body  = nmb_link_pkg::slot_body(header, payload);
   check = body_check(body);
@@ -95,7 +108,7 @@ task automatic slot_write(int unsigned hop, nmb_link_pkg::header_t header,
         tb_error($sformatf("hop %0d: slot beat %0d was not empty while a frame was written", hop, b));
     end
     link_forced[hop].start = (b == 0);
-    link_forced[hop].data  = (b < nmb_link_pkg::BODY_BEATS) ? body_beat(body, b) : check;
+    link_forced[hop].data  = (b < nmb_link_pkg::BODY_BEATS) ? body_beat(body, b) : check_beat(check, b);
     link_force(hop);
   end
   @(posedge clk);
