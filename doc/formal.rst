@@ -53,12 +53,12 @@ JTAG push crossing,      Full size                      BMC, 80 steps           
 covers
 Link node, acceptance    Small build, group 0           Induction, 20 steps     Proved, unbounded
 Link node, order         Small build, group 0           Induction, 20 steps     Proved, unbounded
-Link node, covers        Small build, group 0           BMC, 40 steps           Gap refused at step 19,
+Link node, covers        Small build, group 0           BMC, 40 steps           Gap refused at step 20,
                                                                                 repeat acknowledged at
-                                                                                step 32, second command
-                                                                                acknowledged at step 34
-Link node, order covers  Small build, group 0           BMC, 34 steps           Repeat acknowledged at
-                                                                                step 32
+                                                                                step 34, second command
+                                                                                acknowledged at step 36
+Link node, order covers  Small build, group 0           BMC, 36 steps           Repeat acknowledged at
+                                                                                step 34
 Fail log and read-out    Proof configuration, 8         Induction, 3 steps      Proved, unbounded
                          entries
 Fail log, covers         Proof configuration, 8         BMC, 16 steps           Answer under a fail in
@@ -177,27 +177,27 @@ build with its own timeout. The ring input, the stop, idle and fault lines
 and the group's readies are free. The group offers no message, so the node's
 sending side stays idle. Two decoders of the harness
 (``nmb_link_frame_formal``) follow the slots on the ring input and output.
-They count beats from ``start`` and compute the CRC-8 of the link
+They count beats from ``start`` and compute the CRC-16 of the link
 specification bit by bit, independently of the node's byte-wide step.
 
 The ring input is free under these assumptions:
 
 - ``rst_n`` is low in the first cycle and every reset lasts at least two
   cycles.
-- Slot starts are at least one slot length (14 beats) apart, and no slot
+- Slot starts are at least one slot length (15 beats) apart, and no slot
   starts while ``rst_n`` is low or in the cycle after.
-- A slot whose check beat is good never carries an acknowledgement or a
+- A slot whose check beats are good never carries an acknowledgement or a
   fragment of group 0, because only the node of the group writes those.
 
-Any beat of any slot may be corrupted. A slot whose check beat fails is free
-in every field, so the proof covers every error that the CRC finds. Errors
-that the CRC misses (1 in 256 of the patterns that touch more than one beat)
-are outside the assumptions.
+Any beat of any slot may be corrupted. A slot whose check fails is free in
+every field, so the proof covers every error that the CRC finds. Errors that
+the CRC misses (about 1 in 65,536 of the patterns outside the classes that the
+link specification lists as always found) are outside the assumptions.
 
 The acceptance task compares the node with a reference receiver written from
 the link specification. The reference toggles its epoch on every rise of the
 stop line, clears its sequence numbers and drops its held command there, and
-takes a slot with a good check beat that is a ``CMD`` of group 0 in the
+takes a slot with good check beats that is a ``CMD`` of group 0 in the
 current epoch, outside a stop, as follows:
 
 ========================================= ===================================
@@ -223,10 +223,10 @@ other ``seq`` is expected next. The proof shows at every cycle:
   fault line stays low.
 - Every slot leaves three cycles after it came in, with its start flag. A
   slot that is not a ``CMD`` or ``RACK`` of group 0 leaves unchanged,
-  whatever its check beat holds. A slot addressed to group 0 leaves empty
+  whatever its check beats hold. A slot addressed to group 0 leaves empty
   (all zeros), unless an acknowledgement is due. Then that slot, or the next
   empty one, leaves as a ``CACK`` of group 0 with the due ``seq``, the
-  node's epoch and a good check beat.
+  node's epoch and good check beats.
 
 The order task adds the centre's side. The harness keeps a stop-and-wait
 sender with the current and the previous command of each epoch. The solver
@@ -234,13 +234,13 @@ picks the payload and kind of each command. The sender moves to a new command
 only after the node has sent a ``CACK`` of the current ``seq`` in the current
 epoch, and then whenever the solver chooses. These assumptions are added:
 
-- A ``CMD`` of group 0 with a good check beat in the current epoch is the
+- A ``CMD`` of group 0 with good check beats in the current epoch is the
   current command, or the previous one before the first copy of the current
   one has arrived. The ring keeps frames in order, so a copy of an older
   command cannot follow a newer one.
-- No ``RACK`` of group 0 with a good check beat arrives, since no message is
+- No ``RACK`` of group 0 with good check beats arrives, since no message is
   sent.
-- The stop line stays high for ``QUIET`` (44) cycles after it rises, so
+- The stop line stays high for ``QUIET`` (46) cycles after it rises, so
   frames of one epoch are gone before the next.
 
 The order task takes every property of the acceptance task as an
@@ -585,7 +585,7 @@ assumes the write that may be pushed and flags a repeat only when every
 matching write was already taken. In simulation the node sends messages, so
 ``nmb_link_node_chk`` takes the node's pending fragment from the node and
 checks only that a slot filled with a fragment carries a ``RES`` of its group
-with a good check beat. ``nmb_diag_chk`` watches the first key written after
+with good check beats. ``nmb_diag_chk`` watches the first key written after
 each clear for ``a_watch_record`` and ``a_watch_merged``.
 ``nmb_bira_chk`` keeps every failing word of the job, so it checks every
 failing bit where the proof watches one point.

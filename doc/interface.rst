@@ -1224,7 +1224,7 @@ as soon as the aborted RUN has written its completion.
 Link protocol errors
 ~~~~~~~~~~~~~~~~~~~~
 
-A frame counts as a protocol error when its check beat passes, its epoch is
+A frame counts as a protocol error when its check passes, its epoch is
 the current epoch of its group at its last beat, it is not a duplicate by
 epoch and sequence number, and no state of the receiver expects it. Examples
 are an acknowledgement of a command that is not outstanding, or a fragment of
@@ -1234,10 +1234,10 @@ the other faults. A frame that fails its check, a frame of an old epoch and a
 duplicate are dropped silently, so the frames still on the ring after a stop
 never raise a fault. While a group's stop line is high, and at a node that
 has given up its retries, no epoch of the group is current, so its frames are
-dropped silently too. A multi-beat error that the CRC-8 check beat misses is
-what this check can catch. The Link chapter of the design notes lists, under
-Protocol errors, which frames each end expects and the cycle in which a stop
-changes the epoch.
+dropped silently too. An error pattern that the CRC-16 of the check beats
+misses is what this check can catch. The Link chapter of the design notes
+lists, under Protocol errors, which frames each end expects and the cycle in
+which a stop changes the epoch.
 
 
 Error handling
@@ -1256,7 +1256,7 @@ Read of an empty result FIFO                    APB zero with ``pslverr``,
 Memory weight above the budget                  Not tested, ``OVER_BUDGET``
 Link check error or lost frame                  Sent again ``TIMEOUT``
                                                 cycles after the last send
-                                                (188 small, 632 large), the
+                                                (200 small, 668 large), the
                                                 group is unreachable when
                                                 the eighth retry is not
                                                 acknowledged

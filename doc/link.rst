@@ -22,16 +22,16 @@ Slots
 -----
 
 The lane is 8 bits wide, with a ``start`` wire that marks the first beat of
-every slot. A slot is a header, a payload and one check beat. Both fill whole
-beats.
+every slot. A slot is a header, a payload and two check beats. The header
+and the payload fill whole beats.
 
 ============ =========== =========== =============================================
 Part         Small build Large build Contents
 ============ =========== =========== =============================================
 Header       2 beats     2 beats     fields below
 Payload      11 beats    13 beats    message bits
-Check        1 beat      1 beat      CRC-8 of all header and payload beats
-Slot         14 beats    16 beats
+Check        2 beats     2 beats     CRC-16 of all header and payload beats
+Slot         15 beats    17 beats
 ============ =========== =========== =============================================
 
 The header fills the first beats from their most significant bit, so
@@ -50,7 +50,7 @@ epoch      1        epoch of the group when the frame was written
 last       1        last fragment of a message
 ========== ======== ===========================================================
 
-Unused header bits are zero. An empty slot is all zeros, its check beat
+Unused header bits are zero. An empty slot is all zeros, its check beats
 included.
 
 ========= ======== ====== ==================================================
@@ -71,21 +71,28 @@ job result and an in-field event take one slot each, and a DIAG entry takes
 two. The payload is sized by the largest command, which is the job (97 bits)
 in the large build and the in-field start (81 bits) in the small build.
 
-The lane width follows from the slot length and the round trip. A job result
-in the large build is 78 bits, so 8 bits give a 16-beat slot and a ``LAP`` of
-60 cycles, against 88 cycles with 4 bits. The 9 lane wires sit
+The lane width follows from the slot length and the round trip. The job
+command in the large build is 97 bits, so 8 bits give a 17-beat slot and a
+``LAP`` of 62 cycles, against 100 cycles with 4 bits. The 9 lane wires sit
 beside the 24 per-group lines of the large build, so a narrower lane would
 save little.
 
-The check beat is a CRC-8 with the polynomial x^8 + x^4 + x^3 + x^2 + 1,
-computed over the header and payload beats in ring order, most significant bit
-first, starting from zero. The polynomial is primitive, so the check finds
-every error confined to one beat (a lost beat included), every error of two
-bits, and two beats changed by the same value. A parity beat would miss the
-last case, for example two lost beats that each held a single 1 in the same
-bit position. Any other error pattern is missed with a probability of 1 in
-256. A frame that fails its check is dropped where it is checked, and its
-sender retries.
+The check beats hold a CRC-16 with the CCITT polynomial x^16 + x^12 + x^5 + 1
+(0x1021), computed over the header and payload beats in ring order, most
+significant bit first, starting from zero and with no final inversion. The
+high byte is the first check beat. The polynomial is x + 1 times a primitive
+polynomial of degree 15, so its Hamming distance is 4 up to 32,751 bits,
+far beyond the slot of 120 or 136 bits. The check finds:
+
+- every error of one, two or three bits, and every error of an odd number of
+  bits,
+- every burst of up to 16 bits, so every error confined to one beat or to two
+  adjacent beats (one or two lost beats included),
+- every change of two beats by the same value, at any distance.
+
+Of the other error patterns, such as two beats further apart changed by
+different values, about 1 in 65,536 passes. A frame that fails its check is
+dropped where it is checked, and its sender retries.
 
 Timing
 ------
@@ -96,16 +103,16 @@ All figures are clock cycles.
 Constant          Small Large Rule
 ================= ===== ===== ====================================================
 ``NODE_DELAY``    3     3     header beats + 1
-``LAP``           38    60    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
-``RING_MARGIN``   14    16    one slot, for repeater flops added in layout
-``QUIET``         44    72    ``LAP`` + N + 4, the ring round trip
-``TIMEOUT``       188   632   2 x ``LAP`` + 4 x N x slot
+``LAP``           40    62    N x ``NODE_DELAY`` + slot + 4 + ``RING_MARGIN``
+``RING_MARGIN``   15    17    one slot, for repeater flops added in layout
+``QUIET``         46    74    ``LAP`` + N + 4, the ring round trip
+``TIMEOUT``       200   668   2 x ``LAP`` + 4 x N x slot
 ``RETRY_LIMIT``   8     8     retries before a group is unreachable
 ================= ===== ===== ====================================================
 
 ``LAP`` bounds the time from the first beat of a slot leaving the centre to
 the cycle in which the centre acts on that slot on its return, one cycle after
-its check beat. The testbench measures 25 cycles (small) and 45 cycles
+its last check beat. The testbench measures 26 cycles (small) and 46 cycles
 (large) with its three fault-injector stages in the ring
 (``make test-link_smoke test-link_smoke_large``). ``QUIET`` adds the time the
 stop line takes to reach the last node.
@@ -134,7 +141,7 @@ whatever the outcome of its check, and in its place writes its own
 pending frame or an empty slot. It also writes its frames into empty slots.
 An acknowledgement goes before a message fragment.
 
-A command with the expected sequence number, the node's epoch and a good check beat
+A command with the expected sequence number, the node's epoch and good check beats
 is held in the node and offered to the group on ``job``, ``dreq``, ``ucode`` or
 ``infield`` of ``nmb_job_if``. When the group takes it, the node acknowledges
 it and expects the other sequence number. ``ucode_valid`` and ``infield_valid``
@@ -193,8 +200,8 @@ already in the up port register can wait one stretch, and the event one more
 when that message is a job result. Only a frame that arrives within that time
 after the previous event of its group is refused.
 
-The scheduler must keep S at or below ``TIMEOUT`` (188 cycles in the small
-build, 632 in the large). Every retry of a refused frame comes at least
+The scheduler must keep S at or below ``TIMEOUT`` (200 cycles in the small
+build, 668 in the large). Every retry of a refused frame comes at least
 ``TIMEOUT`` cycles after the last send, so an event frame is acknowledged by
 its fourth send at the latest, against the nine sends that make a group
 unreachable. A full result FIFO therefore never makes a group unreachable
@@ -278,14 +285,14 @@ Protocol errors
 A frame that passes its check, belongs to the current epoch of its group, is
 no repeat and is expected by no state of its receiver is a protocol error. In
 a working link such a frame can only come from an error pattern that the
-CRC-8 check misses. The receiver drops it and pulses ``protocol_error`` for
+CRC-16 check misses. The receiver drops it and pulses ``protocol_error`` for
 one cycle, which the safety units report as LINK_PROTOCOL. Frames that fail
 their check, frames of an old epoch and repeats are dropped silently, so the
 frames still on the ring after a stop never raise it.
 
 The node judges every ``CMD`` and ``RACK`` of its own group. It passes the
 other frames on, and the centre judges every frame that reaches it. A node
-pulses ``protocol_error`` two cycles after the check beat is on its ring
+pulses ``protocol_error`` two cycles after the last check beat is on its ring
 input, and the centre three cycles after.
 
 ============== ================================================ ===============
@@ -329,7 +336,7 @@ final one only. The centre never receives a
 ``last`` of commands and acknowledgements and ``kind`` of acknowledgements are
 not checked.
 
-The epoch of a frame is judged one cycle after its check beat is on the
+The epoch of a frame is judged one cycle after its last check beat is on the
 receiver's ring input. The frame belongs to the old epoch, and is dropped,
 when the stop has reached the receiver by then: at the node when its stop
 input rises, at the centre when the scheduler requests the stop or the group
@@ -482,13 +489,13 @@ Tests
 The testbench (``dv/unit/link``) connects the centre, one node per group, a
 group model on each node and a scheduler model, with a fault injector after
 the centre, in the middle of the ring and before the centre. An injector can
-empty a slot, flip one bit, copy a slot over the next one, add latency, and
-lose every frame of chosen types for one group (by inverting the check
-beat). A scoreboard records every command
-the centre accepts and every message a group offers, with the epoch count at
-each end, and checks that commands run in order, once and never after a stop
-of their group, and that messages arrive in order, once and never after a
-stop. Events are checked on their own: each arrives once and in order, and
+empty a slot, flip one bit, copy a slot over the next one, add latency, change
+one payload beat of a chosen frame by a given value, and lose every frame of
+chosen types for one group (by inverting the last check beat). A scoreboard
+records every command the centre accepts and every message a group offers,
+with the epoch count at each end, and checks that commands run in order, once
+and never after a stop of their group, and that messages arrive in order,
+once and never after a stop. Events are checked on their own: each arrives once and in order, and
 only a stop that reaches its group before the centre has the event may drop
 it. After each test all traffic drains and everything of the current epoch
 must have arrived. The bound checkers (``dv/sva/nmb_link_chk.sv`` and
@@ -501,7 +508,7 @@ except ``link_protocol``, which counts it.
 A slot monitor on every node (``nmb_link_slot_mon``) pairs each slot that
 leaves the node with the same slot on entry. An occupied slot that is not a
 ``CMD`` or ``RACK`` of the node's own group must leave unchanged, whatever its
-check beat holds. The scoreboard sees a node that takes slots of other groups
+check beats hold. The scoreboard sees a node that takes slots of other groups
 only through retries and late frames, while the monitor reports the first slot
 it damages. The monitors run in every test, and a test also fails if no such
 slot crossed a node.
@@ -535,8 +542,13 @@ Test                   Case
                        times, every message and event once and in order
 ``link_beats``         two payload beats of one command, each a single 1 in
                        the same bit position, lost at two hops: the check
-                       beat drops the frame and the command runs once,
+                       drops the frame and the command runs once,
                        unchanged, after its retry
+``link_pairs``         16 commands, each with two payload beats changed by
+                       different values at two hops, the second value chosen
+                       so that a CRC-8 would pass the frame, with the beats
+                       adjacent in half of them: each frame is dropped once
+                       and the command runs once, unchanged, after its retry
 ``link_infield``       in-field starts to every group, with two commands, then
                        three acknowledgements lost, and two starts back to
                        back: each delivered exactly once as a one-cycle pulse
@@ -545,7 +557,7 @@ Test                   Case
                        `Protocol errors`_: stray acknowledgements and
                        unexpected frames of the current epoch raise
                        ``protocol_error`` at the right end, the same frames
-                       with a broken check beat, of the old epoch or during a
+                       with broken check beats, of the old epoch or during a
                        stop do not, and neither do repeats of the last
                        command, result and acknowledgements
 ``*_large``            the same cases in the large build
@@ -602,7 +614,7 @@ group emptied                       retry, and its RUN memories not yet done are
 lost group's weight stays reserved until its collars are functional, so the
 drawn power never exceeds the budget, and the next RUN tries the group again.
 
-A slot forced whole, with a good check beat, is judged as described under
+A slot forced whole, with good check beats, is judged as described under
 `Protocol errors`_. A frame of the current epoch that no state expects, such
 as a ``RACK`` of a group that sends nothing or a ``CACK`` while the centre has
 no command out, raises LINK_PROTOCOL. Run a test that forces frames of an old
@@ -612,9 +624,8 @@ assertion that no frame of an old epoch outlives a quiet period.
 Known limits
 ------------
 
-- The check beat misses 1 in 256 of the error patterns that touch more than
-  one beat with different changes. The unit testbench injects bit errors at
-  one hop per run for that reason.
+- The check misses about 1 in 65,536 of the error patterns outside the classes
+  that it always finds (see Slots).
 - The centre keeps one message and one event per group. Repeats of a memory's
   event are merged in the group before it sends them and in the scheduler's
   pending store after the link, not in the link.

@@ -154,10 +154,10 @@ Collar check answered wrong                      3 + (NUM_GROUPS - 1 - g)
                                                  cycles after the answer
 Watchdog count reaches ``WATCHDOG``              2 + (NUM_GROUPS - 1 - g)
                                                  cycles
-Check beat of an unexpected frame on the ring    4 + (NUM_GROUPS - 1 - g)
-input of the node of group g                     cycles
-Check beat of an unexpected frame on the ring    4 cycles
-input of the link centre
+Last check beat of an unexpected frame on the    4 + (NUM_GROUPS - 1 - g)
+ring input of the node of group g                 cycles
+Last check beat of an unexpected frame on the    4 cycles
+ring input of the link centre
 ================================================ ===========================
 
 Every figure is within the 16 cycles that the specification gives for both

@@ -491,7 +491,7 @@ It never entered test mode                      Not tested, aborted
 
 The specification lets two cases count either way, and the ports do not show
 which applies. A job whose collar returned to functional mode less than
-2 x ``TIMEOUT`` cycles (376 in the small build) before the ABORT may still have
+2 x ``TIMEOUT`` cycles (400 in the small build) before the ABORT may still have
 its result on the ring, so it counts as tested or in no field. A job that had
 left for its group counts in no field even when its collar never entered test
 mode, so the next job of a group that had no memory in test mode at the ABORT
@@ -527,7 +527,7 @@ is pushed two cycles before its stop lines. A RUN that entered the queue in or
 before the ABORT's push cycle must complete as ABORTED after the ABORT
 completion, and every later one must run. Link frames for
 ``top_protocol_error`` are copies of frames seen on the ring with a field
-changed and a new check beat, written into an empty slot by forcing the ring
+changed and new check beats, written into an empty slot by forcing the ring
 hop, and the link checkers' assertion that no protocol error occurs is off in
 that test alone.
 
@@ -625,7 +625,7 @@ specification lists them.
 A test can tell the model in which cycles a group took its in-field frame.
 ``infield_late_frame`` reads them at the ring hop into the group's node, where
 it also drops the first in-field frames of each group, and allows the frame's
-slot and check beat after it. The model then applies the late-frame rule: the
+slot and check beats after it. The model then applies the late-frame rule: the
 group starts at the first window time first + k x P later than c + 3k + 6,
 with memory 0, and opens no window before it. When the decode range and the
 frame's cycles leave k open, the memory of the first window decides. The test

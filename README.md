@@ -93,7 +93,8 @@ eFuses, and a safety unit checks the controllers themselves.
   protocol state, and a latched `fault` with its code that aborts all work
   until software clears it.
 - Scheduling under a power budget with per-memory weights, and a serial ring
-  with a CRC-8 check beat, sequence numbers, retry and per-group stop lines.
+  with a CRC-16 in two check beats, sequence numbers, retry and per-group
+  stop lines.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst).
 
@@ -188,8 +189,9 @@ names (`nmb_host_fifo.sv` belongs to host):
   Verilator run of the key-on test was spent in Verilator's assertion-control
   lookups, which every concurrent assertion of the bound checkers makes in
   every cycle.
-- The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
-  more than one beat with different changes. The Murphi model leaves out slot
+- The link's CRC-16 misses about 1 in 65,536 of the error patterns other than
+  those it always finds (up to three wrong bits, a burst of up to 16 bits, or
+  two adjacent beats). The Murphi model leaves out slot
   timing and fairness, and checks sequence-number wrap only with one group.
   The first is the residual rate of the check, not a path of the design. It
   takes upsets in two beats of one frame, which is beyond a single fault. A
