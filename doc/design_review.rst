@@ -6,9 +6,10 @@ in it and who worked concrete cases through it. A second review of the plan
 added the cases R2-1 to R2-6, and a review of the change that registers the
 scheduler's stop inputs and adds the link protocol fault added R3-1 to R3-4.
 The cases from L-1 on were found later, during unit testing. Each row gives
-the failing case, its severity, the fix or the reason for none, and the test or run that covers it. A row
-marked "not yet covered" belongs to a unit that is not built, and its rule is
-already fixed in the specification.
+the failing case, its severity, the fix and the test or run that covers it.
+Every fix is part of the specification. Every ``test-`` target named here
+runs in ``make test`` and ``make formal`` runs in CI, while ``make model``
+runs outside it.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +28,9 @@ already fixed in the specification.
      - The first stage also compares with the keys in stages two and three,
        and a match is a hit with the map and count forwarded.
      - ``make test-diag`` (stuck bit at address 0 and at the last address
-       under March C and under up(r0,r0)), ``make test-group``
+       under March C and under up(r0,r0)), ``make test-group``,
+       ``make test-top_faults``, ``make test-bira`` and ``make
+       test-bira_large`` (one new address in consecutive cycles counted once)
    * - DR-2
      - Redundancy analysis counted fails on lines it had just allocated, so a
        stuck I/O turned into must-repair rows and an unrepairable verdict.
@@ -48,6 +51,8 @@ already fixed in the specification.
      - The collar grants or refuses test mode through an enter handshake.
      - ``make test-collar`` (functional requests in every cycle around entry
        and exit, refusal), ``make test-review_group`` (enter scenario),
+       ``make test-top_refusal`` (functional requests around every enter
+       handshake of a RUN),
        ``make test-top_infield_edges`` (a functional request on each edge
        from 10 before to 4 after an in-field window's start and from 4 before
        to 1 after its end, a memory held busy refused while the round robin
@@ -59,7 +64,8 @@ already fixed in the specification.
      - Hang
      - A stop resets sequence numbers and retry state at both ends, and
        duplicates are detected on epoch and sequence together.
-     - ``make model``, ``make test-link_dr4``, ``make test-top_abort``
+     - ``make model``, ``make test-link_dr4``, ``make test-top_abort``,
+       ``make test-top_abort_dispatch``
    * - DR-5
      - Two aborts within one ring lap returned a one-bit epoch to its old
        value, so an old command frame was accepted.
@@ -137,14 +143,16 @@ already fixed in the specification.
      - Wrong result
      - Analysis state and failing settings are kept until the memory is
        repaired, and REPAIR SOFT repeats every failing setting.
-     - ``make test-top_repair_retention``
+     - ``make test-top_repair_retention``, ``make test-bira`` and ``make
+       test-bira_large`` (fails only on kept lines give repairable)
    * - R2-3
      - A new wordline fault crossing a column replaced by a loaded spare
        condemned that good spare.
      - Wrong result
      - A fail on a replaced line is an ordinary point, and the spare is marked
        defective only if the solution must replace the line again.
-     - ``make test-top_repair_wordline``
+     - ``make test-top_repair_wordline``, ``make test-bira`` and ``make
+       test-bira_large`` (row 7 failing in every bit across a loaded column)
    * - R2-4
      - With ``tck`` stopped, the TAP kept random power-up state, and a request
        flop at 1 pushed a random command after ``rst_n``.

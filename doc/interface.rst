@@ -5,10 +5,8 @@ Neapolis-MBIST tests, diagnoses and repairs the embedded SRAMs of a SoC. You
 drive it with 64-bit command words written through APB or JTAG, and it answers
 each command with 64-bit result records in a result FIFO. Every memory is
 reached through a collar that sits between the SoC's functional port and the
-memory's test port. This page describes everything you see at the ports of
-``nmb_top``: the port timing, the registers, the command words, the result
-records and what each reset does. It is the reference for integration and for
-verification.
+memory's test port. This page specifies what you see at the ports of
+``nmb_top``, fully enough for integration and for verification.
 
 Two builds share one RTL source. The build is chosen by its file list
 (``rtl/small.f`` or ``rtl/large.f``).
@@ -174,6 +172,7 @@ cases:
   a read returns zero,
 - a write whose ``pstrb`` is not ``4'b1111``,
 - a write to a ``WEIGHT`` register with a zero weight in any field,
+- a write to ``WATCHDOG`` whose bits 23:0 are below 64,
 - a write to ``UCODE`` while a command is running or INFIELD runs.
 
 While ``rst_n`` is low, ``pready`` is low and no transfer completes.
@@ -305,8 +304,8 @@ A command completes with ``INVALID`` and has no other effect when:
   ``start`` to entry 31 has the last flag, or an entry between ``start`` and
   the first last flag was never written,
 - ``start`` is nonzero with an algorithm other than 3,
-- CONFIG names an address that is not a writable configuration register, or
-  writes a zero weight.
+- CONFIG names an address that is not a writable configuration register,
+  writes a zero weight, or writes ``WATCHDOG`` with bits 23:0 below 64.
 
 
 Running tests
@@ -889,7 +888,8 @@ Code Name             Meaning
 0x5  NOT_TESTED       At least one memory was not tested (refused three times,
                       or its group is unreachable)
 0x6  ABORTED          Stopped by ABORT, or removed from the queue by ABORT
-0x7  NOT_AVAILABLE    The command's unit is not built
+0x7  NOT_AVAILABLE    Reserved. Every unit is built in both builds, so
+                      no command gives this code
 0x8  FUSE_ERROR       The fuse program or load failed
 0x9  CHAIN_ERROR      The repair chain read back other bits than the image
 ==== ================ ========================================================
@@ -1093,8 +1093,9 @@ clear it. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 
 The reset weight of a memory is ``min(15, 1 + floor(words x width / 2^18))``.
 A weight change takes effect for jobs dispatched after it. The registers from
-``0x024`` up, except ``RESULT``, can also be written by a CONFIG command, so
-a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched fault. When an APB write and a
+``0x024`` up, except ``FUSE_STATUS`` and ``RESULT``, can also be written by a
+CONFIG command, so a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched
+fault. When an APB write and a
 CONFIG command write one register in the same cycle, the CONFIG value is kept.
 
 Memory outcomes in ``RESULT``: 0 none, 1 pass, 2 fail, 3 not tested, 4 over
@@ -1249,6 +1250,8 @@ Case                                            Response
 Unknown opcode, field out of range, empty       Completion with ``INVALID``
 selection, undefined algorithm
 RUN, ANALYZE, REPAIR or FUSE during INFIELD     Completion with ``BUSY``
+Zero weight or ``WATCHDOG`` below 64, written   APB ``pslverr``, CONFIG
+by APB or CONFIG                                ``INVALID``, register kept
 Push into a full command queue                  APB ``pslverr``, JTAG
                                                 ``jtag_overflow``
 Read of an empty result FIFO                    APB zero with ``pslverr``,
@@ -1343,9 +1346,15 @@ an engine whose collar never answers ends its job within 2 x ``WATCHDOG`` + 5
 cycles of taking it: two give-ups, and the steps that set up the job and send
 the enter and the exit. The same holds for every wait of the engine for a collar
 answer (enter, status read, comparator check, reads in flight, exit), so a
-collar that stops answering never holds its group for good. ``WATCHDOG`` must
-be at least 64, because an enter answer can take ``ENTER_WAIT`` cycles plus
-the bus delays in normal operation. A new value applies from the next cycle count.
+collar that stops answering never holds its group for good. A new value
+applies from the next cycle count.
+
+``WATCHDOG`` is at least 64. A write whose bits 23:0 are below 64 is refused
+and leaves the register as it was. By APB it answers ``pslverr``, and as a
+CONFIG command it completes with ``INVALID``. The minimum is there because an
+enter answer can take ``ENTER_WAIT`` cycles plus the bus delays in normal
+operation. A shorter limit could give up while the enter request is still
+undecided, and a collar that granted afterwards would keep ``func_busy`` high.
 
 Latching and clear
 ~~~~~~~~~~~~~~~~~~
