@@ -93,7 +93,8 @@ eFuses, and a safety unit checks the controllers themselves.
   protocol state, and a latched `fault` with its code that aborts all work
   until software clears it.
 - Scheduling under a power budget with per-memory weights, and a serial ring
-  with a CRC-8 check beat, sequence numbers, retry and per-group stop lines.
+  with a CRC-16 in two check beats, sequence numbers, retry and per-group
+  stop lines.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst).
 
@@ -185,13 +186,14 @@ names (`nmb_host_fifo.sv` belongs to host):
   simulator alone, so their runs add nothing to the coverage figures. The
   reason is Verilator's compile time, over 20 minutes for the large build and
   for the campaign build.
-- The link's CRC-8 check beat misses 1 in 256 of the error patterns that touch
-  more than one beat with different changes. A frame that then passes can
-  carry a wrong field (a job for another collar, say), and the link protocol
-  check catches it only when no state expects the frame, so under such a
-  double fault a memory that no RUN selected can be tested. This is the
-  residual rate of the check, not a path of the design, and it takes upsets
-  in two beats of one frame, which is beyond a single fault.
+- The link's CRC-16 misses about 1 in 65,536 of the error patterns other than
+  those it always finds (up to three wrong bits, a burst of up to 16 bits, or
+  two adjacent beats). A frame that then passes can carry a wrong field (a
+  job for another collar, say), and the link protocol check catches it only
+  when no state expects the frame, so under such a double fault a memory that
+  no RUN selected can be tested. This is the residual rate of the check, not
+  a path of the design, and it takes upsets in two beats of one frame, which
+  is beyond a single fault.
 - The Murphi model of the link protocol (`make model`) leaves out slot timing
   and fairness, and checks sequence-number wrap only with one group. This is
   a limit of the proof, with no known fault behind it.
