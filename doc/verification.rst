@@ -531,6 +531,13 @@ changed and new check beats, written into an empty slot by forcing the ring
 hop, and the link checkers' assertion that no protocol error occurs is off in
 that test alone.
 
+``top_result_border`` aims ABORT at the scheduler's take of a failing job's
+result, from 3 cycles before to 3 cycles after it, in each group. The ring's
+slots move the take against the RUN's push, so the test first measures the
+cycles from the result frame leaving its node to the take and then aims from
+that frame. The other memories of the group are over the budget, so the RUN
+always has memories that count as not tested.
+
 Every command removed from the queue by ABORT must complete as ABORTED with a
 zero payload, and the RESULT entries of a removed RUN keep their values. The
 entry count of a DIAG stopped by ABORT must equal the

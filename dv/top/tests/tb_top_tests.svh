@@ -92,6 +92,7 @@ task automatic run_test(string name);
     "abort_push":       test_abort_push();
     "protocol_error":   test_protocol_error();
     "abort_results":    test_abort_results();
+    "result_border":    test_result_border();
     "unreachable_dispatch": test_unreachable_dispatch();
     "pause_length":      test_pause_length();
     "jtag_back_to_back": test_jtag_back_to_back();

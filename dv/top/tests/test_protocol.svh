@@ -380,3 +380,89 @@ task automatic test_abort_results();
   report_stops("abort_results");
   finish("abort_results");
 endtask
+
+// ABORT pushed from three cycles before to three after the cycle in which the
+// scheduler takes a failing job's result. The push is aimed from the cycle in
+// which the result frame left its node, because the ring's slots move the
+// take against the RUN's push. A result taken before the abort cycle, in the
+// push cycle too, counts as tested.
+task automatic test_result_border();
+  cmd_rec cmd;
+  int unsigned victims[NUM_GROUPS];
+  int hits[int];
+  env.collector_on = 1;
+  env.link_view = 1;
+  traffic(0);
+  for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+    automatic int unsigned hop = g + 1;
+    fork
+      slot_tap(hop);
+    join_none
+  end
+
+  // Every other memory is over budget, so that a RUN of a group has memories
+  // that count as not tested besides the one job
+  tb_note("result_border: budget 2, one failing memory of weight 1 per group, every other over budget");
+  for (int unsigned m = 0; m < NUM_MEMS; m++) env.set_weight(m, 3);
+  env.set_budget(2);
+  for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+    env.set_weight(g * COLLARS_PER_GROUP + 5, 1);
+    victims[g] = g * COLLARS_PER_GROUP + 5;
+    inject(victims[g], stuck_at(linear_addr(victims[g], 1, 0), 0, 1'b1));
+    inject(victims[g], stuck_at(linear_addr(victims[g], 5, 0), mem_width(victims[g]) - 1, 1'b0));
+  end
+
+  for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+    int unsigned mem = victims[g];
+    run_args_t run = run_groups(8'(1 << g), 0, 0, 'b1);
+    longint unsigned delay = 0;
+
+    // Measure the cycles from the result frame leaving the node to the take
+    for (int i = 0; i < 2; i++) begin
+      longint unsigned seen = tap_res_out[g];
+      env.issue_run(run, cmd);
+      while (tap_res_out[g] == seen) @(posedge clk);
+      env.drain(50_000, "result_border calibration");
+      if (env.results[mem].size() == 0 || env.results[mem][$] <= tap_res_out[g])
+        tb_error($sformatf("result_border: no take of mem %0d after its frame left the node", mem));
+      else delay = env.results[mem][$] - tap_res_out[g];
+    end
+    env.check_results();
+    tb_note($sformatf("result_border: group %0d takes the result of mem %0d %0d cycles after the frame left its node",
+                      g, mem, delay));
+
+    for (int k = -3; k <= 3; k++) begin
+      longint unsigned seen = tap_res_out[g];
+      longint unsigned predicted;
+      longint unsigned pushed;
+      longint unsigned taken = 0;
+      string why = $sformatf("result_border: group %0d, ABORT pushed %0d cycles from the take", g, k);
+      env.issue_run(run, cmd);
+      env.apb.write_ok(REG_CMD_LO, 32'd0);
+      env.collector_on = 0;
+      while (tap_res_out[g] == seen) @(posedge clk);
+      predicted = tap_res_out[g] + delay;
+      abort_at_edge(longint'(predicted) + k, pushed);
+      expect_stop(pushed + 1, why);
+      foreach (env.results[mem][i]) if (env.results[mem][i] > tap_res_out[g]) taken = env.results[mem][i];
+      if (taken != 0 && taken != predicted)
+        tb_error($sformatf("%s: result taken at cycle %0d, predicted %0d", why, taken, predicted));
+      hits[int'(longint'(pushed) - longint'(predicted))]++;
+      tb_note($sformatf("%s: push cycle %0d, result %s", why, pushed,
+                        taken != 0 ? $sformatf("taken at %0d", taken) : "not taken"));
+      env.collector_on = 1;
+      wait_all_idle(STOP_BOUND, why);
+      env.drain(50_000, why);
+      env.check_results();
+      env.run_and_check(run);
+    end
+  end
+  for (int k = -3; k <= 3; k++)
+    if (!hits.exists(k)) tb_error($sformatf("result_border: ABORT never pushed %0d cycles from a take", k));
+
+  clear_faults();
+  env.forget_all();
+  env.link_view = 0;
+  report_stops("result_border");
+  finish("result_border");
+endtask
