@@ -327,7 +327,6 @@ task automatic close_push(int unsigned bits, real mhz, logic [31:0] pause, inout
   int unsigned configs = 0;
   int unsigned statuses = 0;
   int unsigned invalids = 0;
-  int unsigned others = 0;
   bit taken;
 
   env.collector_on = 0;
@@ -364,10 +363,7 @@ task automatic close_push(int unsigned bits, real mhz, logic [31:0] pause, inout
       statuses++;
       env.check_status_word(rec[51:20], "STATUS record");
     end else if (rec == completion(OP_STATUS, RC_INVALID)) invalids++;
-    else begin
-      others++;
-      tb_error($sformatf("close_push: unexpected record %s", rec_text(rec)));
-    end
+    else tb_error($sformatf("close_push: unexpected record %s", rec_text(rec)));
   end
   taken = flags[0];
   tb_note($sformatf("jtag_rules: pushes %0d TCK cycles apart at %0.1f MHz: second push %s, records: %0d CONFIG, %0d STATUS, %0d INVALID",
@@ -421,7 +417,6 @@ task automatic test_jtag_rules();
   tb_note("jtag_rules: words that form valid commands run like them");
   tap_power_up_push(config_word(REG_PAUSE, 32'd4321), EDGE_IN_LOAD);
   env.apb.expect_read(REG_PAUSE, 32'd4321, 0, 32'hFF_FFFF);
-  traffic(10);
   tap_power_up_push(run_word(run_mem(5, 0, 0, 'b1)), EDGE_IN_LOAD);
   tap_power_up_push(run_word(run_mem(9, 1, 0, 'b10, 0, 100)), EDGE_AFTER_LOAD);
 
