@@ -10,7 +10,9 @@ copy drives anything. A group safety unit (``nmb_safe_group``, one per group)
 compares the engine copies, runs the watchdog and reports faults. The central
 safety unit (``nmb_safe_central``) compares the scheduler copies, collects the
 group faults, drives ``fault`` and ``fault_code`` and makes the scheduler
-abort. The behaviour seen at the ports (codes, latching, clear, what is
+abort. It sits in ``nmb_safe_sched``, which reads the buses of both scheduler
+copies through ``monitor`` modports, builds their vectors and is placed in
+``nmb_top`` as ``u_safe``. The behaviour seen at the ports (codes, latching, clear, what is
 aborted, the watchdog's bound) is specified in the Safety section of
 doc/interface.rst. This page describes how the units are built.
 
@@ -32,6 +34,10 @@ forward bus, fail stream, analysis start and finish, ``progress`` and
 The scheduler vector holds every output of ``nmb_sched`` (command handshake,
 records, status, register read data, ring commands and stop lines, repair
 image accesses and operations, and the settings it passes to other units).
+``nmb_safe_sched`` builds both scheduler vectors, so ``nmb_top`` only wires
+the copies' buses and settings to it. Its comparator is therefore as wide as
+the vector (``SCHED_LOCK_W``), not the default ``LOCK_W`` of 64 bits of
+``nmb_safe_central`` alone.
 
 The job result of an engine counts only while ``res_valid`` is high, and its
 fail word only while the fail stream is valid. The record and the ring
@@ -203,6 +209,36 @@ Port             Dir   Description
 ``fault_code``   out   Code of the latched fault, to the port
 ``fault_abort``  out   One-cycle abort request to both scheduler copies
 ================ ===== =========================================================
+
+``nmb_safe_sched`` (no parameters). Its interface ports use the ``monitor``
+modport, in which every signal is an input. Its output names differ from the
+top-level ports, so that the unit synthesized alone keeps the budget of a unit
+port.
+
+========================== ===== ===============================================
+Port                       Dir   Description
+========================== ===== ===============================================
+``primary_cmd``            in    Command bus of the first scheduler copy
+``primary_regs``           in    Register bus of the first copy
+``primary_ring``           in    Ring bus of the first copy
+``primary_repair``         in    Repair bus of the first copy
+``shadow_cmd``             in    Command bus of the second copy
+``shadow_regs``            in    Register bus of the second copy
+``shadow_ring``            in    Ring bus of the second copy
+``shadow_repair``          in    Repair bus of the second copy
+``primary_fault_clear``    in    ``fault_clear`` of the first copy, which also
+                                 clears the latch
+``primary_watchdog``       in    ``watchdog`` of the first copy
+``primary_fuse_prog``      in    ``fuse_prog`` of the first copy
+``primary_fuse_sense``     in    ``fuse_sense`` of the first copy
+``primary_fuse_retry``     in    ``fuse_retry`` of the first copy
+``shadow_*``               in    The same five settings of the second copy
+``group_fault``            in    Fault lines from the last group
+``link_error``             in    ``protocol_error`` of the link centre
+``fault_latched``          out   Latched fault, to the ``fault`` port
+``fault_latched_code``     out   Code of the latched fault, to ``fault_code``
+``fault_abort``            out   One-cycle abort request to both copies
+========================== ===== ===============================================
 
 Testing
 -------

@@ -30,6 +30,7 @@ UNITS = {
     "nmb_safe_group": ("safe_group", "top_safety_lockstep_engine"),
     "nmb_safe_central": ("safe_central", "top_safety_lockstep_sched"),
     "nmb_safe_compare": ("safe_central", "top_safety_lockstep_sched"),
+    "nmb_safe_sched": ("safe_central", "top_safety_lockstep_sched"),
 }
 
 # Fixed operator list: (name, class, pattern, replacement)

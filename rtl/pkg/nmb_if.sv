@@ -159,6 +159,10 @@ interface nmb_ring_if;
       input dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop,
       output dn_ready, up_valid, up_group, up_kind, up_payload, idle, unreachable
   );
+  modport monitor(
+      input dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop, dn_ready, up_valid, up_group,
+      up_kind, up_payload, idle, unreachable
+  );
 endinterface
 
 // Host command queue and result FIFO to the scheduler
@@ -193,6 +197,10 @@ interface nmb_cmd_if;
       jtag_overflow,
       output cmd_ready, res_valid, res, status
   );
+  modport monitor(
+      input cmd_valid, cmd, cmd_killed, cmd_level, abort, status_req, res_ready, res_level,
+      jtag_overflow, cmd_ready, res_valid, res, status
+  );
 endinterface
 
 // Configuration registers, written by APB or by CONFIG commands
@@ -214,6 +222,7 @@ interface nmb_reg_if;
 
   modport host(output setup, setup_addr, setup_data, wr_valid, rd_valid, input wr_error, rd_data, rd_error);
   modport sched(input setup, setup_addr, setup_data, wr_valid, rd_valid, output wr_error, rd_data, rd_error);
+  modport monitor(input setup, setup_addr, setup_data, wr_valid, rd_valid, wr_error, rd_data, rd_error);
 endinterface
 // Scheduler to the repair unit: image port and operations
 interface nmb_repair_if;
@@ -251,6 +260,10 @@ interface nmb_repair_if;
       input rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort,
       output rd_ready, rd_data_valid, rd_data, wr_ready, op_ready, done, done_code, done_info, ready,
       error
+  );
+  modport monitor(
+      input rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort, rd_ready,
+      rd_data_valid, rd_data, wr_ready, op_ready, done, done_code, done_info, ready, error
   );
 endinterface
 // verilator lint_on DECLFILENAME

@@ -228,87 +228,37 @@ module nmb_top
       .fuse_retry  (shadow_fuse_retry)
   );
 
-  // Central safety unit. Records and payloads count only while valid.
-  localparam int unsigned SCHED_LOCK_W = 2 + 64 + $bits(sched_status_t) + 34 + 3 + GROUP_W +
-      $bits(dn_kind_e) + DN_W + NUM_GROUPS + 24 + 16 + 16 + 8 + 2 + 2 * MEM_W + IMAGE_W + 1 +
-      $bits(repair_op_e) + 1;
-
-  logic [SCHED_LOCK_W-1:0] sched_primary;
-  logic [SCHED_LOCK_W-1:0] sched_shadow;
+  // Central safety unit
   logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_hop[NUM_GROUPS+1];
 
   assign fault_hop[0] = '0;
 
-  assign sched_primary = {
-    cmd_bus.cmd_ready,
-    cmd_bus.res_valid,
-    cmd_bus.res_valid ? cmd_bus.res : 64'd0,
-    cmd_bus.status,
-    reg_bus.wr_valid && reg_bus.wr_error,
-    reg_bus.rd_data,
-    reg_bus.rd_error,
-    ring_bus.dn_valid,
-    ring_bus.dn_group,
-    ring_bus.dn_kind,
-    ring_bus.dn_valid ? ring_bus.dn_payload : '0,
-    ring_bus.up_ready,
-    ring_bus.stop,
-    fault_clear,
-    watchdog_limit,
-    fuse_prog_time,
-    fuse_sense_time,
-    fuse_retry_limit,
-    repair_bus.rd_valid,
-    repair_bus.wr_valid,
-    repair_bus.rd_valid ? repair_bus.rd_mem : '0,
-    repair_bus.wr_valid ? {repair_bus.wr_mem, repair_bus.wr_data} : '0,
-    repair_bus.op_valid,
-    repair_bus.op_valid ? repair_bus.op : RO_SHIFT,
-    repair_bus.abort
-  };
-
-  assign sched_shadow = {
-    cmd_shadow.cmd_ready,
-    cmd_shadow.res_valid,
-    cmd_shadow.res_valid ? cmd_shadow.res : 64'd0,
-    cmd_shadow.status,
-    reg_shadow.wr_valid && reg_shadow.wr_error,
-    reg_shadow.rd_data,
-    reg_shadow.rd_error,
-    ring_shadow.dn_valid,
-    ring_shadow.dn_group,
-    ring_shadow.dn_kind,
-    ring_shadow.dn_valid ? ring_shadow.dn_payload : '0,
-    ring_shadow.up_ready,
-    ring_shadow.stop,
-    shadow_fault_clear,
-    shadow_watchdog,
-    shadow_fuse_prog,
-    shadow_fuse_sense,
-    shadow_fuse_retry,
-    repair_shadow.rd_valid,
-    repair_shadow.wr_valid,
-    repair_shadow.rd_valid ? repair_shadow.rd_mem : '0,
-    repair_shadow.wr_valid ? {repair_shadow.wr_mem, repair_shadow.wr_data} : '0,
-    repair_shadow.op_valid,
-    repair_shadow.op_valid ? repair_shadow.op : RO_SHIFT,
-    repair_shadow.abort
-  };
-
-  nmb_safe_central #(
-      .LOCK_W(SCHED_LOCK_W)
-  ) u_safe (
-      .clk        (clk),
-      .rst_n      (clk_rst_n),
-      .primary    (sched_primary),
-      .shadow     (sched_shadow),
-      .cmd_start  (cmd_bus.cmd_valid && cmd_bus.cmd_ready),
-      .group_fault(fault_hop[NUM_GROUPS]),
-      .link_error (central_protocol_error),
-      .fault_clear(fault_clear),
-      .fault      (fault),
-      .fault_code (fault_code),
-      .fault_abort(fault_abort)
+  nmb_safe_sched u_safe (
+      .clk                (clk),
+      .rst_n              (clk_rst_n),
+      .primary_cmd        (cmd_bus.monitor),
+      .primary_regs       (reg_bus.monitor),
+      .primary_ring       (ring_bus.monitor),
+      .primary_repair     (repair_bus.monitor),
+      .primary_fault_clear(fault_clear),
+      .primary_watchdog   (watchdog_limit),
+      .primary_fuse_prog  (fuse_prog_time),
+      .primary_fuse_sense (fuse_sense_time),
+      .primary_fuse_retry (fuse_retry_limit),
+      .shadow_cmd         (cmd_shadow.monitor),
+      .shadow_regs        (reg_shadow.monitor),
+      .shadow_ring        (ring_shadow.monitor),
+      .shadow_repair      (repair_shadow.monitor),
+      .shadow_fault_clear (shadow_fault_clear),
+      .shadow_watchdog    (shadow_watchdog),
+      .shadow_fuse_prog   (shadow_fuse_prog),
+      .shadow_fuse_sense  (shadow_fuse_sense),
+      .shadow_fuse_retry  (shadow_fuse_retry),
+      .group_fault        (fault_hop[NUM_GROUPS]),
+      .link_error         (central_protocol_error),
+      .fault_latched      (fault),
+      .fault_latched_code (fault_code),
+      .fault_abort        (fault_abort)
   );
 
   // Ring hops: ring_hop[g] enters node g, ring_hop[NUM_GROUPS] returns to the centre

@@ -147,9 +147,9 @@ endfunction
 // Lockstep mismatch seen by the central comparator for one cycle
 task automatic upset_comparator();
   @(negedge clk);
-  force dut.sched_shadow = dut.sched_primary ^ 1'b1;
+  force dut.u_safe.sched_shadow = dut.u_safe.sched_primary ^ 1'b1;
   @(negedge clk);
-  release dut.sched_shadow;
+  release dut.u_safe.sched_shadow;
 endtask
 
 // Offsets of the abort from a hand-over that a sweep must reach
