@@ -4,13 +4,14 @@ Scheduler
 The scheduler, ``nmb_sched``, runs the commands. It takes them one at a time
 from the host's command queue, checks each word, carries out RUN, DIAG,
 ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD, INFIELD and CONFIG, and writes
-exactly one completion record per command into the host's result FIFO. For RUN it sends one
-job at a time to each group over the link, under the power budget, keeps the
-per-memory result table and writes every job result into the repair image. It also holds
-the configuration registers from ``0x024`` up and a shadow of the user
-microcode, which it copies to every group. STATUS reaches it as a pulse beside
-the queue, and ABORT in its push cycle. In-field events from the groups are kept per memory and
-written as EVENT records whenever the FIFO has room.
+exactly one completion record per command into the host's result FIFO. For
+RUN it sends one job at a time to each group over the link, under the power
+budget, keeps the per-memory result table and writes every job result into
+the repair image. It also holds the configuration registers from ``0x024`` up
+and a shadow of the user microcode, which it copies to every group. STATUS
+reaches it as a pulse beside the queue, and ABORT in its push cycle. In-field
+events from the groups are kept per memory and written as EVENT records
+whenever the FIFO has room.
 
 The unit is split into a sequencer (``nmb_sched_ctrl``), the command decoder
 (``nmb_sched_decode``), the RUN dispatcher (``nmb_sched_dispatch``) with its
@@ -97,6 +98,12 @@ its access cycle. A read samples the registers in its first access cycle and
 returns ``rd_data`` and ``rd_error`` in the next, which is the wait state of a
 configuration read.
 
+The value checks of a write (no zero weight, no ``WATCHDOG`` value below
+``WATCHDOG_MIN``) are functions of ``nmb_sched_pkg`` that the decoder also
+applies to a CONFIG word, so both paths refuse the same values. The words read
+back from ``FAULT``, ``FUSE_STATUS``, ``RESULT`` and ``UCODE`` are packed
+structs of ``nmb_pkg`` (``reg_fault_t`` and the like).
+
 RUN dispatch
 ------------
 
@@ -166,9 +173,7 @@ before, in which a group whose message has just left or that is being stopped
 counts as not ready. The dispatcher waits for the same registered ready line.
 The link's ``dn_ready`` therefore reaches only the hand-over of the held
 message. A message loaded for a group that the link lost in the meantime is
-withdrawn with the loss. The result table takes every write through a
-register, so an entry changes one cycle after the write that the dispatcher
-decides.
+withdrawn with the loss.
 
 The weight of a dispatched job is reserved until its result is taken. A refused
 job puts its memory at the end of its group's refusal queue, which is served
@@ -209,8 +214,9 @@ of the RUN. Its open job and its waiting memories are not tested, and the
 weight of its open job is held. The link stops such a group itself and keeps it
 stopped. A message to it that the link has not taken yet is withdrawn, so that
 it cannot block the messages to other groups, and a DIAG of the group completes
-with ``NOT_TESTED``. At the start of each later RUN, DIAG, ANALYZE and REPAIR SOFT the scheduler
-stops every unreachable group once more, which tells the link to try it again.
+with ``NOT_TESTED``. At the start of each later RUN, DIAG, ANALYZE, REPAIR
+SOFT and INFIELD the scheduler stops every unreachable group once more, which
+tells the link to try it again.
 
 A held weight is released when the group's ``idle`` line is high at least 16
 cycles after the stop, or 1024 cycles (``STOP_BOUND``) after it. The 16 cycles
@@ -352,16 +358,6 @@ from the file list of the build:
 =================== ============
 Figure              Large build
 =================== ============
-
-The slack is the layout estimate. The pending events take about 5,000 of the
-registers. Without wire delay every endpoint meets the clock. The latest path
-starts at ``abort`` with the 375 ps budget of a unit input and ends at the
-REPAIR SOFT sequencer's scan set (+73 ps). The next ones run from the ring
-side's registered result to the dispatcher's work counters (+136 ps) and to the
-ring side's message (+143 ps). The image port keeps 708 ps,
-the result table 334 ps, the in-field unit 256 ps and the pending events
-418 ps.
-=======
 Cells               72,526
 Registers           15,584
 Area (um2)          10,021
@@ -376,9 +372,10 @@ of them has 474 ps without wire delay). Without wire delay the dispatcher keeps
 158 ps, the ring side 240 ps and the in-field unit 81 ps. The pending events
 miss the ideal clock by 3 ps in this run, on a path that starts in the ring
 side's event register. The run came before the central endpoints were cut with
-registers, and the unit figures after that change, from a version without the
-border registers, are in the synthesis notes under Central endpoints cut with
-registers.
+registers. The unit figures after that change, from a version without the
+border registers, are given in Synthesis and timing, under Central endpoints
+cut with registers.
+
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
 multiplexers after the search missed the clock.
@@ -396,7 +393,8 @@ runs one scenario, and ``+verbose`` prints every record and link message.
 Scenario            Checks
 =================== ==============================================================
 ``registers``       Reset values, read-back, refused accesses, fault clear, CONFIG
-                    against APB in one cycle
+                    against APB in one cycle, ``WATCHDOG`` values from 0 to 65535
+                    around its minimum by APB and by CONFIG
 ``validation``      Directed and random command words against the model's reading
                     of the validation rules, with every valid RUN, DIAG and CONFIG
                     carried out
