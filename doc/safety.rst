@@ -12,9 +12,9 @@ safety unit (``nmb_safe_central``) compares the scheduler copies, collects the
 group faults, drives ``fault`` and ``fault_code`` and makes the scheduler
 abort. It sits in ``nmb_safe_sched``, which reads the buses of both scheduler
 copies through ``monitor`` modports, builds their vectors and is placed in
-``nmb_top`` as ``u_safe``. The behaviour seen at the ports (codes, latching, clear, what is
-aborted, the watchdog's bound) is specified in the Safety section of
-doc/interface.rst. This page describes how the units are built.
+``nmb_top`` as ``u_safe``. The behaviour seen at the ports (codes, latching,
+clear, what is aborted, the watchdog's bound) is specified in the Safety
+section of doc/interface.rst. This page describes how the units are built.
 
 Lockstep comparison
 -------------------
