@@ -947,6 +947,11 @@ package tb_top_env_pkg;
     longint unsigned results[NUM_MEMS][$];
     jres_code_e      result_codes[NUM_MEMS][$];
 
+    // Completion records as the scheduler first offers them to the host,
+    // with the edge of that cycle
+    word64_t         offer_words[$];
+    longint unsigned offer_edges[$];
+
     // Power
     int unsigned     drawn;
     int unsigned     drawn_peak;
@@ -1378,6 +1383,29 @@ package tb_top_env_pkg;
       result_codes[m].push_back(code);
     endfunction
 
+    function void record_offered(word64_t rec, longint unsigned mark);
+      offer_words.push_back(rec);
+      offer_edges.push_back(mark);
+      if (offer_words.size() > 256) begin
+        void'(offer_words.pop_front());
+        void'(offer_edges.pop_front());
+      end
+    endfunction
+
+    // Edge at which a completion record was first offered after a given
+    // edge, 0 if never seen
+    function longint unsigned offer_of(word64_t rec, longint unsigned after);
+      foreach (offer_words[i]) begin
+        if (offer_words[i] == rec && offer_edges[i] > after) begin
+          longint unsigned mark = offer_edges[i];
+          offer_words.delete(i);
+          offer_edges.delete(i);
+          return mark;
+        end
+      end
+      return 0;
+    endfunction
+
     // Abort cycle of every RUN that ABORT or a fault stopped and that has no
     // abort cycle yet
     function void abort_edge_seen(longint unsigned mark);
@@ -1597,6 +1625,7 @@ package tb_top_env_pkg;
         return;
       end
       if (cmd.run != null) begin
+        if (link_view && cmd.run.aborted && cmd.run.abort_edge != 0) check_record_before_abort(cmd.run, rec);
         check_run(cmd.run, rec);
         return;
       end
@@ -1798,14 +1827,37 @@ package tb_top_env_pkg;
       tb_note($sformatf("RUN %0d aborted in cycle %0d: predicted %0d to %0d tested, %0d to %0d failed, %0d not tested, %0d stopped; completion %s",
                         run.id, at, tested_lo, tested_hi, failed_lo, failed_hi, not_tested,
                         stopped, rec_text(rec)));
-      if (not_tested == 0 && stopped == 0 && tested_lo == tested_hi)
-        tb_error($sformatf("RUN %0d: every job ended before its abort cycle, yet it completed as %s",
-                           run.id, rec_text(rec)));
+      if (not_tested == 0 && stopped == 0) begin
+        longint unsigned offered = offer_of(rec, run.push_cycle);
+        if (offered != 0 && offered <= at)
+          tb_error($sformatf("RUN %0d: completion %s offered at cycle %0d, before its abort cycle %0d",
+                             run.id, rec_text(rec), offered, at));
+        else
+          tb_note($sformatf("RUN %0d: every result taken before the abort cycle %0d, completion still unwritten, so ABORTED",
+                            run.id, at));
+      end
       if (tested < tested_lo || tested > tested_hi || failed < failed_lo || failed > failed_hi ||
           seen_not_tested != not_tested)
         tb_error($sformatf("RUN %0d aborted with %0d tested, %0d failed, %0d not tested; the model predicts %0d to %0d, %0d to %0d, %0d",
                            run.id, tested, failed, seen_not_tested, tested_lo, tested_hi, failed_lo,
                            failed_hi, not_tested));
+    endfunction
+
+    // A RUN keeps its own code under ABORT only when its completion was
+    // complete before the abort cycle, so its record must have been offered to
+    // the host no later than that cycle. The cycles from the last result's take
+    // to the record are the scheduler's own, so once every result is taken both
+    // codes are accepted, each tied to the cycle of its record.
+    function void check_record_before_abort(run_rec run, word64_t rec);
+      longint unsigned offered = offer_of(rec, run.push_cycle);
+      if (offered == 0)
+        tb_error($sformatf("RUN %0d: completion %s never seen at the record port", run.id, rec_text(rec)));
+      else if (offered > run.abort_edge)
+        tb_error($sformatf("RUN %0d completed as %s, offered at cycle %0d after the abort cycle %0d, where it runs and must complete ABORTED",
+                           run.id, rec_text(rec), offered, run.abort_edge));
+      else
+        tb_note($sformatf("RUN %0d completed before ABORT: record offered at cycle %0d, abort cycle %0d",
+                          run.id, offered, run.abort_edge));
     endfunction
 
     // DIAG stopped by ABORT: the entry count counts the DIAG_ENTRY records

@@ -18,6 +18,7 @@ logic [3:0] mon_level = '0;
 logic mon_fault = 1'b0;
 logic [NUM_GROUPS-1:0] mon_ready = '0;
 logic [NUM_GROUPS-1:0] mon_unreachable = '0;
+bit mon_res_open = 0;
 bit mon_print = 0;
 
 initial begin
@@ -60,6 +61,12 @@ function automatic void link_monitor();
       tb_note($sformatf("link view: result %s of mem %0d reached the scheduler", res.code.name(),
                         g * COLLARS_PER_GROUP + int'(res.collar)));
   end
+
+  // Completion records offered to the host, once per record
+  if (dut.cmd_bus.res_valid === 1'b1 && !mon_res_open &&
+      rec_kind(dut.cmd_bus.res) == REC_COMPLETION)
+    env.record_offered(dut.cmd_bus.res, cycle);
+  mon_res_open = (dut.cmd_bus.res_valid === 1'b1 && dut.cmd_bus.res_ready !== 1'b1);
 
   // Link readiness and unreachable flags
   for (int unsigned i = 0; i < NUM_GROUPS; i++) begin

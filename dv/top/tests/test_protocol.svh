@@ -382,14 +382,78 @@ task automatic test_abort_results();
 endtask
 
 // ABORT pushed from three cycles before to three after the cycle in which the
-// scheduler takes a failing job's result. The push is aimed from the cycle in
-// which the result frame left its node, because the ring's slots move the
+// scheduler takes a failing job's result, and in the cycles around the offer
+// of the RUN's completion record to the host. The push is aimed from the cycle
+// in which the result frame left its node, because the ring's slots move the
 // take against the RUN's push. A result taken before the abort cycle, in the
 // push cycle too, counts as tested.
-task automatic test_result_border();
+task automatic result_border_sweep(run_args_t run, int unsigned g, int unsigned mem, string label,
+                                   ref int hits[int]);
   cmd_rec cmd;
+  longint unsigned delay = 0;
+  longint unsigned record_delay = 0;
+  int offsets[$];
+
+  // Measure the cycles from the result frame leaving the node to the take,
+  // and from the take to the offer of the completion record
+  for (int i = 0; i < 2; i++) begin
+    longint unsigned seen = tap_res_out[g];
+    env.issue_run(run, cmd);
+    while (tap_res_out[g] == seen) @(posedge clk);
+    env.drain(50_000, "result_border calibration");
+    if (env.results[mem].size() == 0 || env.results[mem][$] <= tap_res_out[g]) begin
+      tb_error($sformatf("result_border: no take of mem %0d after its frame left the node", mem));
+      continue;
+    end
+    delay = env.results[mem][$] - tap_res_out[g];
+    foreach (env.offer_edges[j])
+      if (env.offer_edges[j] > env.results[mem][$] && rec_opcode(env.offer_words[j]) == OP_RUN)
+        record_delay = env.offer_edges[j] - env.results[mem][$];
+  end
+  env.check_results();
+  tb_note($sformatf("result_border: %s, group %0d takes the result of mem %0d %0d cycles after the frame left its node, and offers the completion %0d cycles after the take",
+                    label, g, mem, delay, record_delay));
+
+  // Abort cycle from 2 before the take to 4 after it, then one before, in and
+  // after the cycle of the record's offer
+  for (int k = -3; k <= 3; k++) offsets.push_back(k);
+  for (int k = int'(record_delay) - 2; k <= int'(record_delay); k++) if (k > 3) offsets.push_back(k);
+
+  foreach (offsets[i]) begin
+    int k = offsets[i];
+    longint unsigned seen = tap_res_out[g];
+    longint unsigned predicted;
+    longint unsigned pushed;
+    longint unsigned taken = 0;
+    string why = $sformatf("result_border: %s, group %0d, ABORT pushed %0d cycles from the take", label, g, k);
+    env.issue_run(run, cmd);
+    env.apb.write_ok(REG_CMD_LO, 32'd0);
+    env.collector_on = 0;
+    while (tap_res_out[g] == seen) @(posedge clk);
+    predicted = tap_res_out[g] + delay;
+    abort_at_edge(longint'(predicted) + k, pushed);
+    expect_stop(pushed + 1, why);
+    foreach (env.results[mem][i]) if (env.results[mem][i] > tap_res_out[g]) taken = env.results[mem][i];
+    if (taken != 0 && taken != predicted)
+      tb_error($sformatf("%s: result taken at cycle %0d, predicted %0d", why, taken, predicted));
+    hits[int'(longint'(pushed) - longint'(predicted))]++;
+    tb_note($sformatf("%s: push cycle %0d, abort cycle %0d, result %s", why, pushed, pushed + 1,
+                      taken != 0 ? $sformatf("taken at %0d", taken) : "not taken"));
+    env.collector_on = 1;
+    wait_all_idle(STOP_BOUND, why);
+    env.drain(50_000, why);
+    env.check_results();
+    env.run_and_check(run);
+  end
+endtask
+
+// Each group's RUN has memories over budget besides the one job, and a RUN of
+// that memory alone has nothing left once its result is taken, so ABORT meets
+// its completion record there.
+task automatic test_result_border();
   int unsigned victims[NUM_GROUPS];
-  int hits[int];
+  int hits_group[int];
+  int hits_mem[int];
   env.collector_on = 1;
   env.link_view = 1;
   traffic(0);
@@ -400,8 +464,7 @@ task automatic test_result_border();
     join_none
   end
 
-  // Every other memory is over budget, so that a RUN of a group has memories
-  // that count as not tested besides the one job
+  // Make every other memory over budget
   tb_note("result_border: budget 2, one failing memory of weight 1 per group, every other over budget");
   for (int unsigned m = 0; m < NUM_MEMS; m++) env.set_weight(m, 3);
   env.set_budget(2);
@@ -412,53 +475,17 @@ task automatic test_result_border();
     inject(victims[g], stuck_at(linear_addr(victims[g], 5, 0), mem_width(victims[g]) - 1, 1'b0));
   end
 
-  for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-    int unsigned mem = victims[g];
-    run_args_t run = run_groups(8'(1 << g), 0, 0, 'b1);
-    longint unsigned delay = 0;
-
-    // Measure the cycles from the result frame leaving the node to the take
-    for (int i = 0; i < 2; i++) begin
-      longint unsigned seen = tap_res_out[g];
-      env.issue_run(run, cmd);
-      while (tap_res_out[g] == seen) @(posedge clk);
-      env.drain(50_000, "result_border calibration");
-      if (env.results[mem].size() == 0 || env.results[mem][$] <= tap_res_out[g])
-        tb_error($sformatf("result_border: no take of mem %0d after its frame left the node", mem));
-      else delay = env.results[mem][$] - tap_res_out[g];
-    end
-    env.check_results();
-    tb_note($sformatf("result_border: group %0d takes the result of mem %0d %0d cycles after the frame left its node",
-                      g, mem, delay));
-
-    for (int k = -3; k <= 3; k++) begin
-      longint unsigned seen = tap_res_out[g];
-      longint unsigned predicted;
-      longint unsigned pushed;
-      longint unsigned taken = 0;
-      string why = $sformatf("result_border: group %0d, ABORT pushed %0d cycles from the take", g, k);
-      env.issue_run(run, cmd);
-      env.apb.write_ok(REG_CMD_LO, 32'd0);
-      env.collector_on = 0;
-      while (tap_res_out[g] == seen) @(posedge clk);
-      predicted = tap_res_out[g] + delay;
-      abort_at_edge(longint'(predicted) + k, pushed);
-      expect_stop(pushed + 1, why);
-      foreach (env.results[mem][i]) if (env.results[mem][i] > tap_res_out[g]) taken = env.results[mem][i];
-      if (taken != 0 && taken != predicted)
-        tb_error($sformatf("%s: result taken at cycle %0d, predicted %0d", why, taken, predicted));
-      hits[int'(longint'(pushed) - longint'(predicted))]++;
-      tb_note($sformatf("%s: push cycle %0d, result %s", why, pushed,
-                        taken != 0 ? $sformatf("taken at %0d", taken) : "not taken"));
-      env.collector_on = 1;
-      wait_all_idle(STOP_BOUND, why);
-      env.drain(50_000, why);
-      env.check_results();
-      env.run_and_check(run);
-    end
+  // Sweep a group RUN, then a RUN of the failing memory alone
+  for (int unsigned g = 0; g < NUM_GROUPS; g++)
+    result_border_sweep(run_groups(8'(1 << g), 0, 0, 'b1), g, victims[g], "RUN of the group", hits_group);
+  for (int unsigned g = 0; g < NUM_GROUPS; g++)
+    result_border_sweep(run_mem(victims[g], 0, 0, 'b1), g, victims[g], "RUN of one memory", hits_mem);
+  for (int k = -3; k <= 3; k++) begin
+    if (!hits_group.exists(k))
+      tb_error($sformatf("result_border: ABORT never pushed %0d cycles from a take of a group RUN", k));
+    if (!hits_mem.exists(k))
+      tb_error($sformatf("result_border: ABORT never pushed %0d cycles from a take of a one-memory RUN", k));
   end
-  for (int k = -3; k <= 3; k++)
-    if (!hits.exists(k)) tb_error($sformatf("result_border: ABORT never pushed %0d cycles from a take", k));
 
   clear_faults();
   env.forget_all();
