@@ -222,13 +222,13 @@ runs outside it.
      - ``make test-link_protocol`` and ``make test-link_protocol_large``
        (forged frames: stray acknowledgements and unexpected frames of the
        current epoch are reported, the same frames of the old epoch, during a
-       stop, with a broken check beat or as repeats are not),
+       stop, with broken check beats or as repeats are not),
        ``make test-top_abort_results`` (ABORT at six delays after a failing
        job's result leaves each group, and at four delays after a DIAG
        fragment: no fault, exact payloads, then a RUN and a DIAG),
        ``make test-top_protocol_error`` (a stray acknowledgement, a DIAG
        fragment with no DIAG running and a command out of sequence at the
-       start of an epoch, each written onto the ring with a good check beat,
+       start of an epoch, each written onto the ring with good check beats,
        must raise LINK_PROTOCOL and abort the RUN, a later lockstep fault
        keeps the code, and a RUN after the clear passes). Every other link
        test fails on any protocol error, and every top-level test on a fault

@@ -205,7 +205,7 @@ tried again by the next RUN
 A frame of the current epoch that no state         link_protocol,
 expects raises a protocol error at the right end,  link_protocol_large
 the same frame of an old epoch, during a stop,
-with a broken check beat or as a repeat does not
+with broken check beats or as a repeat does not
 MEMORY and LINK_PROTOCOL in one cycle latch        safe_central, safe_group
 LINK_PROTOCOL, which replaces a latched MEMORY
 rst_n alone in mid-traffic, with an APB and a      top_reset_clk
@@ -263,8 +263,13 @@ start of an epoch raise LINK_PROTOCOL and abort
 ABORT with job results and DIAG entries of the old top_abort_results
 epoch on the ring raises no fault
 ABORT pushed from 3 cycles before to 3 after the   top_result_border (known
-scheduler takes a failing job's result: a result   issue)
-taken before the abort cycle counts as tested
+scheduler takes a failing job's result, in a group issue)
+RUN and in a RUN of that memory alone, and with
+its abort cycle around the offer of the RUN's
+completion record: a result taken before the
+abort cycle counts as tested, and a RUN whose
+record was not offered by the abort cycle
+completes ABORTED
 ================================================== ============================
 
 Transparent test
@@ -429,7 +434,7 @@ The specification lets two cases of an aborted RUN count either way (a job
 that ended just before the ABORT, and a job on its way to a collar), so the
 tests that see only the ports accept both, as the verification notes describe
 under Aborts. The link hands a job over and changes ``unreachable`` on fixed
-beats of its slot, so ``top_unreachable_dispatch`` reaches three offsets
+beats of its slot, so ``top_unreachable_dispatch`` reaches four offsets
 between the flag and a job hand-over to another group: the same cycle, the
-flag 14 cycles before the hand-over and 112 cycles after it. Other offsets are
-not swept.
+flag 15 and 45 cycles before the hand-over and 285 cycles after it (``make
+sim-top_unreachable_dispatch/1``). Other offsets are not swept.

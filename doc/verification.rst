@@ -536,7 +536,19 @@ result, from 3 cycles before to 3 cycles after it, in each group. The ring's
 slots move the take against the RUN's push, so the test first measures the
 cycles from the result frame leaving its node to the take and then aims from
 that frame. The other memories of the group are over the budget, so the RUN
-always has memories that count as not tested.
+always has memories that count as not tested. The test then sweeps a RUN of
+the failing memory alone, which has nothing left to do once its result is
+taken, so ABORT meets the RUN's completion record. For both RUNs it also aims
+the abort cycle at one cycle before, in and after the cycle in which the
+scheduler offers that record to the host, which the testbench watches at the
+scheduler's record port.
+
+A RUN keeps its own code under ABORT only when its record was offered no
+later than the abort cycle, because until its record is written it is the
+running command. A record offered in the abort cycle counts as complete. The
+specification gives no time from the last result's take to the record, so
+when every result was taken before the abort cycle the model accepts either
+code, each checked against the cycle of the record's offer.
 
 Every command removed from the queue by ABORT must complete as ABORTED with a
 zero payload, and the RESULT entries of a removed RUN keep their values. The
@@ -662,8 +674,9 @@ whose frame never arrived must open no window, INFIELD must complete with
 NOT_TESTED and the group's ``unreachable`` bit must be set until the next
 INFIELD tries it again. In the small build the link cannot hold a frame past
 the first window time (a microcode copy and the frame, each sent nine times,
-take about 3,400 cycles against the start delay of 4,096), so this test sees
-k = 0 only, and a later start is checked in ``group_infield``.
+take about 3,450 cycles in ``make sim-top_infield_late_frame/1`` against the
+start delay of 4,096), so this test sees k = 0 only, and a later start is
+checked in ``group_infield``.
 
 The scenarios are ``infield_traffic``, ``infield_edges`` (DR-3),
 ``infield_abort``, ``infield_reset`` (DR-9), ``infield_bound`` (DR-10),

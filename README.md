@@ -299,10 +299,15 @@ names (`nmb_host_fifo.sv` belongs to host):
   count and that memory's `RESULT` entry are wrong, never a memory word or
   the progress of a command. Since the CRC-16 check beats moved results by a
   cycle, `top_abort_results` meets the same case once and fails too.
-- `top_unreachable_dispatch` reaches three offsets between an `unreachable`
-  flag and a job hand-over to another group: the same cycle, the flag 14
-  cycles before the hand-over and 112 cycles after it. Other offsets are set
-  by the link's slot beats and are not swept.
+  `top_result_border` also fails where the abort cycle comes after the last
+  result's take but before the RUN's completion record is offered to the
+  host (9 cycles after the take). The RUN then keeps its own code, where the
+  specification completes the running command with `ABORTED`.
+- `top_unreachable_dispatch` reaches four offsets between an `unreachable`
+  flag and a job hand-over to another group: the same cycle, the flag 15 and
+  45 cycles before the hand-over and 285 cycles after it
+  (`make sim-top_unreachable_dispatch/1`). Other offsets are set by the
+  link's slot beats and are not swept.
 - CI is over its aim of half an hour. A full `.ci/run` on a clean clone of a
   draft of this version took 2,223 s of wall time and 14,078 s user and 519 s
   system CPU time on 8 cores, while other runs shared the machine. The longest
