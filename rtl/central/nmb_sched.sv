@@ -14,19 +14,19 @@ module nmb_sched
     nmb_repair_if.sched repair,
 
     // Safety and repair state
-    input  logic        fault,
-    input  logic [ 3:0] fault_code,
-    output logic        fault_clear,
-    input  logic        fault_abort,
-    input  logic        repair_ready,
-    input  logic        repair_error,
-    input  logic [31:0] fuse_status,
+    input  logic                  fault,
+    input  logic [           3:0] fault_code,
+    output logic                  fault_clear,
+    input  logic                  fault_abort,
+    input  logic                  repair_ready,
+    input  logic                  repair_error,
+    input  logic [          31:0] fuse_status,
 
     // Settings of other units
-    output logic [23:0] watchdog,
-    output logic [15:0] fuse_prog,
-    output logic [15:0] fuse_sense,
-    output logic [ 7:0] fuse_retry
+    output logic [WATCHDOG_W-1:0] watchdog,
+    output logic [          15:0] fuse_prog,
+    output logic [          15:0] fuse_sense,
+    output logic [           7:0] fuse_retry
 );
 
   // Decoder

@@ -15,7 +15,7 @@ module nmb_group
     nmb_rbus_if.group rbus[COLLARS_PER_GROUP],
 
     // Safety
-    input  logic [          23:0]              watchdog,
+    input  logic [WATCHDOG_W-1:0]              watchdog,
     input  logic                               link_error,
     input  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in,
     output logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out

@@ -19,7 +19,7 @@ module nmb_safe_group
     input  logic              check_error,
     input  logic              memory_fail,
     input  logic              link_error,
-    input  logic [      23:0] watchdog,
+    input  logic [WATCHDOG_W-1:0] watchdog,
     output logic              give_up,
 
     // Fault lines, one code per group, registered at every group

@@ -18,16 +18,16 @@ module nmb_safe_sched
     nmb_repair_if.monitor shadow_repair,
 
     // Settings that both copies drive
-    input logic        primary_fault_clear,
-    input logic [23:0] primary_watchdog,
-    input logic [15:0] primary_fuse_prog,
-    input logic [15:0] primary_fuse_sense,
-    input logic [ 7:0] primary_fuse_retry,
-    input logic        shadow_fault_clear,
-    input logic [23:0] shadow_watchdog,
-    input logic [15:0] shadow_fuse_prog,
-    input logic [15:0] shadow_fuse_sense,
-    input logic [ 7:0] shadow_fuse_retry,
+    input logic                  primary_fault_clear,
+    input logic [WATCHDOG_W-1:0] primary_watchdog,
+    input logic [          15:0] primary_fuse_prog,
+    input logic [          15:0] primary_fuse_sense,
+    input logic [           7:0] primary_fuse_retry,
+    input logic                  shadow_fault_clear,
+    input logic [WATCHDOG_W-1:0] shadow_watchdog,
+    input logic [          15:0] shadow_fuse_prog,
+    input logic [          15:0] shadow_fuse_sense,
+    input logic [           7:0] shadow_fuse_retry,
 
     // Fault lines from the last group, and the link centre's protocol error
     input logic [NUM_GROUPS-1:0][FAULT_W-1:0] group_fault,

@@ -78,7 +78,7 @@ module nmb_top
 
   logic fault_clear;
   logic fault_abort;
-  logic [23:0] watchdog_limit;
+  logic [WATCHDOG_W-1:0] watchdog_limit;
   logic [15:0] fuse_prog_time;
   logic [15:0] fuse_sense_time;
   logic [7:0] fuse_retry_limit;
@@ -171,7 +171,7 @@ module nmb_top
   nmb_repair_if repair_shadow ();
 
   logic shadow_fault_clear;
-  logic [23:0] shadow_watchdog;
+  logic [WATCHDOG_W-1:0] shadow_watchdog;
   logic [15:0] shadow_fuse_prog;
   logic [15:0] shadow_fuse_sense;
   logic [7:0] shadow_fuse_retry;
