@@ -1830,7 +1830,7 @@ package tb_top_env_pkg;
       if (not_tested == 0 && stopped == 0) begin
         longint unsigned offered = offer_of(rec, run.push_cycle);
         if (offered != 0 && offered <= at)
-          tb_error($sformatf("RUN %0d: completion %s offered at cycle %0d, before its abort cycle %0d",
+          tb_error($sformatf("RUN %0d: completion %s offered at cycle %0d, by its abort cycle %0d",
                              run.id, rec_text(rec), offered, at));
         else
           tb_note($sformatf("RUN %0d: every result taken before the abort cycle %0d, completion still unwritten, so ABORTED",
@@ -1843,11 +1843,11 @@ package tb_top_env_pkg;
                            failed_hi, not_tested));
     endfunction
 
-    // A RUN keeps its own code under ABORT only when its completion was
-    // complete before the abort cycle, so its record must have been offered to
-    // the host no later than that cycle. The cycles from the last result's take
-    // to the record are the scheduler's own, so once every result is taken both
-    // codes are accepted, each tied to the cycle of its record.
+    // A RUN keeps its own code under ABORT only when its record was offered to
+    // the host by the abort cycle, waiting for room or not, because until then
+    // it is the running command. No time is given from the last take to the
+    // record, so once every result is taken either code is accepted, each
+    // checked against the cycle of its record.
     function void check_record_before_abort(run_rec run, word64_t rec);
       longint unsigned offered = offer_of(rec, run.push_cycle);
       if (offered == 0)
