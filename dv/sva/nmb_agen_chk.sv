@@ -10,6 +10,8 @@ module nmb_agen_chk
     input logic   advance,
     input logic   comp,
     input logic   on_mirror,
+    input logic   step_pointer,
+    input logic   step_mirror,
     input logic   last,
     input maddr_t addr,
     input maddr_t limit,
@@ -74,6 +76,15 @@ module nmb_agen_chk
     $error("%m: a_mirror_comp");
   end
 
+  // Step enables copy the mirror flag
+  a_step_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_pointer == (!comp || on_mirror) && step_mirror == (comp && on_mirror))
+  else begin
+    failures++;
+    $error("%m: a_step_copies");
+  end
+
   // Last means the pointer sits on the terminal
   a_last_term :
   assert property (@(posedge clk) disable iff (!rst_n) last |-> pointer == term)
@@ -102,17 +113,19 @@ module nmb_agen_chk
 endmodule
 
 bind nmb_agen nmb_agen_chk u_agen_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .next_load (next_load),
-    .start     (start),
-    .advance   (advance),
-    .comp      (comp),
-    .on_mirror (on_mirror),
-    .last      (last),
-    .addr      (addr),
-    .limit     (span.limit),
-    .next_first(next_first),
-    .term      (term),
-    .pointer   (pointer)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .next_load   (next_load),
+    .start       (start),
+    .advance     (advance),
+    .comp        (comp),
+    .on_mirror   (on_mirror),
+    .step_pointer(step_pointer),
+    .step_mirror (step_mirror),
+    .last        (last),
+    .addr        (addr),
+    .limit       (span.limit),
+    .next_first  (next_first),
+    .term        (term),
+    .pointer     (pointer)
 );

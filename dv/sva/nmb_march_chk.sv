@@ -52,7 +52,19 @@ module nmb_march_chk
     input logic [ WINDOW_CYCLES_W-1:0] window_bound,
     input logic                        fail_infield,
     input logic                        bira_start,
-    input logic                        bira_finish
+    input logic                        bira_finish,
+
+    // Element decisions, registered and from the current state
+    input logic issue,
+    input logic issue_now,
+    input logic hold,
+    input logic hold_now,
+    input logic take,
+    input logic take_now,
+    input logic agen_start,
+    input logic agen_start_now,
+    input logic agen_advance,
+    input logic agen_advance_now
 );
 
   // Failures, read by testbenches for their final verdict
@@ -344,6 +356,42 @@ module nmb_march_chk
     $error("%m: a_fail_infield");
   end
 
+  // Decisions taken a cycle ahead match the current state
+  a_plan_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) issue == issue_now)
+  else begin
+    failures++;
+    $error("%m: a_plan_issue");
+  end
+
+  a_plan_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold == hold_now)
+  else begin
+    failures++;
+    $error("%m: a_plan_hold");
+  end
+
+  a_plan_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take == take_now)
+  else begin
+    failures++;
+    $error("%m: a_plan_take");
+  end
+
+  a_plan_start :
+  assert property (@(posedge clk) disable iff (!rst_n) agen_start == agen_start_now)
+  else begin
+    failures++;
+    $error("%m: a_plan_start");
+  end
+
+  a_plan_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) agen_advance == agen_advance_now)
+  else begin
+    failures++;
+    $error("%m: a_plan_advance");
+  end
+
   c_window :
   cover property (@(posedge clk) disable iff (!rst_n) take_window);
 
@@ -394,5 +442,19 @@ bind nmb_march nmb_march_chk #(
     .window_bound(u_window.bound),
     .fail_infield(fail_infield),
     .bira_start(bira.start),
-    .bira_finish(bira.finish)
+    .bira_finish(bira.finish),
+    .issue(op_valid),
+    .issue_now(u_elem.go && u_elem.active && !u_elem.current.pause && !u_elem.finished),
+    .hold(u_elem.held),
+    .hold_now(u_elem.save_pending && u_elem.active && !u_elem.current.pause &&
+              u_elem.current.ops[u_elem.op_step].write),
+    .take(u_elem.take),
+    .take_now(u_elem.go && !u_elem.finished && u_elem.current_end && u_elem.slot_valid &&
+              !u_elem.pass_end),
+    .agen_start(agen_start),
+    .agen_start_now(u_elem.take && !u_elem.slot_end && !u_elem.slot_work.pause &&
+                    !(u_elem.pass_started && transparent)),
+    .agen_advance(agen_advance),
+    .agen_advance_now(op_valid && (u_elem.op_step == u_elem.current.op_count) && !agen_last &&
+                      (!transparent || u_elem.current.last))
 );

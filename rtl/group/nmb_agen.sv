@@ -30,7 +30,8 @@ module nmb_agen
     input  logic   start,
     input  logic   advance,
     output maddr_t addr,
-    output logic   last
+    output logic   last,
+    output logic   last_next
 );
 
   localparam int unsigned MODES = 2;
@@ -231,46 +232,72 @@ module nmb_agen
   logic   on_mirror;
 
   // Keep the pointer's next step and its terminal test a cycle ahead, so that
-  // last comes from flops. Last returns through the element sequencer into
-  // start and advance, and a compare on that loop missed the clock.
+  // last is a flop. Last returns through the element sequencer into start and
+  // advance, and a compare on that loop missed the clock, so the sequencer
+  // takes its decisions a cycle early from last_next.
   maddr_t ahead;
   logic   at_term;
+  logic   at_term_next;
+  logic   comp_next;
+  logic   on_mirror_next;
+
+  // Copies of the mirror flag for the step enables, because the flag itself
+  // drives the address select and was too slow with that load
+  logic   step_pointer;
+  logic   step_mirror;
+
+  always_comb begin
+    at_term_next   = at_term;
+    comp_next      = comp;
+    on_mirror_next = on_mirror;
+    if (start) begin
+      at_term_next   = next_at_term;
+      comp_next      = next_comp;
+      on_mirror_next = 1'b0;
+    end else if (advance) begin
+      on_mirror_next = !step_pointer;
+      if (step_pointer) at_term_next = (ahead == term);
+    end
+  end
+
+  assign last_next = at_term_next && (!comp_next || on_mirror_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pointer   <= '0;
-      ahead     <= '0;
-      at_term   <= 1'b1;
-      mirror    <= '0;
-      term      <= '0;
-      up        <= 1'b1;
-      comp      <= 1'b0;
-      col_fast  <= 1'b0;
-      on_mirror <= 1'b0;
-    end else if (start) begin
-      pointer   <= next_first;
-      ahead     <= next_ahead;
-      at_term   <= next_at_term;
-      mirror    <= next_mirror;
-      term      <= next_term;
-      up        <= next_up;
-      comp      <= next_comp;
-      col_fast  <= next_cf;
-      on_mirror <= 1'b0;
-    end else if (advance) begin
-      if (comp && !on_mirror) begin
-        on_mirror <= 1'b1;
-      end else begin
-        on_mirror <= 1'b0;
-        pointer   <= ahead;
-        ahead     <= step(ahead, up, col_fast, span.limit.row, span.limit.col);
-        at_term   <= (ahead == term);
-        if (comp) mirror <= step(mirror, 1'b0, col_fast, span.limit.row, span.limit.col);
+      pointer      <= '0;
+      ahead        <= '0;
+      at_term      <= 1'b1;
+      mirror       <= '0;
+      term         <= '0;
+      up           <= 1'b1;
+      comp         <= 1'b0;
+      col_fast     <= 1'b0;
+      on_mirror    <= 1'b0;
+      last         <= 1'b1;
+      step_pointer <= 1'b1;
+      step_mirror  <= 1'b0;
+    end else begin
+      at_term      <= at_term_next;
+      comp         <= comp_next;
+      on_mirror    <= on_mirror_next;
+      last         <= last_next;
+      step_pointer <= !comp_next || on_mirror_next;
+      step_mirror  <= comp_next && on_mirror_next;
+      if (start) begin
+        pointer  <= next_first;
+        ahead    <= next_ahead;
+        mirror   <= next_mirror;
+        term     <= next_term;
+        up       <= next_up;
+        col_fast <= next_cf;
+      end else if (advance && step_pointer) begin
+        pointer <= ahead;
+        ahead   <= step(ahead, up, col_fast, span.limit.row, span.limit.col);
+        if (step_mirror) mirror <= step(mirror, 1'b0, col_fast, span.limit.row, span.limit.col);
       end
     end
   end
 
   assign addr = on_mirror ? mirror : pointer;
-  assign last = at_term && (!comp || on_mirror);
 
 endmodule

@@ -88,12 +88,14 @@ module nmb_march
   logic                      word_begin;
   logic                      word_end;
   logic                      more_words;
+  logic                      more_words_next;
   logic                      window_close;
 
   // Address generator
   word_t                     width_mask;
   maddr_t                    agen_addr;
   logic                      agen_last;
+  logic                      agen_last_next;
   logic                      next_load;
   logic                      next_down;
   logic                      next_col_fast;
@@ -119,7 +121,8 @@ module nmb_march
       .start          (agen_start),
       .advance        (agen_advance),
       .addr           (agen_addr),
-      .last           (agen_last)
+      .last           (agen_last),
+      .last_next      (agen_last_next)
   );
 
   // Element sequencer
@@ -156,6 +159,7 @@ module nmb_march
       .transparent    (transparent),
       .saved          (saved),
       .word_stop      (window_q && !more_words),
+      .word_stop_next (window_q && !more_words_next),
       .word_end       (word_end),
       .ucode_valid    (ucode_valid),
       .ucode          (ucode),
@@ -166,6 +170,7 @@ module nmb_march
       .agen_start     (agen_start),
       .agen_advance   (agen_advance),
       .agen_last      (agen_last),
+      .agen_last_next (agen_last_next),
       .op_valid       (op_valid),
       .op_save        (op_save),
       .op_write       (op_write),
@@ -184,25 +189,26 @@ module nmb_march
   assign window_start = take_window;
 
   nmb_march_window u_window (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (infield_valid),
-      .setup     (infield),
-      .stop      (stop),
-      .active    (window_mode),
-      .alg       (window_alg),
-      .alg_start (window_alg_start),
-      .due       (window_due),
-      .open      (take_window),
-      .collar    (window_collar),
-      .resume    (window_resume),
-      .word_begin(word_begin),
-      .word_end  (word_end && window_q),
-      .word_last (agen_last),
-      .more_words(more_words),
-      .close     (window_close),
-      .next_word (agen_addr),
-      .lockstep  (window_lockstep)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (infield_valid),
+      .setup          (infield),
+      .stop           (stop),
+      .active         (window_mode),
+      .alg            (window_alg),
+      .alg_start      (window_alg_start),
+      .due            (window_due),
+      .open           (take_window),
+      .collar         (window_collar),
+      .resume         (window_resume),
+      .word_begin     (word_begin),
+      .word_end       (word_end && window_q),
+      .word_last      (agen_last),
+      .more_words     (more_words),
+      .more_words_next(more_words_next),
+      .close          (window_close),
+      .next_word      (agen_addr),
+      .lockstep       (window_lockstep)
   );
 
   // Answers from the job's collar in this job's epoch

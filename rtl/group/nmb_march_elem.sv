@@ -21,6 +21,7 @@ module nmb_march_elem
     input  logic transparent,
     input  logic saved,
     input  logic word_stop,
+    input  logic word_stop_next,
     output logic word_end,
 
     // Microcode load
@@ -35,6 +36,7 @@ module nmb_march_elem
     output logic agen_start,
     output logic agen_advance,
     input  logic agen_last,
+    input  logic agen_last_next,
 
     // Operation of this cycle
     output logic                   op_valid,
@@ -59,6 +61,15 @@ module nmb_march_elem
     logic [1:0] op_count;
     mop_t [3:0] ops;
   } work_t;
+
+  // Decisions of a cycle, short of the run gate
+  typedef struct packed {
+    logic issue;
+    logic write;
+    logic take;
+    logic start;
+    logic advance;
+  } plan_t;
 
   // Lowest selected background above a given one, or none
   function automatic logic [BG_W:0] bg_after(logic [NUM_BG-1:0] mask, logic [BG_W-1:0] bg,
@@ -138,6 +149,26 @@ module nmb_march_elem
   logic   [     BG_W:0] bg_next;
   logic   [     BG_W:0] bg_first;
 
+  // Next state of the slot and the current element
+  logic                 slot_valid_next;
+  logic                 slot_end_next;
+  work_t                slot_work_next;
+  logic   [ ELEM_W-1:0] slot_elem_next;
+  logic   [   BG_W-1:0] slot_bg_next;
+  logic                 active_next;
+  work_t                current_next;
+  logic   [ ELEM_W-1:0] current_elem_next;
+  logic   [   BG_W-1:0] current_bg_next;
+  logic   [OPIDX_W-1:0] op_step_next;
+  logic   [PAUSE_W-1:0] pause_left_next;
+  logic                 finished_next;
+  logic                 pass_started_next;
+  logic                 step_last_next;
+  logic                 current_end_next;
+  logic                 pass_end_next;
+  plan_t                plan;
+  plan_t                plan_next;
+
   // A transparent element covers one word. The pass ends after the last word,
   // or after any word when no further word may start.
   assign current_end = !active || (current.pause ? (pause_left[PAUSE_W-1:1] == '0) :
@@ -146,10 +177,10 @@ module nmb_march_elem
       op_step == current.op_count && (agen_last || word_stop);
 
   // Hold a transparent write until the collar has saved the word
-  assign held = save_pending && active && !current.pause && current.ops[op_step].write;
+  assign held = save_pending && plan.write;
   assign go = run && !held;
 
-  assign take = go && !finished && current_end && slot_valid && !pass_end;
+  assign take = go && plan.take;
   assign fetch_go = fetch_en && !fetched && !fetch_end && (!slot_valid || take);
   assign end_go = fetch_en && !fetched && fetch_end && !finished && (!slot_valid || take);
   assign wrap = fetched_instr.last || fetched_top;
@@ -207,6 +238,33 @@ module nmb_march_elem
   end
 
   // Fill the slot from the fetched instruction, or mark the end
+  always_comb begin
+    slot_valid_next = slot_valid;
+    slot_end_next   = slot_end;
+    slot_work_next  = slot_work;
+    slot_elem_next  = slot_elem;
+    slot_bg_next    = slot_bg;
+    if (init) begin
+      slot_valid_next = 1'b0;
+      slot_end_next   = 1'b0;
+    end else if (fetched) begin
+      slot_valid_next         = 1'b1;
+      slot_end_next           = 1'b0;
+      slot_work_next.last     = wrap;
+      slot_work_next.pause    = fetched_instr.pause;
+      slot_work_next.pattern  = fetched_instr.pattern;
+      slot_work_next.op_count = fetched_instr.op_count;
+      slot_work_next.ops      = fetched_instr.ops;
+      slot_elem_next          = fetched_elem;
+      slot_bg_next            = fetched_bg;
+    end else if (end_go) begin
+      slot_valid_next = 1'b1;
+      slot_end_next   = 1'b1;
+    end else if (take) begin
+      slot_valid_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_valid <= 1'b0;
@@ -214,24 +272,12 @@ module nmb_march_elem
       slot_work  <= '0;
       slot_elem  <= '0;
       slot_bg    <= '0;
-    end else if (init) begin
-      slot_valid <= 1'b0;
-      slot_end   <= 1'b0;
-    end else if (fetched) begin
-      slot_valid         <= 1'b1;
-      slot_end           <= 1'b0;
-      slot_work.last     <= wrap;
-      slot_work.pause    <= fetched_instr.pause;
-      slot_work.pattern  <= fetched_instr.pattern;
-      slot_work.op_count <= fetched_instr.op_count;
-      slot_work.ops      <= fetched_instr.ops;
-      slot_elem          <= fetched_elem;
-      slot_bg            <= fetched_bg;
-    end else if (end_go) begin
-      slot_valid <= 1'b1;
-      slot_end   <= 1'b1;
-    end else if (take) begin
-      slot_valid <= 1'b0;
+    end else begin
+      slot_valid <= slot_valid_next;
+      slot_end   <= slot_end_next;
+      slot_work  <= slot_work_next;
+      slot_elem  <= slot_elem_next;
+      slot_bg    <= slot_bg_next;
     end
   end
 
@@ -242,6 +288,44 @@ module nmb_march_elem
   assign next_complement = !transparent && fetched_instr.complement;
 
   // Run the current element
+  always_comb begin
+    active_next       = active;
+    finished_next     = finished;
+    current_next      = current;
+    current_elem_next = current_elem;
+    current_bg_next   = current_bg;
+    op_step_next      = op_step;
+    pause_left_next   = pause_left;
+    if (init) begin
+      active_next   = 1'b0;
+      finished_next = 1'b0;
+    end else if (go && !finished) begin
+      if (pass_end) begin
+        active_next   = 1'b0;
+        finished_next = 1'b1;
+        op_step_next  = '0;
+      end else if (current_end) begin
+        active_next   = take && !slot_end;
+        finished_next = take && slot_end;
+        op_step_next  = '0;
+        if (take) begin
+          current_next      = slot_work;
+          current_elem_next = slot_elem;
+          current_bg_next   = slot_bg;
+          // Load at least two, because a closing pause has the end marker
+          // in its slot already and would otherwise stop after one cycle
+          pause_left_next   = (pause[PAUSE_W-1:1] == '0) ? PAUSE_W'(2) : pause;
+        end
+      end else if (current.pause) begin
+        pause_left_next = pause_left - 1'b1;
+      end else if (op_step == current.op_count) begin
+        op_step_next = '0;
+      end else begin
+        op_step_next = op_step + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active       <= 1'b0;
@@ -251,43 +335,53 @@ module nmb_march_elem
       current_bg   <= '0;
       op_step      <= '0;
       pause_left   <= '0;
-    end else if (init) begin
-      active   <= 1'b0;
-      finished <= 1'b0;
-    end else if (go && !finished) begin
-      if (pass_end) begin
-        active   <= 1'b0;
-        finished <= 1'b1;
-        op_step  <= '0;
-      end else if (current_end) begin
-        active   <= take && !slot_end;
-        finished <= take && slot_end;
-        op_step  <= '0;
-        if (take) begin
-          current      <= slot_work;
-          current_elem <= slot_elem;
-          current_bg   <= slot_bg;
-          // Load at least two, because a closing pause has the end marker
-          // in its slot already and would otherwise stop after one cycle
-          pause_left   <= (pause[PAUSE_W-1:1] == '0) ? PAUSE_W'(2) : pause;
-        end
-      end else if (current.pause) begin
-        pause_left <= pause_left - 1'b1;
-      end else if (op_step == current.op_count) begin
-        op_step <= '0;
-      end else begin
-        op_step <= op_step + 1'b1;
-      end
+    end else begin
+      active       <= active_next;
+      finished     <= finished_next;
+      current      <= current_next;
+      current_elem <= current_elem_next;
+      current_bg   <= current_bg_next;
+      op_step      <= op_step_next;
+      pause_left   <= pause_left_next;
+    end
+  end
+
+  // Take the decisions of the next cycle from the next state, so that the
+  // address generator's enables are flops behind the run gate alone. Its last
+  // flag returns through these decisions, and that loop missed the clock when
+  // they came from the current state. The transparent and window flags are
+  // used as they stand, because they hold from setup to the end of the job.
+  assign step_last_next = op_step_next == current_next.op_count;
+  assign current_end_next = !active_next ||
+      (current_next.pause ? (pause_left_next[PAUSE_W-1:1] == '0) :
+                            (step_last_next && (transparent || agen_last_next)));
+  assign pass_end_next = transparent && active_next && current_next.last && !current_next.pause &&
+      step_last_next && (agen_last_next || word_stop_next);
+
+  always_comb begin
+    plan_next.issue = active_next && !current_next.pause && !finished_next;
+    plan_next.write = active_next && !current_next.pause && current_next.ops[op_step_next].write;
+    plan_next.take = !finished_next && current_end_next && slot_valid_next && !pass_end_next;
+    plan_next.start = plan_next.take && !slot_end_next && !slot_work_next.pause &&
+        !(pass_started_next && transparent);
+    plan_next.advance = plan_next.issue && step_last_next && !agen_last_next &&
+        (!transparent || current_next.last);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan <= '0;
+    end else begin
+      plan <= plan_next;
     end
   end
 
   // Start the address generator once per transparent pass, and step it after each word
-  assign agen_start = take && !slot_end && !slot_work.pause && !(pass_started && transparent);
-  assign agen_advance = op_valid && (op_step == current.op_count) && !agen_last &&
-      (!transparent || current.last);
+  assign agen_start = go && plan.start;
+  assign agen_advance = go && plan.advance;
 
   // Operation of this cycle
-  assign op_valid = go && active && !current.pause && !finished;
+  assign op_valid = go && plan.issue;
   assign op_write = current.ops[op_step].write;
   assign op_polarity = current.ops[op_step].polarity;
   assign op_pattern = transparent ? PAT_SOLID : current.pattern;
@@ -302,6 +396,8 @@ module nmb_march_elem
   assign word_end = op_valid && transparent && current.last && (op_step == current.op_count);
 
   // Track the pass and the save read of the word in progress
+  assign pass_started_next = !init && (pass_started || agen_start);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_started <= 1'b0;
@@ -310,7 +406,7 @@ module nmb_march_elem
       pass_started <= 1'b0;
       save_pending <= 1'b0;
     end else begin
-      if (agen_start) pass_started <= 1'b1;
+      pass_started <= pass_started_next;
 
       if (op_valid && op_save) save_pending <= 1'b1;
       else if (saved) save_pending <= 1'b0;

@@ -26,6 +26,7 @@ module nmb_march_window
     input  logic word_end,
     input  logic word_last,
     output logic more_words,
+    output logic more_words_next,
 
     // Window end
     input logic   close,
@@ -77,7 +78,7 @@ module nmb_march_window
 
   logic     [       COLLAR_W-1:0] pointer;
   maddr_t                         resume_q;
-  maddr_t                         progress    [COLLARS_PER_GROUP];
+  maddr_t                         progress     [COLLARS_PER_GROUP];
   logic     [       WINDOW_W-1:0] ops_left;
   logic     [       WORD_OPS_W:0] two_words;
   logic                           another;
@@ -86,6 +87,8 @@ module nmb_march_window
   logic     [        BOUND_W-1:0] word_cost;
   logic     [        BOUND_W-1:0] limit;
   logic                           time_ok;
+  logic                           time_ok_next;
+  logic                           another_next;
   logic                           walked;
   logic                           wrapped;
 
@@ -270,6 +273,8 @@ module nmb_march_window
   end
 
   // Cycles since the window time, saturating
+  assign time_ok_next = elapsed < limit;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       elapsed <= '0;
@@ -277,11 +282,17 @@ module nmb_march_window
     end else begin
       if (open) elapsed <= OPEN_DELAY;
       else if (elapsed != '1) elapsed <= elapsed + 1'b1;
-      time_ok <= (elapsed < limit);
+      time_ok <= time_ok_next;
     end
   end
 
   // Operations left in the window, charged a whole word at its save read
+  always_comb begin
+    another_next = another;
+    if (open) another_next = 1'b0;
+    else if (word_begin) another_next = ({1'b0, ops_left} >= (WINDOW_W + 1)'(two_words));
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ops_left <= '0;
@@ -290,20 +301,22 @@ module nmb_march_window
       wrapped  <= 1'b0;
     end else if (open) begin
       ops_left <= cfg.window;
-      another  <= 1'b0;
+      another  <= another_next;
       walked   <= 1'b0;
       wrapped  <= 1'b0;
     end else begin
+      another <= another_next;
       if (word_begin) begin
         ops_left <= ops_left - WINDOW_W'(cfg.word_ops);
-        another  <= ({1'b0, ops_left} >= (WINDOW_W + 1)'(two_words));
         walked   <= 1'b1;
       end
       if (word_end) wrapped <= word_last;
     end
   end
 
-  assign more_words = another && time_ok;
+  // The element sequencer also takes the next cycle's test for its decisions
+  assign more_words      = another && time_ok;
+  assign more_words_next = another_next && time_ok_next;
 
   // State for the lockstep comparator
   always_comb begin
