@@ -12,6 +12,8 @@ module nmb_agen_chk
     input logic   on_mirror,
     input logic   step_pointer,
     input logic   step_mirror,
+    input maddr_t mirror_ahead,
+    input maddr_t mirror_stepped,
     input logic   last,
     input maddr_t addr,
     input maddr_t limit,
@@ -85,6 +87,15 @@ module nmb_agen_chk
     $error("%m: a_step_copies");
   end
 
+  // Early mirror step is current whenever the mirror steps
+  a_mirror_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    advance && step_mirror |-> mirror_ahead == mirror_stepped)
+  else begin
+    failures++;
+    $error("%m: a_mirror_ahead");
+  end
+
   // Last means the pointer sits on the terminal
   a_last_term :
   assert property (@(posedge clk) disable iff (!rst_n) last |-> pointer == term)
@@ -113,19 +124,21 @@ module nmb_agen_chk
 endmodule
 
 bind nmb_agen nmb_agen_chk u_agen_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .next_load   (next_load),
-    .start       (start),
-    .advance     (advance),
-    .comp        (comp),
-    .on_mirror   (on_mirror),
-    .step_pointer(step_pointer),
-    .step_mirror (step_mirror),
-    .last        (last),
-    .addr        (addr),
-    .limit       (span.limit),
-    .next_first  (next_first),
-    .term        (term),
-    .pointer     (pointer)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .next_load     (next_load),
+    .start         (start),
+    .advance       (advance),
+    .comp          (comp),
+    .on_mirror     (on_mirror),
+    .step_pointer  (step_pointer),
+    .step_mirror   (step_mirror),
+    .mirror_ahead  (mirror_ahead),
+    .mirror_stepped(step(mirror, 1'b0, col_fast, span.limit.row, span.limit.col)),
+    .last          (last),
+    .addr          (addr),
+    .limit         (span.limit),
+    .next_first    (next_first),
+    .term          (term),
+    .pointer       (pointer)
 );

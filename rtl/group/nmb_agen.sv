@@ -246,6 +246,11 @@ module nmb_agen
   logic   step_pointer;
   logic   step_mirror;
 
+  // Step the mirror a cycle early in every cycle, so that its step is only a
+  // select. The mirror moves at most every second cycle and never in the cycle
+  // after a start, so the stepped copy is always current when it is taken.
+  maddr_t mirror_ahead;
+
   always_comb begin
     at_term_next   = at_term;
     comp_next      = comp;
@@ -276,6 +281,7 @@ module nmb_agen
       last         <= 1'b1;
       step_pointer <= 1'b1;
       step_mirror  <= 1'b0;
+      mirror_ahead <= '0;
     end else begin
       at_term      <= at_term_next;
       comp         <= comp_next;
@@ -283,6 +289,7 @@ module nmb_agen
       last         <= last_next;
       step_pointer <= !comp_next || on_mirror_next;
       step_mirror  <= comp_next && on_mirror_next;
+      mirror_ahead <= step(mirror, 1'b0, col_fast, span.limit.row, span.limit.col);
       if (start) begin
         pointer  <= next_first;
         ahead    <= next_ahead;
@@ -293,7 +300,7 @@ module nmb_agen
       end else if (advance && step_pointer) begin
         pointer <= ahead;
         ahead   <= step(ahead, up, col_fast, span.limit.row, span.limit.col);
-        if (step_mirror) mirror <= step(mirror, 1'b0, col_fast, span.limit.row, span.limit.col);
+        if (step_mirror) mirror <= mirror_ahead;
       end
     end
   end

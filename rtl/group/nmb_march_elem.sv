@@ -161,6 +161,7 @@ module nmb_march_elem
   logic   [   BG_W-1:0] current_bg_next;
   logic   [OPIDX_W-1:0] op_step_next;
   logic   [PAUSE_W-1:0] pause_left_next;
+  logic                 pause_done_next;
   logic                 finished_next;
   logic                 pass_started_next;
   logic                 step_last_next;
@@ -296,6 +297,8 @@ module nmb_march_elem
     current_bg_next   = current_bg;
     op_step_next      = op_step;
     pause_left_next   = pause_left;
+    // Test the next count on the current one, beside the decrement
+    pause_done_next   = (pause_left[PAUSE_W-1:1] == '0);
     if (init) begin
       active_next   = 1'b0;
       finished_next = 1'b0;
@@ -315,9 +318,11 @@ module nmb_march_elem
           // Load at least two, because a closing pause has the end marker
           // in its slot already and would otherwise stop after one cycle
           pause_left_next   = (pause[PAUSE_W-1:1] == '0) ? PAUSE_W'(2) : pause;
+          pause_done_next   = 1'b0;
         end
       end else if (current.pause) begin
         pause_left_next = pause_left - 1'b1;
+        pause_done_next = (pause_left[PAUSE_W-1:2] == '0) && (pause_left[1] != pause_left[0]);
       end else if (op_step == current.op_count) begin
         op_step_next = '0;
       end else begin
@@ -353,7 +358,7 @@ module nmb_march_elem
   // used as they stand, because they hold from setup to the end of the job.
   assign step_last_next = op_step_next == current_next.op_count;
   assign current_end_next = !active_next ||
-      (current_next.pause ? (pause_left_next[PAUSE_W-1:1] == '0) :
+      (current_next.pause ? pause_done_next :
                             (step_last_next && (transparent || agen_last_next)));
   assign pass_end_next = transparent && active_next && current_next.last && !current_next.pause &&
       step_last_next && (agen_last_next || word_stop_next);
