@@ -357,6 +357,17 @@ is stretched. A pause that ends the job finds the end marker in the slot at
 once, so its counter is loaded with at least two to give it the same length.
 Every other element is at least 64 operations long.
 
+The address generator's last flag returns through the element sequencer into
+the generator's own start and step enables. To keep that loop off the clock,
+the sequencer takes its decisions for a cycle (issue, hold a write for the save
+answer, take the next element, start or step the generator) one cycle ahead,
+from the next state of the element, the slot, the last flag and the window's
+word test, and registers them. The generator's enables are then these flops
+gated by the run condition alone, and its last flag and the pointer and mirror
+step enables are flops too. The mirror's next address is stepped a cycle early,
+because the mirror never steps in two consecutive cycles, so that its step is
+only a select. This adds no cycle to any element.
+
 Verification
 ------------
 
@@ -372,7 +383,9 @@ engine's stream is compared cycle by cycle. For a transparent pass the
 testbench checks that no write leaves before the save answer, that the write
 follows it within two cycles and that other operations follow each other
 within two cycles. The bound checkers ``nmb_march_chk`` and ``nmb_agen_chk``
-hold the handshakes, the issue pipeline and the write after a save read.
+hold the handshakes, the issue pipeline and the write after a save read, and
+check in every cycle that the registered decisions and step enables equal
+those of the current state.
 
 ====================== =========================================================
 Test                   Contents
@@ -408,6 +421,7 @@ On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both
 simulators), so the margin of 8 cycles of the specification is unused here. By
 synthesis at the slow corner (``make synth-unit UNIT=nmb_march``, large
-build), the engine with its window timer meets 533 MHz with a margin of about
-205 ps. Its worst path is the window timer's compare of the time base with the
-next window time.
+build), the engine with its window timer meets 533 MHz with 321 ps to spare by
+the layout estimate and 290 ps at the ideal clock. Its worst path is the
+window timer's 32-bit time base, and the address generator's worst endpoint
+has 576 ps at the ideal clock.
