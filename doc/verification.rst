@@ -491,7 +491,7 @@ It never entered test mode                      Not tested, aborted
 
 The specification lets two cases count either way, and the ports do not show
 which applies. A job whose collar returned to functional mode less than
-2 x ``TIMEOUT`` cycles (376 in the small build) before the ABORT may still have
+2 x ``TIMEOUT`` cycles (400 in the small build) before the ABORT may still have
 its result on the ring, so it counts as tested or in no field. A job that had
 left for its group counts in no field even when its collar never entered test
 mode, so the next job of a group that had no memory in test mode at the ABORT
@@ -527,9 +527,16 @@ is pushed two cycles before its stop lines. A RUN that entered the queue in or
 before the ABORT's push cycle must complete as ABORTED after the ABORT
 completion, and every later one must run. Link frames for
 ``top_protocol_error`` are copies of frames seen on the ring with a field
-changed and a new check beat, written into an empty slot by forcing the ring
+changed and new check beats, written into an empty slot by forcing the ring
 hop, and the link checkers' assertion that no protocol error occurs is off in
 that test alone.
+
+``top_result_border`` aims ABORT at the scheduler's take of a failing job's
+result, from 3 cycles before to 3 cycles after it, in each group. The ring's
+slots move the take against the RUN's push, so the test first measures the
+cycles from the result frame leaving its node to the take and then aims from
+that frame. The other memories of the group are over the budget, so the RUN
+always has memories that count as not tested.
 
 Every command removed from the queue by ABORT must complete as ABORTED with a
 zero payload, and the RESULT entries of a removed RUN keep their values. The
@@ -587,6 +594,25 @@ capture of ``CMD`` must read not accepted for the first two and accepted for
 the others, and the register must show the CONFIG value only when the push was
 taken.
 
+``top_jtag_rules`` breaks the rules for the tester. It first shifts a CONFIG
+word into ``CMD`` and at once a scan of 1 to 3 bits, so that the two Update-DR
+states are 5 to 7 TCK cycles apart, at 50 MHz and 66 MHz. The second word is
+STATUS over the captured flags. The CONFIG word must be taken whole and the
+second push must either give its one record or read as not accepted at the
+next capture of ``CMD`` and give none.
+
+The same test then stands in for a TAP that powers up in Update-DR with
+``CMD`` selected and ``trst_n`` high. No port sets the TAP's power-up state,
+so the test shifts a word into ``CMD``, stops ``tck`` in Update-DR and then
+powers the block up with ``por_n``, with ``trst_n`` kept high. The first
+``tck`` edge comes during ``por_n``, during the fuse load after it, or after
+the load. The next capture of ``CMD`` must read not accepted for the first and
+accepted for the others, and an accepted word must give exactly the completion
+record that the model predicts. Six random words, three of them with the RUN
+opcode, must each leave every memory word as it was, and a CONFIG word and two
+RUN words must run as commands. A crossing request that powers up high cannot
+be set from the ports, so that case of the specification is not tested.
+
 Order of STATUS records
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -625,7 +651,7 @@ specification lists them.
 A test can tell the model in which cycles a group took its in-field frame.
 ``infield_late_frame`` reads them at the ring hop into the group's node, where
 it also drops the first in-field frames of each group, and allows the frame's
-slot and check beat after it. The model then applies the late-frame rule: the
+slot and check beats after it. The model then applies the late-frame rule: the
 group starts at the first window time first + k x P later than c + 3k + 6,
 with memory 0, and opens no window before it. When the decode range and the
 frame's cycles leave k open, the memory of the first window decides. The test

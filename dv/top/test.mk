@@ -128,12 +128,21 @@ $(foreach t,$(TOP_SAFETY_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 # ABORT, faults and link protocol errors at the border of a dispatch, a pop
 # and a push, with the scheduler's down and up ports watched, small build
 TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push protocol_error abort_results \
+  result_border \
   unreachable_dispatch
 $(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_ARGS += +timeout=400000))
+top_result_border_KNOWN_ISSUE := a result taken in the push cycle of ABORT counts in no field instead of as tested
 
 # Pause lengths at the memory port and JTAG pushes by the shortest TAP path,
 # small build
 TOP_PAUSE_PUSH_TESTS := pause_length jtag_back_to_back
 $(foreach t,$(TOP_PAUSE_PUSH_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# JTAG tester rules broken: pushes closer than eight TCK cycles, and the
+# first TCK edge of a TAP that powered up in Update-DR of CMD without trst_n,
+# during por_n, during the fuse load and after it, small build
+TOP_JTAG_RULE_TESTS := jtag_rules
+$(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval top_$(t)_SEEDS := 1))
