@@ -237,6 +237,9 @@ module nmb_sched_budget_formal
       i_run : assert (run_open == (u_dispatch.active || u_dispatch.ending || run_done)
                       && !(u_dispatch.active && u_dispatch.ending)
                       && !(run_done && (u_dispatch.active || u_dispatch.ending)));
+      // A stop that waits for a held result comes after the abort cycle, which held every job
+      i_stop : assert (!u_dispatch.stop_wait || (u_dispatch.active && !u_dispatch.sweeping
+                       && (busy & ~held) == '0));
       for (int g = 0; g < NUM_GROUPS; g++) begin
         assert (!busy[g] || held[g] || (u_dispatch.busy[g] && !u_dispatch.hold[g]
                 && u_dispatch.busy_weight[g] == drawn[g] && u_dispatch.busy_collar[g] == collar[g]

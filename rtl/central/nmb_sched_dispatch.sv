@@ -94,6 +94,8 @@ module nmb_sched_dispatch
   logic [BUDGET_W-1:0] reserved;
   logic sweeping;
   logic [GROUP_W-1:0] sweep_group;
+  logic stop_wait;
+  logic held_old;
   job_t job_q;
   logic retest;
   logic ending;
@@ -140,8 +142,8 @@ module nmb_sched_dispatch
 
   assign lost_edge = unreachable & ~unreachable_q;
 
-  assign change = run_start || abort || sweeping || res_take || land || lost_fire || weight_written ||
-      (|release_now) || (|lost_edge) || (ucode_pending != ucode_pending_q);
+  assign change = run_start || abort || sweeping || stop_wait || res_take || land || lost_fire ||
+      weight_written || (|release_now) || (|lost_edge) || (ucode_pending != ucode_pending_q);
   assign stale = change || change_q || act_retire || act_dispatch;
 
   always_ff @(posedge clk) begin
@@ -290,12 +292,18 @@ module nmb_sched_dispatch
   assign job_group = dispatch_sel.group;
 
   // Take job results. No result is taken while a retirement lands, which may touch the same
-  // group's counters, nor in the cycle of ABORT, so that a result never lands beside a drop.
+  // group's counters. Under a stop only the result that the ring side held in the abort cycle
+  // is taken, because the up port took it before that cycle, and the sweep waits until it has
+  // landed, so that a result never lands beside a drop.
   logic [MEM_W-1:0] res_mem;
   logic [WORDS_W-1:0] res_words;
   logic res_requeue;
+  logic stop_start;
+  logic held_waiting;
 
-  assign res_ready = !sweeping && (lost_req == '0) && upd_ready && !retire_q && !abort;
+  assign held_waiting = held_old && res_valid;
+  assign res_ready = !sweeping && (lost_req == '0) && upd_ready && !retire_q &&
+      (stop_wait ? held_waiting : (!abort || active));
   assign res_take = res_valid && res_ready;
   assign res_hit = res_take && busy[res_group] && (busy_collar[res_group] == res.collar);
   assign res_mem = {res_group, res.collar};
@@ -384,8 +392,9 @@ module nmb_sched_dispatch
   end
 
   assign lost_fire = !sweeping && (lost_req != '0) && !land;
-  assign finish = active && !sweeping && (pending_now == '0) && ((busy & ~landing) == '0) &&
-      (lost_req == '0) && !(land && land_requeue);
+  assign finish = active && !sweeping && !stop_wait && (pending_now == '0) &&
+      ((busy & ~landing) == '0) && (lost_req == '0) && !(land && land_requeue);
+  assign stop_start = abort && active && !sweeping && !stop_wait && !finish;
   assign drop_fire = lost_fire || sweeping;
   assign drop_group = sweeping ? sweep_group : lost_group;
   assign drop_pending = pending[drop_group];
@@ -469,7 +478,8 @@ module nmb_sched_dispatch
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_hold
     assign hold_start[g] = busy[g] && !landing[g] && (lost_edge[g] ||
-        (abort && active && !finish && !(job_withdrawn && (withdrawn_group == GROUP_W'(g)))));
+        (abort && active && !finish && !(res_hit && (res_group == GROUP_W'(g))) &&
+         !(job_withdrawn && (withdrawn_group == GROUP_W'(g)))));
     assign release_now[g] = hold[g] && !busy[g] &&
         ((idle[g] && (hold_timer[g] >= HOLD_W'(IDLE_SETTLE))) ||
          (hold_timer[g] == HOLD_W'(STOP_BOUND - 2)));
@@ -490,6 +500,8 @@ module nmb_sched_dispatch
       active <= 1'b0;
       sweeping <= 1'b0;
       sweep_group <= '0;
+      stop_wait <= 1'b0;
+      held_old <= 1'b0;
       job_q <= '0;
       retest <= 1'b0;
       ending <= 1'b0;
@@ -546,8 +558,18 @@ module nmb_sched_dispatch
         end
       end
 
-      // Stop the RUN on ABORT
-      if (abort && active && !sweeping && !finish) begin
+      // Stop the RUN on ABORT, after the result held in the abort cycle has landed
+      if (stop_start && !res_valid) begin
+        sweeping <= 1'b1;
+        sweep_group <= '0;
+      end else if (stop_start) begin
+        stop_wait <= 1'b1;
+        held_old  <= !res_take;
+      end else if (stop_wait && held_waiting) begin
+        held_old <= !res_take;
+      end else if (stop_wait) begin
+        stop_wait <= 1'b0;
+        held_old <= 1'b0;
         sweeping <= 1'b1;
         sweep_group <= '0;
       end
