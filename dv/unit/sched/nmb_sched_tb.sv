@@ -959,6 +959,7 @@ module nmb_sched_tb;
     if (only == "" || only == "abort") test_abort();
     if (only == "" || only == "abort_dispatch") test_abort_dispatch();
     if (only == "" || only == "abort_queue") test_abort_queue();
+    if (only == "" || only == "abort_result") test_abort_result();
     if (only == "" || only == "ucode_stop") test_ucode_stop();
     if (only == "" || only == "unreachable") test_unreachable();
     if (only == "" || only == "analyze") test_analyze();

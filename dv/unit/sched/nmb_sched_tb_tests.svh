@@ -2405,3 +2405,78 @@ task automatic test_ucode_pending();
   serial = 0;
   check_order = 0;
 endtask
+
+// ABORT and a safety fault around the take of a job result. The push of ABORT, or the rise of
+// the fault, comes from one cycle before to two after the cycle in which the scheduler takes the
+// result at its up port, so its abort cycle runs from the take to three cycles after it. A job
+// of the other group stays open, so the RUN always ends by the stop.
+task automatic test_abort_result();
+  logic [63:0] w;
+  int victim;
+  int take;
+  int pushed;
+  int base;
+  string what;
+  $display("abort_result: ABORT and a fault from one cycle before to two after a result take");
+  ready_percent = 100;
+  ready_random = 0;
+  port_busy_percent = 0;
+  serial = 0;
+  check_order = 0;
+  job_min = 100;
+  job_max = 100;
+  for (int g = 0; g < NUM_GROUPS; g++) model.held[g] = 0;
+
+  // Budget 2, weight 1 for one memory of groups 0 and 1, every other memory over budget
+  victim = CPG + 2;
+  for (int m = 0; m < NUM_MEMS; m++) model.weight[m] = (m == 2 || m == victim) ? 1 : 3;
+  for (int i = 0; i < NUM_MEMS / 8; i++) write_ok('h100 + 4 * i, weight_word(i));
+  w = run_word(0, 0, 8'h03, 0, 0, 1, 0, 2, 0);
+
+  for (int fault = 0; fault < 2; fault++) begin
+    for (int offset = -1; offset <= 2; offset++) begin
+      what = $sformatf("%s %0d cycles from the result take", fault ? "fault" : "ABORT", offset);
+      script[victim].push_back(make_answer(JR_FAIL, 3));
+
+      // Keep the job of group 0 running and hold back the result of group 1
+      hold_results = 1;
+      begin_run(w);
+      push(w);
+      while (!(job_mem[0] >= 0 && job_mem[1] >= 0)) @(negedge clk);
+      job_end[0] = now + 100_000;
+      wait_cycles(job_max + 100);
+      if (up_queue.size() != 1 || up_queue[0].mem != victim)
+        error($sformatf("%s: %0d messages waiting", what, up_queue.size()));
+
+      // Release the result, so that it is offered and taken two cycles on, and aim the stop
+      @(negedge clk);
+      base = now;
+      take = -1;
+      pushed = -1;
+      while (now < base + 8) begin
+        if (now == base + 1) hold_results = 0;
+        if (!fault && now == base + 1 + offset) abort_count = 1;
+        if (fault && now == base + 2 + offset) fault_abort = 1'b1;
+        if (fault && now == base + 3 + offset) begin
+          fault_abort = 1'b0;
+          model.abort_run();
+        end
+        if (ring.up_valid && ring.up_ready && take < 0) take = now;
+        if ((fault ? fault_abort : cmd.abort) && pushed < 0) pushed = now;
+        @(negedge clk);
+      end
+      if (take != base + 2 || pushed != take + offset)
+        error($sformatf("%s: result taken in cycle %0d, stop pushed in %0d", what, take, pushed));
+      finish_run(what);
+      if (!fault) expect_completion(OP_ABORT, RC_OK, '0, what);
+      settle_after_abort();
+      check_results(what);
+    end
+  end
+
+  // The next RUN runs every memory
+  default_weights();
+  job_min = 20;
+  job_max = 200;
+  run_and_check(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0), "RUN after stops around a result");
+endtask
