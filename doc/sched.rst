@@ -155,9 +155,9 @@ A job result is taken in one cycle and lands on the job flags, counters,
 refusal queues and result table in the next, also from registers, so the
 group of the message that the ring side holds reaches none of them in the
 cycle of the take. Its image update leaves in the cycle of the take. No result
-is taken in an abort cycle or while a retirement lands, no group is dropped
-while a result lands, and the result's group holds no weight if a stop comes
-as it lands.
+is taken while a retirement lands, no group is dropped while a result lands,
+and the result's group holds no weight if a stop comes as it lands or as it is
+taken.
 
 A group is free when it has no job, no held weight and no microcode copy still
 to send. The link's readiness is not part of the pass, because it changes with
@@ -208,6 +208,16 @@ Open jobs become ``ABORTED``, and waiting memories become ``ABORTED`` and count
 as not tested.
 The RUN then completes with ``ABORTED``, followed by the completion of each
 ABORT and then of each killed queue word.
+
+A result that the ring side holds in the abort cycle was taken at the up port
+before that cycle, so it must count as tested. The dispatcher takes it in the
+abort cycle, or as soon as it can if a retirement lands or the image port is
+busy then, and takes no other result until the sweep has run. The sweep waits
+for that result to land and starts in the cycle after the landing, so the
+result's write to the result table and its count never meet a drop. A
+result landing in a sweep cycle would lose its result table write to the drop
+of that cycle. When the ring side holds no result in the abort cycle, the
+sweep starts in the next cycle.
 
 A group whose ``unreachable`` line rises during a RUN is dropped for the rest
 of the RUN. Its open job and its waiting memories are not tested, and the
@@ -421,6 +431,10 @@ Scenario            Checks
                     stopped on the ring, the counts and outcomes. A RUN behind
                     ABORT and a safety fault in the quiet interval, with no job
                     sent. Then a RUN of every memory
+``abort_result``    ABORT pushed, and ``fault_abort`` raised, from one cycle
+                    before to two after the take of a failing result at the up
+                    port, with a job of another group still open. A result
+                    taken before the abort cycle counts as tested
 ``abort_queue``     A word popped in the push cycle of ABORT and in the cycle in
                     which ``fault_abort`` rises, a word queued at the start of the
                     abort cycle and words pushed in it and after it

@@ -262,8 +262,8 @@ DIAG running and a command out of sequence at the
 start of an epoch raise LINK_PROTOCOL and abort
 ABORT with job results and DIAG entries of the old top_abort_results
 epoch on the ring raises no fault
-ABORT pushed from 3 cycles before to 3 after the   top_result_border (known
-scheduler takes a failing job's result: a result   issue)
+ABORT pushed from 3 cycles before to 3 after the   top_result_border
+scheduler takes a failing job's result: a result
 taken before the abort cycle counts as tested
 ================================================== ============================
 
