@@ -473,12 +473,13 @@ module nmb_sched_dispatch
   assign clr_mask = drop_pending;
   assign clr_outcome = sweeping ? MO_ABORTED : MO_NOT_TESTED;
 
-  // Hold the weight of a stopped job
+  // Hold the weight of a stopped job. A group with a job that is not landing already keeps
+  // finish low, so the hold leaves finish out to keep the retirement's flag update off its path.
   logic [NUM_GROUPS-1:0] hold_start;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_hold
     assign hold_start[g] = busy[g] && !landing[g] && (lost_edge[g] ||
-        (abort && active && !finish && !(res_hit && (res_group == GROUP_W'(g))) &&
+        (abort && active && !(res_hit && (res_group == GROUP_W'(g))) &&
          !(job_withdrawn && (withdrawn_group == GROUP_W'(g)))));
     assign release_now[g] = hold[g] && !busy[g] &&
         ((idle[g] && (hold_timer[g] >= HOLD_W'(IDLE_SETTLE))) ||
