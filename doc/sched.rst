@@ -219,6 +219,13 @@ result landing in a sweep cycle would lose its result table write to the drop
 of that cycle. When the ring side holds no result in the abort cycle, the
 sweep starts in the next cycle.
 
+The dispatcher ends a RUN once its last result has landed, and the sequencer
+offers the completion record a few cycles later, when the result table has
+taken every write. An ABORT or fault that acts in between finds nothing to
+sweep. The sequencer remembers it and completes the RUN with ``ABORTED``,
+with the counts as they stand, because the RUN is the running command until
+its record is offered.
+
 A group whose ``unreachable`` line rises during a RUN is dropped for the rest
 of the RUN. Its open job and its waiting memories are not tested, and the
 weight of its open job is held. The link stops such a group itself and keeps it

@@ -123,6 +123,7 @@ module nmb_sched_ctrl
   logic overflow_q;
   logic [JOB_FAILS_W-1:0] fails_q;
   logic diag_lost;
+  logic run_stopped;
   logic diag_last;
 
   // A safety fault aborts like ABORT but writes no ABORT completion. One that meets a word in
@@ -290,6 +291,7 @@ module nmb_sched_ctrl
       overflow_q <= 1'b0;
       fails_q <= '0;
       diag_lost <= 1'b0;
+      run_stopped <= 1'b0;
       abort_pending <= '0;
       fault_in_decode <= 1'b0;
     end else begin
@@ -300,6 +302,10 @@ module nmb_sched_ctrl
       // Remember a loss of the group that DIAG reads, whatever step it is in
       if (state == ST_EXEC) diag_lost <= 1'b0;
       else if (lost_edge[group_q]) diag_lost <= 1'b1;
+
+      // Remember a stop of the RUN after its last job, until its record is offered
+      if (state == ST_EXEC) run_stopped <= 1'b0;
+      else if (abort_seen) run_stopped <= 1'b1;
 
       unique case (state)
         ST_IDLE: begin
@@ -338,7 +344,7 @@ module nmb_sched_ctrl
 
         ST_RUN: begin
           if (run_done) begin
-            finish_code <= run_code;
+            finish_code <= (run_stopped || abort_seen) ? RC_ABORTED : run_code;
             finish_payload <= run_payload;
             state <= ST_FINISH;
           end
