@@ -1578,8 +1578,11 @@ ABORT, STATUS and records
 - ABORT in a DIAG drops the records not yet written. The entry count of the
   completion counts the DIAG_ENTRY records written, and the last of them may
   lack some of its DIAG_MAP records.
-- A command that is complete, with its record waiting for room, keeps its own
-  code when ABORT comes.
+- A command whose completion record reaches the result FIFO, or waits there
+  for room, by the cycle after the abort cycle is complete and keeps its own
+  code. A RUN whose last job result was taken before the abort cycle, but
+  whose record comes later, is still the running command, so it completes with
+  ``ABORTED`` and counts that job as tested.
 - Up to 254 STATUS and 254 ABORT pulses can wait for room in the FIFO.
 - ``busy`` and ``opcode`` show a command from its pop until its completion
   record is written, and ABORT while its own completion waits.

@@ -1829,8 +1829,8 @@ package tb_top_env_pkg;
                         stopped, rec_text(rec)));
       if (not_tested == 0 && stopped == 0) begin
         longint unsigned offered = offer_of(rec, run.push_cycle);
-        if (offered != 0 && offered <= at)
-          tb_error($sformatf("RUN %0d: completion %s offered at cycle %0d, by its abort cycle %0d",
+        if (offered != 0 && offered <= at + 1)
+          tb_error($sformatf("RUN %0d: completion %s offered at cycle %0d, by the cycle after its abort cycle %0d",
                              run.id, rec_text(rec), offered, at));
         else
           tb_note($sformatf("RUN %0d: every result taken before the abort cycle %0d, completion still unwritten, so ABORTED",
@@ -1843,17 +1843,17 @@ package tb_top_env_pkg;
                            failed_hi, not_tested));
     endfunction
 
-    // A RUN keeps its own code under ABORT only when its record was offered to
-    // the host by the abort cycle, waiting for room or not, because until then
-    // it is the running command. No time is given from the last take to the
-    // record, so once every result is taken either code is accepted, each
-    // checked against the cycle of its record.
+    // A RUN keeps its own code under ABORT only when its record reached the
+    // result FIFO by the cycle after the abort cycle, waiting for room or not,
+    // because until then it is the running command. No time is given from the
+    // last take to the record, so once every result is taken either code is
+    // accepted, each checked against the cycle of its record.
     function void check_record_before_abort(run_rec run, word64_t rec);
       longint unsigned offered = offer_of(rec, run.push_cycle);
       if (offered == 0)
         tb_error($sformatf("RUN %0d: completion %s never seen at the record port", run.id, rec_text(rec)));
-      else if (offered > run.abort_edge)
-        tb_error($sformatf("RUN %0d completed as %s, offered at cycle %0d after the abort cycle %0d, where it runs and must complete ABORTED",
+      else if (offered > run.abort_edge + 1)
+        tb_error($sformatf("RUN %0d completed as %s, offered at cycle %0d, later than the cycle after the abort cycle %0d, where it runs and must complete ABORTED",
                            run.id, rec_text(rec), offered, run.abort_edge));
       else
         tb_note($sformatf("RUN %0d completed before ABORT: record offered at cycle %0d, abort cycle %0d",

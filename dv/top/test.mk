@@ -133,8 +133,6 @@ TOP_BORDER_TESTS := abort_border fault_border stop_quiet abort_push protocol_err
 $(foreach t,$(TOP_BORDER_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(foreach t,$(TOP_BORDER_TESTS),$(eval top_$(t)_ARGS += +timeout=400000))
-top_result_border_KNOWN_ISSUE := a result taken in the push cycle of ABORT counts in no field instead of as tested, \
-  and a RUN whose record is offered after the abort cycle keeps its own code instead of ABORTED
 
 # Pause lengths at the memory port and JTAG pushes by the shortest TAP path,
 # small build

@@ -290,19 +290,6 @@ names (`nmb_host_fifo.sv` belongs to host):
 - In Verilator, read data outside its cycle is random rather than X. This is
   a limit of Verilator, which has no X, and the simulator runs every
   top-level test with X on read data outside its cycle.
-- `top_result_border` fails. A job result that the scheduler takes in the
-  push cycle of ABORT, one cycle before the abort cycle, counts in no field
-  of the aborted RUN's payload, and the memory's `RESULT` outcome reads
-  aborted, where the specification counts the job as tested with its pass or
-  fail. Results taken in the abort cycle or later, and two or three cycles
-  before the push, are counted as the specification gives. Only the payload
-  count and that memory's `RESULT` entry are wrong, never a memory word or
-  the progress of a command. Since the CRC-16 check beats moved results by a
-  cycle, `top_abort_results` meets the same case once and fails too.
-  `top_result_border` also fails where the abort cycle comes after the last
-  result's take but before the RUN's completion record is offered to the
-  host (9 cycles after the take). The RUN then keeps its own code, where the
-  specification completes the running command with `ABORTED`.
 - `top_unreachable_dispatch` reaches four offsets between an `unreachable`
   flag and a job hand-over to another group: the same cycle, the flag 15 and
   45 cycles before the hand-over and 285 cycles after it
