@@ -262,14 +262,14 @@ DIAG running and a command out of sequence at the
 start of an epoch raise LINK_PROTOCOL and abort
 ABORT with job results and DIAG entries of the old top_abort_results
 epoch on the ring raises no fault
-ABORT pushed from 3 cycles before to 3 after the   top_result_border (known
-scheduler takes a failing job's result, in a group issue)
+ABORT pushed from 3 cycles before to 3 after the   top_result_border
+scheduler takes a failing job's result, in a group
 RUN and in a RUN of that memory alone, and with
 its abort cycle around the offer of the RUN's
 completion record: a result taken before the
 abort cycle counts as tested, and a RUN whose
-record was not offered by the abort cycle
-completes ABORTED
+record comes later than the cycle after the abort
+cycle completes ABORTED
 ================================================== ============================
 
 Transparent test
