@@ -45,7 +45,9 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 # NAME_SIM_ONLY runs in the simulator alone and one marked NAME_VL_ONLY in
 # Verilator alone. Long runs listed in LONG_TESTS are left out of make test and
 # run by name. A simulator run takes NAME_SIM_THREADS threads, one by default,
-# because on a full machine one thread per run costs the least CPU time.
+# because on a full machine one thread per run costs the least CPU time. A run
+# with NAME_NICE set starts at that niceness. A raise above the default needs
+# root, and without it the run goes on at the default with a warning from nice.
 LONG_TESTS ?=
 
 # Tests that share a testbench, top and build share one Verilator binary
@@ -91,7 +93,7 @@ $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed $(BUILD_DIR)/$(1)/sim_$$*.cpu $(BUILD_DIR)/$(1)/PASSED
 	@echo "test $(1): simulator, seed $$*"
 	@start=$$$$(date +%s); \
-	$(call CPU_TIME,$(BUILD_DIR)/$(1)/sim_$$*.cpu) $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(call SIM_CACHE,$(1)),$$(or $$($(1)_SIM_THREADS),1)) \
+	$(call CPU_TIME,$(BUILD_DIR)/$(1)/sim_$$*.cpu) $$(if $$($(1)_NICE),nice -n $$($(1)_NICE)) $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(call SIM_CACHE,$(1)),$$(or $$($(1)_SIM_THREADS),1)) \
 	  > $(BUILD_DIR)/$(1)/sim_$$*.log 2>&1; \
 	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$*.log; \
 	echo "test $(1): simulator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s," \

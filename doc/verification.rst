@@ -823,3 +823,15 @@ cycles in CI, about 1.1 ms per cycle. The first 150,000 cycles on one thread
 took 283 CPU seconds on the shared machine, about 1.9 ms per cycle, so one
 thread would not save CPU time there and would make the longest run of
 ``make test`` over twice as long.
+
+``top_keyon`` also runs at a niceness of -10 (``top_keyon_NICE``), so that on
+a full machine its threads go ahead of every other job. Its run is the longest
+chain of ``make -j``, and most of its time is spent in one thread of the
+simulator, which no other core can take over. Two runs of the first 80,000
+cycles side by side, on the shared machine at a load of about 16, took 236 s
+of wall time at -10 and 554 s at the default niceness. The whole run took
+2,090 s of wall time and 1,963 CPU seconds at -10 with the machine at a load
+of 10 to 17, against 1,982 s and 2,111 CPU seconds at the default niceness in
+the earlier CI run, whose load was lower. A niceness below zero needs root.
+Without it, the run goes on at the default niceness after a warning from
+``nice``.

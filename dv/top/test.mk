@@ -42,7 +42,7 @@ $(foreach p,$(TOP_CAMPAIGN_PARTS),$(eval $(call TOP_CAMPAIGN_TEST,$(p),$(word 1,
 # Verilator build of the large build takes over 20 minutes. Light mode follows
 # test mode and the drawn power only, because checking every operation of 128
 # memories triples the run time. It is the longest run, so it takes threads of
-# its own.
+# its own and runs ahead of every other job of a full machine.
 TESTS += top_keyon
 top_keyon_FILES := $(TOP_TB_FILES)
 top_keyon_TOP := tb_top
@@ -51,6 +51,7 @@ top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
 top_keyon_SIM_ONLY := yes
 top_keyon_SIM_THREADS := 4
+top_keyon_NICE := -10
 
 # Redundancy analysis, soft repair and fuses. The fuse timing is written
 # short (20 and 4 cycles) except in fuse_power_up, which burns its first
