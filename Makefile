@@ -55,9 +55,12 @@ VL_KEY = $($(1)_TOP)-$(or $($(1)_BUILD),none)-$(basename $(notdir $($(1)_FILES))
 VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 
 # Make starts prerequisites in their order, so the longest runs come first and
-# every Verilator build next, to keep them off the end of a make -j run
+# every Verilator build next, to keep them off the end of a make -j run. The
+# longest unit tests follow the builds, ahead of the other tests.
 FIRST_TESTS ?= top_keyon top_fuse_retire top_campaign_0 top_campaign_32 top_campaign_63 top_campaign_94
-RUN_TESTS := $(filter-out $(LONG_TESTS),$(filter $(TESTS),$(FIRST_TESTS)) $(filter-out $(FIRST_TESTS),$(TESTS)))
+EARLY_TESTS ?= review_group group
+RUN_TESTS := $(filter-out $(LONG_TESTS),$(filter $(TESTS),$(FIRST_TESTS) $(EARLY_TESTS)) \
+  $(filter-out $(FIRST_TESTS) $(EARLY_TESTS),$(TESTS)))
 RUN_VL_BINS := $(foreach t,$(RUN_TESTS),$(if $($(t)_SIM_ONLY),,$(call VL_BIN,$(t))))
 
 test: $(addprefix test-,$(filter $(FIRST_TESTS),$(RUN_TESTS))) $(RUN_VL_BINS) \

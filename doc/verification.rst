@@ -835,3 +835,9 @@ of 10 to 17, against 1,982 s and 2,111 CPU seconds at the default niceness in
 the earlier CI run, whose load was lower. A niceness below zero needs root.
 Without it, the run goes on at the default niceness after a warning from
 ``nice``.
+
+The review and group tests start right after the Verilator builds
+(``EARLY_TESTS`` in the ``Makefile``), ahead of the other unit tests, because
+their Verilator builds and runs are the longest of the unit tests. In the
+earlier order the Verilator run of ``review_group`` (249 s) started late and
+ended after the key-on run, among the last jobs of the CI run.
