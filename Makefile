@@ -20,16 +20,30 @@ TESTS :=
 include $(sort $(wildcard dv/*/*/test.mk dv/*/test.mk))
 -include model/model.mk
 
-# Lint each build with Verilator and slang, with the flop and the macro RAM body
+# Lint each build with Verilator and slang, with the flop and the macro RAM
+# body. The four steps of a build are targets of their own, so that make -j
+# runs them side by side.
+LINT_STEPS := verilator slang macros-verilator macros-slang
+
 lint: $(addprefix lint-,$(BUILDS))
 
-$(addprefix lint-,$(BUILDS)): lint-%: rtl/%.f
+$(addprefix lint-,$(BUILDS)): lint-%: $(addprefix lint-%-,$(LINT_STEPS))
+
+.PHONY: $(foreach b,$(BUILDS),$(addprefix lint-$(b)-,$(LINT_STEPS)))
+
+$(addsuffix -verilator,$(addprefix lint-,$(BUILDS))): lint-%-verilator: rtl/%.f
 	@echo "lint: $* build, Verilator"
 	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f --top-module nmb_top
+
+$(addsuffix -slang,$(addprefix lint-,$(BUILDS))): lint-%-slang: rtl/%.f
 	@echo "lint: $* build, slang"
 	slang --quiet -Werror $(SLANG_WAIVERS) -f rtl/$*.f --top nmb_top
+
+$(addsuffix -macros-verilator,$(addprefix lint-,$(BUILDS))): lint-%-macros-verilator: rtl/%.f
 	@echo "lint: $* build with RAM macros, Verilator"
 	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f -f rtl/asap7_models.f --top-module nmb_top
+
+$(addsuffix -macros-slang,$(addprefix lint-,$(BUILDS))): lint-%-macros-slang: rtl/%.f
 	@echo "lint: $* build with RAM macros, slang"
 	slang --quiet -Werror $(SLANG_WAIVERS) -f rtl/$*.f -f rtl/asap7_models.f --top nmb_top
 
