@@ -285,6 +285,13 @@ names (`nmb_host_fifo.sv` belongs to host):
   flag and a job hand-over to another group: the same cycle, the flag 14
   cycles before the hand-over and 112 cycles after it. Other offsets are set
   by the link's slot beats and are not swept.
+- Verilator compiles `$assertoff` and `$asserton` into a switch of every
+  assertion, not of the one they name. The safety tests turn off one checker
+  assertion while they inject a fault (`a_op_each_cycle`, `a_check_all_ones`,
+  `a_inflight_low` and `a_inflight_high` of one engine or collar), and so does
+  `top_protocol_error` (`a_protocol` of the link checkers), so in their
+  Verilator runs no assertion is checked until the `$asserton` or the end of
+  the test. This is a limit of Verilator, not of the tests.
 - CI is over its aim of half an hour. A full `.ci/run` on a clean clone of a
   draft of this version took 2,223 s of wall time and 14,078 s user and 519 s
   system CPU time on 8 cores, while other runs shared the machine. The longest
