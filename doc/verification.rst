@@ -831,10 +831,10 @@ simulator, which no other core can take over. Two runs of the first 80,000
 cycles side by side, on the shared machine at a load of about 16, took 236 s
 of wall time at -10 and 554 s at the default niceness. The whole run took
 2,090 s of wall time and 1,963 CPU seconds at -10 with the machine at a load
-of 10 to 17, against 1,982 s and 2,111 CPU seconds at the default niceness in
-the earlier CI run, whose load was lower. A niceness below zero needs root.
-Without it, the run goes on at the default niceness after a warning from
-``nice``.
+of 10 to 17, and 1,094 s and 1,602 CPU seconds at a load of about 10, against
+1,982 s and 2,111 CPU seconds at the default niceness in an earlier CI run.
+A niceness below zero needs root. Without it, the run goes on at the default
+niceness after a warning from ``nice``.
 
 The review and group tests start right after the Verilator builds
 (``EARLY_TESTS`` in the ``Makefile``), ahead of the other unit tests, because
