@@ -694,8 +694,8 @@ follows test mode and the drawn power of every memory and compares the drawn
 power with the budget in every cycle, but it does not check the memory
 operations, which the small-build tests cover. The run takes about 1.6 million
 cycles, because memory 0 (16K words) alone needs 1.47 million. It is the
-longest run of ``make test``, so it takes four simulator threads
-(``top_keyon_SIM_THREADS``), where every other run takes one.
+longest run of ``make test`` and takes one simulator thread, like every other
+run.
 
 These are the simulator's times on the large build, for the key-on run on an
 idle machine with the simulator's default threads and for the in-field run on
@@ -818,21 +818,26 @@ within the noise of the shared machine. Note that a simulator run at one
 thread still takes about two cores of CPU time for its wall time. Runs that
 start together, such as the four campaign parts, each compile their own.
 
-``top_keyon`` keeps its four threads. It took 1,791 CPU seconds for 1,628,589
-cycles in CI, about 1.1 ms per cycle. The first 150,000 cycles on one thread
-took 283 CPU seconds on the shared machine, about 1.9 ms per cycle, so one
-thread would not save CPU time there and would make the longest run of
-``make test`` over twice as long.
+``top_keyon`` takes one thread. Most of its work is done by the simulator's
+main thread while the others wait, so more threads cost far more CPU time than
+they save in wall time. At the raised priority described below, two runs of
+the first 100,000 cycles side by side took 188 s of wall time and 168 CPU
+seconds on one thread, and 174 s and 316 CPU seconds on four. The whole run
+took 1,039 s of wall time and 1,434 CPU seconds on one thread at a load of
+about 7, against 1,094 s and 1,602 CPU seconds on four at a load of about 10.
+An earlier measurement at the default priority, 283 CPU seconds for the first
+150,000 cycles on one thread, had favoured four threads.
 
 ``top_keyon`` also runs at a niceness of -10 (``top_keyon_NICE``), so that on
-a full machine its threads go ahead of every other job. Its run is the longest
+a full machine it goes ahead of every other job. Its run is the longest
 chain of ``make -j``, and most of its time is spent in one thread of the
 simulator, which no other core can take over. Two runs of the first 80,000
 cycles side by side, on the shared machine at a load of about 16, took 236 s
-of wall time at -10 and 554 s at the default niceness. The whole run took
-2,090 s of wall time and 1,963 CPU seconds at -10 with the machine at a load
-of 10 to 17, and 1,094 s and 1,602 CPU seconds at a load of about 10, against
-1,982 s and 2,111 CPU seconds at the default niceness in an earlier CI run.
+of wall time at -10 and 554 s at the default niceness. The whole run on four
+threads took 2,090 s of wall time and 1,963 CPU seconds at -10 with the
+machine at a load of 10 to 17, and 1,094 s and 1,602 CPU seconds at a load of
+about 10, against 1,982 s and 2,111 CPU seconds at the default niceness in an
+earlier CI run.
 A niceness below zero needs root. Without it, the run goes on at the default
 niceness after a warning from ``nice``.
 

@@ -41,8 +41,10 @@ $(foreach p,$(TOP_CAMPAIGN_PARTS),$(eval $(call TOP_CAMPAIGN_TEST,$(p),$(word 1,
 # Key-on schedule on the large build, in the simulator alone, because a
 # Verilator build of the large build takes over 20 minutes. Light mode follows
 # test mode and the drawn power only, because checking every operation of 128
-# memories triples the run time. It is the longest run, so it takes threads of
-# its own and runs ahead of every other job of a full machine.
+# memories triples the run time. It is the longest run, so it runs ahead of
+# every other job of a full machine. It takes one thread, like every other run,
+# because most of its time is spent in one thread of the simulator and more
+# threads cost far more CPU time than they save in wall time.
 TESTS += top_keyon
 top_keyon_FILES := $(TOP_TB_FILES)
 top_keyon_TOP := tb_top
@@ -50,7 +52,6 @@ top_keyon_BUILD := large
 top_keyon_ARGS := +test=keyon +light +timeout=6000000
 top_keyon_SEEDS := 1
 top_keyon_SIM_ONLY := yes
-top_keyon_SIM_THREADS := 4
 top_keyon_NICE := -10
 
 # Redundancy analysis, soft repair and fuses. The fuse timing is written
