@@ -206,12 +206,19 @@ names (`nmb_host_fifo.sv` belongs to host):
   crossing was idle again at most 6 TCK cycles after a push, as its design
   gives). A dropped push gives no completion record and reads as not accepted
   at the next Capture-DR of CMD, so it neither corrupts data nor hangs.
+  `top_jtag_rules` pushes twice 5 to 7 TCK cycles apart: the first word is
+  always taken whole, and the second is taken, or dropped and then read as
+  not accepted with no record.
 - JTAG: a TAP that powers up in Update-DR with CMD selected pushes its random
   register at the first `tck` edge, because the TAP reset is synchronous and
   no reset by `tms` comes before that edge. The specification therefore
   requires `trst_n` low at power-up. Without it the word is refused while
   `clk` is in reset, and otherwise queued, where it nearly always completes
-  with INVALID but runs if it happens to be a valid command.
+  with INVALID but runs if it happens to be a valid command. `top_jtag_rules`
+  shows these cases from the ports, with a word left in `CMD`, the TAP in
+  Update-DR and `trst_n` high through a power-up: a first edge during `por_n`
+  is refused, and one during the fuse load or after it is queued, completes
+  as the model predicts and changes no memory word.
 - JTAG: a command written by Update-DR shortly before `rst_n` falls is pushed
   after the reset when the reset ends before the next `tck` edge, because its
   request rises only at that edge (a cover of `make formal`). The
@@ -240,7 +247,9 @@ names (`nmb_host_fifo.sv` belongs to host):
   takes a collar out of test mode at the top, and it ends the mode too. In a
   group used alone, the words after the collar left test mode would count as
   tested without being tested, but they keep their data, because a collar
-  outside test mode never touches the memory.
+  outside test mode never touches the memory. `top_infield_reset` shows the
+  case of the top: after `rst_n` inside a window no memory enters test mode
+  in the next three periods, and every word keeps its data.
 - A planted fault that drops the redundancy analysis cascade's wait for a
   pending CAM write is caught by `bira_target` (19 of 5,000 maps disagree and
   a checker assertion fires) but not by the random `bira_large` seed. This is
@@ -281,6 +290,15 @@ names (`nmb_host_fifo.sv` belongs to host):
 - In Verilator, read data outside its cycle is random rather than X. This is
   a limit of Verilator, which has no X, and the simulator runs every
   top-level test with X on read data outside its cycle.
+- `top_result_border` fails. A job result that the scheduler takes in the
+  push cycle of ABORT, one cycle before the abort cycle, counts in no field
+  of the aborted RUN's payload, and the memory's `RESULT` outcome reads
+  aborted, where the specification counts the job as tested with its pass or
+  fail. Results taken in the abort cycle or later, and two or three cycles
+  before the push, are counted as the specification gives. Only the payload
+  count and that memory's `RESULT` entry are wrong, never a memory word or
+  the progress of a command. Since the CRC-16 check beats moved results by a
+  cycle, `top_abort_results` meets the same case once and fails too.
 - `top_unreachable_dispatch` reaches three offsets between an `unreachable`
   flag and a job hand-over to another group: the same cycle, the flag 14
   cycles before the hand-over and 112 cycles after it. Other offsets are set
