@@ -299,10 +299,15 @@ names (`nmb_host_fifo.sv` belongs to host):
   count and that memory's `RESULT` entry are wrong, never a memory word or
   the progress of a command. Since the CRC-16 check beats moved results by a
   cycle, `top_abort_results` meets the same case once and fails too.
-- `top_unreachable_dispatch` reaches three offsets between an `unreachable`
-  flag and a job hand-over to another group: the same cycle, the flag 14
-  cycles before the hand-over and 112 cycles after it. Other offsets are set
-  by the link's slot beats and are not swept.
+  `top_result_border` also fails where the abort cycle comes after the last
+  result's take but before the RUN's completion record is offered to the
+  host (9 cycles after the take). The RUN then keeps its own code, where the
+  specification completes the running command with `ABORTED`.
+- `top_unreachable_dispatch` reaches four offsets between an `unreachable`
+  flag and a job hand-over to another group: the same cycle, the flag 15 and
+  45 cycles before the hand-over and 285 cycles after it
+  (`make sim-top_unreachable_dispatch/1`). Other offsets are set by the
+  link's slot beats and are not swept.
 - Verilator compiles `$assertoff` and `$asserton` into a switch of every
   assertion, not of the one they name. The safety tests turn off one checker
   assertion while they inject a fault (`a_op_each_cycle`, `a_check_all_ones`,
