@@ -20,16 +20,30 @@ TESTS :=
 include $(sort $(wildcard dv/*/*/test.mk dv/*/test.mk))
 -include model/model.mk
 
-# Lint each build with Verilator and slang, with the flop and the macro RAM body
+# Lint each build with Verilator and slang, with the flop and the macro RAM
+# body. The four steps of a build are targets of their own, so that make -j
+# runs them side by side.
+LINT_STEPS := verilator slang macros-verilator macros-slang
+
 lint: $(addprefix lint-,$(BUILDS))
 
-$(addprefix lint-,$(BUILDS)): lint-%: rtl/%.f
+$(addprefix lint-,$(BUILDS)): lint-%: $(addprefix lint-%-,$(LINT_STEPS))
+
+.PHONY: $(foreach b,$(BUILDS),$(addprefix lint-$(b)-,$(LINT_STEPS)))
+
+$(addsuffix -verilator,$(addprefix lint-,$(BUILDS))): lint-%-verilator: rtl/%.f
 	@echo "lint: $* build, Verilator"
 	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f --top-module nmb_top
+
+$(addsuffix -slang,$(addprefix lint-,$(BUILDS))): lint-%-slang: rtl/%.f
 	@echo "lint: $* build, slang"
 	slang --quiet -Werror $(SLANG_WAIVERS) -f rtl/$*.f --top nmb_top
+
+$(addsuffix -macros-verilator,$(addprefix lint-,$(BUILDS))): lint-%-macros-verilator: rtl/%.f
 	@echo "lint: $* build with RAM macros, Verilator"
 	verilator --lint-only -Wall lint/waivers.vlt -f rtl/$*.f -f rtl/asap7_models.f --top-module nmb_top
+
+$(addsuffix -macros-slang,$(addprefix lint-,$(BUILDS))): lint-%-macros-slang: rtl/%.f
 	@echo "lint: $* build with RAM macros, slang"
 	slang --quiet -Werror $(SLANG_WAIVERS) -f rtl/$*.f -f rtl/asap7_models.f --top nmb_top
 
@@ -45,7 +59,9 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/%.f
 # NAME_SIM_ONLY runs in the simulator alone and one marked NAME_VL_ONLY in
 # Verilator alone. Long runs listed in LONG_TESTS are left out of make test and
 # run by name. A simulator run takes NAME_SIM_THREADS threads, one by default,
-# because on a full machine one thread per run costs the least CPU time.
+# because on a full machine one thread per run costs the least CPU time. A run
+# with NAME_NICE set starts at that niceness. A raise above the default needs
+# root, and without it the run goes on at the default with a warning from nice.
 LONG_TESTS ?=
 
 # Tests that share a testbench, top and build share one Verilator binary
@@ -53,9 +69,12 @@ VL_KEY = $($(1)_TOP)-$(or $($(1)_BUILD),none)-$(basename $(notdir $($(1)_FILES))
 VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 
 # Make starts prerequisites in their order, so the longest runs come first and
-# every Verilator build next, to keep them off the end of a make -j run
+# every Verilator build next, to keep them off the end of a make -j run. The
+# longest unit tests follow the builds, ahead of the other tests.
 FIRST_TESTS ?= top_keyon top_fuse_retire top_campaign_0 top_campaign_32 top_campaign_63 top_campaign_94
-RUN_TESTS := $(filter-out $(LONG_TESTS),$(filter $(TESTS),$(FIRST_TESTS)) $(filter-out $(FIRST_TESTS),$(TESTS)))
+EARLY_TESTS ?= review_group group
+RUN_TESTS := $(filter-out $(LONG_TESTS),$(filter $(TESTS),$(FIRST_TESTS) $(EARLY_TESTS)) \
+  $(filter-out $(FIRST_TESTS) $(EARLY_TESTS),$(TESTS)))
 RUN_VL_BINS := $(foreach t,$(RUN_TESTS),$(if $($(t)_SIM_ONLY),,$(call VL_BIN,$(t))))
 
 test: $(addprefix test-,$(filter $(FIRST_TESTS),$(RUN_TESTS))) $(RUN_VL_BINS) \
@@ -91,7 +110,7 @@ $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 	@rm -f $(BUILD_DIR)/$(1)/sim_$$*.failed $(BUILD_DIR)/$(1)/sim_$$*.cpu $(BUILD_DIR)/$(1)/PASSED
 	@echo "test $(1): simulator, seed $$*"
 	@start=$$$$(date +%s); \
-	$(call CPU_TIME,$(BUILD_DIR)/$(1)/sim_$$*.cpu) $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(call SIM_CACHE,$(1)),$$(or $$($(1)_SIM_THREADS),1)) \
+	$(call CPU_TIME,$(BUILD_DIR)/$(1)/sim_$$*.cpu) $$(if $$($(1)_NICE),nice -n $$($(1)_NICE)) $$(call SIM_CMD,$$(if $$($(1)_BUILD),rtl/$$($(1)_BUILD).f),$$($(1)_FILES),$$($(1)_TOP),$$*,$$($(1)_ARGS),$(call SIM_CACHE,$(1)),$$(or $$($(1)_SIM_THREADS),1)) \
 	  > $(BUILD_DIR)/$(1)/sim_$$*.log 2>&1; \
 	status=$$$$?; tail -n 5 $(BUILD_DIR)/$(1)/sim_$$*.log; \
 	echo "test $(1): simulator, seed $$*, ended after $$$$(( $$$$(date +%s) - start )) s," \
