@@ -37,7 +37,19 @@ module nmb_event
   logic                             offer;
   event_t                           offered;
 
-  assign arrive = fail_in.valid && infield;
+  // Register the fail stream first, because its valid comes late from the
+  // engine's stop logic and fans out to every pending entry
+  fail_t fail_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive <= 1'b0;
+      fail_q <= '0;
+    end else begin
+      arrive <= fail_in.valid && infield;
+      fail_q <= fail_in.fail;
+    end
+  end
 
   // Move the chosen memory's event to the output once the output is free
   assign chosen_pending = |(pending & chosen_hot);
@@ -49,7 +61,7 @@ module nmb_event
     logic hit;
     logic leaving;
 
-    assign hit     = arrive && (fail_in.fail.collar == COLLAR_W'(i));
+    assign hit     = arrive && (fail_q.collar == COLLAR_W'(i));
     assign leaving = load && chosen_hot[i];
 
     always_ff @(posedge clk) begin
@@ -58,9 +70,9 @@ module nmb_event
         entry[i]   <= '0;
       end else if (hit && (!pending[i] || leaving)) begin
         pending[i]       <= 1'b1;
-        entry[i].addr    <= fail_in.fail.addr;
-        entry[i].element <= fail_in.fail.element;
-        entry[i].bg      <= fail_in.fail.bg;
+        entry[i].addr    <= fail_q.addr;
+        entry[i].element <= fail_q.element;
+        entry[i].bg      <= fail_q.bg;
         entry[i].count   <= LOG_COUNT_W'(1);
       end else if (hit) begin
         if (entry[i].count != COUNT_MAX) entry[i].count <= entry[i].count + 1'b1;
