@@ -5,6 +5,10 @@
 
 #include <stdint.h>
 
+/* Version of the block that this map describes */
+#define NMB_VERSION_MAJOR 1u
+#define NMB_VERSION_MINOR 0u
+
 /* Field helpers */
 #define NMB_FIELD_GET(reg, name) (((reg) >> name##_SHIFT) & name##_MASK)
 #define NMB_FIELD_PUT(name, value) (((value) & name##_MASK) << name##_SHIFT)

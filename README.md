@@ -1,5 +1,7 @@
 # Neapolis-MBIST
 
+Version 1.0.
+
 Neapolis-MBIST is a memory built-in self-test, diagnosis and repair subsystem
 in SystemVerilog for up to 128 embedded SRAMs of up to 16K words by 144 bits,
 at 533 MHz on ASAP7. A central unit takes 64-bit command words from APB or
@@ -175,25 +177,23 @@ names (`nmb_host_fifo.sv` belongs to host):
 | sched | 343 of 351 (97.7%) | 429 of 438 (97.9%) |
 | **total** | 1210 of 1250 (96.8%) | 1508 of 1526 (98.8%) |
 
-## Not yet built
-
-- A layout of the whole design. `make pnr` takes both builds through the
-  layout unit by unit ([syn/README.rst](syn/README.rst)).
-
 ## Known issues
 
 - Every test on the large build and the four campaign parts run in the
   simulator alone, so their runs add nothing to the coverage figures. The
   reason is Verilator's compile time, over 20 minutes for the large build and
   for the campaign build.
-- The link's CRC-16 misses about 1 in 65,536 of the error patterns other than
-  those it always finds (up to three wrong bits, a burst of up to 16 bits, or
-  two adjacent beats). A frame that then passes can carry a wrong field (a
-  job for another collar, say), and the link protocol check catches it only
-  when no state expects the frame, so under such a double fault a memory that
-  no RUN selected can be tested. This is the residual rate of the check, not
-  a path of the design, and it takes upsets in two beats of one frame, which
-  is beyond a single fault.
+- The link's CRC-16 finds every error of up to three bits, every burst of up
+  to 16 bits (so any error within two adjacent beats) and two beats changed by
+  the same value, and misses about 1 in 65,536 of the other patterns. This is
+  the residual rate of the check, as every code has one, and no path of the
+  design. A single upset can't reach it. A frame that passes with such an
+  error can carry a wrong field (a job for another collar, say), and the link
+  protocol check catches it only when no state expects the frame, so under a
+  multi-beat error of that kind a memory that no RUN selected can be tested.
+  The CRC-8 of earlier versions missed 1 in 256 of the patterns that touch two
+  beats with different changes, which `link_pairs` now shows dropped and
+  retried.
 - The Murphi model of the link protocol (`make model`) leaves out slot timing
   and fairness, and checks sequence-number wrap only with one group. This is
   a limit of the proof, with no known fault behind it.
@@ -218,7 +218,9 @@ names (`nmb_host_fifo.sv` belongs to host):
   shows these cases from the ports, with a word left in `CMD`, the TAP in
   Update-DR and `trst_n` high through a power-up: a first edge during `por_n`
   is refused, and one during the fuse load or after it is queued, completes
-  as the model predicts and changes no memory word.
+  as the model predicts and changes no memory word. A TAP held in reset at
+  power-up, as IEEE 1149.1 asks of every TAP, pushes nothing, so with the rule
+  kept there is no such word.
 - JTAG: a command written by Update-DR shortly before `rst_n` falls is pushed
   after the reset when the reset ends before the next `tck` edge, because its
   request rises only at that edge (a cover of `make formal`). The
