@@ -2,14 +2,16 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had no part
-in it and who worked concrete cases through it. A second review of the plan
-added the cases R2-1 to R2-6, and a review of the change that registers the
-scheduler's stop inputs and adds the link protocol fault added R3-1 to R3-4.
-The cases from L-1 on were found later, during unit testing. Each row gives
-the failing case, its severity, the fix and the test or run that covers it.
-Every fix is part of the specification. Every ``test-`` target named here
-runs in ``make test`` and ``make formal`` runs in CI, while ``make model``
-runs outside it.
+in it. They worked concrete cases through the plan and reported each fault
+with the case that shows it. A second review of the plan added the cases R2-1
+to R2-6, and a review of the change that registers the scheduler's stop inputs
+and adds the link protocol fault added R3-1 to R3-4. The cases from L-1 on
+were found later, during unit testing. Every fix is part of the specification.
+
+Each row names the tests and runs that cover its case. You run a test with
+``make test-<name>``, and each of them also runs in ``make test``. ``make
+formal`` runs in CI as well, while ``make model`` runs the link protocol model
+outside it.
 
 .. list-table::
    :header-rows: 1
@@ -23,111 +25,171 @@ runs outside it.
    * - DR-1
      - Two fails at one new address in consecutive cycles (two reads in one
        element, or the reads at a direction turn at the last address) missed
-       each other in the log's first stage, giving two entries of count 1.
+       each other in the log's first stage. Two entries of count 1 appeared
+       instead of one of count 2, and the log filled twice as fast.
      - Wrong result
      - The first stage also compares with the keys in stages two and three,
-       and a match is a hit with the map and count forwarded.
+       and a match is a hit with the map and count forwarded. The redundancy
+       analysis keeps its allocation state in one stage and reads its points
+       through a bypass of the pending write.
      - ``make test-diag`` (stuck bit at address 0 and at the last address
-       under March C and under up(r0,r0)), ``make test-group``,
-       ``make test-top_faults``, ``make test-bira`` and ``make
-       test-bira_large`` (one new address in consecutive cycles counted once)
+       under March C and under up(r0,r0), one entry with the model's count
+       and map), ``make test-group`` (stuck bits at address 0 and at the last
+       address under March C), ``make test-top_faults``, ``make test-bira``
+       and ``make test-bira_large`` (one new address in consecutive cycles
+       counted once), ``make formal`` (the fail log proof, one entry per key
+       holding the OR of its fail maps and their count, with a fail in any
+       cycle)
    * - DR-2
-     - Redundancy analysis counted fails on lines it had just allocated, so a
-       stuck I/O turned into must-repair rows and an unrepairable verdict.
+     - Redundancy analysis counted fails on lines it had just allocated. A
+       stuck I/O became a must-repair column, and then each later word with
+       one more failing bit a must-repair row, giving unrepairable where one
+       column, or two columns and a row, repair it. The row test also let one row put up to
+       32 points in the CAM.
      - Wrong result
-     - Fail words are masked by lines allocated in the job, the row test counts
-       distinct uncovered columns, and the CAM holds 2 x rows left x columns
-       left points.
+     - Fail words are masked by the lines allocated in the job, and only a
+       spare loaded at job start can be marked defective. The row test counts
+       distinct uncovered columns, and the CAM holds 2 x ``SPARE_ROWS`` x
+       ``SPARE_COLS`` points (8 in the large build).
      - ``make test-bira`` and ``make test-bira_large`` (stuck I/O alone, with
        three later cells, with a column already loaded), ``make
        test-bira_target`` (5,000 random maps against an exhaustive search),
-       ``make test-review_analysis``, ``make test-top_repair_rows_cols``
-       (stuck I/O in every row plus one cell, small build), ``make
-       test-top_fuse_retire`` (stuck I/O in every row, large build)
+       ``make test-review_analysis`` (stuck I/O alone, with a cell, with the
+       spare column in use), ``make test-top_repair_rows_cols`` (stuck I/O in
+       every row plus one cell, small build), ``make test-top_fuse_retire``
+       (stuck I/O in every row, large build)
    * - DR-3
-     - A window judged a collar idle from a registered view, so a functional
-       request raised a cycle later met the save read.
+     - A window judged a collar idle from a registered view. A functional
+       request raised a cycle or two later met the save read, so either the
+       functional access was lost or the engine waited for a save read that
+       never came.
      - Data corruption or hang
-     - The collar grants or refuses test mode through an enter handshake.
+     - The collar grants or refuses test mode through an enter handshake, in
+       the first cycle without a functional request, and the group issues
+       nothing before the answer.
      - ``make test-collar`` (functional requests in every cycle around entry
        and exit, refusal), ``make test-review_group`` (enter scenario),
        ``make test-top_refusal`` (functional requests around every enter
-       handshake of a RUN),
-       ``make test-top_infield_edges`` (a functional request on each edge
-       from 10 before to 4 after an in-field window's start and from 4 before
-       to 1 after its end, a memory held busy refused while the round robin
-       moves on), ``make formal`` (collar ownership: the port owned by one
-       side, ``func_busy`` raised only after a cycle without a request)
+       handshake of a RUN), ``make test-top_infield_edges`` (a functional
+       request on each edge from 10 before to 4 after an in-field window's
+       start and from 4 before to 1 after its end, a memory held busy refused
+       while the round robin moves on), ``make formal`` (the collar ownership
+       proof, with the port owned by one side and ``func_busy`` raised only
+       after a cycle without a request)
    * - DR-4
      - ABORT while a command's acknowledgement was on the ring made the next
-       RUN reuse a sequence number, so the group dropped it as a duplicate.
+       RUN reuse a sequence number. The group took it for a duplicate and
+       never ran it, and the centre waited for good.
      - Hang
-     - A stop resets sequence numbers and retry state at both ends, and
-       duplicates are detected on epoch and sequence together.
-     - ``make model``, ``make test-link_dr4``, ``make test-top_abort``,
-       ``make test-top_abort_dispatch``
+     - A stop resets the sequence numbers and retry state at both ends, and
+       duplicates are detected on epoch and sequence number together.
+     - ``make model`` (a stop while an acknowledgement is on the ring),
+       ``make test-link_dr4`` (ABORT while the acknowledgement is on the
+       ring, then a command that must run once), ``make test-top_abort`` (a
+       RUN pushed right behind a JTAG ABORT), ``make test-top_abort_dispatch``
+       (ABORT 0 to 63 cycles after a RUN, then a RUN at once), ``make
+       formal`` (the link node proof, with the sequence numbers cleared at
+       every stop and each command handed to the group once)
    * - DR-5
-     - Two aborts within one ring lap returned a one-bit epoch to its old
-       value, so an old command frame was accepted.
+     - Two aborts within one ring lap returned the one-bit epoch to its old
+       value, so a command frame still on the ring was accepted and ran March
+       C on a live memory with no weight reserved.
      - Data corruption
-     - After a stop the centre sends that group nothing for one ring round
-       trip, and stops within it merge.
-     - ``make model``, ``make test-link_dr5``, ``make test-top_abort_dispatch``
+     - After a stop the centre sends the group nothing for ``QUIET`` cycles,
+       one ring round trip. A stop within that interval restarts it without
+       toggling the epoch again.
+     - ``make model`` (a second stop while a command of the first epoch is
+       on the ring), ``make test-link_dr5`` and ``make
+       test-link_directed_large`` (two or three stops a few cycles apart, then
+       a command that must run once), ``make test-top_abort_dispatch`` (two
+       ABORTs 2 to 6 cycles apart at eight delays after a RUN, then a RUN)
    * - DR-6
-     - A burned spare found defective later could not be retired.
+     - A spare burned at wafer sort and later found defective could not be
+       retired. Every power-up enabled both it and its replacement on one
+       row, giving spares exhausted at every key-on.
      - Wrong result
-     - Fuse records that retire a spare, and loads that never enable it.
-     - ``make test-top_fuse_retire`` (large build)
+     - FUSE PROGRAM writes a retire record for a defective spare. FUSE LOAD
+       restores its defective flag and never enables it at the repair port.
+     - ``make test-top_fuse_retire`` (large build, in which a burned spare row goes
+       dead, is retired by REPAIR SOFT and the next FUSE PROGRAM, and after
+       power-up the retired spare stays disabled and a RUN passes), ``make
+       test-repair`` and ``make test-repair_large`` (a burned spare retired,
+       then marked defective and not enabled after power-up)
    * - DR-7
-     - A segment cut off during FUSE PROGRAM made every later load fail.
+     - A segment cut off during FUSE PROGRAM (verify failure, ABORT or reset)
+       had no valid CRC, so every later FUSE LOAD failed for the life of the
+       part.
      - Wrong result
-     - Header first, commit mark last, uncommitted segments skipped.
+     - The header with the record count is programmed first and the three
+       commit bits last, once the CRC reads back. FUSE LOAD skips an
+       uncommitted segment and reports it, and FUSE PROGRAM appends after it.
      - ``make test-top_fuse_cut`` (verify failure and ABORT in mid-program,
        FUSE LOAD, FUSE PROGRAM again), ``make test-top_safety_fuse_engine``
        and ``make test-top_safety_fuse_sched`` (lockstep fault in the header,
-       the records, the CRC and the read-back before the commit mark)
+       the records, the CRC and the read-back before the commit mark), ``make
+       test-repair`` and ``make test-repair_large`` (a bit that never
+       verifies, ABORT and ``rst_n`` in mid-program, each followed by a load)
    * - DR-8
-     - A group marked unreachable kept testing while its weight was released.
+     - A group marked unreachable after lost acknowledgements kept testing
+       while the centre released its weight and dispatched others, drawing
+       36 units against a budget of 24.
      - Budget exceeded
-     - Stop line per group, weight held until the idle line or the bound.
-     - ``make test-sched`` (weight held until idle or the bound),
-       ``make test-link_unreachable``, ``make test-top_link_errors`` (every
-       acknowledgement to one group dropped in mid-RUN under budget 3, the
-       drawn-power monitor on)
+     - The centre raises the group's own stop line and holds its weight until
+       the group's ``idle`` is high 16 or more cycles after the stop, for at
+       most ``STOP_BOUND`` (1024) cycles. The group's remaining memories are
+       reported not tested.
+     - ``make test-sched`` (its ``unreachable`` case, the weight held until
+       idle and for the bound), ``make test-link_unreachable``, ``make
+       test-top_link_errors`` (every acknowledgement of one group dropped in
+       mid-RUN under budget 3, the drawn-power monitor on), ``make formal``
+       (the scheduler power budget proof, every dispatch within the budget
+       with a stopped group's weight drawn until its idle line or the
+       bound)
    * - DR-9
-     - A reset of ``clk`` between the inverting and the restoring write of a
-       transparent word left it inverted.
+     - A reset of ``clk`` alone between the inverting and the restoring write
+       of a transparent word left that live word inverted.
      - Data corruption
-     - The collar writes the saved word back during reset while its dirty flag
-       is set.
+     - While ``rst_n`` is low, a collar whose dirty flag is set writes the
+       saved word back and holds ``func_busy`` high until it has done so.
+       ``rst_n`` must last at least two cycles.
      - ``make test-collar`` (``rst_n`` at each cycle offset of a transparent
-       word) and ``make test-top_infield`` (``rst_n`` at 24 points of a
+       word), ``make test-top_infield`` (``rst_n`` at 24 points of a
        transparent word of RUN alg=2), ``make test-top_infield_reset``
        (``rst_n`` at each cycle of an in-field window and at random points of
        a window with read latency 3, then every word and every functional
-       read checked), ``make formal`` (collar ownership: the saved word written
-       back while ``rst_n`` is low and at exit before ``func_busy`` falls)
+       read checked), ``make formal`` (the collar ownership proof, the saved
+       word written back while ``rst_n`` is low and at exit before
+       ``func_busy`` falls)
    * - DR-10
-     - The INFIELD acceptance check compared operations with cycles, and a
-       window shorter than one word never advanced.
+     - The INFIELD acceptance check compared operations with cycles
+       (period=512 window=64 was accepted, yet windows ran 77 cycles and
+       overlapped), and a window shorter than one word never advanced.
      - Wrong result
-     - A bound in cycles, and a window shorter than one word is refused.
-     - ``make test-top_infield_bound`` (the period one below the bound, 512
+     - INFIELD is refused when the period divided by the group count is below
+       the window bound in cycles, ``W + ((W >> 1) << 3) + 64``, or when the
+       window holds fewer operations than one word.
+     - ``make test-top_infield_bound`` (the period just below the bound, 512
        with window 64 and windows shorter than one word refused, the period
-       at the bound accepted, and a period one group share above it running
-       80 periods with traffic and no overlap)
+       at the bound accepted, and a group share one cycle above the bound
+       running 80 periods with traffic and no windows overlapping)
    * - DR-11
-     - The fault campaign and the large-build schedule needed far more
-       simulated cycles than CI allows.
+     - The fault campaign, one fault per RUN, needed 41M to 655M simulated
+       cycles, and the large-build schedule test over 1.4M cycles on the full
+       design, far beyond the CI time.
      - Missed CI time
-     - One fault per memory per RUN on small geometries in parallel processes,
-       and the schedule as its own process.
-     - ``make test-top_campaign_0`` and its three siblings, ``make
-       test-top_keyon`` (in the simulator, its own process). The CI log
-       prints the wall and CPU time of each run
+     - The campaign puts one fault in every memory of a RUN, on small
+       geometries, and splits its RUNs over four parallel processes. The
+       key-on schedule runs as a process of its own.
+     - ``make test-top_campaign_0``, ``make test-top_campaign_32``, ``make
+       test-top_campaign_63``, ``make test-top_campaign_94`` and ``make
+       test-top_keyon`` (in the simulator, its own process). Each run prints
+       its wall and CPU time in the CI log. A full CI run still takes longer
+       than the half-hour aim, which is listed as a known issue.
    * - R2-1
-     - A functional reset dropped soft repairs that were not yet burned, and a
-       reload from the fuses returned the row to its faulty cells.
+     - ``rst_n`` alone during an in-field window on a row held by a soft
+       repair was followed by an automatic FUSE LOAD. It dropped the soft
+       repair, so the data held in the spare was lost while ``repair_ready``
+       reported success.
      - Data corruption
      - The repair update registers are reset only by ``por_n``. After
        ``rst_n`` alone the image is rebuilt from the chain without FUSE LOAD.
@@ -136,80 +198,105 @@ runs outside it.
        soft-repaired row), ``make test-top_fuse_reset`` (the same on a row
        repaired from the fuses), ``make test-top_infield_repair_reset``
        (``rst_n`` at 16 points of an in-field word on a soft-repaired row,
-       then the repair port, every word and every functional read checked)
+       then the repair port, every word and every functional read checked),
+       ``make test-repair`` and ``make test-repair_large`` (``rst_n`` alone
+       and in mid-shift, no fuse access, the image rebuilt from the chain)
    * - R2-2
-     - A later RUN without the failing test's settings replaced an earlier
-       failing verdict, so a found fault was never repaired.
+     - A weaker later RUN (March C after a retention fail) replaced the
+       failing verdict with clean, so a found fault was never repaired, and a
+       re-test with other settings could call a memory repaired.
      - Wrong result
-     - Analysis state and failing settings are kept until the memory is
-       repaired, and REPAIR SOFT repeats every failing setting.
-     - ``make test-top_repair_retention``, ``make test-bira`` and ``make
-       test-bira_large`` (fails only on kept lines give repairable)
+     - The image keeps each memory's allocation, its worst verdict and the
+       settings of every failing RUN since its last confirmed repair. A RUN
+       starts the analysis from that allocation, and REPAIR SOFT re-tests
+       with each failing algorithm and the union of the failing backgrounds.
+     - ``make test-top_repair_retention`` (RUN alg=1 finds a retention
+       fault, a March C RUN passes, and REPAIR SOFT re-tests with the 9N
+       March and its pause), ``make test-bira`` and ``make test-bira_large``
+       (fails only on kept lines give repairable)
    * - R2-3
-     - A new wordline fault crossing a column replaced by a loaded spare
-       condemned that good spare.
+     - A wordline fail crossing a column replaced by a loaded spare condemned
+       that good spare and gave spares exhausted where the free spare row
+       repairs it.
      - Wrong result
-     - A fail on a replaced line is an ordinary point, and the spare is marked
-       defective only if the solution must replace the line again.
-     - ``make test-top_repair_wordline``, ``make test-bira`` and ``make
-       test-bira_large`` (row 7 failing in every bit across a loaded column)
+     - A fail on a replaced line is an ordinary point, and a loaded spare is
+       marked defective only when no solution covers its fails otherwise.
+     - ``make test-top_repair_wordline``, ``make test-review_analysis``,
+       ``make test-bira`` and ``make test-bira_large`` (row 7 failing in
+       every bit across a loaded column)
    * - R2-4
      - With ``tck`` stopped, the TAP kept random power-up state, and a request
-       flop at 1 pushed a random command after ``rst_n``.
+       flop at 1 pushed a random command at the end of ``rst_n``.
      - Data corruption
-     - Level request with a four-phase handshake, and the ``clk`` side ignores
-       the request after reset until it has seen it low.
+     - The request is a level with a four-phase handshake, and the ``clk``
+       side ignores it after reset until it has seen it low.
      - ``make test-host`` (``tck`` stopped in each TAP state with random
-       flops), ``make test-top_tck_stopped``
+       flops), ``make test-top_tck_stopped``, ``make formal`` (the JTAG push
+       crossing proof, which starts every flop at an arbitrary power-up
+       value, lets ``tck`` stop at any time and finds only words written by
+       Update-DR pushed, each at most once)
    * - R2-5
-     - One misread commit bit made a committed segment look uncommitted, so it
-       was skipped without a CRC check.
+     - One weak commit bit sensed 0 made a committed segment look
+       uncommitted, so its repairs were skipped silently.
      - Wrong result
-     - A commit mark of three bits, any value but all clear is checked.
-     - ``make test-top_fuse_commit_weak``
+     - The commit mark has three bits. Only all three clear means
+       uncommitted, and any other value sends the segment through the CRC
+       check.
+     - ``make test-top_fuse_commit_weak`` (one and then two commit bits that
+       always sense 0, the segment still checked and applied, by command and
+       at power-up), ``make test-repair`` and ``make test-repair_large`` (a
+       weak commit bit)
    * - R2-6
-     - In-field fail events had no flow control, so a full result FIFO made a
-       healthy group unreachable.
-     - Loss of test
-     - Event frames are always acknowledged, with one pending event per
-       memory at the centre.
+     - In-field fail events had no flow control. A full result FIFO stopped
+       the acknowledgements, the group was marked unreachable and its healthy
+       memories were no longer tested.
+     - Wrong result
+     - Event frames are always acknowledged. The centre keeps one pending
+       event per memory, merges repeats into it and writes its EVENT record
+       when the result FIFO has room.
      - ``make test-top_infield_events`` (a stuck bit under INFIELD with the
-       result FIFO full for 140 periods: every memory keeps its windows, no
-       group becomes unreachable, the fault is MEMORY, nothing is aborted,
-       and EVENT records report every fail once the FIFO is read)
+       result FIFO full for 140 periods, in which every memory keeps its
+       windows, no group becomes unreachable, the fault is MEMORY and
+       nothing is aborted, and EVENT records report every fail once the FIFO
+       is read)
    * - R3-1
-     - ABORT pushed in the cycle before a job hand-over: the scheduler sees
-       ABORT one cycle later through its border register, so the link takes
-       the job in the abort cycle while the open jobs are swept. The job was
-       left open, and the next RUN waited for its group for good, or it was
-       missed by the aborted count.
+     - ABORT acts one cycle after its push, because the scheduler takes it
+       through a register at its border. A job loaded for the link in the
+       push cycle was taken by the link in the abort cycle while the open
+       jobs were swept. The job was left open, and the next RUN waited for
+       its group for good, or it was missed by the aborted count.
      - Hang or wrong result
-     - Every job that the link takes up to and including the abort cycle is
-       stopped on the ring and counts in no field, and the sweep runs after
-       every such hand-over. A fault acts in the cycle after ``fault`` rises,
-       with the same rules.
+     - A job that the link takes up to and including the abort cycle is
+       stopped on the ring, counts in no field of the payload and has the
+       outcome aborted, and the sweep runs after every such hand-over. A job
+       still held at the down port is withdrawn and counts as not tested. A
+       fault acts in the cycle after ``fault`` rises, with the same rules.
      - ``make test-top_abort_border`` (ABORT pushed in each cycle from 3
        before to 3 after the hand-over, with the link ready and with the
        link quiet after an earlier ABORT, each followed by a RUN),
        ``make test-top_fault_border`` (the same with a lockstep fault),
        ``make test-top_unreachable_dispatch`` (an ``unreachable`` flag rising
        next to a hand-over to the other group),
-       ``make test-sched`` (``abort_dispatch``: the abort cycle from three
-       before to three after a dispatch, link ready and not ready)
+       ``make test-sched`` (its ``abort_dispatch`` case, with the abort cycle
+       from three before to three after a dispatch, link ready and not
+       ready)
    * - R3-2
-     - A job waiting at the link through a stop, or handed over in the quiet
-       interval of an earlier stop with a second stop merged into it, was
-       sent in the new epoch and ran after ABORT or under a latched fault,
-       drawing power that nothing reserved.
+     - A job waiting at the link through a stop, or handed over during the
+       quiet interval of an earlier stop with a second stop merged into it,
+       was sent in the new epoch and ran after ABORT or under a latched
+       fault, drawing power that nothing reserved.
      - Budget exceeded, wrong result
      - Every stop, merged or not, drops what the centre holds unsent for the
-       group. Only the epoch toggle and the quiet interval merge.
+       group (a job at the down port, a command waiting for its slot, the
+       retry copy). Only the epoch toggle and the quiet interval merge.
      - ``make test-top_stop_quiet`` (a fault, and separately a second ABORT,
-       at seven points of the quiet interval of an ABORT while a new RUN's job
-       waits for the link: no memory enters test mode for 2,300 cycles, the
-       RUN completes as ABORTED, and the drawn-power monitor is on),
-       ``make test-sched`` (``abort_dispatch`` and ``ucode_stop``: a microcode
-       copy that a stop drops is sent again), and the link checker's
+       at points across the quiet interval of an ABORT while a new RUN's job
+       waits for the link, after which no memory enters test mode for over
+       2,000 cycles and the RUN completes as ABORTED, with the drawn-power
+       monitor on), ``make test-sched`` (its ``abort_dispatch`` case, where a
+       fault in the quiet interval with a RUN waiting sends no job, and its
+       ``ucode_stop`` case, where a microcode copy that a stop drops is sent
+       again), and the link checker's
        ``a_nothing_held`` in every link and top-level test
    * - R3-3
      - A result frame of the old epoch still on the ring after ABORT raised
@@ -220,32 +307,35 @@ runs outside it.
        current epoch of its group, is no repeat and is expected by no state.
        Everything else is dropped silently, also while the stop line is high.
      - ``make test-link_protocol`` and ``make test-link_protocol_large``
-       (forged frames: stray acknowledgements and unexpected frames of the
-       current epoch are reported, the same frames of the old epoch, during a
-       stop, with broken check beats or as repeats are not),
+       (forged frames, where stray acknowledgements and unexpected frames of
+       the current epoch are reported and the same frames of the old epoch,
+       during a stop, with broken check beats or as repeats are not),
        ``make test-top_abort_results`` (ABORT at six delays after a failing
        job's result leaves each group, and at four delays after a DIAG
-       fragment: no fault, exact payloads, then a RUN and a DIAG),
+       fragment, with no fault and exact payloads, then a RUN and a DIAG),
        ``make test-top_protocol_error`` (a stray acknowledgement, a DIAG
        fragment with no DIAG running and a command out of sequence at the
        start of an epoch, each written onto the ring with good check beats,
        must raise LINK_PROTOCOL and abort the RUN, a later lockstep fault
-       keeps the code, and a RUN after the clear passes). Every other link
-       test fails on any protocol error, and every top-level test on a fault
-       that it does not expect.
+       keeps the code, and a RUN after the clear passes), ``make formal``
+       (the link node proof, ``protocol_error`` only for a frame of the
+       current epoch with good check beats that no state expects). Every other link test
+       fails on any protocol error, and every top-level test on a fault that
+       it does not expect.
    * - R3-4
      - A RUN pushed in the cycle after an ABORT met the registered queue
-       clear and vanished without a record, or a command popped in the ABORT
-       cycle escaped the clear.
+       clear and vanished without a record, or a command taken from the
+       queue in the push cycle of ABORT escaped the clear.
      - Wrong result
-     - Host and scheduler act on one registered abort. It drops only the
-       commands queued at the start of its cycle, and the sweep covers a
-       command popped in the ABORT cycle.
+     - The host and both scheduler copies act on ABORT in the same cycle, the
+       abort cycle after its push. Only the commands queued at the start of
+       that cycle are dropped, and a command taken from the queue in the push
+       cycle completes with ``ABORTED`` as the running command.
      - ``make test-top_abort_push`` (a RUN pushed by JTAG around an APB ABORT
        and by APB around a JTAG ABORT, in each cycle from 2 before to 3 after
        it, while another RUN runs),
-       ``make test-sched`` (``abort_queue``: words popped, queued and pushed
-       around ABORT and a safety fault, and a fault in a word's decode cycle)
+       ``make test-sched`` (its ``abort_queue`` case, words popped, queued and
+       pushed around ABORT and a safety fault)
    * - L-1
      - ``por_n`` low alone at a group's collars in mid-job took the collar out
        of test mode. Its later reads were answered clean without touching the
