@@ -8,13 +8,15 @@ bus. It follows the answers on the return bus, forwards every failing read to
 the fail log and reports the job result when the collar is back in functional
 mode.
 
-The engine has three parts. The job sequencer in ``nmb_march`` talks to the
+The engine has four parts. The job sequencer in ``nmb_march`` talks to the
 collar and owns the forward bus register. The element sequencer
 ``nmb_march_elem`` walks the algorithm and its background loop, reads the
 instructions from the ROM ``nmb_march_rom`` or the user microcode store
 ``nmb_march_ucode``, and counts the operations and pauses of the current
 element. The address generator ``nmb_agen`` steps through the addresses of the
 current element and holds the first and terminal addresses of the next one.
+The window timer ``nmb_march_window`` opens the in-field windows and keeps the
+progress of every memory of the group.
 
 Ports
 -----
@@ -36,13 +38,15 @@ Port                Type                    Description
                                             taken
 ``res``             out ``jres_t``          The job result
 ``res_ready``       in                      The result is taken at this edge
-``stop``            in                      Abort the job, sampled every cycle
+``stop``            in                      Abort the job and end in-field
+                                            mode, sampled every cycle
 ``idle``            out                     No collar is held in test mode
 ``ucode_valid``     in                      Write one microcode entry
 ``ucode``           in ``ucode_wr_t``       Entry index and instruction
 ``infield_valid``   in                      One-cycle pulse: start in-field mode
-``infield``         in ``infield_t``        Algorithm, W, word operations,
-                                            period and first window time
+``infield``         in ``infield_t``        Algorithm, start entry, W, word
+                                            operations, period and first
+                                            window time
 ``window_start``    out                     One-cycle pulse: a window opens
 ``fail_infield``    out                     The fail on ``fail`` in this cycle
                                             comes from a window
@@ -54,8 +58,7 @@ Port                Type                    Description
 ``bira``            ``nmb_bira_if.engine``  Start, finish and result of the job's
                                             redundancy analysis
 ``give_up``         in                      One-cycle pulse from the watchdog:
-                                            leave the current wait (see
-                                            doc/safety.rst)
+                                            leave the current wait
 ``progress``        out                     An operation was issued or a pause
                                             cycle counted, for the watchdog
 ``check_error``     out                     One-cycle pulse: the comparator check
@@ -64,9 +67,10 @@ Port                Type                    Description
                                             for the lockstep comparator
 =================== ======================= ======================================
 
-``job_ready`` is high only while the engine is idle, has no result waiting and
-``stop`` is low. ``idle`` is high before a job is taken and while its result
-waits, so it tells that the job's collar is functional again.
+``job_ready`` is high only while the engine is idle, has no result waiting,
+in-field mode is off and ``stop`` is low. ``idle`` is high before a job is
+taken and while its result waits, so it tells that the job's collar is
+functional again.
 
 ``nmb_agen`` has the same two parameters.
 
@@ -90,20 +94,23 @@ Port                Type                   Description
 ``addr``            out ``maddr_t``        Address of the current step
 ``last``            out                    ``addr`` is the element's last
                                            address
+``last_next``       out                    ``last`` of the next cycle, for the
+                                           element sequencer's decisions
 =================== ====================== ====================================
 
 Job sequence
 ------------
 
-A job runs through these steps. The engine waits for each answer before it
-issues the next operation, and it accepts an answer only when its tag carries
-the job's epoch and its source is the job's collar.
+A job runs through these steps. The engine waits for the answer to the enter
+request, the status read and the check before it issues the next operation,
+and it accepts an answer only when its tag carries the job's epoch and its
+source is the job's collar.
 
 #. The job is checked. It is invalid when its background mask is empty (except
    with algorithm 2, which ignores the mask), its collar is not in the group,
    or it is a user algorithm with no entry at or after ``start`` that has the
-   last flag. An invalid job ends at once as
-   ``JR_INVALID`` without a bus operation.
+   last flag. An invalid job ends at once as ``JR_INVALID`` without a bus
+   operation.
 #. A valid job with ``clear_log`` pulses ``fail.clear`` once.
 #. ``TOP_ENTER`` goes to the collar. ``RK_REFUSE`` ends the job as
    ``JR_REFUSED``, and the collar is not touched again.
@@ -119,12 +126,14 @@ the job's epoch and its source is the job's collar.
    the address, element and background of its tag.
 #. When every element has been issued, the engine waits until every read has
    been answered, then sends ``TOP_EXIT`` and waits for ``RK_EXITED``.
-   ``bira.finish`` is pulsed two cycles after the last answer, when the last
-   fail has already been on the fail stream.
+   ``bira.finish`` is pulsed in the cycle after this wait ends, which is two
+   cycles after the last answer when the algorithm ends with a read, so the
+   last fail has already been on the fail stream.
 #. An ``RK_EXITED`` answer with ``fail`` set means that the collar left test
    mode during the job, so the reads after that point never reached the
    memory. The job then ends as ``JR_ABORTED``, whatever else it found.
-#. Otherwise the result is ``JR_FAIL`` when a read failed and ``JR_PASS``.
+#. Otherwise the result is ``JR_FAIL`` when a read failed and ``JR_PASS``
+   when none did.
    ``fails`` counts the failing reads and saturates at 65535. ``overflow`` is
    always 0 here, and the group fills it from the log. The result waits for
    ``bira.done`` and then carries ``bira.verdict`` and ``bira.alloc`` in
@@ -140,12 +149,20 @@ dropped, also when they arrive during the next job on the same collar.
 A stop takes effect at the edge where ``stop`` is first seen high. No read or
 write is loaded into the bus register at that edge or later, so a read whose
 write had not yet left is never followed by its write. Answers still in flight
-are dropped. If the collar has granted test mode, ``TOP_EXIT`` is loaded at
-the next edge. While the enter request is open, the engine waits for the answer
+are dropped. If the collar has granted test mode, ``TOP_EXIT`` is loaded at the
+next edge. While the enter request is open, the engine waits for the answer
 first and then sends ``TOP_EXIT`` if the answer was a grant. A stop before
 ``TOP_ENTER`` has left sends nothing. The result is ``JR_ABORTED`` whenever the
-stop is seen before the result is ready. A read answered at the stop edge
-itself still reaches the fail stream and the count.
+stop is seen before the job reaches its last step (``S_DONE``), in which its
+result waits to be taken. A stop in ``S_DONE`` leaves the result as it is. A
+read answered at the stop edge itself still reaches the fail stream and the
+count.
+
+A give-up from the watchdog (see Watchdog under Safety unit) ends the exit
+wait at once. In every other step after the setup it takes the engine to the
+exit step, which sends ``TOP_EXIT`` also while an enter answer is still open,
+and the engine then waits for the exit answer. The job ends as
+``JR_ABORTED``.
 
 Instructions
 ------------
@@ -159,7 +176,8 @@ you load one.
 Field          Meaning
 ============== ==============================================================
 ``last``       Last element of the algorithm
-``pause``      Pause element: no operations, the other fields are ignored
+``pause``      Pause element: no operations, and every other field except
+               ``last`` is ignored
 ``order``      ``ORD_DOWN`` runs down. Every other value, ``ORD_EITHER``
                included, runs up
 ``col_fast``   Column-fast address mode, otherwise row-fast
@@ -235,8 +253,9 @@ The engine holds the first write after a save read until ``RK_SAVED`` of the
 job's epoch has arrived, and loads it at the edge after the one that takes the
 answer. Reads are not held. Other operations of a word follow each other in
 consecutive cycles, except that an element of one operation costs two cycles,
-so a word of algorithm 2 takes ten cycles plus the save wait. The save read
-returns no fail and is not counted among the reads in flight.
+so a word of algorithm 2 takes ten cycles plus the save wait. The answer to a
+save read never counts as a fail, and the save read is not counted among the
+reads in flight.
 
 A stop between a save read and its write issues no write, and the exit step
 lets the collar write back a word left inverted.
@@ -247,7 +266,7 @@ In-field windows
 In-field mode starts with ``infield_valid`` and ends with ``stop`` or
 ``rst_n``. Its timer, memory pointer and progress sit in
 ``nmb_march_window``, inside each engine copy, so both copies and the lockstep
-comparator see them. While the mode is on, ``job_ready`` stays low.
+comparator see them.
 
 The timer is the specification's time base: a 32-bit count that is zero in the
 first cycle after ``rst_n``. It compares the count with the next window time in
@@ -255,34 +274,37 @@ a register stage, and precomputes the following time (next plus the period) in
 two more, the low 16 bits and then the high 16 bits with their carry, so no
 compare or add is chained with a second one. A window time T is seen in cycle
 T+1, which is also the cycle in which the next time moves on by one period. A
-new frame first steps past every window time that is not at least four cycles
-ahead, one period every three cycles, so a late frame never races the count.
+new frame first steps past the window times that it has missed, one period
+every three cycles, by the rule of Window times in the specification, so a
+late frame never races the count.
 
 If the engine is idle at T+1, it opens a window on the memory under the
 pointer, round robin from collar 0. A window runs the job steps without the
-status read and without the redundancy analysis:
+log clear, the status read and the redundancy analysis:
 
 #. ``TOP_ENTER``. A refusal ends the window.
 #. ``TOP_CHECK``, judged as at a job start.
-#. Transparent words from the memory's progress, in the order of algorithm 2
-   with the window's algorithm (2, or a user algorithm from its ``start``
-   entry). The walk begins at the saved word through ``resume``, which costs
-   no cycle.
+#. Transparent words of the window's algorithm (2, or a user algorithm from
+   its ``start`` entry), in the word order of a transparent pass. The walk
+   begins at the memory's saved progress through ``resume``, which costs no
+   cycle.
 #. The wait for the last read, then ``TOP_EXIT`` and ``RK_EXITED``.
 
 After the exit answer (or the refusal) the engine saves the progress and moves
 the pointer on, also when the exit answer has ``fail`` set, in one cycle of
-``S_DONE``, then returns to idle. No job result is offered. Every failing read goes to the fail stream with ``fail_infield``
-set, which the group uses for the event store and the MEMORY fault and to keep
-the fail from the redundancy analysis.
+``S_DONE``, then returns to idle. No job result is offered. Every failing read
+goes to the fail stream with ``fail_infield`` set, which the group uses for
+the event store and the MEMORY fault and to keep the fail from the redundancy
+analysis.
 
-Each word is charged W's count at its save read. At the last operation of a
-word the engine starts another only if the remaining count covers one more word
-and the cycles since the window time are at most
-``B - 2 x word_ops - 40`` (B the window bound). The count test is a registered
-compare made at the save read, and the cycle test a registered compare against
-a limit precomputed from the settings. The progress saved is the address
-generator's next word, or word 0 when the last word of the memory was tested.
+At its save read each word takes its operations (the frame's word operations)
+from the window's count W. At the last operation of a word the engine starts
+another only if the remaining count covers one more word and the cycles since
+the window time are at most ``B - 2 x word_ops - 40`` (B the window bound). The
+count test is a registered compare made at the save read, and the cycle test a
+registered compare against a limit precomputed from the settings. The progress
+saved is the address generator's next word, or word 0 when the last word of the
+memory was tested.
 
 The longest windows of ``make test-group_infield`` (small build, group 0,
 latencies 1 to 3, seeds 1 and 2, both simulators), from the window time to
@@ -300,7 +322,7 @@ User, r0 w0 (cycle rule binds)  200      1030 cycles      1064 cycles
 
 ``make formal`` also checks the bound for a window of 9 operations on
 64-word memories with every enter delay and read latency, bounded to the
-first 120 cycles (see doc/formal.rst).
+first 120 cycles (see In-field window bound under Formal proofs).
 
 Address orders
 --------------
@@ -402,9 +424,9 @@ backgrounds, user algorithms with every order and mode, pauses of 0 to 3
 cycles and back-to-back pauses, algorithm 2, a refusal, invalid jobs, wrong
 check answers, the last-flag removal at entry 31, stops at random points,
 between a read and its write and during the enter wait, transparent passes
-(also stopped at random and between a save read and its write), a reset in mid-job
-followed by a job in the first cycle after it, and random user algorithms of
-one to six elements.
+(also stopped at random and between a save read and its write), a reset in
+mid-job followed by a job in the first cycle after it, and random user
+algorithms of one to six elements.
 
 ``group_infield`` runs four frames and checks every window against a model of
 the specification: rounds over all memories with stuck bits, progress across
@@ -413,9 +435,10 @@ functional requests around the window time, a frame late by several periods
 and frames just in and just out of time, windows of one word, a stop at points
 across a window (contents kept, no window after it), an event count that
 saturates while the link takes no event, and two user algorithms, one with
-words so short that the cycle rule ends its windows. Each window is compared operation by
-operation at the memory port, events against the fails they merge, the
-MEMORY fault cycles against the fails, and the log through DIAG reads.
+words so short that the cycle rule ends its windows. Each window is compared
+operation by operation at the memory port, events against the fails they
+merge, the MEMORY fault cycles against the fails, and the log through DIAG
+reads.
 
 On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both
@@ -424,4 +447,8 @@ synthesis at the slow corner (``make synth-unit UNIT=nmb_march``, large
 build), the engine with its window timer meets 533 MHz with 321 ps to spare by
 the layout estimate and 290 ps at the ideal clock. Its worst path is the
 window timer's 32-bit time base, and the address generator's worst endpoint
-has 576 ps at the ideal clock.
+has 576 ps at the ideal clock. In the whole large build
+(``make synth-large``) one engine copy's address generator misses the ideal
+clock by 11.1 ps at ``u_agen.mirror``, on the path from ``on_mirror`` through
+the engine's address select into the mirror step. That path must be cut with a
+register before the layout.
