@@ -85,10 +85,9 @@ Operation       Memory access         Result         Effect
 ``TOP_IDLE``    none                  none           none
 ``TOP_READ``    read at ``addr``      ``RK_READ``    fail map against the expected
                                                      word
-``TOP_WRITE``   write at ``addr``     none           in transparent mode at the
-                                                     save address, polarity 1
-                                                     sets the dirty flag and
-                                                     polarity 0 clears it
+``TOP_WRITE``   write at ``addr``     none           a transparent write at the
+                                                     save address moves the
+                                                     dirty flag
 ``TOP_SAVE``    read at ``addr``      ``RK_SAVED``   loads the save register and
                                                      save address, refused while
                                                      the dirty flag is set
@@ -101,8 +100,8 @@ Operation       Memory access         Result         Effect
 ``TOP_EXIT``    write-back when dirty ``RK_EXITED``  leaves test mode
 =============== ===================== ============== =============================
 
-A write writes the generated word, or the save register XOR the polarity when
-``desc.transparent`` is set. A read is compared with the same word.
+A write writes the word that the data generator gives for the operation (see
+Expected data), and a read is compared with the same word.
 
 The collar drives its return bus from a register and drives every field to
 zero in a cycle without a result, so the group can OR the collars together.
@@ -127,10 +126,10 @@ Field       Content of a result
 
 Outside test mode the collar never touches the memory. ``TOP_READ`` then
 returns ``RK_READ`` with a zero fail map, ``TOP_SAVE`` returns ``RK_SAVED``
-with ``fail`` set and loads nothing, and ``TOP_WRITE`` does nothing. ``TOP_EXIT`` returns
-``RK_EXITED`` with ``fail`` set. ``TOP_CHECK`` and ``TOP_STATUS`` behave as in
-test mode, so you can run the comparator check and read the repair state of a
-memory that stays functional.
+with ``fail`` set and loads nothing, and ``TOP_WRITE`` does nothing.
+``TOP_EXIT`` returns ``RK_EXITED`` with ``fail`` set. ``TOP_CHECK`` and
+``TOP_STATUS`` behave as in test mode, so you can run the comparator check and
+read the repair state of a memory that stays functional.
 
 
 Expected data
@@ -143,10 +142,11 @@ pattern XORs every bit with ``row[0] ^ col[0]`` (checkerboard), ``row[0]``
 (row stripe), ``col[0]`` (column stripe) or 0 (solid), and polarity 1 inverts
 the word. With ``desc.transparent`` the word is the save register XOR the
 polarity instead. The collar has two generators, one for the write data at
-the decode stage and one for the expected word at the compare stage. Both take
-the pattern bit and the polarity folded into one inversion flag, which the
-collar computes from the bus fields as it captures the operation, so the
-address bits do not fan out to every data bit in either stage.
+the decode stage and one for the expected word at the compare stage. The
+collar folds the pattern bit and the polarity into one inversion flag from the
+bus fields as it captures the operation, and gives both generators that flag
+as the polarity, with the solid pattern and zero address bits, so the address
+bits do not fan out to every data bit in either stage.
 
 
 Pipeline
@@ -172,10 +172,10 @@ The input register also holds the decoded memory access (read, write or save)
 and whether it is a write, so that the access register takes its selects from
 flops. The operation field is the same in every collar of a group, and its
 register is marked ``keep`` so that synthesis does not share one copy between
-collars that are placed at memories far apart. The descriptor, the address
-bits that the pattern needs and the tag travel through L + 1 delay registers
-beside the memory, so they reach the compare stage with the read data. The fail flag is an OR over up to 144 bits and
-follows the fail map by one register to meet 533 MHz.
+collars that are placed at memories far apart. The descriptor, the inversion
+flag and the tag travel through L + 1 delay registers beside the memory, so
+they reach the compare stage with the read data. The fail flag is an OR over
+up to 144 bits and follows the fail map by one register to meet 533 MHz.
 
 ======= ============= ================= =================== ===============
 Latency Memory access Read data sampled Fail map registered Result on rbus
@@ -327,9 +327,9 @@ resets the control state, it works alone as well as together with ``rst_n``.
 Verification
 ------------
 
-The testbench ``dv/unit/collar/tb_collar.sv`` places the collars of four memories of
-group 0 on one forward bus: the first memory of each read latency and the
-narrowest of the others. Each memory is a behavioural model with a read
+The testbench ``dv/unit/collar/tb_collar.sv`` places the collars of four
+memories of group 0 on one forward bus: the first memory of each read latency
+and the narrowest of the others. Each memory is a behavioral model with a read
 pipeline of its latency that returns random data outside the valid cycle and
 can corrupt the read data of one address. A functional master at every memory
 requests at random or in every cycle, holds its request while ``func_busy`` is
