@@ -185,13 +185,18 @@ taken, with the fail count of that point. Entries allocated after the
 comparison have higher indices than any entry found, so the answer is the
 first matching entry at that point.
 
-In the group controller
------------------------
+Group controller
+----------------
 
-``nmb_group`` places the engine (``nmb_march``), the log and the return-bus
-merge, and talks to its link node through ``nmb_job_if``. The collars are
-placed by ``nmb_top``, one at every memory, and reach the group through the
-forward bus and one return bus per collar.
+``nmb_group`` assembles the group controller: two copies of the engine
+(``u_march`` and ``u_march_shadow``), the return-bus merge, the log, the
+redundancy analysis (``nmb_bira``), the in-field event store (``nmb_event``)
+and the group safety unit (``nmb_safe_group``). It talks to its link node
+through ``nmb_job_if``. The collars are placed by ``nmb_top``, one at every
+memory, and reach the group through the forward bus and one return bus per
+collar. Only the first engine copy drives the forward bus, the fail stream and
+the analysis, and the outputs of the second copy go to the safety unit alone
+(see Safety unit).
 
 ================= ========================== ==================================
 Port              Type                       Description
@@ -202,10 +207,19 @@ Port              Type                       Description
 ``clk``           in                         Clock
 ``rst_n``         in                         Synchronous active-low reset
 ``job``           ``nmb_job_if.group``       Jobs, results, read-out, microcode
-                                             writes, stop and idle
+                                             writes, in-field frames and
+                                             events, stop and idle
 ``tbus``          ``nmb_tbus_if.group``      Forward bus to the group's collars
 ``rbus``          ``nmb_rbus_if.group``      Return bus of every collar, an
                   ``[COLLARS_PER_GROUP]``    array indexed by collar
+``watchdog``      in ``[WATCHDOG_W]``        Limit from the ``WATCHDOG``
+                                             register
+``link_error``    in                         ``protocol_error`` of the group's
+                                             link node
+``fault_in``      in                         Fault lines from the previous
+                                             group, zero at group 0
+``fault_out``     out                        Fault lines, registered, with this
+                                             group's own code
 ================= ========================== ==================================
 
 ``nmb_rbus_merge`` ORs the return buses in a tree, ``MERGE_ARITY`` buses into
@@ -213,6 +227,13 @@ one register per stage. It has as many stages as it takes to reduce
 ``COLLARS_PER_GROUP`` buses to one, and at least one, which is 2 stages in both
 builds with the default arity. Only the addressed collar may drive its return
 bus, and every other collar drives zeros.
+
+The engine's fail stream goes to the log, the analysis and the event store.
+The analysis does not see the fails of in-field windows (``fail_infield``),
+because a job stopped in mid-test can leave it collecting. The event store
+takes only those fails and keeps one pending event per collar, which it offers
+to the node one at a time, round robin, as Events under INFIELD in the
+specification gives.
 
 The engine's job result is passed on only when the log is not busy, so the
 overflow flag that the group writes into the result (``res.overflow``, taken
@@ -240,7 +261,7 @@ stored word in every cycle, so that the fail pipeline reads its RAM copy in
 every cycle.
 
 The entries, counts, overflow flags and answer timing are also proved at 8
-entries (see the formal proofs).
+entries (see Fail log under Formal proofs).
 
 The tests use the flop body of the RAM wrapper. To run them on the macro body
 through the macro models, add ``RAM_MACROS=1``:
