@@ -6,7 +6,8 @@ watches the fail stream of the job that the engine runs, allocates spare rows
 and spare columns while the test runs, and gives the job's verdict and new
 allocation shortly after the test ends. The rule it implements is the one of
 *Analysis during RUN* in the interface specification. The unit takes the fail
-stream ahead of the fail log, so a full log never hides a fail from it.
+stream ahead of the fail log, so a full log never hides a fail from it. The
+group keeps the fails of in-field windows from it.
 
 Two analyses run side by side on the same fails. The job analysis starts from
 the spares that the job may still use and decides whether the memory is
@@ -26,8 +27,9 @@ Port        Type                      Description
 =========== ========================= =========================================
 ``clk``     in                        Clock
 ``rst_n``   in                        Synchronous active-low reset
-``fail_in`` ``nmb_fail_if.analysis``  Fail stream of the group, one fail per
-                                      cycle, never held back
+``fail_in`` ``nmb_fail_if.analysis``  Fail stream of the group without
+                                      in-field fails, one fail per cycle,
+                                      never held back
 ``ctl``     ``nmb_bira_if.bira``      Job start, finish and result
 =========== ========================= =========================================
 
@@ -123,15 +125,15 @@ forwarding. All allocation state lives in the must-repair stage.
 Cycle   Stage             Action
 ======= ================= =====================================================
 1       front, stage one  The fail is registered. Bits on kept columns are
-                          cleared, and a fail on a kept row is dropped. Each
-                          16-bit chunk of the map gives its count of failing
-                          bits (saturated at 3) and its lowest and highest
-                          failing bit
+                          cleared, and a fail on a kept row or with no failing
+                          bit left is dropped. Each 16-bit chunk of the map
+                          gives its count of failing bits (saturated at 3) and
+                          its lowest and highest failing bit
 2       front, stage two  The chunk results are combined into the word's count
                           and its lowest and highest failing bit. A word with
                           more failing bits than the free spare columns at
                           start is marked wide. The word is registered for the
-                          hand-over unless it has no failing bit left
+                          hand-over
 3       word queue        The word is written into the word queue. When it
                           becomes the next head word, its line and bits are
                           compared with the CAM, with the lines allocated in
@@ -144,13 +146,15 @@ Cycle   Stage             Action
                           through a bypass in this cycle
 ======= ================= =====================================================
 
-The row test and the column test therefore never compare all data bits with
-the CAM. A word that does not need a spare row holds at most ``SPARE_COLS``
+The row test and the column test therefore never compare all data bits with the
+CAM. A word that does not need a spare row holds at most ``SPARE_COLS``
 uncovered points on its line, so only its lowest and highest failing bits take
-part in the tests, and the must-repair stage compares two bit indices with
-``CAM_DEPTH`` entries. This relies on ``SPARE_COLS`` being at most 2, as in
-both builds. A wide word needs a spare row whatever the column allocations,
-because at most one of its bits per allocated column can be covered.
+part in the tests, and the must-repair stage compares two bit indices with the
+``CAM_DEPTH`` entries of the CAM (``2 x SPARE_ROWS x SPARE_COLS``, which is 8
+in the large build and 2 in the small build). This relies on ``SPARE_COLS``
+being at most 2, as in both builds. A wide word needs a spare row whatever the
+column allocations, because at most one of its bits per allocated column can be
+covered.
 
 Must-repair stage
 ~~~~~~~~~~~~~~~~~
@@ -206,9 +210,10 @@ An order succeeds when no point is left uncovered. Among the successful orders
 the one that gives a new spare to the fewest lines of loaded spares is chosen,
 so a loaded spare is replaced only when no allocation of the spares left covers
 its fails otherwise. On a tie the order with the fewest new spares is chosen,
-and on a further tie the order with the lowest number. Orders are numbered by
-their step sequence read as a binary number, a row step as 0 and a column step
-as 1, so rows, rows, columns, columns is order 0 in the large build.
+and on a further tie the order with the lowest number. Orders are numbered
+from 0 in increasing value of their step sequence read as a binary number, the
+first step most significant, a row step as 0 and a column step as 1, so rows,
+rows, columns, columns is order 0 in the large build.
 
 Verdict and allocation
 ----------------------
@@ -268,14 +273,14 @@ splits the 144-bit count and bit search into a chunk stage and a combine stage,
 and registers the word before it hands it over. The oldest queued word is held
 in a head register of its own. The words that can become the next head word
 (the oldest and the second queued word, and the arriving word) are each
-compared one cycle early with the 8 CAM entries, the points being written and
-the lines taken in the job. The queue's fill flags and the take decision only
-select among the results, and the head and lookup multiplexers take their
-selects from separate flags. The matches that hold after the cycle's writes
-are registered, and so is whether each point of the next head word is already
-in the CAM. A point cleared in the same cycle may be counted as present,
-because it lies on a line that has just taken a spare, so the same point of
-the next word is covered and never tested.
+compared one cycle early with the ``CAM_DEPTH`` CAM entries, the points being
+written and the lines taken in the job. The queue's fill flags and the take
+decision only select among the results, and the head and lookup multiplexers
+take their selects from separate flags. The matches that hold after the cycle's
+writes are registered, and so is whether each point of the next head word is
+already in the CAM. A point cleared in the same cycle may be counted as
+present, because it lies on a line that has just taken a spare, so the same
+point of the next word is covered and never tested.
 
 The must-repair stage therefore starts from registered matches. Its row test
 compares the points on the line, counted up to 2, with the spare columns left
@@ -297,19 +302,20 @@ write enables depend only on the spares in use. The stage state is written in
 every cycle that takes a word or a cascade step, also in the cycle that fails,
 because the state of a failed analysis is never read.
 
-No count of points is ever added up. A line is compared with the spares left
-of the other kind, which are at most 2, so the tests only tell whether one,
-two or three points are present. The cascade reads its own copy of the CAM's
-valid flags, which synthesis must keep apart from the first (the RTL marks it
-``keep``), so that the 16 masks of its count do not load the word path. The
-decision of a cycle is sorted into a spare row, one spare column or two spare
-columns, and the spares left after each of them, and whether the analysis fails
-for lack of one, are formed from registers. The decision then only selects a
-count and sets the failure flag.
+No count of points is ever added up. A line is compared with the spares left of
+the other kind, which are at most 2, so the tests only tell whether one, two or
+three points are present. The cascade reads its own copy of the CAM's valid
+flags, which synthesis must keep apart from the first (the RTL marks it
+``keep``), so that the ``2 x CAM_DEPTH`` masks of its count do not load the
+word path. The decision of a cycle is sorted into a spare row, one spare column
+or two spare columns, and the spares left after each of them, and whether the
+analysis fails for lack of one, are formed from registers. The decision then
+only selects a count and sets the failure flag.
 
-Each solve stage does one priority pick over 8 entries and one masked update
-per order. The first stage loads in every cycle, so the launch only starts its
-token. The order choice has a scoring stage and a selection stage of its own.
+Each solve stage does one priority pick over the CAM entries and one masked
+update per order. The first stage loads in every cycle, so the launch only
+starts its token. The order choice has a scoring stage and a selection stage of
+its own.
 
 These are the figures of the unit synthesized alone at the slow corner by
 ``make synth-unit UNIT=nmb_bira`` (with ``BUILD=small`` for the small build).
@@ -351,5 +357,5 @@ It also asserts that the new spares of an analysis that has not failed never
 outnumber the free spares, that no line holds two working spares, and that
 with a repairable verdict every CAM point and every failing bit of the job
 lies on the line of a working spare that was not loaded at job start. The
-same properties are proved at one spare row and one spare column (see the
-formal proofs).
+same properties are proved at one spare row and one spare column (see
+Redundancy analysis under Formal proofs).
