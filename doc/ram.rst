@@ -9,13 +9,15 @@ body builds every array from flops and serves simulation. The macro body, which
 synthesis uses, builds an array of up to 4,096 bits from flops and tiles a
 larger one from the register files and single-port RAMs of the ASAP7 platform,
 because synthesis refuses a memory over 4,096 bits. The wrappers behave the
-same at their ports with either body.
+same at their ports with either body. The command queue, the result FIFO, the
+user microcode store and the CAMs of the redundancy analysis are registers of
+their units and use no wrapper.
 
 Ports
 -----
 
 Both wrappers take the parameters ``DEPTH`` (words), ``WIDTH`` (bits) and
-``ADDR_W``, which defaults to ``$clog2(DEPTH)``.
+``ADDR_W``, which defaults to ``$clog2(DEPTH)``, or 1 for a depth of 1.
 
 ================ ====================== ===========================================
 Port             Wrapper                Description
@@ -77,8 +79,9 @@ Macro                      Words   Bits  Wrapper
 The single-port list holds the platform's general sizes. Its other single-port
 RAMs, whose widths of 20 to 46 bits suit particular designs, are left out. The
 upper address bits select a row of macros and the lower bits the word inside
-them. The last column of macros is padded with zeros when ``WIDTH`` is not a multiple of the macro
-width, and a write mask, where the macro has one, is driven to all ones.
+them. The last column of macros is padded with zeros when ``WIDTH`` is not a
+multiple of the macro width, and a write mask, where the macro has one, is
+driven to all ones.
 
 The read data leave the macro from a register, so the wrapper registers the row
 that was read and a flag that a read took place, and selects the row one cycle
@@ -108,8 +111,8 @@ The fail log keeps two copies of its record RAM, one read by the fail pipeline
 and one by the read-out (see Fail log). The small build therefore places 8
 ``fakeregfile_64x64`` in all (two groups), and the large build places 48
 ``fakeregfile_64x64`` (eight groups) and 2 ``fakeregfile_128x64`` for the
-repair image. No single-port RAM of the design is over
-4,096 bits, so no ``fakeram`` macro is placed in either build.
+repair image. Neither build places an ``nmb_ram_1rw``, so no ``fakeram`` macro
+is placed in either build.
 
 Choosing the body
 -----------------
@@ -158,12 +161,12 @@ bits, and every macro of the first table in depth, width and both together,
 including depths and widths that do not fill the last row or column of macros.
 Each instance first checks that the wrapper chose the body, and with the macro
 body the macro, that the test expects from its own area calculation. It then
-writes every word and runs 3,000 random cycles, with a quarter of the
-addresses at the first word, the last word and either side of a macro row
-boundary, and finally reads every word. The
-two-port instances read and write one address at the same edge in about one
-cycle in eight, and both kinds read the last written word and leave the read
-data idle for whole cycles, so that the hold of ``rd_data`` is checked.
+writes every word and runs 3,000 random cycles, with a quarter of the addresses
+at the first word, the last word and either side of a macro row boundary, and
+finally reads every word. The two-port instances read and write one address at
+the same edge in about one cycle in eight, and both kinds read the last written
+word and leave the read data idle for whole cycles, so that the hold of
+``rd_data`` is checked.
 
-Every other test runs the flop body. The fail log's own tests can run the macro
-body through the models with ``diag_macro.f`` (see Fail log).
+Every other test runs the flop body. The fail log's own tests can run the
+macro body through the models with ``RAM_MACROS=1`` (see Fail log).
