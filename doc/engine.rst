@@ -448,7 +448,9 @@ build), the engine with its window timer meets 533 MHz with 321 ps to spare by
 the layout estimate and 290 ps at the ideal clock. Its worst path is the
 window timer's 32-bit time base, and the address generator's worst endpoint
 has 576 ps at the ideal clock. In the whole large build
-(``make synth-large``) one engine copy's address generator misses the ideal
-clock by 11.1 ps at ``u_agen.mirror``, on the path from ``on_mirror`` through
-the engine's address select into the mirror step. That path must be cut with a
-register before the layout.
+(``make synth-large``) a run before the current RTL had one engine copy's
+address generator 11.1 ps short of the ideal clock at ``u_agen.mirror``, on
+the path from ``on_mirror`` through the engine's address select into the
+mirror step. The engine now decides each element a cycle early and steps the
+mirror from that registered decision, and the next run met the ideal clock at
+every endpoint of the large build.
