@@ -9,17 +9,25 @@ memory's test port. This page specifies what you see at the ports of
 ``nmb_top``, fully enough for integration and for verification.
 
 Two builds share one RTL source. The build is chosen by its file list
-(``rtl/small.f`` or ``rtl/large.f``).
+(``rtl/small.f`` or ``rtl/large.f``), and every number below that depends on
+the build is given in this table.
 
 ============================== ================= =================
 Build parameter                Large build       Small build
 ============================== ================= =================
 Groups x collars per group     8 x 16 = 128      2 x 8 = 16
+Memories (``NUM_MEMS``)        128               16
 Largest memory                 16K x 144         4K x 72
 ``ADDR_W``                     14                12
 ``MAX_WIDTH``                  144               72
+``BANK_W``, ``ROW_W``          2, 12             2, 10
+``BIT_W`` (data bit index)     8                 7
 Spare rows, spare columns      2, 2              1, 1
 Word backgrounds (``NUM_BG``)  9                 8
+``MAP_CHUNKS``                 3                 2
+``REPAIR_W``                   52                23
+Link ``TIMEOUT`` in cycles     668               200
+``BUILD`` register             ``0x22901008``    ``0x11480802``
 ============================== ================= =================
 
 Memory ``m`` is collar ``m % COLLARS_PER_GROUP`` of group
@@ -31,58 +39,74 @@ configuration package ``nmb_cfg``.
 Ports
 -----
 
-All ports except the JTAG ports are synchronous to ``clk``. Per-memory ports
-are packed arrays indexed by the memory number.
+The JTAG ports belong to the ``tck`` domain and every other port to the
+``clk`` domain. Per-memory ports are packed arrays indexed by the memory
+number ``m``, and the repair ports also by the spare index ``s``.
 
 Clock, resets and SoC signals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-================ ===== ====================================================
-Port             Dir   Description
-================ ===== ====================================================
-``clk``          in    533 MHz clock of the controllers, collars and memories
-``rst_n``        in    Synchronous active-low reset of the ``clk`` domain
-``por_n``        in    Synchronous active-low power-on reset, ``clk`` domain
-``irq``          out   Interrupt, level, active high
-``fault``        out   Latched safety fault to the SoC fault collector
-``fault_code``   out   Code of the latched fault (4 bits)
-``repair_ready`` out   The memories carry their repair
-``repair_error`` out   Qualifies ``repair_ready``: the fuse load failed
-================ ===== ====================================================
+================ ===== ===== ================================================
+Port             Dir   Width Description
+================ ===== ===== ================================================
+``clk``          in    1     533 MHz clock of the controllers, collars and
+                             memories
+``rst_n``        in    1     Synchronous active-low reset of the ``clk``
+                             domain
+``por_n``        in    1     Synchronous active-low power-on reset, ``clk``
+                             domain
+``irq``          out   1     Interrupt, level, active high
+``fault``        out   1     Latched safety fault to the SoC fault collector
+``fault_code``   out   4     Code of the latched fault
+``repair_ready`` out   1     The memories carry their repair
+``repair_error`` out   1     Qualifies ``repair_ready``: the fuse load failed
+================ ===== ===== ================================================
 
 APB
 ~~~
 
-An APB4 slave with a 12-bit byte address (``paddr``), 32-bit data and the
-usual signals ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``,
-``pprot``, ``prdata``, ``pready`` and ``pslverr``. ``pprot`` is ignored.
+======================== ===== ===== ========================================
+Port                     Dir   Width Description
+======================== ===== ===== ========================================
+``psel``, ``penable``    in    1     APB4 select and enable
+``pwrite``               in    1     Write transfer
+``paddr``                in    12    Byte address
+``pwdata``               in    32    Write data
+``pstrb``                in    4     Write strobes
+``pprot``                in    3     Ignored
+``prdata``               out   32    Read data
+``pready``               out   1     Transfer complete
+``pslverr``              out   1     Transfer refused
+======================== ===== ===== ========================================
 
 JTAG
 ~~~~
 
-============ ===== ===================================================
-Port         Dir   Description
-============ ===== ===================================================
-``tck``      in    Test clock, up to 50 MHz, asynchronous to ``clk``
-``trst_n``   in    Synchronous active-low TAP reset (needs ``tck`` edges)
-``tms``      in    Test mode select
-``tdi``      in    Test data in
-``tdo``      out   Test data out, changes on the falling edge of ``tck``
-``tdo_en``   out   High while ``tdo`` carries data (Shift-IR, Shift-DR)
-============ ===== ===================================================
+============ ===== ===== ====================================================
+Port         Dir   Width Description
+============ ===== ===== ====================================================
+``tck``      in    1     Test clock, up to 50 MHz, asynchronous to ``clk``
+``trst_n``   in    1     Synchronous active-low TAP reset (needs ``tck``
+                         edges)
+``tms``      in    1     Test mode select, sampled at the rising edge
+``tdi``      in    1     Test data in, sampled at the rising edge
+``tdo``      out   1     Test data out, changes on the falling edge
+``tdo_en``   out   1     High while ``tdo`` carries data (Shift-IR,
+                         Shift-DR), changes on the falling edge
+============ ===== ===== ====================================================
 
 eFuse array
 ~~~~~~~~~~~
 
-============== ===== ================================================
-Port           Dir   Description
-============== ===== ================================================
-``fuse_addr``  out   Word address (8 bits, 256 words of 16 bits)
-``fuse_bit``   out   Bit to program within the word (4 bits)
-``fuse_prog``  out   Program pulse for the addressed bit
-``fuse_sense`` out   Sense enable for the addressed word
-``fuse_rdata`` in    Sensed word, valid at the end of the sense time
-============== ===== ================================================
+============== ===== ===== ==================================================
+Port           Dir   Width Description
+============== ===== ===== ==================================================
+``fuse_addr``  out   8     Word address (256 words of 16 bits)
+``fuse_bit``   out   4     Bit to program within the word
+``fuse_prog``  out   1     Program pulse for the addressed bit
+``fuse_sense`` out   1     Sense enable for the addressed word
+``fuse_rdata`` in    16    Sensed word, valid at the end of the sense time
+============== ===== ===== ==================================================
 
 The fuse array's timing and contents are given under Redundancy analysis and
 repair.
@@ -90,25 +114,40 @@ repair.
 Per memory
 ~~~~~~~~~~
 
-====================== ===== =================================================
-Port                   Dir   Description
-====================== ===== =================================================
-``func_req[m]``        in    Functional access request
-``func_we[m]``         in    Functional write enable
-``func_addr[m]``       in    Functional address (``ADDR_W`` bits)
-``func_wdata[m]``      in    Functional write data (``MAX_WIDTH`` bits)
-``func_rdata[m]``      out   Functional read data, equal to ``mem_rdata[m]``
-``func_busy[m]``       out   The memory is in test mode
-``mem_ce[m]``          out   Memory chip enable
-``mem_we[m]``          out   Memory write enable
-``mem_addr[m]``        out   Memory address
-``mem_wdata[m]``       out   Memory write data
-``mem_rdata[m]``       in    Memory read data
-``rep_row_en[m][s]``   out   Spare row ``s`` enabled
-``rep_row_addr[m][s]`` out   Row replaced by spare row ``s``
-``rep_col_en[m][s]``   out   Spare column ``s`` enabled
-``rep_col_bit[m][s]``  out   Data bit replaced by spare column ``s``
-====================== ===== =================================================
+====================== ===== ============= ==================================
+Port                   Dir   Width         Description
+====================== ===== ============= ==================================
+``func_req[m]``        in    1             Functional access request
+``func_we[m]``         in    1             Functional write enable
+``func_addr[m]``       in    ``ADDR_W``    Functional address
+``func_wdata[m]``      in    ``MAX_WIDTH`` Functional write data
+``func_rdata[m]``      out   ``MAX_WIDTH`` Functional read data, equal to
+                                           ``mem_rdata[m]``
+``func_busy[m]``       out   1             The memory is in test mode
+``mem_ce[m]``          out   1             Memory chip enable
+``mem_we[m]``          out   1             Memory write enable
+``mem_addr[m]``        out   ``ADDR_W``    Memory address
+``mem_wdata[m]``       out   ``MAX_WIDTH`` Memory write data
+``mem_rdata[m]``       in    ``MAX_WIDTH`` Memory read data
+``rep_row_en[m][s]``   out   1             Spare row ``s`` enabled
+``rep_row_addr[m][s]`` out   ``BANK_W`` +  Row line replaced by spare row
+                             ``ROW_W``     ``s``
+``rep_col_en[m][s]``   out   1             Spare column ``s`` enabled
+``rep_col_bit[m][s]``  out   ``BIT_W``     Data bit replaced by spare
+                                           column ``s``
+====================== ===== ============= ==================================
+
+Outputs in reset
+~~~~~~~~~~~~~~~~
+
+While the ``clk`` domain is in reset (``rst_n`` or ``por_n`` low), ``irq``,
+``fault``, ``fault_code``, ``repair_ready``, ``repair_error``, ``pready``,
+``pslverr``, ``prdata`` and the fuse outputs are zero. From the second cycle
+of a reset the collars keep their memory ports on the functional side, so
+functional accesses go on during the reset. The exceptions are the write-back
+of a saved word under ``rst_n`` alone and the repair port, which only
+``por_n`` clears (see Resets). ``tdo_en`` is low from the first falling edge
+of ``tck`` while ``trst_n`` is low.
 
 
 Port timing
@@ -125,19 +164,20 @@ with a row at or above the row count are unused and are never accessed by a
 test.
 
 The memory samples ``mem_ce``, ``mem_we``, ``mem_addr`` and ``mem_wdata`` at a
-rising edge of ``clk``. A write updates the array at that edge, so a read at the
-next edge returns the new word. Read data of a read sampled at edge E is sampled
-by the collar at edge E + L, where L is the memory's read latency (1, 2 or 3).
-Data bits at and above the memory's width are not used. They are driven zero on
-writes and masked in every comparison.
+rising edge of ``clk``. A write updates the array at that edge, so a read at
+the next edge returns the new word. Read data of a read sampled at edge E is
+sampled by the collar at edge E + L, where L is the memory's read latency (1, 2
+or 3). Data bits at and above the memory's width are not used. They are driven
+zero on writes and masked in every comparison.
 
 Outside test mode the collar passes ``func_req``, ``func_we``, ``func_addr``
 and ``func_wdata`` to the memory port through a multiplexer with no register,
-and ``func_rdata`` is the memory's read data. ``func_busy`` is a registered
-output. A functional access takes place in a cycle where ``func_req`` is high
-and ``func_busy`` is low. While ``func_busy`` is high the functional master
-must hold its request, which is served in the first cycle after ``func_busy``
-falls.
+and ``func_rdata`` is the memory's read data. The address bits above the
+memory's own field widths and the data bits at and above its width are driven
+zero on that path too. ``func_busy`` is a registered output. A functional
+access takes place in a cycle where ``func_req`` is high and ``func_busy`` is
+low. While ``func_busy`` is high the functional master must hold its request,
+which is served in the first cycle after ``func_busy`` falls.
 
 A collar enters test mode only in a cycle where ``func_req`` is low, and
 ``func_busy`` is high from the next cycle. If the functional side keeps
@@ -149,9 +189,9 @@ inverted, then lowers ``func_busy``.
 Repair port
 ~~~~~~~~~~~
 
-A spare row replaces every word of one row, given as ``{bank, row}`` with the
-bank in the upper ``BANK_W`` bits and the row in the lower ``ROW_W`` bits of
-``rep_row_addr``. A spare column replaces one data bit, given by
+A spare row replaces every word of one row line, given as ``{bank, row}`` with
+the bank in the upper ``BANK_W`` bits and the row in the lower ``ROW_W`` bits
+of ``rep_row_addr``. A spare column replaces one data bit, given by
 ``rep_col_bit``, in every word. The repair port is driven by the collars'
 repair update registers. It changes only when a repair is applied, never while
 the repair chain shifts. A spare that is marked defective is never enabled.
@@ -159,10 +199,11 @@ the repair chain shifts. A spare that is marked defective is never enabled.
 APB
 ~~~
 
-Accesses to the host registers (``0x000`` to ``0x020``) and configuration
-writes complete with no wait state. Configuration reads (``0x024`` and up) take
-one wait state. ``pslverr`` is asserted, and a write has no effect, in these
-cases:
+An access to a host register (``0x000`` to ``0x020``) and every write
+complete in the first access cycle, with no wait state. A read at ``0x024`` or
+above takes one wait state, also when the address is unmapped. An address
+with ``paddr[1:0]`` not zero is unmapped and answers with no wait state.
+``pslverr`` is asserted, and a write has no effect, in these cases:
 
 - a write to ``CMD_HI`` that would push into a full command queue (ABORT and
   STATUS are never refused),
@@ -175,7 +216,10 @@ cases:
 - a write to ``WATCHDOG`` whose bits 23:0 are below 64,
 - a write to ``UCODE`` while a command is running or INFIELD runs.
 
-While ``rst_n`` is low, ``pready`` is low and no transfer completes.
+While the ``clk`` domain is in reset, ``pready`` is low and no transfer
+completes. The host registers every transfer in its setup cycle, so a
+transfer whose access phase is already under way when the reset ends takes
+one more wait state than usual. ``penable`` is not checked.
 
 
 Resets
@@ -186,13 +230,15 @@ update registers of the collars and the collars' save state. The command
 queue, the result FIFO and every job are lost, and every collar returns to
 functional mode. A collar that holds a word inverted by a transparent test
 keeps ``func_busy`` high until it has written the saved word back, which it
-does while ``rst_n`` is low, and then lowers ``func_busy``. ``rst_n`` must stay low for at least two ``clk``
-cycles with ``clk`` running. The TAP is not affected. A JTAG command is pushed
+does while ``rst_n`` is low, and then lowers ``func_busy``. ``rst_n`` must
+stay low for at least two ``clk`` cycles with ``clk`` running.
+
+A reset of the ``clk`` domain does not reset the TAP. A JTAG command is pushed
 at the rising ``tck`` edge that leaves Update-DR. A push whose edge comes while
-``rst_n`` is low, or within one ``clk`` cycle after it rises, is dropped and
-reported as not accepted. A later edge pushes the word as usual, also when the
-TAP entered Update-DR before the reset. A capture of the result register while
-``rst_n`` is low takes no record.
+the ``clk`` domain is in reset, or within one ``clk`` cycle after the reset
+ends, is dropped and reported as not accepted. A later edge pushes the word as
+usual, also when the TAP entered Update-DR before the reset. A capture of the
+result register while the ``clk`` domain is in reset takes no record.
 
 ``por_n`` is the power-on reset. It must be low whenever power comes up. It
 resets everything that ``rst_n`` resets, and also clears the repair update
@@ -203,10 +249,10 @@ either of the two is low.
 Test-Logic-Reset with IDCODE selected. The ``clk`` domain is not affected. A
 JTAG command whose push is still crossing to ``clk`` when the TAP is reset is
 either pushed once or lost, never pushed twice. A lost command never produces a
-completion record, so the tester sees it missing. No command is ever pushed that
-was not written through Update-DR, also when ``tck`` stops with the TAP in an
-arbitrary state. ``trst_n`` must be low at power-up, and what a TAP that powers
-up without it can push is described under Rules for the tester.
+completion record, so the tester sees it missing. No command is ever pushed
+that was not written through Update-DR, also when ``tck`` stops with the TAP in
+an arbitrary state. ``trst_n`` must be low at power-up, and what a TAP that
+powers up without it can push is described under Rules for the tester.
 
 After ``rst_n`` with ``por_n`` high, the repair already in the collars is
 kept. After ``por_n``, the repair is loaded from the fuses (``FUSE LOAD``)
@@ -220,31 +266,32 @@ Issuing commands
 ~~~~~~~~~~~~~~~~
 
 Write the lower half of a command word to ``CMD_LO`` and the upper half to
-``CMD_HI``. The write to ``CMD_HI`` pushes ``{CMD_HI, CMD_LO}`` into the command
-queue of 8 words. Through JTAG, shift the 64-bit word into the ``CMD`` data
-register, and Update-DR pushes it. When APB and JTAG push in the same cycle, the
-APB word is queued first. A push into a full queue is refused: APB answers
-``pslverr``, and JTAG sets the sticky ``jtag_overflow`` status bit. The bit is
-cleared by writing 1 to bit 3 of ``IRQ_STATUS`` or by a TAP reset.
+``CMD_HI``. The write to ``CMD_HI`` pushes ``{CMD_HI, CMD_LO}`` into the
+command queue of 8 words. Through JTAG, shift the 64-bit word into the ``CMD``
+data register, and Update-DR pushes it. When APB and JTAG push in the same
+cycle, the APB word is queued first. A push into a full queue is refused: APB
+answers ``pslverr``, and JTAG sets the sticky ``jtag_overflow`` status bit. The
+bit is cleared by writing 1 to bit 3 of ``IRQ_STATUS`` or by a TAP reset.
 
 Commands run one at a time in queue order. ABORT and STATUS with every other
-bit clear bypass the queue and are accepted even when it is full. With any other
-bit set they are queued like any other command and complete with ``INVALID``.
-The bypass works as follows:
+bit clear bypass the queue and are accepted even when it is full. With any
+other bit set they are queued like any other command and complete with
+``INVALID``. The bypass works as follows:
 
 - STATUS writes its completion record, which carries the status word, into the
   result FIFO without waiting for the running command.
-- ABORT stops the running command within a few cycles. Every group is stopped,
-  every collar returns to functional mode and every open job completes as
-  aborted. The running command completes with ``ABORTED``, then ABORT completes
-  with ``OK``, then every command that was in the queue when ABORT was pushed
-  completes with ``ABORTED`` in queue order without running. Such a command
-  has a zero payload and changes no register, ``RESULT`` entry or image
-  entry. Commands pushed after ABORT run normally.
+- ABORT stops the running command. Every group is stopped, every collar returns
+  to functional mode and every open job completes as aborted (the cycle-exact
+  rules are under ABORT and faults meeting other work). The running command
+  completes with ``ABORTED``, then ABORT completes with ``OK``, then every
+  command that was in the queue when ABORT was pushed completes with
+  ``ABORTED`` in queue order without running. Such a command has a zero payload
+  and changes no register, ``RESULT`` entry or image entry. Commands pushed
+  after ABORT run normally.
 
-Every command produces exactly one completion record. DIAG puts its data records
-ahead of its completion record. When the result FIFO is full, the command
-engine waits, and no record is dropped.
+Every command produces exactly one completion record. DIAG, ANALYZE and REPAIR
+SOFT put their data records ahead of their completion record. When the result
+FIFO is full, the command engine waits, and no record is dropped.
 
 Command word fields
 ~~~~~~~~~~~~~~~~~~~
@@ -293,16 +340,16 @@ Bits      Field   Meaning
 A command completes with ``INVALID`` and has no other effect when:
 
 - the opcode is not listed, or a bit outside the command's fields is set,
-- RUN or ANALYZE selects no group, or sets a group bit at or above the group
-  count while the mask is not 0xFF,
+- RUN, ANALYZE or INFIELD selects no group, or sets a group bit at or above
+  the group count while the mask is not 0xFF,
 - ``mem`` is at or above the memory count,
 - RUN with alg 0, 1 or 3 has ``bg_all`` clear and a zero background mask, or
   sets a bit of the background mask at or above ``NUM_BG`` (also when
   ``bg_all`` is set, which otherwise makes the mask a don't-care),
 - RUN with alg 2 has ``bg_all`` clear (its background mask is ignored),
-- RUN with alg 3 starts at an entry that was never written, or no entry from
-  ``start`` to entry 31 has the last flag, or an entry between ``start`` and
-  the first last flag was never written,
+- RUN or INFIELD with alg 3 starts at an entry that was never written, or no
+  entry from ``start`` to entry 31 has the last flag, or an entry between
+  ``start`` and the first last flag was never written,
 - ``start`` is nonzero with an algorithm other than 3,
 - CONFIG names an address that is not a writable configuration register,
   writes a zero weight, or writes ``WATCHDOG`` with bits 23:0 below 64.
@@ -340,36 +387,37 @@ At the start of every job, after the enter handshake, the collar's comparator
 is checked with a forced mismatch that does not access the memory. A job whose
 check fails is stopped, its memory is reported as not tested, and the check
 raises a fault (see Safety).
+
 The log of a group is cleared when the first job of a RUN starts in that group.
 
 A memory counts as tested only if its collar stayed in test mode from the
 grant to the end of its job. The collar tells its group, in the answer to the
 job's exit, whether it was still in test mode. A job whose collar left test
-mode before the exit ends as aborted, never as passed or failed. At
-``nmb_top`` only a reset of the whole ``clk`` domain takes a collar out of test
-mode in mid-job, and that reset ends the job anyway, but a group used alone
-keeps the rule when ``por_n`` reaches its collars alone.
+mode before the exit ends as aborted, never as passed or failed. The rule
+matters only where ``por_n`` reaches the collars alone, as in a group
+testbench, because at ``nmb_top`` only a reset of the whole ``clk`` domain
+takes a collar out of test mode in mid-job, and that reset ends the job anyway.
 
 Algorithms
 ~~~~~~~~~~
 
 An algorithm is a list of March elements. Each element has an address order (up
-or down; "either" runs as up), an address mode, a data pattern, one to four
+or down, and "either" runs as up), an address mode, a data pattern, one to four
 operations each with read or write and a polarity, or it is a pause. The whole
 algorithm runs once for each selected background, in ascending background
 order.
 
-===== =============================== =============================================
-alg   Name                            Elements
-===== =============================== =============================================
-0     March C                         up(w0); up(r0,w1); up(r1,w0); down(r0,w1);
-                                      down(r1,w0); up(r0)
-1     9N March with retention         up(w0); up(r0,w1); up(r1,w0); down(r0,w1);
-                                      down(r1,w0); pause; up(r0,w1); pause; up(r1)
-2     Transparent March C             up(r0,w1); up(r1,w0); down(r0,w1);
-                                      down(r1,w0); up(r0)
-3     User                            from the microcode RAM, from ``start``
-===== =============================== =============================================
+===== ======================= ===============================================
+alg   Name                    Elements
+===== ======================= ===============================================
+0     March C                 up(w0); up(r0,w1); up(r1,w0); down(r0,w1);
+                              down(r1,w0); up(r0)
+1     9N March with retention up(w0); up(r0,w1); up(r1,w0); down(r0,w1);
+                              down(r1,w0); pause; up(r0,w1); pause; up(r1)
+2     Transparent March C     up(r0,w1); up(r1,w0); down(r0,w1);
+                              down(r1,w0); up(r0)
+3     User                    from the microcode RAM, from ``start``
+===== ======================= ===============================================
 
 The ROM algorithms use the solid pattern and row-fast addressing without
 complement. Algorithm 1 is the 9N March test of the reference chapter
@@ -379,8 +427,7 @@ write 1, wait, read 1.
 
 Elements are numbered from 0 at the algorithm's first element, pause elements
 included. A user algorithm runs from entry ``start`` to the first entry with
-the last flag, and entry 31 always ends it. The microcode entries are cleared
-by ``rst_n``.
+the last flag. The microcode entries are cleared by ``rst_n``.
 
 Pauses
 ~~~~~~
@@ -458,9 +505,8 @@ memory's overflow flag and is still counted in the memory's fail count. The
 memory's fail count counts every failing read and saturates at 65535.
 
 DIAG mem=N streams the log entries of memory N in increasing index order. Each
-entry gives one DIAG_ENTRY record followed by ``MAP_CHUNKS`` DIAG_MAP records
-(3 in the large build, 2 in the small build), then the completion record
-follows.
+entry gives one DIAG_ENTRY record followed by ``MAP_CHUNKS`` DIAG_MAP
+records, and the completion record follows the last entry.
 
 
 In-field test
@@ -484,9 +530,8 @@ has no pause element, and its last write has polarity 0. Algorithm 2 meets
 this. A user algorithm is checked when the command is decoded.
 
 RUN with alg 2 tests each selected memory with one transparent pass over all
-of its words, in the row-fast up order without complement, as one job. The
-``bg`` fields are ignored and ``bg_all`` must be set. It is scheduled, reserved
-and reported like any other RUN.
+of its words, in the row-fast up order without complement, as one job. It is
+scheduled, reserved and reported like any other RUN.
 
 INFIELD
 ~~~~~~~
@@ -503,32 +548,33 @@ with ``BUSY``, and an APB write to ``UCODE`` is refused. STATUS, ABORT, DIAG
 and the other CONFIG writes work as usual. A word is checked first, so an
 invalid word completes with ``INVALID`` also while the mode runs.
 
-INFIELD completes with ``INVALID`` when:
+Besides the checks under Command word fields, INFIELD completes with
+``INVALID`` when:
 
 - A is not 2 or 3, or A is 3 and the user algorithm cannot run transparently,
 - W is smaller than the operations of one word (9 for algorithm 2),
 - ``P >> log2(NUM_GROUPS)`` is smaller than the window bound
   ``W + ((W >> 1) << SAVE_WAIT_LOG2) + WINDOW_OVERHEAD`` cycles, with
-  ``SAVE_WAIT_LOG2`` = 3 and ``WINDOW_OVERHEAD`` = 64,
-- the group mask selects no group or a group at or above the group count.
+  ``SAVE_WAIT_LOG2`` = 3 and ``WINDOW_OVERHEAD`` = 64.
 
 Window times
 ^^^^^^^^^^^^
 
 The central unit and every group count ``clk`` cycles in a 32-bit time base
 that is zero in the first cycle after ``rst_n`` ends and wraps at 2^32, so all
-of them hold the same value in every cycle. When INFIELD is decoded at time t, group g has its first window
-time at ``t + INFIELD_START_DELAY + g x (P >> log2(NUM_GROUPS))``, with
+of them hold the same value in every cycle. When INFIELD is decoded at time t,
+group g has its first window time at
+``t + INFIELD_START_DELAY + g x (P >> log2(NUM_GROUPS))``, with
 ``INFIELD_START_DELAY`` = 4096, and a window time every P cycles after it. The
 central unit sends each selected group an in-field frame that carries the
 algorithm, W, the operations of one word, P and the group's first window time.
 A frame that arrives late, because the link retried it, starts the group at a
 later window time of its phase. A group that takes the frame in cycle c steps
 past the window times it has missed at one period every three cycles, and
-starts at the first window time ``first + k x P`` (k = 0, 1, ...) that is later
-than ``c + 3k + 6``. Windows of different groups never overlap,
-because a window never lasts longer than the window bound and the groups'
-window times are at least one bound apart.
+starts at the first window time ``first + k x P``
+(k from 0 up) that is later than ``c + 3k + 6``. Windows of different groups
+never overlap, because a window never lasts longer than the window bound and
+the groups' window times are at least one bound apart.
 
 Windows
 ^^^^^^^
@@ -554,9 +600,9 @@ compared with the operations, as they can be for a user algorithm with short
 elements. For algorithm 2 it never ends a window before the first rule does, so
 the words of a window follow from W alone. The window also ends after the
 memory's last word, and the memory's next window starts again at its word 0.
-Then the collar writes back any word left inverted and returns to functional
-mode. A memory's weight
-is not reserved for in-field windows, and no redundancy analysis runs.
+When a window ends, the collar writes back any word left inverted and returns
+to functional mode. A memory's weight is not reserved for in-field windows,
+and no redundancy analysis runs.
 
 A window never lasts longer than the window bound, from the cycle of its
 window time to the cycle in which ``func_busy`` of its memory falls.
@@ -582,11 +628,11 @@ written, in the order in which the memories' events became pending. So a full
 FIFO never stalls the ring or makes a group unreachable. An EVENT record can
 come between any two records of a command, and its kind identifies it.
 
-An in-field fail also raises ``fault`` with the MEMORY code (see Safety), within
-64 cycles of the cycle in which the memory returns the failing read. It is a
-fault of the memory, not of the subsystem, so INFIELD goes on and nothing is
-aborted. A failing read whose data return after ABORT or a stop can be dropped
-without an event or a fault.
+An in-field fail also raises ``fault`` with the MEMORY code (see Safety),
+within 64 cycles of the cycle in which the memory returns the failing read. It
+is a fault of the memory, not of the subsystem, so INFIELD goes on and nothing
+is aborted. A failing read whose data return after ABORT or a stop can be
+dropped without an event or a fault.
 
 End of the mode
 ^^^^^^^^^^^^^^^
@@ -594,11 +640,11 @@ End of the mode
 ABORT, a safety fault other than MEMORY, and ``rst_n`` end INFIELD. A window in
 progress stops, its collar writes back a word left inverted, then returns to
 functional mode. From 64 cycles after the ABORT command is pushed, no window
-starts and no memory operation other than that write-back is issued. ABORT between the read and the write of one operation issues
-no write. A group whose stop line rises for another reason, such as the group
-becoming unreachable, stops its windows, and the ``infield`` bit stays high
-until ABORT. Pending events at the centre are kept and written after the mode
-ends.
+starts and no memory operation other than that write-back is issued. ABORT
+between the read and the write of one operation issues no write. A group whose
+stop line rises for another reason, such as the group becoming unreachable,
+stops its windows, and the ``infield`` bit stays high until ABORT. Pending
+events at the centre are kept and written after the mode ends.
 
 
 Redundancy analysis and repair
@@ -613,7 +659,9 @@ data bit in every word of the memory. A fail point is a pair (row line, data
 bit): a failing read at ``{bank, row, column}`` with fail map bit ``b`` set
 gives the point (``{bank, row}``, ``b``), so reads of one row line at different
 columns that fail in one bit give one point. A point is covered by a spare row
-on its row line or by a spare column on its bit.
+on its row line or by a spare column on its bit. Wherever a row line is given
+as a number (the repair port, the SPARE record and the fuse records), the row
+is in the lower ``ROW_W`` bits and the bank in the ``BANK_W`` bits above it.
 
 The repair unit keeps a repair image with one entry per memory. For every spare
 the entry holds its line and six flags:
@@ -782,28 +830,28 @@ means it is, and its CRC is checked.
 FUSE PROGRAM
 ~~~~~~~~~~~~
 
-FUSE PROGRAM appends one segment after the last segment of the array,
-committed or not. It holds, in memory order and spare rows before spare
-columns, a repair record for every spare with ``chain_used`` set and
-``repair_burned`` clear, and a retire record for every spare with
-``defective`` set and ``retire_burned`` clear. Spares of one kind go in index
-order, a spare's repair record comes before its retire record, and both carry
-the spare's line from the image. When there is nothing to burn,
-nothing is programmed and the command completes with ``OK``. When the segment
-does not fit in the array, nothing is programmed and the command completes
-with ``FUSE_ERROR``.
+FUSE PROGRAM appends one segment after the last segment of the array, committed
+or not. It holds, in memory order and spare rows before spare columns, a repair
+record for every spare with ``chain_used`` set and ``repair_burned`` clear, and
+a retire record for every spare with ``defective`` set and ``retire_burned``
+clear. Spares of one kind go in index order, a spare's repair record comes
+before its retire record, and both carry the spare's line from the image. When
+there is nothing to burn, nothing is programmed and the command completes with
+``OK``. When the segment does not fit in the array, nothing is programmed and
+the command completes with ``FUSE_ERROR``.
 
 The header is programmed first, its record count bits before bit 15, then the
 records, then the CRC. Only programmed bits (ones) are pulsed, each verified by
-a sense, and a bit that reads 0 is pulsed again up to ``FUSE_RETRY`` times in
-all. The whole segment is then read back and its CRC checked, and only then
-are the three commit bits programmed. A bit that never verifies, or a CRC that
-does not read back, ends the command with ``FUSE_ERROR`` and leaves the segment
-uncommitted. ABORT lets the current pulse end, completes the header word if it
-was started, and leaves the segment uncommitted. Once the first commit bit has
-been pulsed, the command runs to its end regardless of ABORT. On success the burned flags of
-the segment's spares are set in the image. The completion payload gives the
-records burned and the first free word.
+a sense, and a bit that reads 0 is pulsed again, up to the pulse count in
+``FUSE_RETRY`` bits 3:0 in all. The whole segment is then read back and its CRC
+checked, and only then are the three commit bits programmed. A bit that never
+verifies, or a CRC that does not read back, ends the command with
+``FUSE_ERROR`` and leaves the segment uncommitted. ABORT lets the current pulse
+end, completes the header word if it was started, and leaves the segment
+uncommitted. Once the first commit bit has been pulsed, the command runs to its
+end regardless of ABORT. On success the burned flags of the segment's spares
+are set in the image. The completion payload gives the records burned and the
+first free word.
 
 FUSE LOAD
 ~~~~~~~~~
@@ -812,18 +860,18 @@ FUSE LOAD clears the repair image, walks the segment list and applies the
 records of every committed segment in list order. A repair record sets
 ``used`` and ``repair_burned`` and the line of its spare. A retire record sets
 ``defective`` and ``retire_burned``. A record whose memory or spare does not
-exist in the build, or whose kind is neither 1 nor 2, is ignored. Every word is sensed twice, and a word
-whose two reads differ is read in pairs again, at most ``FUSE_READ_TRIES`` (4)
-pairs, and then counts as a CRC failure. A CRC failure, or a header that points
-past the array, clears the image and starts the load again, up to
-the number of loads in ``FUSE_RETRY`` bits 7:4 (3 by default). A field of
-``FUSE_RETRY`` that is 0 counts as 1, and loads made saturate at 3. After the last failed load the image stays clear
-and the load fails. The image is then shifted into the chain, with every used
-spare that is not defective enabled and every defective spare marked, and the
-verdicts, analysed flags and failing settings are cleared. The completion
-payload gives the committed segments applied, the uncommitted segments
-skipped, the loads made and the first free word. A failed load completes with
-``FUSE_ERROR``.
+exist in the build, or whose kind is neither 1 nor 2, is ignored.
+
+Every word is sensed twice, and a word whose two reads differ is read in pairs
+again, at most ``FUSE_READ_TRIES`` (4) pairs, and then counts as a CRC failure.
+A CRC failure, or a header that points past the array, clears the image and
+starts the load again, up to the load count in ``FUSE_RETRY`` bits 7:4 in all.
+After the last failed load the image stays clear and the load fails. The image
+is then shifted into the chain, with every used spare that is not defective
+enabled and every defective spare marked, and the verdicts, analysed flags and
+failing settings are cleared. The completion payload gives the committed
+segments applied, the uncommitted segments skipped, the loads made (saturating
+at 3) and the first free word. A failed load completes with ``FUSE_ERROR``.
 
 The same load runs by itself at the end of ``por_n``. Commands queued
 meanwhile wait. ``repair_ready`` rises when the load and its shift are done,
@@ -832,17 +880,19 @@ with ``repair_error`` high if the load failed. A FUSE LOAD command lowers
 The ``FUSE_STATUS`` register shows the outcome of the last load and program.
 
 After ``rst_n`` alone, the repair unit reads the collars' repair registers
-back through the chain, without changing them, and rebuilds the allocation and
-chain flags of the image from them, keeping the burned flags. It runs no FUSE
-LOAD. Verdicts, analysed flags and failing settings are cleared. ``repair_ready``
-rises when this is done.
+back through the chain, without changing them, and rebuilds the allocation
+and chain flags of the image from them, keeping the burned flags. It runs no
+FUSE LOAD. Verdicts, analysed flags and failing settings are cleared.
+``repair_ready`` rises when this is done.
 
 Repair chain
 ~~~~~~~~~~~~
 
 The chain runs from the repair unit through the collars of memories 0 to
-``NUM_MEMS - 1`` and back. Each collar's segment has ``REPAIR_W`` bits, laid
-out as ``repair_t``, and shifts towards bit 0. Each spare of a collar is
+``NUM_MEMS - 1`` and back. Each collar's segment has ``REPAIR_W`` bits and
+shifts towards bit 0. From its most significant bit down it holds the spare
+rows from the highest index, each as used, defective and row line, then the
+spare columns in the same way with the data bit. Each spare of a collar is
 enabled at the repair port only while its ``used`` bit is set and its
 ``defective`` bit is clear.
 
@@ -882,14 +932,13 @@ Code Name             Meaning
 ==== ================ ========================================================
 0x0  OK               Done, every memory tested passed
 0x1  FAIL             Done, at least one memory failed
-0x2  INVALID          Rejected by the checks above, no effect
+0x2  INVALID          Rejected by the command checks, no effect
 0x3  BUSY             Refused because INFIELD is running
 0x4  OVER_BUDGET      At least one memory's weight exceeds the budget
 0x5  NOT_TESTED       At least one memory was not tested (refused three times,
                       or its group is unreachable)
 0x6  ABORTED          Stopped by ABORT, or removed from the queue by ABORT
-0x7  NOT_AVAILABLE    Reserved. Every unit is built in both builds, so
-                      no command gives this code
+0x7  NOT_AVAILABLE    Reserved, never given
 0x8  FUSE_ERROR       The fuse program or load failed
 0x9  CHAIN_ERROR      The repair chain read back other bits than the image
 ==== ================ ========================================================
@@ -909,8 +958,7 @@ Bits    Field
 ======= =============================================
 
 DIAG payload (code ``OK``, or ``NOT_TESTED`` when the group is unreachable,
-``ABORTED`` after ABORT). The overflow flag and the fail count are the log's, so
-they describe the memory's last test since its group's log was cleared:
+``ABORTED`` after ABORT):
 
 ======= =============================================
 Bits    Field
@@ -920,6 +968,12 @@ Bits    Field
 42:27   Fail count of the memory
 26:23   Outcome of the memory in the result table
 ======= =============================================
+
+The overflow flag and the fail count are the log's own for the memory, so they
+cover the fails since the group's log was last cleared. They are taken from
+the log's last answer to the DIAG. The log answers at least once, with no
+entry found when the memory has no entry left. A DIAG that ends before the
+first answer (its group unreachable, or ABORT) reports zero for both.
 
 STATUS payload: the status word in bits 51:20.
 
@@ -952,7 +1006,8 @@ FUSE PROGRAM payload: records burned in bits 51:44, first free word in bits
 uncommitted segments skipped in bits 43:36, loads made in bits 35:34, first
 free word in bits 33:25.
 
-CONFIG, ABORT and INFIELD have no payload.
+CONFIG, ABORT and INFIELD have no payload, and neither has a command that
+completes with ``INVALID`` or ``BUSY`` or is removed from the queue by ABORT.
 
 DIAG records
 ~~~~~~~~~~~~
@@ -1046,8 +1101,9 @@ Bits    Field            Meaning
 Registers
 ---------
 
-All registers are 32 bits wide at byte addresses. Reset values apply at the
-end of ``rst_n``.
+All registers are 32 bits wide at byte addresses. The reset values are those
+held while the ``clk`` domain is in reset. Bits that a register does not
+list are ignored on a write and read as zero.
 
 ======= ============== ===== ============ ====================================
 Address Name           Type  Reset        Description
@@ -1057,20 +1113,22 @@ Address Name           Type  Reset        Description
                                           23:16 ``MAX_WIDTH``, 27:24 spare
                                           rows, 31:28 spare columns
 0x008   CMD_LO         RW    0            Lower half of the next command
-0x00C   CMD_HI         RW    0            Upper half, a write pushes
+0x00C   CMD_HI         RW    0            Upper half, a write pushes the word
 0x010   RES_LO         RO    0            Lower half of the oldest record
 0x014   RES_HI         RO    0            Upper half, a read removes the record
 0x018   STATUS         RO    0            Status word
 0x01C   IRQ_STATUS     W1C   0            Interrupt status
-0x020   IRQ_ENABLE     RW    0            Interrupt enables, as IRQ_STATUS
+0x020   IRQ_ENABLE     RW    0            4:0 interrupt enables, as
+                                          ``IRQ_STATUS``
 0x024   BUDGET         RW    24           7:0 default power budget
 0x028   PAUSE          RW    2000000      23:0 default pause length in cycles
 0x02C   WATCHDOG       RW    65535        23:0 engine progress limit in cycles
 0x030   FUSE_PROG      RW    2665         15:0 program pulse in cycles
 0x034   FUSE_SENSE     RW    54           15:0 sense time in cycles
-0x038   FUSE_RETRY     RW    0x33         3:0 program pulses per bit, 7:4
-                                          loads after a CRC failure
+0x038   FUSE_RETRY     RW    0x33         3:0 pulse limit per fuse bit, 7:4
+                                          load limit of a fuse load
 0x03C   FAULT          W1C   0            0 fault latched, 7:4 fault code
+                                          (read-only)
 0x040   FUSE_STATUS    RO    0            7:0 segments applied, 15:8
                                           segments skipped, 17:16 loads, 18
                                           load failed, 19 last program failed,
@@ -1079,24 +1137,36 @@ Address Name           Type  Reset        Description
 0x200   RESULT[m]      RO    0            3:0 outcome, 4 overflow,
                                           31:16 fail count
 0x400   UCODE[e]       RW    0            17:0 microcode entry e, 31 written
+                                          (read-only)
 ======= ============== ===== ============ ====================================
 
 ``WEIGHT`` has ``NUM_MEMS / 8`` words and ``RESULT`` has ``NUM_MEMS`` words,
-4 bytes apart. ``UCODE`` has 32 words. Bit 31 of ``UCODE`` is read-only and
-set by any write to the entry.
+4 bytes apart. ``UCODE`` has 32 words, and its bit 31 is set by any write to
+the entry. ``BUILD`` reads the value given for each build under the build
+table.
+
+``CMD_LO`` and ``CMD_HI`` read back the last value written. A refused write
+to ``CMD_HI`` leaves it as it was. ``RES_LO`` shows the lower half of the
+oldest record without removing it, so read ``RES_LO`` first and ``RES_HI``
+second.
 
 ``IRQ_STATUS`` bits: 0 result available (level, read-only), 1 a completion
 record was written (sticky), 2 fault (level, read-only), 3 ``jtag_overflow``
 (sticky), 4 result FIFO full (level, read-only). Write 1 to a sticky bit to
-clear it. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``.
+clear it. ``irq`` is a register that is high in the cycle after any bit is
+set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
 The reset weight of a memory is ``min(15, 1 + floor(words x width / 2^18))``.
-A weight change takes effect for jobs dispatched after it. The registers from
-``0x024`` up, except ``FUSE_STATUS`` and ``RESULT``, can also be written by a
-CONFIG command, so a CONFIG write of 1 to bit 0 of ``FAULT`` clears a latched
-fault. When an APB write and a
-CONFIG command write one register in the same cycle, the CONFIG value is kept.
+The registers from ``0x024`` up, except ``FUSE_STATUS`` and ``RESULT``, can
+also be written by a CONFIG command. When an APB write and a CONFIG command
+write one register in the same cycle, the CONFIG value is kept. Writes to two
+different registers in one cycle both take effect.
+
+The repair unit takes ``FUSE_PROG``, ``FUSE_SENSE`` and ``FUSE_RETRY`` when
+each of its operations starts (a chain shift, a fuse program or a fuse load,
+the one after a reset included), so a write applies from the next operation.
+A zero in ``FUSE_PROG``, ``FUSE_SENSE`` or either field of ``FUSE_RETRY``
+counts as 1.
 
 Memory outcomes in ``RESULT``: 0 none, 1 pass, 2 fail, 3 not tested, 4 over
 budget, 5 aborted. A RUN updates the entries of the memories it selects.
@@ -1113,15 +1183,15 @@ Code   Name       Length  Data register
 ====== ========== ======= =====================================================
 0x1    IDCODE     32      ``0x14E4D001`` (version 1, part 0x4E4D, manufacturer
                           field 0 to be set by the integrator)
-0x8    CMD        64      Command word. Capture-DR loads bit 0 = the last push
-                          was accepted, bit 1 = ``jtag_overflow``, bit 2 = the
-                          last push is still crossing. Update-DR pushes the
-                          shifted word
+0x8    CMD        64      Command word. Capture-DR loads the push flags (see
+                          Pushing by JTAG), and Update-DR pushes the shifted
+                          word
 0x9    RESULT     64      Capture-DR loads the record taken by the previous
                           capture, or the EMPTY record, and takes the next
                           record from the FIFO
 0xA    STATUS     64      Capture-DR loads the status word in bits 31:0
-0xF    BYPASS     1       Bypass. Every other code selects BYPASS too
+0xF    BYPASS     1       Bypass, captures 0. Every other code selects
+                          BYPASS too
 ====== ========== ======= =====================================================
 
 Data registers shift least significant bit first. How ``RESULT`` and the APB
@@ -1133,8 +1203,8 @@ Rules for the tester
 The crossing between ``tck`` and ``clk`` takes every push only when you keep
 these rules:
 
-- ``clk`` must run at least eight times as fast as ``tck``. With ``clk`` at
-  533 MHz this allows ``tck`` up to 66 MHz.
+- ``clk`` must run at least eight times as fast as ``tck``, which the
+  specified 50 MHz ``tck`` keeps with ``clk`` at 533 MHz.
 - Two Update-DR states of ``CMD`` must be at least 8 ``tck`` cycles apart,
   counted from the rising edge that leaves the first to the rising edge that
   leaves the second. A push that comes earlier can be dropped, and it then
@@ -1164,11 +1234,15 @@ Requests that meet
 Case                                            Outcome
 =============================================== ==============================
 APB and JTAG push in the same cycle             APB word first, JTAG next
+Push into a full queue in the cycle in which    Refused, because the queue
+the scheduler takes a word from it              counts as full in that cycle
 ABORT pushed while the queue is full            Accepted
 STATUS while a command runs                     Its record is written ahead of
                                                 the running command's records
                                                 that are not yet written
 APB write and CONFIG to one register            CONFIG value kept
+A sticky ``IRQ_STATUS`` bit set and cleared in  The bit stays set
+one cycle
 Functional request in the cycle the collar      The collar waits for a cycle
 is asked to enter test mode                     without a request
 Functional request in the last cycle of a test  Served after ``func_busy``
@@ -1249,9 +1323,10 @@ Case                                            Response
 =============================================== ==============================
 Unknown opcode, field out of range, empty       Completion with ``INVALID``
 selection, undefined algorithm
-RUN, ANALYZE, REPAIR or FUSE during INFIELD     Completion with ``BUSY``
-Zero weight or ``WATCHDOG`` below 64, written   APB ``pslverr``, CONFIG
-by APB or CONFIG                                ``INVALID``, register kept
+A command that would disturb INFIELD            Completion with ``BUSY``
+(see INFIELD)
+Zero weight or ``WATCHDOG`` below its minimum,  APB ``pslverr``, CONFIG
+written by APB or CONFIG                        ``INVALID``, register kept
 Push into a full command queue                  APB ``pslverr``, JTAG
                                                 ``jtag_overflow``
 Read of an empty result FIFO                    APB zero with ``pslverr``,
@@ -1259,7 +1334,7 @@ Read of an empty result FIFO                    APB zero with ``pslverr``,
 Memory weight above the budget                  Not tested, ``OVER_BUDGET``
 Link check error or lost frame                  Sent again ``TIMEOUT``
                                                 cycles after the last send
-                                                (200 small, 668 large), the
+                                                (see the build table), the
                                                 group is unreachable when
                                                 the eighth retry is not
                                                 acknowledged
@@ -1269,7 +1344,7 @@ Fail log full                                   Overflow flag, fails still
 Group unreachable                               Its memories not tested, its
                                                 weight held until its collars
                                                 are functional or for at most
-                                                ``STOP_BOUND`` (1024) cycles
+                                                ``STOP_BOUND`` cycles
 Lockstep mismatch, missed comparator check,     ``fault`` raised, everything
 watchdog time-out, link protocol error          aborted, see Safety
 =============================================== ==============================
@@ -1314,13 +1389,12 @@ Forced mismatches
 
 When a group's engine takes a job or opens an in-field window, the group safety
 unit flips one bit of the second copy's side of its lockstep comparator for one
-cycle. The bit moves on
-by one comparator lane at every job, so the whole comparator is exercised over
-successive jobs. The comparator must report that cycle as a mismatch, and the
-safety unit does not treat it as a fault. The central safety unit does the same
-in the scheduler comparator whenever the scheduler takes a command from the
-queue. A forced mismatch that the comparator does not report raises
-CHECK_MISSED.
+cycle. The bit moves on by one comparator lane at every job, so the whole
+comparator is exercised over successive jobs. The comparator must report that
+cycle as a mismatch, and the safety unit does not treat it as a fault. The
+central safety unit does the same in the scheduler comparator whenever the
+scheduler takes a command from the queue. A forced mismatch that the comparator
+does not report raises CHECK_MISSED.
 
 The collar's comparator is checked by the engine at the start of every job,
 after the enter handshake (see RUN). A collar that does not return an all-ones
@@ -1344,15 +1418,13 @@ WATCHDOG and the engine gives up what it waits for:
 Every job that gives up ends as aborted. The count starts again from zero, so
 an engine whose collar never answers ends its job within 2 x ``WATCHDOG`` + 5
 cycles of taking it: two give-ups, and the steps that set up the job and send
-the enter and the exit. The same holds for every wait of the engine for a collar
-answer (enter, status read, comparator check, reads in flight, exit), so a
-collar that stops answering never holds its group for good. A new value
+the enter and the exit. The same holds for every wait of the engine for a
+collar answer (enter, status read, comparator check, reads in flight, exit), so
+a collar that stops answering never holds its group for good. A new value
 applies from the next cycle count.
 
-``WATCHDOG`` is at least 64. A write whose bits 23:0 are below 64 is refused
-and leaves the register as it was. By APB it answers ``pslverr``, and as a
-CONFIG command it completes with ``INVALID``. The minimum is there because an
-enter answer can take ``ENTER_WAIT`` cycles plus the bus delays in normal
+``WATCHDOG`` refuses values below 64 (see APB and Command word fields), because
+an enter answer can take ``ENTER_WAIT`` cycles plus the bus delays in normal
 operation. A shorter limit could give up while the enter request is still
 undecided, and a collar that granted afterwards would keep ``func_busy`` high.
 
@@ -1364,9 +1436,9 @@ register per group on the way, never in link frames. The central unit latches
 the first fault it receives: ``fault`` rises, ``fault_code`` takes the fault's
 code, and both hold until software clears them. When several faults arrive in
 one cycle, the lowest code other than MEMORY is latched, and MEMORY only when
-it arrives alone. A fault detected while one is latched
-does not change the code, but it aborts again as below. The one exception is
-MEMORY: a fault of another code replaces a latched MEMORY code.
+it arrives alone. A fault detected while one is latched does not change the
+code, but it aborts again as below. The one exception is MEMORY: a fault of
+another code replaces a latched MEMORY code.
 
 Software clears the fault by writing 1 to bit 0 of ``FAULT`` (the register is
 W1C), or by a CONFIG command that writes 1 to that bit. ``fault`` and
@@ -1398,21 +1470,13 @@ A RUN after the clear runs normally. If the error persists, the next
 detection raises the fault again. A difference between two copies is detected
 again in every cycle while it lasts, so meanwhile no command is taken from the
 queue. The queued commands wait there and complete with ``ABORTED`` once the
-difference ends, and a push into the full queue is refused as usual. STATUS and ABORT still complete, and the ``FAULT`` register still reads
-and clears through APB.
+difference ends, and a push into the full queue is refused as usual. STATUS
+and ABORT still complete, and the ``FAULT`` register still reads and clears
+through APB.
 
 
 Host implementation notes
 -------------------------
-
-APB
-~~~
-
-The host registers every transfer in its setup cycle. A transfer whose access
-phase is already under way when ``rst_n`` rises completes with one wait state.
-An address with ``paddr[1:0]`` not zero is unmapped and is not passed to the
-configuration registers. ``irq`` is a register, so it follows ``IRQ_STATUS`` and
-``IRQ_ENABLE`` one cycle later.
 
 The JTAG crossing
 ~~~~~~~~~~~~~~~~~
@@ -1450,9 +1514,10 @@ Bit   Meaning
 Bits 0 and 2 are settled when the TAP stays in Run-Test/Idle for at least two
 TCK cycles between Update-DR and the next Capture-DR. Bit 1 and the JTAG status
 register show the ``clk`` side as it was at most 12 TCK cycles before
-Capture-DR, and bit 1 always includes a refusal that bit 0 reports. Because
-every DR scan ends in Update-DR, you read the outcome of your last push by
-pushing STATUS, which is never refused and adds one STATUS completion.
+Capture-DR, and bit 1 always includes a refusal that bit 0 reports. Every scan
+of ``CMD`` ends in Update-DR and pushes the word shifted in, so to read the
+flags of your last push, shift in a STATUS command. It is never refused and
+adds one STATUS completion.
 
 A push made while the previous one is still crossing is dropped and reads as
 not accepted. When you keep the rules for the tester, this happens only while
@@ -1464,11 +1529,10 @@ Reading results by JTAG
 
 A record leaves the result FIFO for JTAG only at a Capture-DR of ``RESULT``.
 That capture asks the host for the oldest record, which the host takes out of
-the FIFO and keeps in a slot for JTAG. The data register
-cannot wait for the crossing, so the record is shifted out by the next
-Capture-DR of ``RESULT``, which in turn takes the record after it. A capture
-whose request found the FIFO empty leaves nothing in the slot, and the next
-capture loads EMPTY.
+the FIFO and keeps in a slot for JTAG. The data register cannot wait for the
+crossing, so the record is shifted out by the next Capture-DR of ``RESULT``,
+which in turn takes the record after it. A capture whose request found the FIFO
+empty leaves nothing in the slot, and the next capture loads EMPTY.
 
 To read every waiting record, scan ``RESULT`` until it returns EMPTY, but
 ignore an EMPTY from the first scan. From the second scan on, EMPTY means that
@@ -1531,10 +1595,10 @@ RUN
 - A job that had left for its group when ABORT is taken counts in no field,
   also when its collar never entered test mode, because the stop reaches the
   group after the job. At most one such job is open per group. A job whose
-  result the scheduler took before the abort cycle counts as tested. A job whose collar
-  returned to functional mode less than 2 x ``TIMEOUT`` cycles (see Error
-  handling) before ABORT was pushed may have its result still on the ring, so
-  it counts as tested or in no field.
+  result the scheduler took before the abort cycle counts as tested. A job
+  whose collar returned to functional mode less than 2 x ``TIMEOUT`` cycles
+  before ABORT was pushed may have its result still on the ring, so it counts
+  as tested or in no field.
 
 INFIELD
 ~~~~~~~
@@ -1544,8 +1608,6 @@ INFIELD
 - The scheduler sends the frames in group order, one group at a time, and
   waits for each group's link to be ready. INFIELD completes once the link has
   received the acknowledgement of every frame.
-- A microcode write holds back the next command for two cycles, so that the
-  checks of a user algorithm always see the entries as written.
 - An EVENT record is taken from the pending events only in a cycle in which
   the result FIFO has room, and a STATUS record or a record of the running
   command goes first. Frames that arrive while the FIFO is full merge into the
@@ -1564,7 +1626,6 @@ Unreachable groups and stops
 - At the start of every RUN, DIAG, ANALYZE, REPAIR SOFT and INFIELD, the
   scheduler stops every group that is still unreachable, so that the link
   tries it again.
-- ABORT raises every stop line for one cycle.
 - A held weight is released when the group's ``idle`` is high 16 or more
   cycles after the stop, and at the latest ``STOP_BOUND`` cycles after it.
 
@@ -1587,38 +1648,29 @@ ABORT, STATUS and records
 - ``busy`` and ``opcode`` show a command from its pop until its completion
   record is written, and ABORT while its own completion waits.
 
-DIAG payload
-~~~~~~~~~~~~
-
-The overflow flag and the fail count are those of the log's last answer to the
-DIAG. The log answers at least once, with no entry found when the memory has
-no entry left. A DIAG that ends before the first answer (its group unreachable,
-or ABORT) reports zero for both.
-
 Repair commands
 ~~~~~~~~~~~~~~~
 
-- No command is taken from the queue while the repair unit is not ready
-  (after ``por_n`` or ``rst_n``). STATUS and ABORT are served meanwhile.
+- No command is taken from the queue while the repair unit is not ready (after
+  ``por_n`` or ``rst_n``). STATUS and ABORT are served meanwhile.
 - A RUN reads the memory's image entry when the memory's job is picked and
   sends its allocation with the job. The image entry is updated when the job
   result arrives, before the RUN completes.
-- ANALYZE reports the memories of the selected groups in memory order. The
-  SPARE records of a memory follow its VERDICT record, spare rows first, each
-  in spare index order. The records show the entry as it was before ANALYZE
-  set its ``analysed`` flag. ABORT drops the records not yet written, and the
-  completion counts the memories whose VERDICT record was written.
-- REPAIR SOFT takes part in a round with every analysed memory whose verdict
-  is repairable (in later rounds, every memory whose re-test in the round
-  before gave repairable). Each of them is re-tested, whether or not the shift
-  changed its repair. A memory whose failing settings hold none of the
-  algorithms 0, 1 and 3 takes part without a re-test and counts as not run. The re-tests of a round run as one
-  pass per algorithm, in the order 0, 1, 3, each over the memories whose
-  failing settings hold that algorithm. A pass is dispatched like a RUN under
-  the ``BUDGET`` register, updates the ``RESULT`` entries of its memories and
-  clears the fail logs like a RUN. The backgrounds, ``start`` and pause length
-  of each job are those of its memory's failing settings. A memory whose re-test
-  fails takes no further re-test in that round.
+- The SPARE records of a memory follow its VERDICT record, spare rows first,
+  each in spare index order. The records show the entry as it was before
+  ANALYZE set its ``analysed`` flag. ABORT drops the records not yet written,
+  and the completion counts the memories whose VERDICT record was written.
+- REPAIR SOFT takes part in a round with every analysed memory whose verdict is
+  repairable (in later rounds, every memory whose re-test in the round before
+  gave repairable). Each of them is re-tested, whether or not the shift changed
+  its repair. A memory whose failing settings hold none of the algorithms 0, 1
+  and 3 takes part without a re-test and counts as not run. The re-tests of a
+  round run as one pass per algorithm, in the order 0, 1, 3, each over the
+  memories whose failing settings hold that algorithm. A pass is dispatched
+  like a RUN under the ``BUDGET`` register, updates the ``RESULT`` entries of
+  its memories and clears the fail logs like a RUN. The backgrounds, ``start``
+  and pause length of each job are those of its memory's failing settings. A
+  memory whose re-test fails takes no further re-test in that round.
 - The three REPAIR SOFT counts do not overlap. A memory counts as not run when
   one of its re-tests was not tested (over budget, refused three times, its
   group unreachable), and as not repaired when a re-test failed, also when the
@@ -1626,10 +1678,10 @@ Repair commands
   re-test of that round runs, and its memories count as not run.
 - ABORT in REPAIR SOFT waits for the step under way (a shift, or the sweep of a
   re-test pass) and completes with ``ABORTED`` and a zero payload. Before the
-  VERDICT records no memory is marked repaired, and the results of the
-  re-tests already run stay in the image as they are. Once the records have
-  begun, a memory takes its final state together with its VERDICT record, so
-  the memories whose record was not written are left as they were.
+  VERDICT records no memory is marked repaired, and the results of the re-tests
+  already run stay in the image as they are. Once the records have begun, a
+  memory takes its final state together with its VERDICT record, so the
+  memories whose record was not written are left as they were.
 - The FUSE PROGRAM and FUSE LOAD payloads in bits 51:20 are given by the repair
   unit. ABORT is passed to the repair unit in FUSE PROGRAM only. In FUSE LOAD
   the scheduler waits for the load to end. Either command then completes with
@@ -1640,4 +1692,6 @@ Microcode copies
 
 Every microcode write is copied to every group, lowest entry first, with the
 value that the entry holds when the copy leaves. A group gets no job until it
-holds every copy.
+holds every copy. A microcode write holds back the next command for two
+cycles, so that the checks of a user algorithm always see the entries as
+written.
