@@ -62,7 +62,7 @@
 #define NMB_BUILD_SPARE_COLS_SHIFT 28
 #define NMB_BUILD_SPARE_COLS_MASK 0xFu
 
-/* Status word, in STATUS, the STATUS completion and the JTAG status register */
+/* Status word, also in the STATUS completion and the JTAG status register */
 #define NMB_STATUS_CMD_LEVEL_SHIFT 28
 #define NMB_STATUS_CMD_LEVEL_MASK 0xFu
 #define NMB_STATUS_RES_LEVEL_SHIFT 22
@@ -126,6 +126,8 @@
 
 /* WEIGHT[w] holds memory 8w+j in bits 4j+3:4j */
 #define NMB_WEIGHT_MASK 0xFu
+#define NMB_WEIGHT_MIN 1u
+#define NMB_WEIGHT_MAX 15u
 #define NMB_WEIGHT_WORD(m) ((uint32_t)(m) / 8u)
 #define NMB_WEIGHT_SHIFT(m) (4u * ((uint32_t)(m) % 8u))
 
@@ -227,6 +229,15 @@
 
 #define NMB_GROUPS_ALL 0xFFu
 
+/* INFIELD limits: period >> log2(groups) must reach the window bound */
+#define NMB_TRANSPARENT_WORD_OPS 9u
+#define NMB_SAVE_WAIT_LOG2 3u
+#define NMB_WINDOW_OVERHEAD 64u
+#define NMB_WINDOW_BOUND(window)                           \
+  ((uint32_t)(window) +                                    \
+   (((uint32_t)(window) >> 1) << NMB_SAVE_WAIT_LOG2) + NMB_WINDOW_OVERHEAD)
+#define NMB_INFIELD_START_DELAY 4096u
+
 /* Command words */
 #define NMB_CMD(op) NMB_FIELD_PUT64(NMB_CMD_OP, op)
 #define NMB_CMD_RUN_GROUPS(groups, alg, bg_mask, budget, pause)   \
@@ -243,9 +254,11 @@
    NMB_FIELD_PUT64(NMB_CMD_BUDGET, budget) |                        \
    NMB_FIELD_PUT64(NMB_CMD_PAUSE, pause))
 #define NMB_CMD_RUN_BG_ALL NMB_FIELD_PUT64(NMB_CMD_BG_ALL, 1u)
-#define NMB_CMD_USER_START(entry) \
-  (NMB_FIELD_PUT64(NMB_CMD_ALG, NMB_ALG_USER) | NMB_FIELD_PUT64(NMB_CMD_START, entry))
-#define NMB_CMD_DIAG(mem) (NMB_CMD(NMB_OP_DIAG) | NMB_FIELD_PUT64(NMB_CMD_MEM, mem))
+#define NMB_CMD_USER_START(entry)                 \
+  (NMB_FIELD_PUT64(NMB_CMD_ALG, NMB_ALG_USER) |   \
+   NMB_FIELD_PUT64(NMB_CMD_START, entry))
+#define NMB_CMD_DIAG(mem) \
+  (NMB_CMD(NMB_OP_DIAG) | NMB_FIELD_PUT64(NMB_CMD_MEM, mem))
 #define NMB_CMD_ANALYZE(groups) \
   (NMB_CMD(NMB_OP_ANALYZE) | NMB_FIELD_PUT64(NMB_CMD_GROUPS, groups))
 #define NMB_CMD_REPAIR_SOFT NMB_CMD(NMB_OP_REPAIR_SOFT)
@@ -370,6 +383,9 @@
 #define NMB_MAP_BITS_SHIFT 0
 #define NMB_MAP_BITS_MASK 0xFFFFFFFFFFFFull
 #define NMB_MAP_CHUNK_BITS 48u
+#define NMB_MAP_CHUNKS(max_width) \
+  (((uint32_t)(max_width) + NMB_MAP_CHUNK_BITS - 1u) / NMB_MAP_CHUNK_BITS)
+#define NMB_LOG_ENTRIES 64u
 
 /* VERDICT record */
 #define NMB_VERDICT_MEM_SHIFT 53
@@ -425,12 +441,17 @@
 
 /* JTAG instructions and the CMD capture bits */
 #define NMB_JTAG_IR_BITS 4u
+#define NMB_JTAG_IR_CAPTURE 0x5u
 #define NMB_JTAG_IDCODE 0x1u
 #define NMB_JTAG_CMD 0x8u
 #define NMB_JTAG_RESULT 0x9u
 #define NMB_JTAG_STATUS 0xAu
 #define NMB_JTAG_BYPASS 0xFu
 #define NMB_JTAG_IDCODE_VALUE 0x14E4D001u
+#define NMB_JTAG_IDCODE_BITS 32u
+#define NMB_JTAG_CMD_BITS 64u
+#define NMB_JTAG_RESULT_BITS 64u
+#define NMB_JTAG_STATUS_BITS 64u
 #define NMB_JTAG_CMD_ACCEPTED (1u << 0)
 #define NMB_JTAG_CMD_OVERFLOW (1u << 1)
 #define NMB_JTAG_CMD_PENDING (1u << 2)
