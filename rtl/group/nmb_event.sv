@@ -38,16 +38,27 @@ module nmb_event
   event_t                           offered;
 
   // Register the fail stream first, because its valid comes late from the
-  // engine's stop logic and fans out to every pending entry
-  fail_t fail_q;
+  // engine's stop logic and fans out to every pending entry. The fail map is
+  // not kept, since an event carries none.
+  typedef struct packed {
+    logic [COLLAR_W-1:0] collar;
+    maddr_t              addr;
+    logic [ELEM_W-1:0]   element;
+    logic [BG_W-1:0]     bg;
+  } arrival_t;
+
+  arrival_t fail_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       arrive <= 1'b0;
       fail_q <= '0;
     end else begin
-      arrive <= fail_in.valid && infield;
-      fail_q <= fail_in.fail;
+      arrive         <= fail_in.valid && infield;
+      fail_q.collar  <= fail_in.fail.collar;
+      fail_q.addr    <= fail_in.fail.addr;
+      fail_q.element <= fail_in.fail.element;
+      fail_q.bg      <= fail_in.fail.bg;
     end
   end
 
