@@ -1644,7 +1644,14 @@ ABORT, STATUS and records
   code. A RUN whose last job result was taken before the abort cycle, but
   whose record comes later, is still the running command, so it completes with
   ``ABORTED`` and counts that job as tested.
-- Up to 254 STATUS and 254 ABORT pulses can wait for room in the FIFO.
+- The STATUS requests whose records are not yet written are counted up to
+  255, and a STATUS request that comes while 255 are counted gives no record.
+  The ABORT completions not yet written are counted the same way, and an
+  ABORT that comes while 255 are counted aborts as any other but gives no
+  completion record. A record that already waits for room in the FIFO is not
+  counted, so a burst of STATUS requests with nothing else running and the
+  FIFO full and never read leaves 32 records in the FIFO, one waiting and 255
+  counted.
 - ``busy`` and ``opcode`` show a command from its pop until its completion
   record is written, and ABORT while its own completion waits.
 

@@ -172,12 +172,14 @@ module nmb_sched_chk
     ))'(STOP_BOUND - 1));
   end
 
-  // Keep the bypass counters off their limit
+  // Hold the bypass counters at a full count
   a_status_count :
-  assert property (@(posedge clk) disable iff (!rst_n) status_pending != '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_pending == '1 |=> status_pending >= PENDING_W'(2 ** PENDING_W - 2));
 
   a_abort_count :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_pending != '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_pending == '1 |=> abort_pending >= PENDING_W'(2 ** PENDING_W - 2));
 
   // Take no command while the repair unit is not ready
   a_pop_when_ready :

@@ -295,7 +295,7 @@ module nmb_sched_ctrl
       abort_pending <= '0;
       fault_in_decode <= 1'b0;
     end else begin
-      abort_pending <= abort_pending + PENDING_W'(abort) -
+      abort_pending <= abort_pending + PENDING_W'(abort && (abort_pending != '1)) -
           PENDING_W'((state == ST_ABORT_ACK) && rec_ready);
       fault_in_decode <= fault_abort && (state == ST_DECODE);
 

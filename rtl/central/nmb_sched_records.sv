@@ -31,6 +31,7 @@ module nmb_sched_records
   logic [PENDING_W-1:0] status_pending;
   logic out_free;
   logic status_load;
+  logic status_counted;
   rec_completion_t status_record;
   pay_status_t status_payload;
 
@@ -50,10 +51,12 @@ module nmb_sched_records
     status_record.payload = status_payload;
   end
 
-  // Count STATUS requests not yet written
+  // Count STATUS requests not yet written, holding at a full count
+  assign status_counted = status_req && (status_pending != '1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) status_pending <= '0;
-    else status_pending <= status_pending + PENDING_W'(status_req) - PENDING_W'(status_load);
+    else status_pending <= status_pending + PENDING_W'(status_counted) - PENDING_W'(status_load);
   end
 
   // Hold one record until the FIFO takes it
