@@ -74,8 +74,8 @@ in the large build and the in-field start (81 bits) in the small build.
 The lane width follows from the slot length and the round trip. The job
 command in the large build is 97 bits, so 8 bits give a 17-beat slot and a
 ``LAP`` of 62 cycles, against 100 cycles with 4 bits. The 9 lane wires sit
-beside the 24 per-group lines of the large build, so a narrower lane would
-save little.
+beside the link's 24 stop, idle and fault lines of the large build, so a
+narrower lane would save little.
 
 The check beats hold a CRC-16 with the CCITT polynomial x^16 + x^12 + x^5 + 1
 (0x1021), computed over the header and payload beats in ring order, most
@@ -243,7 +243,8 @@ centre then:
   same cycle as the request, and does not offer a message of the group that
   it picks for the up port in that cycle,
 - sends the group no frame, drops every frame from it and holds
-  ``dn_ready[g]`` and ``idle[g]`` low while the stop line is high.
+  ``dn_ready[g]`` low while the stop line is high,
+- holds ``idle[g]`` low until the quiet period is over.
 
 A stop request while the stop line is still high is merged into the stop in
 progress: the epoch is not toggled again, and the quiet period restarts. Only
@@ -258,12 +259,14 @@ A stop keeps the group's event register and an event in the up port. The
 group let the event go when its node took it, and the centre has acknowledged
 it, so the event is still delivered.
 
-The node of group g sees its stop line rise g + 2 cycles after the cycle of the
-request, and raises ``stop`` of ``nmb_job_if`` in that cycle (at most 9 cycles
-in the large build). It toggles its epoch, clears its sequence numbers and
-pending acknowledgement, drops the command it holds and its message (an event
-included), and clears its fault line. While the line is high it drops every
-frame and takes and drops every message the group offers.
+When the scheduler requests a stop in cycle c, the stop line reaches the
+input of the node of group g in cycle c + g + 1. The node registers the line
+and raises ``stop`` of ``nmb_job_if`` in cycle c + g + 2 (c + 9 at the last
+node of the large build). With the same clock edge it toggles its epoch,
+clears its sequence numbers and pending acknowledgement, drops the command it
+holds and its message (an event included), and clears its fault line. While
+the line is high it drops every frame and takes and drops every message the
+group offers.
 
 The group must abort its job on ``stop`` without a result, and must keep
 ``idle`` low while any of its collars is in test mode. A command that reached
@@ -273,9 +276,9 @@ like any other job.
 When the quiet period ends, every slot that was on the ring at the stop, and
 every frame the node wrote before it saw the line, has returned to the
 centre. Frames of the old epoch are therefore gone before the first frame of
-the new one is sent, and two epochs never meet on the ring. The epoch bit
-stays as a second guard, and frames of another epoch are dropped at both
-ends.
+the new one is sent, and two epochs never meet on the ring. The epoch bit is
+a second guard against a quiet period that is too short, and both ends drop
+frames of another epoch.
 
 ABORT and every safety fault stop all groups at once.
 
@@ -283,9 +286,10 @@ Protocol errors
 ---------------
 
 A frame that passes its check, belongs to the current epoch of its group, is
-no repeat and is expected by no state of its receiver is a protocol error. In
-a working link such a frame can only come from an error pattern that the
-CRC-16 check misses. The receiver drops it and pulses ``protocol_error`` for
+no repeat and is expected by no state of its receiver is a protocol error.
+The protocol model shows that no reachable state of a working link receives
+such a frame, so it can only come from an error pattern that the CRC-16 check
+misses. The receiver drops it and pulses ``protocol_error`` for
 one cycle, which the safety units report as LINK_PROTOCOL. Frames that fail
 their check, frames of an old epoch and repeats are dropped silently, so the
 frames still on the ring after a stop never raise it.
@@ -390,10 +394,6 @@ Port               Dir    Meaning
 Both modules take ``TIMEOUT_CYCLES`` (default ``TIMEOUT``), and the centre
 also ``QUIET_CYCLES`` (default ``QUIET``). Only the testbench changes them.
 
-``protocol_error`` never rises in a working link, because the model shows
-that no reachable state sees such a frame. Its use is described under
-`Protocol errors`_.
-
 Protocol model
 --------------
 
@@ -407,11 +407,11 @@ every command and answers it with one message.
 In-field events use the ``RES`` frame with the sequence numbers, retries and
 stops of the other messages, and only where the centre stores them differs.
 The model's messages therefore stand for events too: a refused event frame is
-a lost frame to the model. Time is left out. A frame may stay on the ring for any time, except that a
-sender retries only when neither its frame nor the answer is on the ring, and
-a quiet period ends only when the ring holds no frame of its group. The RTL
-gets both from ``TIMEOUT`` and ``QUIET`` being longer than a round trip, which
-the checker asserts (below).
+a lost frame to the model. Time is left out. A frame may stay on the ring for
+any time, except that a sender retries only when neither its frame nor the
+answer is on the ring, and a quiet period ends only when the ring holds no
+frame of its group. The RTL gets both from ``TIMEOUT`` and ``QUIET`` being
+longer than a round trip, which the checker asserts (below).
 
 The model checks that:
 
@@ -459,9 +459,7 @@ What the model decided:
   does not fit, so that bound cuts nothing.
 
 With the quiet period in place, the model finds no error even without the
-epoch bit. The RTL keeps the bit as a guard against a quiet period that is too
-short, and the bound checker fails any frame of an old epoch that arrives
-outside a quiet period.
+epoch bit (see `Stops`_ for why the RTL keeps it).
 
 The model leaves out the slot timing and the every-second-slot rule, the
 payloads and the joining of fragments (each fragment is one frame), the idle
@@ -495,14 +493,14 @@ chosen types for one group (by inverting the last check beat). A scoreboard
 records every command the centre accepts and every message a group offers,
 with the epoch count at each end, and checks that commands run in order, once
 and never after a stop of their group, and that messages arrive in order,
-once and never after a stop. Events are checked on their own: each arrives once and in order, and
-only a stop that reaches its group before the centre has the event may drop
-it. After each test all traffic drains and everything of the current epoch
-must have arrived. The bound checkers (``dv/sva/nmb_link_chk.sv`` and
-``dv/sva/nmb_link_node_chk.sv``) check the handshakes, the quiet period, the
-idle mask, the retry limit, that no frame of an old epoch arrives outside a
-quiet period and that ``protocol_error`` follows only a good frame of the
-current epoch. The testbench fails any run in which ``protocol_error`` rises,
+once and never after a stop. Events are checked on their own: each arrives
+once and in order, and only a stop that reaches its group before the centre
+has the event may drop it. After each test all traffic drains and everything
+of the current epoch must have arrived. The bound checkers
+(``dv/sva/nmb_link_chk.sv`` and ``dv/sva/nmb_link_node_chk.sv``) check the
+handshakes, the quiet period, the idle mask, the retry limit, that no frame
+of an old epoch arrives outside a quiet period and that ``protocol_error``
+follows only a good frame of the current epoch. The testbench fails any run in which ``protocol_error`` rises,
 except ``link_protocol``, which counts it.
 
 A slot monitor on every node (``nmb_link_slot_mon``) pairs each slot that
@@ -540,10 +538,10 @@ Test                   Case
                        results and DIAG entries on a clean ring: no group
                        unreachable, no event frame sent more than four
                        times, every message and event once and in order
-``link_beats``         two payload beats of one command, each a single 1 in
-                       the same bit position, lost at two hops: the check
-                       drops the frame and the command runs once,
-                       unchanged, after its retry
+``link_beats``         two payload beats of one command, each with a single
+                       1 in the same bit position, and both 1s lost at two
+                       hops: the check drops the frame and the command runs
+                       once, unchanged, after its retry
 ``link_pairs``         16 commands, each with two payload beats changed by
                        different values at two hops, the second value chosen
                        so that a CRC-8 would pass the frame, with the beats
@@ -560,15 +558,20 @@ Test                   Case
                        with broken check beats, of the old epoch or during a
                        stop do not, and neither do repeats of the last
                        command, result and acknowledgements
-``*_large``            the same cases in the large build
-                       (``link_directed_large`` runs ``link_dr5``)
+``*_large``            ``link_smoke``, ``link_random``, ``link_unreachable``,
+                       ``link_giveup``, ``link_events``,
+                       ``link_backpressure``, ``link_beats``, ``link_pairs``
+                       and ``link_protocol`` in the large build, and
+                       ``link_directed_large``, which runs ``link_dr5``.
+                       ``link_dr4``, ``link_reset`` and ``link_infield`` run
+                       in the small build only
 ====================== ======================================================
 
 Run one with ``make test-link_dr4``, or all tests with ``make test``.
 
-Mutant row 16 of ``dv/mutants/table.tsv`` changes the fragment count of a DIAG
-entry from ``FRAGMENTS - 1`` to ``FRAGMENTS + 1``, which truncates to the same
-bit in both builds. ``make link-proof-row16`` proves the node and the mutated
+Mutant row 16 of ``dv/mutants/table.tsv`` changes the index of the last
+fragment of a DIAG entry from ``FRAGMENTS - 1`` to ``FRAGMENTS + 1``, which
+truncates to the same 1-bit value in both builds. ``make link-proof-row16`` proves the node and the mutated
 copy equivalent in Yosys for each build, and checks that the same proof
 refuses a control mutant (``FRAGMENTS - 2``).
 

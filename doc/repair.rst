@@ -42,7 +42,9 @@ Port                     Dir   Description
 ======================== ===== ==================================================
 
 The chain commands and ``chain_out`` are registers. The timing registers are
-sampled when an operation starts and are held until it ends.
+sampled when an operation starts and are held until it ends. The parameter
+``CTRL_STAGES`` (1) gives the register stages between the chain commands and
+the collars, which is the stage of each group described under Repair chain.
 
 
 Scheduler port
@@ -140,7 +142,8 @@ Start-up
 
 After reset, ``ready``, ``rd_ready``, ``wr_ready`` and ``op_ready`` are low
 while the unit loads the fuses (after ``por_n``) or rebuilds the image from the
-chain (after ``rst_n`` alone). ``ready`` then rises and stays high until the
+chain (after ``rst_n`` alone, unless that reset cut a load short, see
+`FUSE LOAD`_). ``ready`` then rises and stays high until the
 next reset. ``error`` equals the ``repair_error`` port. Do not start a command
 that uses the image while ``ready`` is low.
 
@@ -211,7 +214,8 @@ A word read senses the word twice. When the two reads differ, the pair is
 repeated, up to ``FUSE_READ_TRIES`` (4) pairs, and a word that never gives two
 equal reads is unreadable. A bit program pulses the bit and then senses its
 word. It is done when the bit reads 1. Otherwise it is pulsed again, up to
-``FUSE_RETRY[3:0]`` pulses in all, after which the bit has failed.
+``FUSE_RETRY[3:0]`` pulses in all (a zero counts as one), after which the bit
+has failed.
 
 FUSE PROGRAM
 ~~~~~~~~~~~~
@@ -278,7 +282,7 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/repair``) runs the repair unit with the design's
-chain stages, collar segments modelled from the collar's document and an eFuse
+chain stages, collar segments modelled from Memory collar and an eFuse
 array model with program and sense timing checks and weak bits. Its own model
 of the image, the segment format and the load walk gives every expected value.
 ``make test-repair`` runs the small build and ``make test-repair_large`` the

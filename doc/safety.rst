@@ -13,8 +13,8 @@ group faults, drives ``fault`` and ``fault_code`` and makes the scheduler
 abort. It sits in ``nmb_safe_sched``, which reads the buses of both scheduler
 copies through ``monitor`` modports, builds their vectors and is placed in
 ``nmb_top`` as ``u_safe``. The behaviour seen at the ports (codes, latching,
-clear, what is aborted, the watchdog's bound) is specified in the Safety
-section of doc/interface.rst. This page describes how the units are built.
+clear, what is aborted, the watchdog's bound) is specified under Safety in
+the Neapolis-MBIST interface specification.
 
 Lockstep comparison
 -------------------
@@ -28,10 +28,11 @@ holds the OR of all lanes. A difference in cycle N is reported as
 whatever the width of the vectors.
 
 The engine vector holds every output of ``nmb_march`` (job handshake, idle,
-forward bus, fail stream, analysis start and finish, ``progress`` and
-``check_error``) and its
-``lockstep`` output: the job step, the epoch and the count of reads in flight.
-The scheduler vector holds every output of ``nmb_sched`` (command handshake,
+forward bus, fail stream, analysis start and finish, ``progress``,
+``check_error``, the window start and the in-field fail flag) and its two
+state outputs: ``lockstep`` (the job step, the epoch and the count of reads
+in flight) and ``window_lockstep`` (the in-field window state,
+``window_state_t``). The scheduler vector holds every output of ``nmb_sched`` (command handshake,
 records, status, register read data, ring commands and stop lines, repair
 image accesses and operations, and the settings it passes to other units).
 ``nmb_safe_sched`` builds both scheduler vectors, so ``nmb_top`` only wires
@@ -39,27 +40,28 @@ the copies' buses and settings to it. Its comparator is therefore as wide as
 the vector (``SCHED_LOCK_W``), not the default ``LOCK_W`` of 64 bits of
 ``nmb_safe_central`` alone.
 
-The job result of an engine counts only while ``res_valid`` is high, and its
-fail word only while the fail stream is valid. The record and the ring
-payload of the scheduler count only while they are valid. These words hold
-their last value when they are not valid, and a copy that was upset in a job
-that has since been aborted would otherwise keep a stale difference and fault
-again after you clear it.
+Some words hold their last value when they are not valid, so they count only
+while they are valid: the job result, the fail word and the analysis start
+fields of an engine, and the record, the ring payload, the register write
+error, the image accesses and the repair operation of the scheduler. A copy
+that was upset in a job that has since been aborted would otherwise keep a
+stale difference and fault again after you clear it.
 
 Forced mismatches
 -----------------
 
-At every job that the engine takes, the group unit inverts bit 0 of one lane
-of the second copy's vector for one cycle, and expects ``mismatch`` three
-cycles later. The lane moves on by one at every job, so a comparator lane
-stuck at zero is found within as many jobs as the comparator has lanes
-(``LOCK_W`` divided by 32, rounded up). The central unit does the same at every command the scheduler
+At every job that the engine takes and every in-field window that it opens,
+the group unit inverts bit 0 of one lane of the second copy's vector for one
+cycle, and expects ``mismatch`` three cycles later. The lane moves on by one
+at every check, so a comparator lane stuck at zero is found within as many
+jobs and windows as the comparator has lanes (``LOCK_W`` divided by 32,
+rounded up). The central unit does the same at every command the scheduler
 takes from the queue. An expected mismatch is never a fault, and a missing
 one raises CHECK_MISSED. A lockstep difference in the very cycle of a forced
 mismatch is hidden for that cycle only.
 
-The collar comparator is checked by the engine, with the check operation at
-every job start. The engine's ``check_error`` pulse raises CHECK_MISSED in the
+The collar comparator is checked by the engine, with the check operation
+after the grant of every job and window. The engine's ``check_error`` pulse raises CHECK_MISSED in the
 group unit.
 
 Watchdog
@@ -67,16 +69,16 @@ Watchdog
 
 The group unit registers the ``WATCHDOG`` value at the group, as it is static
 configuration that crosses the die. A down-counter is loaded with it whenever
-the engine is idle or makes progress, and counts down in every cycle of an open
-job without progress. When it reaches 1, the unit raises WATCHDOG and pulses
-``give_up`` into both engine copies for one cycle, and the counter starts
-again. ``give_up`` is therefore high in the W-th consecutive cycle of an open
-job without progress, where W is the ``watchdog`` input two cycles before that
-run of cycles began. While ``rst_n`` is low the counter takes the input
+the engine is idle or makes progress, and counts down in every cycle of an
+open job or window without progress. When it reaches 1, the unit raises
+WATCHDOG and pulses ``give_up`` into both engine copies for one cycle, and
+the counter starts again. ``give_up`` is therefore high in the W-th
+consecutive cycle without progress, where W is the ``watchdog`` input two
+cycles before that run of cycles began. While ``rst_n`` is low the counter takes the input
 directly, so a run that begins in the first cycle after reset counts from the
-input of the last reset cycle. An engine that gives up in its wait for the exit answer ends the job.
-In any other step it sends the exit to its collar. The job ends as aborted in
-both cases.
+input of the last reset cycle. An engine that gives up in its wait for the
+exit answer ends the job or window. In any other step it sends the exit to
+its collar. A job ends as aborted in both cases.
 
 Without ``give_up`` a collar that never answers, such as one held in reset by
 ``por_n`` alone, would hold its group's engine for good, because a stop does
@@ -85,7 +87,8 @@ not end the engine's wait for an enter or exit answer.
 ``make formal`` proves for every ``WATCHDOG`` value from 64 that no wait
 outlasts the limit, that a job ends within ``WATCHDOG`` + 3 cycles of its
 first give-up, and that a job whose collar never answers ends within
-2 x ``WATCHDOG`` + 5 cycles of its start (see doc/formal.rst).
+2 x ``WATCHDOG`` + 5 cycles of its start (see Formal proofs, under Engine
+watchdog).
 
 Link protocol errors
 --------------------
@@ -95,8 +98,8 @@ The link reports a frame that no state expects with a one-cycle
 node's pulse enters its group unit as ``link_error`` and leaves on the
 group's fault line as LINK_PROTOCOL, like the group's other faults. The
 centre's pulse enters the central unit as ``link_error`` directly. Both abort
-like the other faults other than MEMORY. Which frames count is described in
-the link design notes.
+like the other faults other than MEMORY. Which frames count is listed in
+Link, under Protocol errors.
 
 Fault lines
 -----------
@@ -115,8 +118,8 @@ found.
 The central unit latches the lowest code other than MEMORY found in a cycle,
 or MEMORY when it is found alone, when no fault is latched or in the cycle of
 a clear. An in-field fail in the same cycle therefore never hides a fault that
-aborts. It also sends a one-cycle ``fault_abort``
-into the scheduler for every cycle with a fault other than MEMORY. The
+aborts. It also sends a one-cycle ``fault_abort`` into the scheduler for
+every cycle with a fault other than MEMORY. The
 scheduler treats it as ABORT without the ABORT completion, and kills every
 command that is queued at that moment. A copy that stays different therefore
 keeps the scheduler aborting, which is the intended safe state. MEMORY reports
@@ -141,11 +144,14 @@ Two engines, kept, in place    40,810    5,867     +52 ps
 ============================== ========= ========= ==========================
 
 Both rows come from ``make synth-unit UNIT=nmb_group BUILD=small
-SYNTH_MEM_MAX_BITS=65536``, at the slow corner. The larger memory limit lets
-the fail log's RAM build as flops, since its macro body is not in this
-version. The whole design was not synthesized with the copies. You must keep this setting in any flow that flattens the design, and
-the layout should place the two copies of a pair apart if the SoC's safety
-case needs protection against common-cause faults.
+SYNTH_MEM_MAX_BITS=65536``, at the slow corner, on a version of the group
+from before the RAM wrapper had its macro body. The larger memory limit lets
+the fail log's RAM build as flops. The whole design, with both copies of
+every pair, is synthesized by ``make synth-small`` and ``make synth-large``,
+and its figures are in Synthesis and timing. You must keep the hierarchy of
+both copies in any flow that flattens the design, and the layout should place
+the two copies of a pair apart if the SoC's safety case needs protection
+against common-cause faults.
 
 Latency
 -------
@@ -156,21 +162,22 @@ Event                                            ``fault`` rises after
 Scheduler copies differ                          4 cycles
 Engine copies of group g differ                  5 + (NUM_GROUPS - 1 - g)
                                                  cycles
-Collar check answered wrong                      3 + (NUM_GROUPS - 1 - g)
-                                                 cycles after the answer
+Wrong collar check answer at the engine of       3 + (NUM_GROUPS - 1 - g)
+group g                                          cycles
 Watchdog count reaches ``WATCHDOG``              2 + (NUM_GROUPS - 1 - g)
                                                  cycles
 Last check beat of an unexpected frame on the    4 + (NUM_GROUPS - 1 - g)
-ring input of the node of group g                 cycles
+ring input of the node of group g                cycles
 Last check beat of an unexpected frame on the    4 cycles
 ring input of the link centre
 ================================================ ===========================
 
 Every figure is within the 16 cycles that the specification gives for both
-builds. The link figures are counted from the RTL and not measured by a
-test. ``make test-top_safety_lockstep_engine``,
+builds. ``make test-top_safety_lockstep_engine``,
 ``test-top_safety_lockstep_sched`` and ``test-top_safety_watchdog`` check the
-bound on the small build.
+bound of 16 cycles on the small build. The link figures are counted from the
+RTL. ``make test-top_protocol_error`` checks only that ``fault`` rises within
+64 cycles of the forged frame.
 
 Ports
 -----
@@ -211,9 +218,10 @@ Port             Dir   Description
 ================ ===== =========================================================
 
 ``nmb_safe_sched`` (no parameters). Its interface ports use the ``monitor``
-modport, in which every signal is an input. Its output names differ from the
-top-level ports, so that the unit synthesized alone keeps the budget of a unit
-port.
+modport, in which every signal is an input. Its outputs are not named
+``fault`` and ``fault_code``, because the constraints give ports of those
+names the budget of an SoC output, and the unit synthesized alone must keep
+the budget of a unit port.
 
 ========================== ===== ===============================================
 Port                       Dir   Description
@@ -243,38 +251,73 @@ Port                       Dir   Description
 Testing
 -------
 
-The top-level tests force one error each in mid-RUN on the small build and
-check the code at the ports, that every collar is functional within
-``STOP_BOUND`` cycles, that every command ends as the specification says, that
-the fault holds until it is cleared, and that a RUN after the clear passes.
-The functional traffic and its read checks stay on throughout.
+The top-level tests on the small build force one error each and check the
+code at the ports, that every collar is functional within ``STOP_BOUND``
+cycles, that every command ends as the specification says, that the fault
+holds until it is cleared, and that a RUN after the clear passes. The
+functional traffic and its read checks stay on throughout. Run one with
+``make test-top_safety_watchdog``, for example.
 
-============================== ==================================================
-Test                           Error
-============================== ==================================================
-``top_safety_lockstep_engine`` Count of reads in flight of group 0's second
-                               engine changed for one cycle
-``top_safety_lockstep_sched``  A stop line of the second scheduler inverted for
-                               one cycle
-``top_safety_check_missed``    The comparator of the last memory of group 0
-                               held at zero, so it misses its check
-``top_safety_watchdog``        ``WATCHDOG`` 100, and the element sequencer of
-                               both engines of group 0 stalled
-``top_safety_second_fault``    An engine upset in group 1, then a scheduler
-                               upset in a RUN pushed while the first fault is
-                               latched, which must abort it and keep code 1
-============================== ==================================================
+================================= ===============================================
+Test                              Error
+================================= ===============================================
+``top_safety_lockstep_engine``    In mid-RUN, the count of reads in flight of
+                                  group 0's second engine changed for one cycle
+``top_safety_lockstep_sched``     In mid-RUN, a stop line of the second
+                                  scheduler inverted for one cycle
+``top_safety_check_missed``       In mid-RUN, the comparator of the memory that
+                                  group 0 tests last (its smallest) held at
+                                  zero, so it misses its check
+``top_safety_watchdog``           ``WATCHDOG`` 100, and the element sequencer
+                                  of both engines of group 0 stalled in mid-RUN
+``top_safety_second_fault``       An engine upset in group 1, then a scheduler
+                                  upset in a RUN pushed while the first fault
+                                  is latched, which must abort it and keep
+                                  code 1
+``top_safety_fuse_engine``,       An engine or a scheduler upset in the header,
+``top_safety_fuse_sched``         records, CRC and read-back of a FUSE PROGRAM:
+                                  the command ends aborted, the segment stays
+                                  uncommitted and FUSE LOAD skips it, and a
+                                  later program appends after it and commits
+                                  (DR-7)
+``top_safety_sched_hold``,        A difference held for 5,000 cycles with
+``top_safety_engine_hold``        commands queued (a stop line of the second
+                                  scheduler inverted, or the reads in flight of
+                                  group 0's second engine held at 1 while the
+                                  first is idle): queued commands end only as
+                                  aborted, STATUS, ABORT and the ``FAULT``
+                                  register still work, and a clear is followed
+                                  by the same fault until the release
+``top_safety_infield_engine``,    An engine upset, a scheduler upset, a
+``top_safety_infield_sched``,     comparator that misses its check, or both
+``top_safety_infield_check``,     engines stalled, in the middle of an in-field
+``top_safety_infield_watchdog``   window on every group: the mode ends with every
+                                  collar functional and every memory holding its
+                                  functional contents, and after the clear a
+                                  transparent RUN passes
+``top_safety_infield_memory``     A stuck bit found in an in-field window raises
+                                  MEMORY and aborts nothing, a DIAG runs, and a
+                                  later lockstep fault replaces the code and
+                                  ends the mode
+``top_protocol_error``            Frames forged onto the ring in mid-RUN (a stray
+                                  acknowledgement, an unexpected DIAG fragment,
+                                  a command out of sequence at the start of an
+                                  epoch) raise LINK_PROTOCOL, and a lockstep
+                                  fault while it is latched aborts again and
+                                  keeps the code
+================================= ===============================================
 
 ``review_por_startup`` takes a job while ``por_n`` holds the collars in reset,
 and checks that the watchdog ends it as aborted with a WATCHDOG fault.
 ``safe_group`` runs the group unit alone against a model of the watchdog and
 the fault lines, and checks the exact give-up cycle of every stalled job, also
 of jobs open in the first and second cycle after a reset, with random stalls,
-differences, link errors, in-field fails and resets. ``safe_central`` runs the
-central unit alone against a model of the latch, with MEMORY and
-LINK_PROTOCOL in one cycle from a group line and from the link centre, a
-LINK_PROTOCOL that replaces a latched MEMORY, and random codes, link errors
-and clears. ``link_protocol`` checks which frames raise ``protocol_error``. The
-checker ``dv/sva/nmb_safe_chk.sv`` is bound to both units. The in-field
-variants of these tests (a fault during a transparent window) wait for the
-in-field unit.
+differences, link errors, in-field fails and resets. ``safe_central``
+(``dv/unit/sched``) runs the central unit alone and checks ``fault``,
+``fault_code`` and ``fault_abort`` in every cycle against a model of the
+latch: a MEMORY code latched without an abort and replaced by any other code,
+MEMORY and LINK_PROTOCOL in one cycle from a group line and from the link
+centre, several codes in one cycle, a code in the cycle of a clear, and
+20,000 random cycles of codes, link errors and clears. ``link_protocol``
+checks which frames raise ``protocol_error``. The checker
+``dv/sva/nmb_safe_chk.sv`` is bound to both units.

@@ -19,10 +19,11 @@ pick pipeline (``nmb_sched_pick``), the result table (``nmb_sched_result``),
 the registers (``nmb_sched_regs``), the ring side (``nmb_sched_ring``), the
 repair image port (``nmb_sched_image``), the repair command sequencer
 (``nmb_sched_repair``), the in-field mode (``nmb_sched_infield``), the pending
-events (``nmb_sched_event``) and the record writer (``nmb_sched_records``). ``nmb_sched_pkg`` holds their shared types and the
-constant tables computed from the build configuration. Every output of
-``nmb_sched`` is a function of its inputs and its own registers, so the
-lockstep copy of the safety unit can be added beside it unchanged.
+events (``nmb_sched_event``) and the record writer (``nmb_sched_records``).
+``nmb_sched_pkg`` holds their shared types and the constant tables computed
+from the build configuration. Every output of ``nmb_sched`` is a function of
+its inputs and its own registers, so the second copy in ``nmb_top`` runs in
+lockstep with the first from the same inputs, as Safety unit describes.
 
 Ports
 -----
@@ -42,6 +43,9 @@ Port              Type                     Description
 ``fault``         in                       Latched fault, for ``FAULT`` and the
                                            status word
 ``fault_code``    in                       Its code
+``fault_abort``   in                       Abort request of the central safety
+                                           unit, high in the cycle after each
+                                           cycle with a fault other than MEMORY
 ``fault_clear``   out                      Pulse: 1 written to bit 0 of ``FAULT``
 ``repair_ready``  in                       For the status word
 ``repair_error``  in                       For the status word
@@ -55,16 +59,18 @@ Port              Type                     Description
 Command sequence
 ----------------
 
-The sequencer pops the head of the queue when it is idle, no ABORT is pending
-and the repair unit's ``ready`` is high. The word is decoded in the next cycle and acted on in the cycle after.
-A safety fault that arrives in the decode cycle is kept for the action cycle,
-so that word completes with ``ABORTED`` like any running command.
-A word that is invalid, not yet available or killed by ABORT goes straight to
-its completion record. CONFIG writes its register in the action cycle. RUN
-starts the dispatcher and waits for it to finish. DIAG reads the log of one
-memory entry by entry, and its payload takes the overflow flag and fail count
-of the log's last answer. ANALYZE, REPAIR SOFT and the fuse commands are handed
-to the repair command sequencer, whose records pass through the sequencer.
+The sequencer pops the head of the queue when it is idle, no ABORT or safety
+abort is pending, the repair unit's ``ready`` is high and no microcode write
+is settling (see below). The word is decoded in the next cycle and acted on in
+the cycle after. A safety fault that arrives in the decode cycle is kept for
+the action cycle, so that word completes with ``ABORTED`` like any running
+command. A word that is invalid, refused with ``BUSY`` or killed by ABORT goes
+straight to its completion record. CONFIG writes its register in the action
+cycle. RUN starts the dispatcher and waits for it to finish. DIAG reads the
+log of one memory entry by entry, and its payload takes the overflow flag and
+fail count of the log's last answer. ANALYZE, REPAIR SOFT and the fuse
+commands are handed to the repair command sequencer, whose records pass
+through the sequencer.
 
 The decoder also checks a user algorithm from the ``start`` entry. The register
 block keeps, for every microcode entry, whether a complete algorithm starts
@@ -160,20 +166,22 @@ and the result's group holds no weight if a stop comes as it lands or as it is
 taken.
 
 A group is free when it has no job, no held weight and no microcode copy still
-to send. The link's readiness is not part of the pass, because it changes with
+to send, and has not been lost in this RUN. The link's readiness is not part of the pass, because it changes with
 every message and would keep invalidating it. If the chosen group's link is
 not ready, the proposal waits for it. The proposal also waits for the image
 entry of its memory, which ``nmb_sched_image`` fetches as soon as the memory
 appears at stage 4, so the read overlaps the pass. The job carries the entry's
 allocation as ``kept``.
 
-The ring side holds one outgoing message. It loads a message only into an
-empty port, and it chooses the message from the ready lines of the cycle
-before, in which a group whose message has just left or that is being stopped
-counts as not ready. The dispatcher waits for the same registered ready line.
-The link's ``dn_ready`` therefore reaches only the hand-over of the held
-message. A message loaded for a group that the link lost in the meantime is
-withdrawn with the loss.
+The ring side holds one outgoing message, which it loads only into an empty
+port. It keeps a registered copy of the link's ready lines, in which a group
+whose message has just left or that is being stopped counts as not ready. A
+microcode copy is chosen only for a group whose registered line is high, and
+the dispatcher waits for the same line before it offers a job. A DIAG request
+or an in-field frame is loaded without that check and waits in the port. The
+link's ``dn_ready`` therefore reaches only the hand-over of the held message.
+A message loaded for a group that the link lost in the meantime is withdrawn
+with the loss.
 
 The weight of a dispatched job is reserved until its result is taken. A refused
 job puts its memory at the end of its group's refusal queue, which is served
@@ -196,18 +204,18 @@ register.
 Stops and held weight
 ---------------------
 
-ABORT raises every stop line for one cycle, in the cycle after the abort
-cycle. In the abort cycle no job is loaded for the link, and a job or DIAG
-request that is still waiting for it is withdrawn, so a withdrawn job counts
-as never started. A job that the link takes up to and including the abort
-cycle has left. The stop line and the link's epoch stop it on the ring, and it
-counts in no field. Every group with a job holds its weight from the abort
-cycle. The dispatcher then sweeps the groups, one per cycle, from the cycle
-after the abort cycle, so the sweep comes after every hand-over.
-Open jobs become ``ABORTED``, and waiting memories become ``ABORTED`` and count
-as not tested.
-The RUN then completes with ``ABORTED``, followed by the completion of each
-ABORT and then of each killed queue word.
+ABORT raises the ``stop`` request of every group to the link for one cycle,
+in the cycle after the abort cycle. In the abort cycle no job is loaded for
+the link, and a job, DIAG request or in-field frame that is still waiting for
+it is withdrawn, so a withdrawn job counts as never started. A job that the
+link takes up to and including the abort cycle has left. The stop line and
+the link's epoch stop it on the ring, and it counts in no field. Every group
+with a job holds its weight from the abort cycle. The dispatcher then sweeps
+the groups, one per cycle, from the cycle after the abort cycle, so the sweep
+comes after every hand-over. Open jobs become ``ABORTED``, and waiting
+memories become ``ABORTED`` and count as not tested. The RUN then completes
+with ``ABORTED``, followed by the completion of each ABORT and then of each
+killed queue word.
 
 A result that the ring side holds in the abort cycle was taken at the up port
 before that cycle, so it must count as tested. The dispatcher takes it in the
@@ -220,8 +228,9 @@ of that cycle. When the ring side holds no result in the abort cycle, the
 sweep starts in the next cycle.
 
 The dispatcher ends a RUN once its last result has landed, and the sequencer
-offers the completion record a few cycles later, when the result table has
-taken every write. An ABORT or fault that acts in between finds nothing to
+offers the completion record a few cycles later, once the image holds the
+last result (see `Repair image`_), by which time the result table has taken
+every write too. An ABORT or fault that acts in between finds nothing to
 sweep. The sequencer remembers it and completes the RUN with ``ABORTED``,
 with the counts as they stand, because the RUN is the running command until
 its record is offered.
@@ -270,7 +279,8 @@ a SPARE record for each used or defective spare, and writes the entry back with
 REPAIR SOFT keeps five flags per memory: took part, in the current round,
 failed in the round, a re-test not run, and repaired. A round reads every
 candidate, starts ``RO_SHIFT``, then runs one re-test pass for each of the
-algorithms 0, 1 and 3. Before each pass it reads the entries of the memories
+algorithms 0, 1 and 3 that the failing settings of a memory in the round
+hold. Before each pass it reads the entries of the memories
 still in the round, marks those whose failing settings hold the algorithm and
 sums their word counts per group. The pass then starts the dispatcher with that
 memory set, the ``BUDGET`` register and the algorithm. Each job takes its
@@ -302,7 +312,8 @@ that is zero in the first cycle after ``rst_n``, as in every group. The
 decoder refuses an INFIELD word unless the algorithm is 2, or 3 with a
 transparent user algorithm, the window covers one word, and the period shifted
 right by ``log2(NUM_GROUPS)`` holds the window bound ``W + ((W >> 1) << 3) +
-64``. The bound is one 14-bit add, and the check has no divide. While the mode
+64``. The bound is a 14-bit sum of three terms, and the check has no
+divide. While the mode
 runs, the decoder turns every valid RUN, ANALYZE, REPAIR SOFT, FUSE PROGRAM,
 FUSE LOAD, INFIELD and microcode CONFIG into a ``BUSY`` completion, and the
 register block refuses APB writes to ``UCODE``.
@@ -319,9 +330,10 @@ walk waits three cycles after the start and one cycle after every group.
 The link has no acknowledgement line of its own. It holds ``dn_ready[g]`` low
 from the transfer of a frame until the group acknowledges it, so a frame
 counts as acknowledged when ``dn_ready[g]`` is high again after the transfer.
-INFIELD completes with ``OK`` once every frame is acknowledged. A group that
-becomes unreachable with its frame still queued, in flight or unacknowledged
-makes it complete with ``NOT_TESTED``. The mode ends on ABORT or a safety
+INFIELD completes with ``OK`` once every frame is acknowledged. A selected
+group that becomes unreachable before its frame is acknowledged (still to be
+offered, queued, in flight or unanswered) makes it complete with
+``NOT_TESTED``. The mode ends on ABORT or a safety
 fault other than MEMORY (both reach the unit as ``abort``) and on ``rst_n``. A
 frame that has not left at ABORT is withdrawn with the other messages.
 
@@ -343,8 +355,7 @@ when the FIFO has room, no STATUS record is due and the sequencer offers no
 record. While the FIFO is full the frames therefore keep merging. The oldest
 event is not offered in a cycle in which a frame merges into it, so its record
 never leaves in the cycle its count changes, and the store never waits for the
-record writer.
-Pending events are kept when the mode ends and are cleared only by ``rst_n``.
+record writer. Pending events are kept when the mode ends and are cleared only by ``rst_n``.
 
 Microcode copies
 ----------------
@@ -366,7 +377,9 @@ Timing
 ------
 
 The scheduler was synthesized alone for the large build at the slow corner,
-from the file list of the build:
+from the file list of the build, on a version that already had the border
+registers but not yet the register cuts described in Synthesis and timing,
+under Central endpoints cut with registers:
 
 .. code-block:: sh
 
@@ -384,14 +397,12 @@ Slack at 1,876 ps   32 ps
 The slack is the layout estimate. The pending events take about 5,000 of the
 registers. ABORT, the safety abort and ``unreachable`` enter through the
 border registers, so no path from a unit input reaches the dispatcher, and
-the paths from those inputs are not among the 5,000 worst endpoints (the last
-of them has 474 ps without wire delay). Without wire delay the dispatcher keeps
-158 ps, the ring side 240 ps and the in-field unit 81 ps. The pending events
-miss the ideal clock by 3 ps in this run, on a path that starts in the ring
-side's event register. The run came before the central endpoints were cut with
-registers. The unit figures after that change, from a version without the
-border registers, are given in Synthesis and timing, under Central endpoints
-cut with registers.
+the paths from those inputs were not among the 5,000 worst endpoints (the
+last of them had 474 ps without wire delay). Without wire delay the
+dispatcher kept 158 ps, the ring side 240 ps and the in-field unit 81 ps. The
+pending events missed the ideal clock by 3 ps, on a path that started in the
+ring side's event register. The figures of later versions, the whole design
+included, are in Synthesis and timing.
 
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
@@ -491,19 +502,14 @@ tracks the copies that each group has still to send, and the model leaves such
 a group out of its pick. The testbench keeps its own time base and its own
 model of the pending events.
 
-The central safety unit has a small testbench of its own in the same folder
-(``make test-safe_central``). It drives the group fault lines and the
-scheduler comparator and checks ``fault``, ``fault_code`` and ``fault_abort``
-in every cycle against a model of the latching rules: a MEMORY code latched
-without an abort, replaced by any other code, several codes in one cycle, a
-code in the cycle of a clear, and 20,000 random cycles.
-
 The checker ``dv/sva/nmb_sched_chk.sv`` is bound to every ``nmb_sched``. It
 checks that records and messages are held until taken, that every dispatch
 fits the budget, goes to a free group, takes a pending memory and follows its
 group's microcode copies, that no memory is retried more than twice, that a
-held weight is released within the bound, and that the STATUS and ABORT
-counters never reach their limit. For the in-field mode it checks that every
+held weight is released within the bound, that the STATUS and ABORT
+counters never reach their limit, that no command is taken while the repair
+unit is not ready, and that the image port is left alone while a repair
+operation runs. For the in-field mode it checks that every
 event frame is taken in its cycle, that the order of pending memories holds
 each of them once, that no job leaves while INFIELD runs and that no in-field
 frame leaves outside the mode.
