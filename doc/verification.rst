@@ -4,13 +4,14 @@ Verification
 Models
 ------
 
-The testbenches check Neapolis-MBIST against three models written from the
-interface specification. ``nmb_sram_model`` stands in for every memory at its
-test port and repair port, with injected faults. ``nmb_ref_pkg`` is the
-transaction-level reference model, which predicts every operation, fail, log
-entry and command record. ``nmb_fault_pkg`` holds the fault descriptors and
-the pieces of the fault-location campaign. None of them is derived from the
-RTL.
+The testbenches check Neapolis-MBIST against models written from the interface
+specification, and none of them is derived from the RTL. ``nmb_sram_model``
+stands in for every memory at its test port and repair port, with injected
+faults, and ``nmb_efuse_model`` stands in for the fuse array. ``nmb_ref_pkg``
+is the transaction-level reference model, which predicts every operation, fail,
+log entry, command record and repair. ``nmb_fault_pkg`` holds the fault
+descriptors, the storage of both device models and the pieces of the
+fault-location campaign. All of them are in ``dv/models/``.
 
 Memory model
 ~~~~~~~~~~~~
@@ -203,10 +204,24 @@ walk, FUSE LOAD and the rebuild after ``rst_n``  ``fuse_crc``, ``walk_segments``
                                                  ``repair_model.rebuild``
 ================================================ ===============================
 
+The engine, group and group review testbenches take their algorithms, job
+streams and fail logs from this package. The top-level testbench takes
+``ref_memory``, ``analyse_job``, ``repair_model`` and the fuse functions, and
+predicts commands with its own model.
+
 ``ref_block.execute`` takes a command word and appends the records it expects
-to ``expected``, with the bits to compare in ``expected_mask``. It checks every
-rule that makes a command INVALID, answers NOT_AVAILABLE for the units that a
-test marks as not built, and runs a RUN job by job on the ``ref_memory`` of each selected memory.
+to ``expected``, with the bits to compare in ``expected_mask``. It covers RUN,
+DIAG, STATUS, ABORT and CONFIG, and runs a RUN job by job on the ``ref_memory``
+of each selected memory. Its INVALID checks are the field, selection,
+background and microcode rules of RUN, DIAG, ANALYZE and CONFIG. It does not
+refuse a ``WATCHDOG`` setting below 64 or an INFIELD outside its bounds, it
+applies the background rules of algorithms 0, 1 and 3 to algorithm 2, and it
+refuses a CONFIG write to ``FAULT``, which the specification allows. It answers
+NOT_AVAILABLE for RUN with alg 2 (unless ``transparent_built`` is set) and for
+every command it does not model. Only the self-test runs it. The top-level
+testbench checks every INVALID rule in its own command-level model (Top-level
+testbench, below).
+
 Give each memory under test a ``ref_memory`` with the same seed and faults as
 its memory model, or the block creates a fault-free one with zero contents.
 It predicts each command as if it ran to its end, so aborts, refusals and
@@ -349,12 +364,13 @@ both, because the repair image and the collar agree outside a repair.
 Port checks
 ~~~~~~~~~~~
 
-Every job checks the port timing of Redundancy analysis, under Protocol:
+Every job checks the port timing that the Redundancy analysis document gives
+under Protocol:
 
 - ``done`` is low after reset and in the cycle after every ``start``.
-- ``done`` rises at most ``2 x (SPARE_ROWS + SPARE_COLS) + 6`` cycles after
-  ``finish`` (14 in the large build, 10 in the small build), or the bound given
-  by ``+solve_cycles=<n>``.
+- ``done`` rises at most ``2 x (SPARE_ROWS + SPARE_COLS) + SPARE_COLS + 8``
+  cycles after ``finish`` (18 in the large build, 13 in the small build), or
+  the bound given by ``+solve_cycles=<n>``.
 - ``done``, ``verdict`` and ``alloc`` do not change until the next ``start``.
 
 ``collar``, ``loaded`` and ``kept`` carry random values outside the cycle of
@@ -390,11 +406,14 @@ version ``make test-bira_target`` measured 5,000 of 5,000 in agreement.
 Top-level testbench
 -------------------
 
-The top-level testbench ``tb_top`` drives ``nmb_top`` through its ports only,
-so it checks the block exactly as an integrator sees it. It is written from the
-interface specification, and every expected value comes from its own model or
-from the reference memory, never from the design. One testbench serves every
-top-level test, and the plusarg ``+test=<scenario>`` picks the scenario.
+The top-level testbench ``tb_top`` drives and checks ``nmb_top`` through its
+ports, as an integrator sees it. The exceptions are few and named where they
+occur: the safety tests force errors into an engine, a scheduler copy or a
+collar's comparator, the link tests drop or forge frames at the ring hops, and
+the border tests watch the scheduler's ports inside the block. It is written
+from the interface specification, and every expected value comes from its own
+model or from the reference memory, never from the design. One testbench serves
+every top-level test, and the plusarg ``+test=<scenario>`` picks the scenario.
 
 Structure
 ~~~~~~~~~
@@ -410,6 +429,9 @@ File                     Contents
                          fail log of a group
 ``tb_top_env_pkg.sv``    APB master, JTAG host, memory agents, scoreboard,
                          power monitor and the INVALID rules
+``tb_top_infield.svh``   In-field model, included in the environment package
+``tb_apb_if.sv``,        Interfaces of the APB master and the JTAG host
+``tb_jtag_if.sv``
 ``tests/*.svh``          One task per scenario
 ``campaign/``            Build configuration and file list of the fault
                          campaign
@@ -543,12 +565,13 @@ the abort cycle at one cycle before, in and after the cycle in which the
 scheduler offers that record to the host, which the testbench watches at the
 scheduler's record port.
 
-A RUN keeps its own code under ABORT only when its record was offered no
-later than the abort cycle, because until its record is written it is the
-running command. A record offered in the abort cycle counts as complete. The
-specification gives no time from the last result's take to the record, so
-when every result was taken before the abort cycle the model accepts either
-code, each checked against the cycle of the record's offer.
+A RUN keeps its own code under ABORT only when its record was offered by the
+cycle after the abort cycle, because until its record reaches the result FIFO
+it is the running command. A RUN whose last result was taken before the abort
+cycle and whose record is offered later completes ABORTED and counts that job
+as tested. The specification gives no time from the last result's take to the
+record, so when every result was taken before the abort cycle the model
+accepts either code, each checked against the cycle of the record's offer.
 
 Every command removed from the queue by ABORT must complete as ABORTED with a
 zero payload, and the RESULT entries of a removed RUN keep their values. The
@@ -569,9 +592,9 @@ between 8 x ``TIMEOUT`` and 9 x ``TIMEOUT`` + 2 x ``LAP`` + 64 cycles after
 that job ended. The RUN must complete with NOT_TESTED and no failed memory.
 Every memory of the other groups is tested, and a memory of the lost group is
 tested when its job ended at least 2 x ``TIMEOUT`` cycles before the bit rose
-and not tested when its job ended after the bit rose or never ran. The RESULT outcomes
-(pass or not tested) are compared, and the bit must still be set after the
-RUN. The next RUN must reach the group again and clear the bit.
+and not tested when its job ended after the bit rose or never ran. The RESULT
+outcomes (pass or not tested) are compared, and the bit must still be set after
+the RUN. The next RUN must reach the group again and clear the bit.
 
 Pauses and JTAG pushes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -598,7 +621,8 @@ end. It then pushes STATUS by 4-bit scans, eight TCK cycles apart, the
 specification's minimum, at 50 MHz and 62.5 MHz. After each batch the capture
 of ``CMD`` must show the last push accepted and ``jtag_overflow`` clear. A
 monitor counts the TCK cycles until the crossing is idle after each push,
-which must not exceed the 6 cycles of the specification's host notes.
+which must not exceed the 6 cycles that the interface specification gives
+under Host implementation notes, The JTAG crossing.
 Last, the test leaves the TAP in Update-DR with a CONFIG word, resets ``clk``
 alone and gives the push edge during the reset, half a cycle before the first
 edge that samples ``rst_n`` high, and 1.5 to 5.5 cycles after it. The next
@@ -709,49 +733,41 @@ the header first with bit 15 after its count bits, the words in address order,
 only bits that are ones, and the commit bits last. After FUSE LOAD the payload
 and ``FUSE_STATUS`` are compared with the model. The model predicts these
 commands from the state in which they are pushed, so a test pushes them with
-no other command outstanding. Set ``env.repair_built`` to expect them to run
-rather than complete with NOT_AVAILABLE.
+no other command outstanding.
+
+The repair checks are on in a test that sets ``env.repair_built``, as the task
+``repair_setup`` of the repair tests does, and the in-field model is on in a
+test that sets ``env.infield_built``, as ``infield_setup`` does. With either
+flag clear the model expects NOT_AVAILABLE for those commands, a code that the
+specification reserves and the design never gives, so a test that pushes
+ANALYZE, REPAIR SOFT, a fuse command or INFIELD must set the flag.
 
 Running a test
 ~~~~~~~~~~~~~~
 
 You run a registered test with ``make test-top_<scenario>``, which runs it in
-the simulator and in Verilator on the seeds listed in ``dv/top/test.mk``. Every
-test prints its steps as it goes and ends with ``PASS: <scenario>`` or with
-``FAIL`` and a nonzero exit status. A test stops after 20 errors.
+the simulator and in Verilator on the seeds listed in ``dv/top/test.mk``.
+``make sim-top_<scenario>/<seed>`` and ``make vl-top_<scenario>/<seed>`` run
+one seed in one simulator. Every test prints its steps as it goes and ends
+with ``PASS: <scenario>`` or with ``FAIL`` and a nonzero exit status. A test
+stops after 20 errors.
 
-Every test on the large build (``top_keyon``, ``top_fuse_retire``,
-``top_infield_large`` and ``top_infield_large_run``) and the campaign parts
-(``top_campaign_*``) run in the simulator alone, because Verilator takes over
-20 minutes to compile the large build and the campaign build, far longer than
-the simulator takes to run them. Every other test runs in both, and its
-Verilator run writes the coverage file that ``make coverage`` merges.
+The four tests of the large build (``top_keyon``, ``top_fuse_retire``,
+``top_infield_large`` and ``top_infield_large_run``) and the four campaign
+parts (``top_campaign_0``, ``_32``, ``_63`` and ``_94``) run in the simulator
+alone, because Verilator takes over 20 minutes to compile the large build and
+the campaign build, far longer than the simulator takes to run them. Every
+other top-level test runs in both, and its Verilator run writes the coverage
+file that ``make coverage`` merges.
 
 ``top_keyon`` issues the key-on command of the requirements (RUN groups=0xFF
 alg=0 bg=ALL budget=24) to the large build in light mode. The testbench then
 follows test mode and the drawn power of every memory and compares the drawn
 power with the budget in every cycle, but it does not check the memory
 operations, which the small-build tests cover. The run takes about 1.6 million
-cycles, because memory 0 (16K words) alone needs 1.47 million. It is the
-longest run of ``make test`` and takes one simulator thread, like every other
-run.
-
-These are the simulator's times on the large build, for the key-on run on an
-idle machine with the simulator's default threads and for the in-field run on
-one thread on the shared machine:
-
-=================================== ===========================================
-Step                                Time
-=================================== ===========================================
-Compile of the large build          About 10 s, kept in ``build/sim_cache``
-``top_keyon`` run                   About 2,000 cycles per second on about 2.4
-                                    cores, so about 14 minutes in all
-``top_infield_large`` run           121 CPU seconds for 33,165 cycles
-=================================== ===========================================
-
-In Verilator the same build took about 6 minutes to translate and 14 minutes of
-CPU time to compile at -O1, and the key-on run reached about 1,250 cycles per
-second on one core, so the two together took over 45 minutes.
+cycles (``make test-top_keyon``), because memory 0 (16K words) alone needs
+10 x 16,384 x 9 = 1.47 million. It is the longest run of ``make test`` (see
+Build and run time).
 
 ============================ ==================================================
 Plusarg                      Meaning
@@ -802,6 +818,9 @@ The testbench takes these readings, and a test that depends on them says so.
 Build and run time
 ------------------
 
+Verilator builds
+~~~~~~~~~~~~~~~~
+
 Every Verilator binary compiles its model at -O1 and its start-up code at -O0
 (``VL_CFLAGS`` in the ``Makefile``), unless its ``test.mk`` sets
 ``NAME_VL_CFLAGS``. At -O0 a run takes three to six times as long and the
@@ -833,15 +852,18 @@ reason given in its ``test.mk``. Every other binary keeps -O1.
 Each binary also compiles the same objects of Verilator's run-time library,
 about 17 CPU seconds. These go through ccache when it is installed, with its
 cache in ``build/vl/ccache``, so only the first build of a run compiles them.
-The build of ``nmb_safe_central_tb`` took 25 CPU seconds with them cached and
-44 s without.
+The build of ``nmb_safe_central_tb`` (``make vl-safe_central``) took 25 CPU
+seconds with them cached and 44 s without.
+
+Simulator cache
+~~~~~~~~~~~~~~~
 
 The simulator keeps the compiled design in ``build/sim_cache``, one folder per
 testbench, top and build, shared by all runs of those. The simulator checks
 the sources against the cache, recompiles when they differ, and writes a cache
 file whole before it replaces the old one. Two runs side by side, one from
 an empty cache and one from a cache that a ``top_budget`` run had filled, gave
-these CPU times:
+these CPU times (``make sim-top_registers/1`` and ``make sim-top_status/1``):
 
 =================== ================= =================
 Test, seed 1        Empty cache, s    Filled cache, s
@@ -857,15 +879,40 @@ within the noise of the shared machine. Note that a simulator run at one
 thread still takes about two cores of CPU time for its wall time. Runs that
 start together, such as the four campaign parts, each compile their own.
 
-``top_keyon`` takes one thread. Most of its work is done by the simulator's
-main thread while the others wait, so more threads cost far more CPU time than
-they save in wall time. At the raised priority described below, two runs of
-the first 100,000 cycles side by side took 188 s of wall time and 168 CPU
-seconds on one thread, and 174 s and 316 CPU seconds on four. The whole run
-took 1,039 s of wall time and 1,434 CPU seconds on one thread at a load of
-about 7, against 1,094 s and 1,602 CPU seconds on four at a load of about 10.
-An earlier measurement at the default priority, 283 CPU seconds for the first
-150,000 cycles on one thread, had favoured four threads.
+Large build and the key-on run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the simulator's times on the large build, for the key-on run on an
+idle machine with the simulator's default threads, before it was set to one
+thread, and for the in-field run on one thread on the shared machine
+(``make sim-top_keyon/1`` and ``make sim-top_infield_large/1``):
+
+=================================== ===========================================
+Step                                Time
+=================================== ===========================================
+Compile of the large build          About 10 s, kept in ``build/sim_cache``
+``top_keyon`` run                   About 2,000 cycles per second on about 2.4
+                                    cores, so about 14 minutes in all
+``top_infield_large`` run           121 CPU seconds for 33,165 cycles
+=================================== ===========================================
+
+In Verilator the same build took about 6 minutes to translate and 14 minutes of
+CPU time to compile at -O1, and the key-on run reached about 1,250 cycles per
+second on one core, so the two together took over 45 minutes.
+
+``top_keyon`` takes one simulator thread, like every other run. Most of its
+work is done by the simulator's main thread while the others wait, so more
+threads cost far more CPU time than they save in wall time. These runs of
+``make sim-top_keyon/1`` gave the choice:
+
+- The first 100,000 cycles, two runs side by side at a niceness of -10, took
+  188 s of wall time and 168 CPU seconds on one thread, and 174 s and 316 CPU
+  seconds on four.
+- The whole run took 1,039 s of wall time and 1,434 CPU seconds on one thread
+  at a load of about 7, against 1,094 s and 1,602 CPU seconds on four threads
+  at -10 and a load of about 10.
+- An earlier measurement at the default niceness, 283 CPU seconds for the
+  first 150,000 cycles on one thread, had favoured four threads.
 
 ``top_keyon`` also runs at a niceness of -10 (``top_keyon_NICE``), so that on
 a full machine it goes ahead of every other job. Its run is the longest
@@ -874,14 +921,19 @@ simulator, which no other core can take over. Two runs of the first 80,000
 cycles side by side, on the shared machine at a load of about 16, took 236 s
 of wall time at -10 and 554 s at the default niceness. The whole run on four
 threads took 2,090 s of wall time and 1,963 CPU seconds at -10 with the
-machine at a load of 10 to 17, and 1,094 s and 1,602 CPU seconds at a load of
-about 10, against 1,982 s and 2,111 CPU seconds at the default niceness in an
-earlier CI run.
-A niceness below zero needs root. Without it, the run goes on at the default
-niceness after a warning from ``nice``.
+machine at a load of 10 to 17, against 1,982 s and 2,111 CPU seconds at the
+default niceness in an earlier CI run. A niceness below zero needs root.
+Without it, the run goes on at the default niceness after a warning from
+``nice``.
 
-The review and group tests start right after the Verilator builds
-(``EARLY_TESTS`` in the ``Makefile``), ahead of the other unit tests, because
-their Verilator builds and runs are the longest of the unit tests. In the
-earlier order the Verilator run of ``review_group`` (249 s) started late and
-ended after the key-on run, among the last jobs of the CI run.
+Order of the jobs
+~~~~~~~~~~~~~~~~~
+
+Make starts prerequisites in their order, so ``make test`` lists the longest
+runs first (``FIRST_TESTS`` in the ``Makefile``: ``top_keyon``,
+``top_fuse_retire`` and the four campaign parts), then every Verilator build,
+then the review and group tests (``EARLY_TESTS``), and then the rest. The
+review and group tests go ahead of the other unit tests because their
+Verilator builds and runs are the longest of the unit tests. In the earlier
+order the Verilator run of ``review_group`` (249 s) started late and ended
+after the key-on run, among the last jobs of the CI run.
