@@ -2,12 +2,21 @@ Test plan
 =========
 
 Every feature of Neapolis-MBIST is checked by at least one self-checking test
-that runs under ``make test`` on fixed seeds, in the simulator and, except the
-tests of the large build and the campaign, in Verilator. Most features are checked at the top level, where the testbench drives
-``nmb_top`` only through its ports and predicts every outcome from the
-interface specification. The hardest units also have testbenches of their own,
-and where a unit test is the better place for a check, the tables below name
-it.
+that runs under ``make test`` on fixed seeds. Most features are checked at the
+top level, where the testbench drives ``nmb_top`` through its ports and
+predicts every outcome from the interface specification. The hardest units
+also have testbenches of their own, and where a unit test is the better place
+for a check, the tables below name it.
+
+``make test`` runs 131 tests, 77 at the top level and 54 unit tests, on 202
+seeds in all, which gives 202 runs in the simulator and 194 in Verilator. Every
+test runs in the simulator and in Verilator, except eight top-level tests that
+run in the simulator alone because Verilator takes too long to compile their
+builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large`` and
+``top_infield_large_run`` on the large build, and the four campaign parts
+``top_campaign_0``, ``_32``, ``_63`` and ``_94``. No test runs in Verilator
+alone. The unit tests of the large build run in both. The seeds of every test
+are listed in its ``test.mk``.
 
 The top-level tests are named ``top_<scenario>``. Each of them runs the small
 build unless the table says otherwise. You run one with ``make
@@ -136,8 +145,8 @@ Redundancy analysis
 
 The unit tests ``bira`` (small build, seeds 1 to 3) and ``bira_large`` (large
 build, seeds 4 and 5) run every case below, then 400 random jobs, each checked
-against the reference model. Every job also runs the port checks of the
-verification notes.
+against the reference model. Every job also runs the port checks that the
+Verification document gives under Redundancy analysis testbench.
 
 ================================================== ============================
 Feature or corner case                             Test
@@ -192,9 +201,11 @@ checked
 ABORT between the read and the write of one        top_abort_sweep
 operation, the aborted RUN's payload and RESULT
 entry, then a RUN that starts clean
-ABORT at 0 to 250 cycles after a RUN, once and     top_abort_dispatch
-twice, with the payload in the range that a job on
-its way to a collar allows
+Two ABORTs 2 to 6 cycles apart, 0 to 250 cycles    top_abort_dispatch
+after a RUN (DR-5), and ABORT followed at once by
+a RUN, 0 to 63 cycles after a RUN (DR-4), with the
+payload in the range that a job on its way to a
+collar allows
 Bit errors and lost beats on every hop, retried    top_link_errors
 without a trace in the results
 Every acknowledgement to one group lost in mid-RUN top_link_errors
@@ -223,6 +234,10 @@ fuse load and after it, every memory word kept
 trst_n alone and a TMS reset in mid-scan, with an  top_reset_tap
 IDCODE scan from the first TCK after it
 TAP reset while a push crosses to clk              top_reset_tap
+tck stopped in a random TAP state, then rst_n      top_tck_stopped
+alone, 24 times: nothing pushed, the queue and the
+result FIFO empty, and nothing pushed when the TAP
+walks on and is reset by trst_n
 ABORT and rst_n inside a transparent word of RUN   top_infield
 alg=2, then a RUN, every word of every memory kept
 ================================================== ============================
@@ -233,7 +248,7 @@ ABORT and faults at a border
 These tests watch the scheduler's down and up ports and its stop lines inside
 ``nmb_top`` without driving them. The model then knows which job the link took
 before the abort cycle and which result reached the scheduler, so it predicts
-the payload of an aborted RUN exactly (see Aborts in the verification notes).
+the payload of an aborted RUN exactly (Verification, Aborts).
 Every case is followed by a RUN whose results are checked in full.
 
 ================================================== ============================
@@ -272,6 +287,58 @@ record comes later than the cycle after the abort
 cycle completes ABORTED
 ================================================== ============================
 
+Safety
+------
+
+Each test forces an error in mid-command on the small build and checks the
+fault code at the ports and in ``FAULT``, that every collar is functional
+within ``STOP_BOUND`` cycles, that every open and queued command ends as the
+specification says, that the fault holds until it is cleared by APB or by
+CONFIG, and that a RUN after the clear passes. Functional traffic and its read
+checks stay on throughout.
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+Reads in flight of group 0's second engine changed top_safety_lockstep_engine
+for one cycle in mid-RUN, with a DIAG and a CONFIG
+queued: LOCKSTEP_ENG
+A stop line of the second scheduler inverted for   top_safety_lockstep_sched
+one cycle in mid-RUN: LOCKSTEP_SCHD
+The comparator of the smallest memory of group 0   top_safety_check_missed
+(tested last in its group) held at zero, so it
+misses its check: CHECK_MISSED
+Both engines of group 0 stalled under ``WATCHDOG`` top_safety_watchdog
+100: WATCHDOG, 100 to 116 cycles after the last
+progress
+An engine upset, then a scheduler upset in a RUN   top_safety_second_fault
+pushed while the first fault is latched: the RUN
+aborted and the first code kept
+A lockstep fault of an engine or of the scheduler  top_safety_fuse_engine,
+at the header, the records, the CRC and the        top_safety_fuse_sched
+read-back of FUSE PROGRAM: the command aborted,
+the segment uncommitted and skipped by FUSE LOAD,
+and a later segment appended after it (DR-7)
+A difference held for 5,000 cycles in the second   top_safety_sched_hold,
+scheduler or in the second engine of group 0, with top_safety_engine_hold
+commands pushed meanwhile: queued commands end
+aborted, STATUS and ABORT complete, a clear while
+the difference lasts is followed by the same fault
+Lockstep faults of an engine and of the scheduler, top_safety_infield_engine,
+a missed check and a watchdog stall inside an      top_safety_infield_sched,
+in-field window of every group: the mode ends,     top_safety_infield_check,
+every collar functional with its functional        top_safety_infield_watchdog
+contents, then a transparent RUN passes
+An in-field fail raises MEMORY and aborts nothing, top_safety_infield_memory
+the mode goes on and a DIAG runs, then a lockstep
+fault in mid-window replaces MEMORY and ends the
+mode
+================================================== ============================
+
+The unit tests ``safe_group`` and ``safe_central`` run each safety unit alone
+against a model of the watchdog, the fault lines and the latch (Safety unit,
+Testing).
+
 Transparent test
 ----------------
 
@@ -288,6 +355,10 @@ A transparent write to another word leaves the     collar, collar_large
 dirty flag of the saved word
 RUN alg=2 without bg_all refused, and the          top_invalid
 background mask ignored
+Large build, in the simulator alone: RUN alg=2 on  top_infield_large_run
+two memories of 144 bits with random contents, and
+a stuck bit against the stored value read back by
+DIAG, every word kept
 ================================================== ============================
 
 In-field mode
@@ -320,6 +391,9 @@ reported once, no group unreachable
 Every in-field frame of one group lost: INFIELD    top_infield_late_frame
 completes with NOT_TESTED, the other group runs,
 the group is unreachable until the next INFIELD
+Large build, in the simulator alone: windows of 64 top_infield_large
+operations on every group for eight periods, the
+first four memories of every group given a window
 ================================================== ============================
 
 Redundancy analysis, repair and fuses
@@ -332,6 +406,8 @@ run.
 ================================================== ============================
 Feature or corner case                             Test
 ================================================== ============================
+The reference model's analysis, CRC and segment    top_repair_model
+walk against cases worked out by hand
 A row that needs a spare row, a stuck I/O that     top_repair_rows_cols
 needs a spare column, both in one memory, through
 RUN, ANALYZE of one group and of all, REPAIR SOFT
@@ -388,25 +464,29 @@ port is checked after the power-up load (DR-6)
 Targets
 -------
 
-Each target prints one line of the form ``TARGET <name>: <value> (limit
-<limit>) PASS``.
+Each target test prints one line that begins with ``TARGET`` and fails when
+its value misses the limit. The element cost and fault location lines take the
+form ``TARGET <name>: <value> (limit <limit>) PASS`` (or ``FAIL``), and the
+other two give the value and the limit in words.
 
-================================================== ============================
-Target                                             Test
-================================================== ============================
-Element cost at most N x k + 8 on several          top_element_cost
+========================================== ======================= ===================
+Target                                     Line                    Test
+========================================== ======================= ===================
+Element cost at most N x k + 8 on several  ``element_cost``        top_element_cost
 geometries
-2,000 single faults, at least 98% located to       top_campaign_0,
-address and bit, misses printed by class           top_campaign_32,
-                                                   top_campaign_63,
-                                                   top_campaign_94
-Key-on schedule on the large build, 85% of budget  top_keyon
-24 in use and never exceeded, in light mode (test
-mode and drawn power only)
-5,000 random fail maps, at least 98% of verdicts   bira_target
-equal to the exhaustive search, misses printed by
-kind
-================================================== ============================
+2,000 single faults, at least 98% located  ``fault_location``,     top_campaign_0,
+to address and bit, misses printed by      one per part, with its  top_campaign_32,
+class                                      run numbers             top_campaign_63,
+                                                                   top_campaign_94
+Key-on schedule on the large build, 85% of ``keyon_budget_use``    top_keyon
+budget 24 in use and never exceeded, in
+light mode (test mode and drawn power
+only)
+5,000 random fail maps, at least 98% of    ``bira_verdicts``       bira_target
+verdicts equal to the exhaustive search,
+misses printed by expected and seen
+verdict
+========================================== ======================= ===================
 
 The campaign runs on its own build configuration in ``dv/top/campaign``. It
 has the RTL and field widths of the small build, with 2 groups of 8 memories of
@@ -423,18 +503,79 @@ Every case of the design review, DR-1 to DR-11, R2-1 to R2-6, R3-1 to R3-4
 and L-1 to L-3, names the tests or runs that cover it in its row of the
 Design review table.
 
+Unit tests
+----------
+
+Most unit testbenches are described with their units, and the table names the
+document and section. It lists every unit test with its build and seeds.
+
+================================ ================= ============================
+Tests                            Builds and seeds  Contents
+================================ ================= ============================
+march, march_large, march_pause  small 1 to 3,     March engine, Verification
+                                 large 4 and 5,
+                                 small 6
+group_infield                    small 1 and 2     March engine, Verification
+group                            small 1 and 2     Group 0 with its collars
+                                                   and memory models, every
+                                                   job against the reference
+                                                   stream and log, element
+                                                   cost at the memory port,
+                                                   stops, resets and log
+                                                   read-outs at full fail rate
+rbus_merge                       small 1 and 2     Return bus merge alone,
+                                                   latency and contents for
+                                                   several arities and widths
+collar, collar_large             small 1 to 3,     Memory collar, Verification
+                                 large 4 and 5
+diag, diag_large                 small 1 to 3,     Fail log, Verification
+                                 large 4
+bira, bira_large, bira_outside,  small 1 to 3,     Redundancy analysis above,
+bira_target                      large 4 and 5,    and Verification,
+                                 small 1, large 1  Redundancy analysis
+                                                   testbench
+review_group,                    small 1           Group datapath cases of the
+review_reset_ports,                                design review (Design review
+review_por_startup,                                table)
+review_por_midjob,
+review_analysis
+host, host_large                 small 1 and 2,    Host alone: reset values,
+                                 large 3           every PSLVERR case, the TAP
+                                                   instructions, pushes from
+                                                   both sides and a full
+                                                   queue, the ABORT and STATUS
+                                                   bypass, the result FIFO,
+                                                   each reset alone in
+                                                   traffic, ``tck`` stopped in
+                                                   every TAP state, random
+                                                   traffic at 5 to 50 MHz
+``link_*`` (23 tests)            small and large,  Link, Tests
+                                 seeds in its
+                                 ``test.mk``
+sched, sched_large               small 1 to 3,     Scheduler, Tests
+                                 large 4 and 5
+safe_group, safe_central         small 1 and 2     Safety unit, Testing
+repair, repair_large             small 1 and 2,    Repair unit, Verification
+                                 large 3
+ram, ram_macro                   small 1 to 3      RAM wrappers, Verification
+models_small, models_large       small 1 and 2,    Verification, Self-test
+                                 large 1
+================================ ================= ============================
+
 Limits of the top-level tests
 -----------------------------
 
-The fail count saturating at 65535 needs more failing reads than a short test
-gives, and is left to the diag unit test. In the small build the link cannot
-hold an in-field frame past its group's first window time, so a start at a
-later window time by the late-frame rule is checked in ``group_infield`` only.
-The specification lets two cases of an aborted RUN count either way (a job
-that ended just before the ABORT, and a job on its way to a collar), so the
-tests that see only the ports accept both, as the verification notes describe
-under Aborts. The link hands a job over and changes ``unreachable`` on fixed
-beats of its slot, so ``top_unreachable_dispatch`` reaches four offsets
-between the flag and a job hand-over to another group: the same cycle, the
-flag 15 and 45 cycles before the hand-over and 285 cycles after it (``make
-sim-top_unreachable_dispatch/1``). Other offsets are not swept.
+- The fail count saturating at 65535 needs more failing reads than a short
+  test gives, so it is left to the ``diag`` unit test.
+- In the small build the link cannot hold an in-field frame past its group's
+  first window time, so a start at a later window time by the late-frame rule
+  is checked in ``group_infield`` only (Verification, In-field model).
+- The specification lets two cases of an aborted RUN count either way (a job
+  that ended just before the ABORT, and a job on its way to a collar), so the
+  tests that see only the ports accept both (Verification, Aborts). The border
+  tests count both exactly.
+- The link hands a job over and changes ``unreachable`` on fixed beats of its
+  slot, so ``top_unreachable_dispatch`` reaches four offsets between the flag
+  and a job hand-over to another group: the same cycle, the flag 15 and 45
+  cycles before the hand-over and 285 cycles after it (``make
+  sim-top_unreachable_dispatch/1``). Other offsets are not swept.
