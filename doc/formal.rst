@@ -1,16 +1,16 @@
 Formal proofs
 =============
 
-Six blocks are proved with SymbiYosys: the host's command and result FIFO,
-the JTAG push crossing, the link node, the fail log, the redundancy analysis
-and the scheduler's dispatcher. Three more proofs cover the collar's
-ownership of the memory port, the engine's watchdog and the length of an
-in-field window. Each has a harness in ``dv/formal/`` that instantiates the
-RTL by its ports, drives the inputs under assumptions that follow the
-interface specification, and checks the outputs against a small reference
-written from the specification. The same properties are written as concurrent assertions
-in the bound checkers of ``dv/sva/``, so they also run in every unit and
-top-level test, in the simulator and in Verilator.
+Six blocks are proved with SymbiYosys: the host's command and result FIFO, the
+JTAG push crossing, the link node, the fail log, the redundancy analysis and
+the scheduler's dispatcher. Three more proofs cover the collar's ownership of
+the memory port, the engine's watchdog and the length of an in-field window.
+Each has a harness in ``dv/formal/`` that instantiates the RTL by its ports,
+drives the inputs under assumptions that follow the interface specification,
+and checks the outputs against a small reference written from the
+specification. The same properties are written as concurrent assertions in the
+bound checkers of ``dv/sva/``, so they also run, in the simulator and in
+Verilator, in every test whose testbench contains the unit.
 
 Most proofs are by induction. Where the reference alone is not inductive, the
 harness also states how the block's own registers follow the reference (the
@@ -29,9 +29,11 @@ Running the proofs
 ------------------
 
 Run ``make formal``. Every task of every ``dv/formal/*.sby`` file runs, and
-the target fails unless each task ends in PASS. A counterexample, an
-undecided proof, a crash or the time limit of 900 seconds per task is a
-failure. The logs and traces are placed in ``build/formal/``.
+the target fails unless each task ends in PASS. ``make formal-<name>`` runs
+the tasks of one file, for example ``make formal-diag``. The nine files hold
+24 tasks. A counterexample, an undecided proof, a crash or the time limit of
+900 seconds per task is a failure. The logs and traces are placed in
+``build/formal/``.
 
 Results
 -------
@@ -292,7 +294,7 @@ holds the fail the harness expects with the entry it points to, and that the
 read-out's state follows the request's age.
 
 The proof task took 8 seconds of wall time and 4 seconds of CPU time, and the
-cover task 6 seconds of wall and 4 of CPU time.
+cover task 6 seconds of wall and 4 of CPU time (``make formal-diag``).
 
 The smaller size leaves out the 64 entries of both builds, the read-out's
 search in slices of eight (the proof configuration searches two halves of
@@ -342,7 +344,8 @@ on a line taken or kept. A cover reaches a repairable job of 10 fails at
 step 19.
 
 The proof task took 18 seconds of wall time and 21 seconds of CPU time, and
-the cover task 16 seconds of wall time and 14 of CPU time.
+the cover task 16 seconds of wall time and 14 of CPU time (``make
+formal-bira``).
 
 The small build leaves out the second spare row and column of the large build
 and its six solve orders. The verdict's exactness against an exhaustive
@@ -598,8 +601,7 @@ Not proved
   time would be needed to bound them.
 - The link node's sending side (fragments, their retries and the give-up),
   the turns between events and other messages, and the central endpoint. The
-  retry protocol as a whole is model-checked (see Protocol model in the link
-  documentation).
+  retry protocol as a whole is model-checked (Link, Protocol model).
 - The fail log of both builds at 64 entries, and the contents of its
   read-out answers. The same induction at 64 entries with the small build's
   widths did not end within 6 minutes. Simulation covers both
