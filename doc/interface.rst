@@ -226,7 +226,9 @@ Resets
 ------
 
 ``rst_n`` resets every register of the ``clk`` domain except the repair
-update registers of the collars and the collars' save state. The command
+update registers of the collars, their segments of the repair chain and the
+collars' save state. A chain sequence starts with a capture of the update
+registers, so a segment's value left from before the reset is never seen. The command
 queue, the result FIFO and every job are lost, and every collar returns to
 functional mode. A collar that holds a word inverted by a transparent test
 keeps ``func_busy`` high until it has written the saved word back, which it
@@ -242,7 +244,7 @@ result register while the ``clk`` domain is in reset takes no record.
 
 ``por_n`` is the power-on reset. It must be low whenever power comes up. It
 resets everything that ``rst_n`` resets, and also clears the repair update
-registers and the collars' save state. The ``clk`` domain is in reset while
+registers, the chain segments and the collars' save state. The ``clk`` domain is in reset while
 either of the two is low.
 
 ``trst_n``, or five ``tck`` cycles with ``tms`` high, resets the TAP to
@@ -1406,8 +1408,10 @@ Watchdog
 ~~~~~~~~
 
 Progress of an engine is a memory operation sent to a collar or one step of a
-pause. While an engine has a job (from taking it until its result is offered
-to the link), the group safety unit counts the cycles without progress. When
+pause. While an engine has a job at its collar (from taking the job until its
+exit answer, its refusal or a stop before the enter), the group safety unit
+counts the cycles without progress. The wait for the redundancy analysis and
+for the link to take the result is not counted. When
 the count reaches the value of the ``WATCHDOG`` register, the group raises
 WATCHDOG and the engine gives up what it waits for:
 
