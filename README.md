@@ -115,13 +115,33 @@ a `TARGET` line.
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
-and `make synth-large`, outside CI), of this version with every unit, described in
-[syn/README.rst](syn/README.rst):
+and `make synth-large`, outside CI), of version 1.0 with every unit, described
+in [syn/README.rst](syn/README.rst):
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
 |---|---|---|---|---|
-| small | 174,788 | 26,741 um2 | +4.6 ps | +214 ps |
-| large | 1,060,876 | 163,442 um2 | +1.0 ps | -11.1 ps (an engine's address generator, see Known issues) |
+| small | 175,192 | 26,827 um2 | +9.3 ps | +111.9 ps |
+| large | 1,064,775 | 164,049 um2 | +1.3 ps | +3.0 ps |
+
+Both builds meet the clock by the layout estimate, which decides, and the
+ideal clock at every endpoint. The margin at the worst ideal-clock endpoints is
+thin and moves between runs: in the run before, of the RTL before the last
+scheduler change, the estimate was met but the fuse program's CRC missed the
+ideal clock by 47.3 ps. Every unit meets both corners after routing (below).
+
+Layout of every unit of `syn/pnr/units.txt` (`make pnr`, outside CI), 11 units
+of the small build and 24 of the large build, on version 1.0: every net
+routed, no DRC violation from the router, no negative setup or hold slack at
+the slow and fast corners (worst setup slack +274.5 ps, worst hold slack
++13.9 ps), and every routed netlist proved equal to its RTL. The synthesized
+netlist of the small build passes the smoke test (`make gate-smoke`) and
+leaves reset from unknown values with every control output known
+(`make gate-reset`), both run by `make pnr`. No layout of a whole build was
+run. The small build holds some 175,000 cells and the large build over a
+million, far past the 40,000 cells that one layout takes in reasonable time,
+so the layout runs unit by unit, the large build's group and scheduler by
+their parts. The figures of each unit are in
+[syn/README.rst](syn/README.rst).
 
 `make mutants` runs the 35 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs. Rows 29, 31, 33, 36 and 45 left the table when their
@@ -179,10 +199,11 @@ names (`nmb_host_fifo.sv` belongs to host):
 
 ## Known issues
 
-- Every test on the large build and the four campaign parts run in the
+- Every top-level test on the large build and the four campaign parts run in the
   simulator alone, so their runs add nothing to the coverage figures. The
   reason is Verilator's compile time, over 20 minutes for the large build and
-  for the campaign build.
+  for the campaign build. Those tests still pass or fail in every CI run, so
+  this is a limit of the coverage figures only.
 - The link's CRC-16 finds every error of up to three bits, every burst of up
   to 16 bits (so any error within two adjacent beats) and two beats changed by
   the same value, and misses about 1 in 65,536 of the other patterns. This is
@@ -265,19 +286,6 @@ names (`nmb_host_fifo.sv` belongs to host):
   time, so a start at a later window time by the late-frame rule is tested in
   `group_infield` only. This is a limit of the top-level test, not of the
   design.
-- Timing: `make synth-large` and `make synth-small` exit 0 on this version,
-  and both builds meet the clock by the layout estimate (+1.0 ps large,
-  +4.6 ps small), but in the large build two endpoints still miss the ideal
-  clock, both in one engine's address generator: `u_agen.mirror` of group 2's
-  first engine copy, at -11.1 ps, on a path that starts at its `on_mirror`
-  flag and runs through the engine's address select back into the mirror
-  step. In two whole-design runs of earlier drafts the address generator's
-  worst endpoint was -19 ps and -140 ps, so the path must be cut with a
-  register before the layout. The small build meets the ideal clock at every endpoint (+214 ps).
-- Layout: `make pnr` laid out every unit alone with no negative setup or hold
-  slack at either corner, on a version before this one, and no layout of the
-  whole design was run. Each build is far past the 40,000 cells that one
-  layout takes in reasonable time, so the layout runs unit by unit.
 - The top-level model accepts either count for the two cases of an aborted RUN
   that the specification leaves open and the ports do not show: a job that
   ended less than 2 x `TIMEOUT` cycles before the ABORT, and a job on its way
@@ -336,15 +344,16 @@ when a cover property of the checkers in `dv/sva/` is never reached. Lines and
 cover properties left out are listed with their reasons in
 `dv/coverage/exclusions.tsv`, and the points never reached in
 `build/coverage/uncovered.txt`. `make formal` runs the SymbiYosys proofs
-described in [doc/formal.rst](doc/formal.rst). `make mutants` runs the mutants
-of `dv/mutants/table.tsv` for every unit whose own tests passed, and proves the
-waived rows equivalent with eqy (see
+described in [doc/formal.rst](doc/formal.rst). `make mutants` waits for the catching
+test of every row of `dv/mutants/table.tsv`, then runs every row against its
+test (a row whose test is a known issue is reported as not run), and proves
+the waived rows equivalent with eqy (see
 [dv/mutants/README.rst](dv/mutants/README.rst)). `make lint` runs Verilator
 `-Wall` and slang on both builds, with the waivers in `lint/waivers.vlt`, with
 both bodies of the RAM wrappers. `make elab` elaborates both builds in
 synthesis and refuses latches, combinational loops and undriven or multiply
 driven nets. `make model` runs the Murphi model of the link protocol and is not
-part of CI. The BIRA target needs Python 3 with NumPy. The tools behind each
+part of CI. It needs the Debian package rumur (`apt-get install rumur`). The BIRA target needs Python 3 with NumPy. The tools behind each
 step are listed in [tools/README.rst](tools/README.rst).
 
 Each seed of a test is a target of its own in each simulator (`sim-NAME/SEED`
@@ -369,10 +378,12 @@ time, the number of cores by default.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, and the file lists of both builds |
-| `dv/` | Models, unit testbenches, the top-level testbench, bound checkers, mutant table, test cases |
+| `dv/` | Models, unit testbenches, the top-level testbench and its tests, bound checkers, proofs, mutant table, coverage exclusions |
 | `doc/` | Interface specification, design notes, design review, verification |
 | `model/` | Murphi model of the link protocol |
-| `scripts/` | Mutant draw and run, fail-map draw and exhaustive verdict search |
-| `syn/` | Timing constraints and synthesis notes |
+| `scripts/` | Mutant draw and run, coverage merge, fail-map draw and exhaustive verdict search |
+| `syn/` | Timing constraints, synthesis notes, the layout's config, unit list and report check, gate-level tests |
 | `sw/` | C register header |
 | `tools/` | Commands of the team's own tools |
+| `lint/` | Lint waivers, each with its reason |
+| `.ci/` | The CI entry point |
