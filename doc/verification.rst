@@ -211,16 +211,22 @@ predicts commands with its own model.
 
 ``ref_block.execute`` takes a command word and appends the records it expects
 to ``expected``, with the bits to compare in ``expected_mask``. It covers RUN,
-DIAG, STATUS, ABORT and CONFIG, and runs a RUN job by job on the ``ref_memory``
-of each selected memory. Its INVALID checks are the field, selection,
-background and microcode rules of RUN, DIAG, ANALYZE and CONFIG. It does not
-refuse a ``WATCHDOG`` setting below 64 or an INFIELD outside its bounds, it
-applies the background rules of algorithms 0, 1 and 3 to algorithm 2, and it
-refuses a CONFIG write to ``FAULT``, which the specification allows. It answers
-NOT_AVAILABLE for RUN with alg 2 (unless ``transparent_built`` is set) and for
-every command it does not model. Only the self-test runs it. The top-level
-testbench checks every INVALID rule in its own command-level model (Top-level
-testbench, below).
+DIAG, STATUS, ABORT, CONFIG and the command side of INFIELD, and runs a RUN job
+by job on the ``ref_memory`` of each selected memory. A word completes with
+INVALID when it breaks a rule of the interface specification, section Command
+word fields, or one of the algorithm, window and window bound rules of section
+INFIELD. A valid INFIELD completes with OK and starts the in-field mode, which
+ABORT and ``reset`` end. While the mode runs, RUN, ANALYZE, REPAIR SOFT, FUSE
+PROGRAM, FUSE LOAD, INFIELD and CONFIG writes to ``UCODE`` complete with BUSY,
+and the other commands are served as usual. The windows and their events are
+not predicted. A CONFIG write to ``FAULT`` is accepted and changes nothing in
+the block, which holds no fault. It answers NOT_AVAILABLE for RUN with alg 2,
+whose transparent pass it does not predict, and for every other command it
+does not model. The ``transparent_built`` flag, which would let RUN with alg 2
+through, is never set, because the block would then run algorithm 2 as an
+ordinary March over every background. Only the self-test runs it. The
+top-level testbench checks every INVALID rule in its own command-level model
+(Top-level testbench, below).
 
 Give each memory under test a ``ref_memory`` with the same seed and faults as
 its memory model, or the block creates a fault-free one with zero contents.
@@ -293,11 +299,20 @@ Self-test
 cases at every latency, each fault rule and the spares, the memory model
 against ``ref_memory``, the address orders, data words and operation streams
 against hand-written sequences on small geometries, the fail log, the command
-records and the campaign pieces. It also runs a campaign of 400 faults on the
-reference model alone and requires 98% of them located. You run it with
-``make test-models_small`` and ``make test-models_large``. The analysis cases,
-CRC values and segment walks worked out by hand run against the reference
-model in ``make test-top_repair_model``.
+records and the campaign pieces. Every INVALID rule of sections Command word
+fields and INFIELD has directed cases that break it and cases that just meet
+it, among them the window bound at its least period and one cycle below. The
+group, memory number and background ranges can be broken only in the small
+build. Every BUSY rule has a case during a running INFIELD, and so has the end
+of the mode by ABORT and by ``reset``. The expected codes and register values
+are written from the specification, not taken from ``ref_block``. A word that
+passes the checks but whose effect the block does not predict, such as a RUN
+with alg 2, is checked with ``command_valid`` alone. The self-test also runs a
+campaign of 400 faults on the reference model alone and requires 98% of them
+located. You run it with ``make test-models_small`` and
+``make test-models_large``. The analysis cases, CRC values and segment walks
+worked out by hand run against the reference model in
+``make test-top_repair_model``.
 
 Redundancy analysis testbench
 -----------------------------

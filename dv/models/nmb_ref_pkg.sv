@@ -892,6 +892,10 @@ package nmb_ref_pkg;
   // and unreachable groups. Each executed command appends its records to
   // expected, with the bits that can be compared in expected_mask.
   class ref_block;
+    localparam int unsigned WatchdogMin = 64;
+    localparam int unsigned SaveWaitLog2 = 3;
+    localparam int unsigned WindowOverhead = 64;
+
     mem_geom_t          geoms             [   NUM_MEMS];
     ref_memory          memories          [   NUM_MEMS];
     int unsigned        weights           [   NUM_MEMS];
@@ -914,7 +918,9 @@ package nmb_ref_pkg;
 
     // Units built so far
     bit                 transparent_built;
-    bit                 analysis_built;
+
+    // In-field mode, from an accepted INFIELD to ABORT or rst_n
+    bit                 infield;
 
     logic        [63:0] expected          [          $];
     logic        [63:0] expected_mask     [          $];
@@ -926,7 +932,6 @@ package nmb_ref_pkg;
       end
       foreach (logs[g]) logs[g] = new();
       transparent_built = 1'b0;
-      analysis_built    = 1'b0;
       reset();
     endfunction
 
@@ -944,7 +949,8 @@ package nmb_ref_pkg;
       watchdog     = 65535;
       fuse_program = 2665;
       fuse_sense   = 54;
-      fuse_retry   = 3;
+      fuse_retry   = 'h33;
+      infield      = 1'b0;
       foreach (ucode[e]) begin
         ucode[e]         = '0;
         ucode_written[e] = 1'b0;
@@ -967,6 +973,10 @@ package nmb_ref_pkg;
         complete(opcode, RC_INVALID, '0);
         return;
       end
+      if (infield && refused_in_field(command)) begin
+        complete(opcode, RC_BUSY, '0);
+        return;
+      end
       case (opcode)
         OP_RUN:
         if (command[58:57] == ALG_TRANSPARENT && !transparent_built)
@@ -977,7 +987,14 @@ package nmb_ref_pkg;
           expected.push_back(completion_record(opcode, RC_OK, '0));
           expected_mask.push_back({12'hFFF, 32'h0, 20'hFFFFF});
         end
-        OP_ABORT: complete(opcode, RC_OK, '0);
+        OP_INFIELD: begin
+          infield = 1'b1;
+          complete(opcode, RC_OK, '0);
+        end
+        OP_ABORT: begin
+          infield = 1'b0;
+          complete(opcode, RC_OK, '0);
+        end
         OP_CONFIG: begin
           write_register(int'(command[59:48]), command[31:0]);
           complete(opcode, RC_OK, '0);
@@ -997,7 +1014,7 @@ package nmb_ref_pkg;
       logic [ 7:0] groups;
       int unsigned alg;
       int unsigned start;
-      algorithm_t    algorithm;
+      algorithm_t  algorithm;
       used   = 64'hF000_0000_0000_0000;
       groups = command[41:34];
       alg    = command[58:57];
@@ -1018,6 +1035,16 @@ package nmb_ref_pkg;
         default: return 1'b0;
       endcase
       if ((command & ~used) != '0) return 1'b0;
+
+      // Check the algorithm and its start entry
+      if (command[63:60] inside {OP_RUN, OP_INFIELD}) begin
+        if (start != 0 && alg != ALG_USER) return 1'b0;
+        if (alg == ALG_USER) begin
+          algorithm = user_algorithm(ucode, ucode_written, start);
+          if (algorithm.size() == 0) return 1'b0;
+        end
+      end
+
       case (command[63:60])
         OP_RUN: begin
           if (command[59]) begin
@@ -1025,21 +1052,77 @@ package nmb_ref_pkg;
           end else if (!groups_valid(groups)) begin
             return 1'b0;
           end
+
+          // Require bg_all with algorithm 2, which ignores the mask
+          if (alg == ALG_TRANSPARENT) return command[51];
           if (!command[51] && command[50:42] == '0) return 1'b0;
           if ((int'(command[50:42]) >> NUM_BG) != 0) return 1'b0;
-          if (start != 0 && alg != ALG_USER) return 1'b0;
-          if (alg == ALG_USER) begin
-            algorithm = user_algorithm(ucode, ucode_written, start);
-            if (algorithm.size() == 0) return 1'b0;
-          end
         end
         OP_DIAG: if (command[40:34] >= NUM_MEMS) return 1'b0;
         OP_ANALYZE: if (!groups_valid(groups)) return 1'b0;
-        OP_INFIELD: if (start != 0 && alg != ALG_USER) return 1'b0;
+        OP_INFIELD: begin
+          if (!groups_valid(groups)) return 1'b0;
+          return infield_valid(command);
+        end
         OP_CONFIG: return register_writable(int'(command[59:48]), command[31:0]);
         default: ;
       endcase
       return 1'b1;
+    endfunction
+
+    // Algorithm, window and period checks of INFIELD
+    function bit infield_valid(logic [63:0] command);
+      algorithm_t  algorithm;
+      int unsigned window;
+      int unsigned period;
+      window = command[51:42];
+      period = command[25:2];
+      case (command[58:57])
+        ALG_TRANSPARENT: algorithm = rom_algorithm(ALG_TRANSPARENT);
+        ALG_USER: algorithm = user_algorithm(ucode, ucode_written, int'(command[56:52]));
+        default: return 1'b0;
+      endcase
+      if (!runs_transparently(algorithm)) return 1'b0;
+      if (window < word_operations(algorithm)) return 1'b0;
+      return (period >> $clog2(NUM_GROUPS)) >= window_bound(window);
+    endfunction
+
+    // First operation a read, no pause, last write of polarity 0. An
+    // algorithm with no write is accepted, because it leaves every word as it
+    // found it.
+    function bit runs_transparently(algorithm_t algorithm);
+      bit last_polarity;
+      if (algorithm.size() == 0 || algorithm[0].pause || algorithm[0].ops[0].write) return 1'b0;
+      last_polarity = 1'b0;
+      foreach (algorithm[i]) begin
+        if (algorithm[i].pause) return 1'b0;
+        for (int j = 0; j <= int'(algorithm[i].op_count); j++)
+          if (algorithm[i].ops[j].write) last_polarity = algorithm[i].ops[j].polarity;
+      end
+      return !last_polarity;
+    endfunction
+
+    function int unsigned word_operations(algorithm_t algorithm);
+      int unsigned total;
+      total = 0;
+      foreach (algorithm[i]) total += element_ops(algorithm[i]);
+      return total;
+    endfunction
+
+    // Longest window in cycles for W operations
+    function int unsigned window_bound(int unsigned window);
+      return window + ((window >> 1) << SaveWaitLog2) + WindowOverhead;
+    endfunction
+
+    // Commands that a running INFIELD answers with BUSY
+    function bit refused_in_field(logic [63:0] command);
+      int unsigned address;
+      address = command[59:48];
+      case (command[63:60])
+        OP_RUN, OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD, OP_INFIELD: return 1'b1;
+        OP_CONFIG: return address >= 'h400 && address < 'h400 + 4 * UCODE_DEPTH;
+        default: return 1'b0;
+      endcase
     endfunction
 
     function bit groups_valid(logic [7:0] groups);
@@ -1050,7 +1133,8 @@ package nmb_ref_pkg;
 
     function bit register_writable(int unsigned address, logic [31:0] value);
       if (address % 4 != 0) return 1'b0;
-      if (address >= 'h024 && address <= 'h038) return 1'b1;
+      if (address == 'h02C) return value[23:0] >= WatchdogMin;
+      if (address >= 'h024 && address <= 'h03C) return 1'b1;
       if (address >= 'h100 && address < 'h100 + NUM_MEMS / 2) begin
         for (int j = 0; j < 8; j++) if (value[4*j+:4] == '0) return 1'b0;
         return 1'b1;
@@ -1065,7 +1149,9 @@ package nmb_ref_pkg;
         'h02C: watchdog = value[23:0];
         'h030: fuse_program = value[15:0];
         'h034: fuse_sense = value[15:0];
-        'h038: fuse_retry = value[3:0];
+        'h038: fuse_retry = value[7:0];
+        // Clear FAULT, which the model does not hold
+        'h03C: ;
         default:
         if (address >= 'h400) begin
           ucode[(address-'h400)/4]         = instr_from_bits(value);

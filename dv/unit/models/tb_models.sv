@@ -964,6 +964,399 @@ module tb_models;
     check(block.weights[0] == ((NUM_MEMS == 16) ? 2 : 10), "default weight of memory 0");
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Command checks
+  // ---------------------------------------------------------------------------
+
+  // Execute one word and expect one completion with no payload
+  function automatic void expect_code(ref_block block, logic [63:0] word, int unsigned code,
+                                      string text);
+    block.expected.delete();
+    block.expected_mask.delete();
+    block.execute(word);
+    check(block.expected.size() == 1 && block.expected[0] == completion(word[63:60], code, 0),
+          $sformatf("%s: 0x%016h completes with code %0d", text, word, code));
+    block.expected.delete();
+    block.expected_mask.delete();
+  endfunction
+
+  function automatic void expect_invalid(ref_block block, logic [63:0] word, string text);
+    expect_code(block, word, 2, text);
+  endfunction
+
+  // Apply the checks alone, without running the word
+  function automatic void expect_accepted(ref_block block, logic [63:0] word, string text);
+    check(block.command_valid(word), $sformatf("%s: 0x%016h passes the checks", text, word));
+  endfunction
+
+  function automatic logic [31:0] entry_bits(order_e order, string ops, bit last);
+    instr_t element;
+    element      = march_element(order, ops);
+    element.last = last;
+    return instr_to_bits(element);
+  endfunction
+
+  // Microcode for the user algorithm checks. Entries 0, 5 and 7 stay unwritten, and entry 31
+  // has no last flag.
+  function automatic void load_check_entries(ref_block block);
+    logic [31:0] pause_bits;
+    pause_bits = instr_to_bits(pause_element());
+    expect_code(block, config_command('h400 + 4 * 2, entry_bits(ORD_UP, "r0w1", 0)), 0, "entry 2");
+    expect_code(block, config_command('h400 + 4 * 3, entry_bits(ORD_UP, "r1w0", 0)), 0, "entry 3");
+    expect_code(block, config_command('h400 + 4 * 4, entry_bits(ORD_DOWN, "r0", 1)), 0, "entry 4");
+    expect_code(block, config_command('h400 + 4 * 6, entry_bits(ORD_UP, "r0w1", 0)), 0, "entry 6");
+    expect_code(block, config_command('h400 + 4 * 8, entry_bits(ORD_UP, "r0", 1)), 0, "entry 8");
+    expect_code(block, config_command('h400 + 4 * 10, entry_bits(ORD_UP, "w0r0", 1)), 0,
+                "entry 10");
+    expect_code(block, config_command('h400 + 4 * 12, entry_bits(ORD_UP, "r0w1", 0)), 0,
+                "entry 12");
+    expect_code(block, config_command('h400 + 4 * 13, pause_bits), 0, "entry 13");
+    expect_code(block, config_command('h400 + 4 * 14, entry_bits(ORD_UP, "r1w0", 1)), 0,
+                "entry 14");
+    expect_code(block, config_command('h400 + 4 * 16, entry_bits(ORD_UP, "r0w1", 1)), 0,
+                "entry 16");
+    expect_code(block, config_command('h400 + 4 * 18, entry_bits(ORD_UP, "r0w1r1w0", 1)), 0,
+                "entry 18");
+    expect_code(block, config_command('h400 + 4 * 31, entry_bits(ORD_UP, "r0", 0)), 0, "entry 31");
+  endfunction
+
+  function automatic void test_command_checks();
+    ref_block           block;
+    bit                 small_build;
+    int unsigned        shift;
+    int unsigned        last_mem;
+    int unsigned        bounds       [3] [2];
+    int unsigned        refused      [$];
+    logic        [63:0] run_base;
+    logic        [63:0] infield_base;
+    $display("models: command checks");
+    block        = new();
+    small_build  = (NUM_MEMS == 16);
+    shift        = small_build ? 1 : 3;
+    last_mem     = small_build ? 15 : 127;
+    run_base     = run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 8'h01, 0, 0);
+    infield_base = infield_command(ALG_TRANSPARENT, 0, 64, 8'hFF, 50000);
+    load_check_entries(block);
+
+    // Opcodes outside the table
+    for (int op = 0; op < 16; op++) begin
+      if (op == 0 || op > 10) expect_invalid(block, 64'(op) << 60, $sformatf("opcode 0x%0h", op));
+    end
+
+    // Bits outside the fields
+    expect_accepted(block, run_base, "RUN groups=0x01 bg=ALL");
+    expect_invalid(block, run_base | 64'h2, "RUN bit 1");
+    expect_invalid(block, run_command(1'b1, ALG_MARCH_C, 0, 1'b1, 0, 0, 0, 0) | (64'h1 << 41),
+                   "RUN by memory with bit 41");
+    expect_invalid(block, diag_command(0) | 64'h1, "DIAG bit 0");
+    expect_invalid(block, diag_command(0) | (64'h1 << 59), "DIAG bit 59");
+    expect_accepted(block, analyze_command(8'h01), "ANALYZE groups=0x01");
+    expect_invalid(block, analyze_command(8'h01) | (64'h1 << 33), "ANALYZE bit 33");
+    expect_invalid(block, plain_command(OP_REPAIR_SOFT) | 64'h1, "REPAIR SOFT bit 0");
+    expect_invalid(block, plain_command(OP_FUSE_PROGRAM) | (64'h1 << 59), "FUSE PROGRAM bit 59");
+    expect_invalid(block, plain_command(OP_FUSE_LOAD) | (64'h1 << 31), "FUSE LOAD bit 31");
+    expect_invalid(block, plain_command(OP_STATUS) | 64'h1, "STATUS bit 0");
+    expect_invalid(block, plain_command(OP_ABORT) | (64'h1 << 40), "ABORT bit 40");
+    expect_accepted(block, infield_base, "INFIELD period=50000 window=64 alg=2");
+    expect_invalid(block, infield_base | (64'h1 << 59), "INFIELD bit 59");
+    expect_invalid(block, infield_base | (64'h1 << 26), "INFIELD bit 26");
+    expect_invalid(block, infield_base | (64'h1 << 33), "INFIELD bit 33");
+    expect_invalid(block, infield_base | 64'h1, "INFIELD bit 0");
+    expect_invalid(block, config_command('h024, 24) | (64'h1 << 32), "CONFIG bit 32");
+    expect_invalid(block, config_command('h024, 24) | (64'h1 << 47), "CONFIG bit 47");
+
+    // Group selection
+    expect_invalid(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 0, 0, 0), "RUN groups=0");
+    expect_invalid(block, analyze_command(0), "ANALYZE groups=0");
+    expect_invalid(block, infield_command(ALG_TRANSPARENT, 0, 64, 0, 50000), "INFIELD groups=0");
+    expect_accepted(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 8'hFF, 0, 0),
+                    "RUN groups=0xFF");
+    expect_accepted(block, analyze_command(8'hFF), "ANALYZE groups=0xFF");
+    if (small_build) begin
+      expect_accepted(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 8'h03, 0, 0),
+                      "RUN groups=0x03");
+      expect_invalid(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 8'h04, 0, 0),
+                     "RUN groups=0x04");
+      expect_invalid(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 8'hFE, 0, 0),
+                     "RUN groups=0xFE");
+      expect_invalid(block, analyze_command(8'h05), "ANALYZE groups=0x05");
+      expect_invalid(block, infield_command(ALG_TRANSPARENT, 0, 64, 8'h80, 50000),
+                     "INFIELD groups=0x80");
+      expect_accepted(block, infield_command(ALG_TRANSPARENT, 0, 64, 8'h02, 50000),
+                      "INFIELD groups=0x02");
+    end else begin
+      expect_accepted(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 8'h80, 0, 0),
+                      "RUN groups=0x80");
+      expect_accepted(block, analyze_command(8'h7F), "ANALYZE groups=0x7F");
+      expect_accepted(block, infield_command(ALG_TRANSPARENT, 0, 64, 8'hFE, 50000),
+                      "INFIELD groups=0xFE");
+    end
+
+    // Memory number
+    expect_accepted(block, diag_command(last_mem), "DIAG of the last memory");
+    expect_accepted(block, run_command(1'b1, ALG_MARCH_C, 0, 1'b1, 0, last_mem, 0, 0),
+                    "RUN of the last memory");
+    if (small_build) begin
+      expect_invalid(block, diag_command(16), "DIAG mem=16");
+      expect_invalid(block, run_command(1'b1, ALG_MARCH_C, 0, 1'b1, 0, 16, 0, 0), "RUN mem=16");
+    end
+
+    // Backgrounds of algorithms 0, 1 and 3
+    for (int i = 0; i < 3; i++) begin
+      alg_e        alg;
+      int unsigned start;
+      alg   = (i == 0) ? ALG_MARCH_C : ((i == 1) ? ALG_MARCH_9N : ALG_USER);
+      start = (alg == ALG_USER) ? 2 : 0;
+      expect_invalid(block, run_command(1'b0, alg, start, 1'b0, 0, 1, 0, 0), $sformatf(
+                     "RUN alg=%0d with no background", alg));
+      expect_accepted(block, run_command(1'b0, alg, start, 1'b0, 9'h001, 1, 0, 0), $sformatf(
+                      "RUN alg=%0d bg=0x001", alg));
+      expect_accepted(block, run_command(1'b0, alg, start, 1'b1, 0, 1, 0, 0), $sformatf(
+                      "RUN alg=%0d bg=ALL", alg));
+      if (small_build) begin
+        expect_accepted(block, run_command(1'b0, alg, start, 1'b0, 9'h080, 1, 0, 0), $sformatf(
+                        "RUN alg=%0d bg=0x080", alg));
+        expect_invalid(block, run_command(1'b0, alg, start, 1'b0, 9'h100, 1, 0, 0), $sformatf(
+                       "RUN alg=%0d bg=0x100", alg));
+        expect_invalid(block, run_command(1'b0, alg, start, 1'b1, 9'h100, 1, 0, 0), $sformatf(
+                       "RUN alg=%0d bg=ALL with mask bit 8", alg));
+      end else begin
+        expect_accepted(block, run_command(1'b0, alg, start, 1'b0, 9'h1FF, 1, 0, 0), $sformatf(
+                        "RUN alg=%0d bg=0x1FF", alg));
+      end
+    end
+
+    // Algorithm 2 needs bg_all and ignores the mask
+    expect_invalid(block, run_command(1'b0, ALG_TRANSPARENT, 0, 1'b0, 0, 1, 0, 0),
+                   "RUN alg=2 with no background");
+    expect_invalid(block, run_command(1'b0, ALG_TRANSPARENT, 0, 1'b0, 9'h001, 1, 0, 0),
+                   "RUN alg=2 bg=0x001 without bg_all");
+    expect_accepted(block, run_command(1'b0, ALG_TRANSPARENT, 0, 1'b1, 0, 1, 0, 0),
+                    "RUN alg=2 bg=ALL");
+    expect_accepted(block, run_command(1'b0, ALG_TRANSPARENT, 0, 1'b1, 9'h1FF, 1, 0, 0),
+                    "RUN alg=2 bg=ALL with every mask bit");
+    expect_accepted(block, run_command(1'b1, ALG_TRANSPARENT, 0, 1'b1, 9'h100, 0, 0, 0),
+                    "RUN mem=0 alg=2 bg=ALL with mask bit 8");
+
+    // A start entry needs algorithm 3
+    expect_invalid(block, run_command(1'b0, ALG_MARCH_C, 2, 1'b1, 0, 1, 0, 0), "RUN alg=0 start=2");
+    expect_invalid(block, run_command(1'b0, ALG_MARCH_9N, 2, 1'b1, 0, 1, 0, 0),
+                   "RUN alg=1 start=2");
+    expect_invalid(block, run_command(1'b0, ALG_TRANSPARENT, 2, 1'b1, 0, 1, 0, 0),
+                   "RUN alg=2 start=2");
+    expect_invalid(block, infield_command(ALG_TRANSPARENT, 2, 64, 8'hFF, 50000),
+                   "INFIELD alg=2 start=2");
+
+    // User algorithms, defined from start to the first last flag
+    for (int unsigned start = 2; start <= 4; start++) begin
+      expect_accepted(block, run_command(1'b0, ALG_USER, start, 1'b1, 0, 1, 0, 0), $sformatf(
+                      "RUN alg=3 start=%0d", start));
+    end
+    expect_invalid(block, run_command(1'b0, ALG_USER, 0, 1'b1, 0, 1, 0, 0),
+                   "RUN alg=3 start=0, never written");
+    expect_invalid(block, run_command(1'b0, ALG_USER, 5, 1'b1, 0, 1, 0, 0),
+                   "RUN alg=3 start=5, never written");
+    expect_invalid(block, run_command(1'b0, ALG_USER, 6, 1'b1, 0, 1, 0, 0),
+                   "RUN alg=3 start=6, entry 7 never written");
+    expect_invalid(block, run_command(1'b0, ALG_USER, 31, 1'b1, 0, 1, 0, 0),
+                   "RUN alg=3 start=31, no last flag");
+    expect_invalid(block, infield_command(ALG_USER, 5, 64, 8'hFF, 50000),
+                   "INFIELD alg=3 start=5, never written");
+    expect_invalid(block, infield_command(ALG_USER, 6, 64, 8'hFF, 50000),
+                   "INFIELD alg=3 start=6, entry 7 never written");
+    expect_invalid(block, infield_command(ALG_USER, 31, 64, 8'hFF, 50000),
+                   "INFIELD alg=3 start=31, no last flag");
+
+    // Transparent user algorithms
+    expect_accepted(block, run_command(1'b0, ALG_USER, 10, 1'b1, 0, 1, 0, 0), "RUN alg=3 start=10");
+    expect_accepted(block, run_command(1'b0, ALG_USER, 12, 1'b1, 0, 1, 0, 0), "RUN alg=3 start=12");
+    expect_accepted(block, run_command(1'b0, ALG_USER, 16, 1'b1, 0, 1, 0, 0), "RUN alg=3 start=16");
+    expect_accepted(block, infield_command(ALG_USER, 2, 64, 8'hFF, 50000),
+                    "INFIELD alg=3 start=2, last write w0");
+    expect_invalid(block, infield_command(ALG_USER, 10, 64, 8'hFF, 50000),
+                   "INFIELD alg=3 start=10, first operation a write");
+    expect_invalid(block, infield_command(ALG_USER, 12, 64, 8'hFF, 50000),
+                   "INFIELD alg=3 start=12, pause element");
+    expect_invalid(block, infield_command(ALG_USER, 16, 64, 8'hFF, 50000),
+                   "INFIELD alg=3 start=16, last write w1");
+
+    // INFIELD algorithm and window
+    expect_invalid(block, infield_command(ALG_MARCH_C, 0, 64, 8'hFF, 50000), "INFIELD alg=0");
+    expect_invalid(block, infield_command(ALG_MARCH_9N, 0, 64, 8'hFF, 50000), "INFIELD alg=1");
+    expect_invalid(block, infield_command(ALG_TRANSPARENT, 0, 0, 8'hFF, 50000), "INFIELD window=0");
+    expect_invalid(block, infield_command(ALG_TRANSPARENT, 0, 8, 8'hFF, 50000), "INFIELD window=8");
+    expect_accepted(block, infield_command(ALG_TRANSPARENT, 0, 9, 8'hFF, 50000),
+                    "INFIELD window=9");
+    expect_invalid(block, infield_command(ALG_USER, 18, 3, 8'hFF, 50000),
+                   "INFIELD alg=3 start=18 window=3, 4 operations a word");
+    expect_accepted(block, infield_command(ALG_USER, 18, 4, 8'hFF, 50000),
+                    "INFIELD alg=3 start=18 window=4");
+    expect_invalid(block, infield_command(ALG_USER, 2, 4, 8'hFF, 50000),
+                   "INFIELD alg=3 start=2 window=4, 5 operations a word");
+    expect_accepted(block, infield_command(ALG_USER, 2, 5, 8'hFF, 50000),
+                    "INFIELD alg=3 start=2 window=5");
+
+    // Window bound W + ((W >> 1) << 3) + 64 against P >> log2(groups)
+    bounds = '{'{9, 105}, '{64, 384}, '{1023, 5175}};
+    foreach (bounds[i]) begin
+      int unsigned window;
+      int unsigned least;
+      window = bounds[i][0];
+      least  = bounds[i][1] << shift;
+      expect_accepted(block, infield_command(ALG_TRANSPARENT, 0, window, 8'hFF, least), $sformatf(
+                      "INFIELD window=%0d period=%0d", window, least));
+      expect_accepted(block, infield_command(ALG_TRANSPARENT, 0, window, 8'hFF, least + 1),
+                      $sformatf("INFIELD window=%0d period=%0d", window, least + 1));
+      expect_invalid(block, infield_command(ALG_TRANSPARENT, 0, window, 8'hFF, least - 1),
+                     $sformatf("INFIELD window=%0d period=%0d", window, least - 1));
+    end
+    expect_invalid(block, infield_command(ALG_TRANSPARENT, 0, 9, 8'hFF, 0), "INFIELD period=0");
+    check(!block.infield, "no in-field mode after refused INFIELD words");
+
+    // Registers that CONFIG writes
+    check(
+        block.budget == 24 && block.pause == 2000000 && block.watchdog == 65535 &&
+          block.fuse_program == 2665 && block.fuse_sense == 54 && block.fuse_retry == 'h33,
+        "register reset values");
+    expect_code(block, config_command('h024, 32'hFFFF_FFFF), 0, "CONFIG BUDGET");
+    expect_code(block, config_command('h028, 32'hFFFF_FFFF), 0, "CONFIG PAUSE");
+    expect_code(block, config_command('h02C, 32'hFFFF_FFFF), 0, "CONFIG WATCHDOG");
+    expect_code(block, config_command('h030, 32'hFFFF_FFFF), 0, "CONFIG FUSE_PROG");
+    expect_code(block, config_command('h034, 32'hFFFF_FFFF), 0, "CONFIG FUSE_SENSE");
+    expect_code(block, config_command('h038, 32'hFFFF_FFFF), 0, "CONFIG FUSE_RETRY");
+    check(
+        block.budget == 255 && block.pause == 24'hFF_FFFF && block.watchdog == 24'hFF_FFFF &&
+          block.fuse_program == 16'hFFFF && block.fuse_sense == 16'hFFFF &&
+          block.fuse_retry == 8'hFF,
+        "CONFIG keeps each register's own bits");
+    expect_code(block, config_command('h03C, 32'h1), 0, "CONFIG FAULT clear");
+    expect_code(block, config_command('h03C, 32'h0), 0, "CONFIG FAULT with bit 0 clear");
+    expect_code(block, config_command('h100, 32'hFFFF_FFFF), 0, "CONFIG WEIGHT[0]");
+    expect_code(block, config_command(small_build ? 'h104 : 'h13C, 32'h1111_1111), 0,
+                "CONFIG last WEIGHT word");
+    expect_code(block, config_command('h400, 32'h0002_0000), 0, "CONFIG UCODE[0]");
+    expect_code(block, config_command('h47C, 32'h0002_0000), 0, "CONFIG UCODE[31]");
+    check(block.weights[0] == 15 && block.weights[7] == 15 && block.weights[last_mem] == 1,
+          "CONFIG reached the weights");
+
+    // Addresses that CONFIG cannot write
+    refused = '{
+        'h000,
+        'h004,
+        'h008,
+        'h00C,
+        'h010,
+        'h014,
+        'h018,
+        'h01C,
+        'h020,
+        'h040,
+        'h044,
+        'h0FC,
+        'h1FC,
+        'h200,
+        'h3FC,
+        'h480,
+        'hFFC,
+        'h025,
+        'h026,
+        'h027,
+        'h402
+    };
+    refused.push_back(small_build ? 'h108 : 'h140);
+    refused.push_back(small_build ? 'h23C : 'h3FC);
+    foreach (refused[i]) begin
+      expect_invalid(block, config_command(refused[i], 32'h1111_1111), $sformatf(
+                     "CONFIG address 0x%03h", refused[i]));
+    end
+
+    // Weights of zero
+    expect_invalid(block, config_command('h100, 32'h1111_1110),
+                   "CONFIG WEIGHT[0] with weight 0 in bits 3:0");
+    expect_invalid(block, config_command('h100, 32'h0111_1111),
+                   "CONFIG WEIGHT[0] with weight 0 in bits 31:28");
+    expect_invalid(block, config_command('h100, 32'h0), "CONFIG WEIGHT[0] with zero weights");
+    check(block.weights[0] == 15 && block.weights[7] == 15, "weights kept after refused writes");
+
+    // WATCHDOG minimum of 64 in bits 23:0
+    expect_invalid(block, config_command('h02C, 63), "CONFIG WATCHDOG=63");
+    expect_invalid(block, config_command('h02C, 0), "CONFIG WATCHDOG=0");
+    expect_invalid(block, config_command('h02C, 32'hFF00_003F), "CONFIG WATCHDOG=0xFF00003F");
+    check(block.watchdog == 24'hFF_FFFF, "WATCHDOG kept after refused writes");
+    expect_code(block, config_command('h02C, 64), 0, "CONFIG WATCHDOG=64");
+    check(block.watchdog == 64, "WATCHDOG takes 64");
+    expect_code(block, config_command('h02C, 32'h0100_0041), 0, "CONFIG WATCHDOG=0x01000041");
+    check(block.watchdog == 65, "WATCHDOG ignores bits 31:24");
+  endfunction
+
+  // Commands that meet a running INFIELD
+  function automatic void test_in_field_busy();
+    ref_block    block;
+    logic [63:0] infield_word;
+    logic [31:0] first_entry;
+    $display("models: commands during INFIELD");
+    block        = new();
+    infield_word = infield_command(ALG_TRANSPARENT, 0, 64, 8'hFF, 50000);
+    first_entry  = entry_bits(ORD_UP, "r0w1r1w0", 1);
+    expect_code(block, config_command('h400, first_entry), 0, "UCODE[0] before the mode");
+    expect_code(block, infield_word, 0, "INFIELD starts the mode");
+    check(block.infield, "in-field mode on");
+
+    // Refused with BUSY
+    expect_code(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 8'h01, 0, 0), 3, "RUN alg=0");
+    expect_code(block, run_command(1'b1, ALG_TRANSPARENT, 0, 1'b1, 0, 0, 0, 0), 3, "RUN alg=2");
+    expect_code(block, run_command(1'b0, ALG_USER, 0, 1'b0, 9'h001, 8'hFF, 0, 0), 3, "RUN alg=3");
+    expect_code(block, analyze_command(8'hFF), 3, "ANALYZE");
+    expect_code(block, plain_command(OP_REPAIR_SOFT), 3, "REPAIR SOFT");
+    expect_code(block, plain_command(OP_FUSE_PROGRAM), 3, "FUSE PROGRAM");
+    expect_code(block, plain_command(OP_FUSE_LOAD), 3, "FUSE LOAD");
+    expect_code(block, infield_word, 3, "second INFIELD");
+    expect_code(block, infield_command(ALG_USER, 0, 4, 8'h01, 50000), 3, "INFIELD alg=3");
+    expect_code(block, config_command('h400, entry_bits(ORD_DOWN, "r0", 1)), 3, "CONFIG UCODE[0]");
+    expect_code(block, config_command('h47C, first_entry), 3, "CONFIG UCODE[31]");
+    check(instr_to_bits(block.ucode[0]) == first_entry && !block.ucode_written[31],
+          "refused microcode writes leave the entries");
+
+    // Checked first, so INVALID
+    expect_invalid(block, run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 0, 0, 0), "RUN groups=0");
+    expect_invalid(block, run_command(1'b0, ALG_TRANSPARENT, 0, 1'b0, 9'h001, 1, 0, 0),
+                   "RUN alg=2 without bg_all");
+    expect_invalid(block, analyze_command(8'h01) | 64'h1, "ANALYZE bit 0");
+    expect_invalid(block, plain_command(OP_FUSE_LOAD) | 64'h1, "FUSE LOAD bit 0");
+    expect_invalid(block, infield_command(ALG_MARCH_C, 0, 64, 8'hFF, 50000), "INFIELD alg=0");
+    expect_invalid(block, config_command('h402, first_entry), "CONFIG UCODE address 0x402");
+    expect_invalid(block, config_command('h02C, 63), "CONFIG WATCHDOG=63");
+
+    // Served as usual
+    expect_code(block, plain_command(OP_STATUS), 0, "STATUS");
+    expect_code(block, diag_command(0), 0, "DIAG of an empty log");
+    expect_code(block, config_command('h024, 30), 0, "CONFIG BUDGET");
+    expect_code(block, config_command('h02C, 64), 0, "CONFIG WATCHDOG");
+    expect_code(block, config_command('h100, 32'h2222_2222), 0, "CONFIG WEIGHT[0]");
+    expect_code(block, config_command('h03C, 1), 0, "CONFIG FAULT clear");
+    check(block.budget == 30 && block.watchdog == 64 && block.weights[0] == 2,
+          "CONFIG writes during the mode reached the registers");
+
+    // ABORT ends the mode
+    expect_code(block, plain_command(OP_ABORT), 0, "ABORT");
+    check(!block.infield, "in-field mode off after ABORT");
+    block.expected.delete();
+    block.expected_mask.delete();
+    block.execute(run_command(1'b1, ALG_MARCH_C, 0, 1'b0, 9'h001, TinyMem, 0, 0));
+    check(block.expected.size() == 1 && block.expected[0] == completion(1, 0, 52'd1 << 44),
+          "RUN after ABORT tests its memory and passes");
+    block.expected.delete();
+    block.expected_mask.delete();
+    expect_code(block, config_command('h47C, first_entry), 0, "CONFIG UCODE[31] after ABORT");
+    check(block.ucode_written[31], "UCODE[31] written after ABORT");
+
+    // rst_n ends the mode
+    expect_code(block, infield_word, 0, "INFIELD again");
+    block.reset();
+    check(!block.infield, "in-field mode off after rst_n");
+    expect_code(block, config_command('h400, first_entry), 0, "CONFIG UCODE[0] after rst_n");
+  endfunction
+
   function automatic void test_budget_monitor();
     budget_monitor monitor;
     logic [NUM_MEMS-1:0] busy;
@@ -1104,6 +1497,8 @@ module tb_models;
     test_algorithms();
     test_prediction();
     test_commands();
+    test_command_checks();
+    test_in_field_busy();
     test_budget_monitor();
     test_generator_and_scorer();
     test_model_campaign(seed);
