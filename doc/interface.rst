@@ -528,8 +528,8 @@ r1, w0, r0 (9 operations). A fail is logged like any other, with the element
 and background fields of the operation that failed (background 0).
 
 An algorithm can run transparently only if its first operation is a read, it
-has no pause element, and its last write has polarity 0. Algorithm 2 meets
-this. A user algorithm is checked when the command is decoded.
+has no pause element, and its last write, if it has any, has polarity 0.
+Algorithm 2 meets this. A user algorithm is checked when the command is decoded.
 
 RUN with alg 2 tests each selected memory with one transparent pass over all
 of its words, in the row-fast up order without complement, as one job. It is
