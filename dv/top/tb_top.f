@@ -11,6 +11,7 @@ dv/sva/nmb_host_bind.sv
 dv/sva/nmb_host_fifo_chk.sv
 dv/sva/nmb_host_cdc_chk.sv
 dv/sva/nmb_sched_chk.sv
+dv/sva/nmb_repair_chk.sv
 dv/sva/nmb_link_chk.sv
 dv/sva/nmb_link_node_chk.sv
 dv/models/nmb_fault_pkg.sv
