@@ -1224,6 +1224,115 @@ package nmb_ref_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // STATUS and ABORT records behind a full result FIFO
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned BYPASS_COUNT_LIMIT = 255;
+
+  typedef enum int {
+    BYPASS_STATUS,
+    BYPASS_ABORT
+  } bypass_kind_e;
+
+  // A record as written, with the FIFO level and whether an ABORT completion
+  // was still unwritten at that moment, which the status word of a STATUS
+  // record shows
+  typedef struct {
+    bypass_kind_e kind;
+    int unsigned  level;
+    bit           abort_open;
+  } bypass_record_t;
+
+  // Result FIFO while STATUS and ABORT are its only writers and every read is
+  // known. A request is written when the FIFO has room and nothing is waiting,
+  // else it waits for room if no record does, else it is counted by kind. A
+  // request that finds its count at 255 gives no record.
+  class bypass_path;
+    int unsigned    depth;
+    bypass_record_t fifo[$];
+    bit             waiting;
+    bypass_kind_e   waiting_kind;
+    int unsigned    counted[2];
+    int unsigned    dropped[2];
+    int unsigned    reads;
+
+    function new(int unsigned depth);
+      this.depth = depth;
+      waiting    = 0;
+      reads      = 0;
+      foreach (counted[k]) begin
+        counted[k] = 0;
+        dropped[k] = 0;
+      end
+    endfunction
+
+    // Returns 0 for a request that gives no record
+    function bit request(bypass_kind_e kind);
+      if (!waiting && fifo.size() < depth) begin
+        write(kind);
+        return 1;
+      end
+      if (!waiting) begin
+        waiting      = 1;
+        waiting_kind = kind;
+        return 1;
+      end
+      if (counted[kind] >= BYPASS_COUNT_LIMIT) begin
+        dropped[kind]++;
+        return 0;
+      end
+      counted[kind]++;
+      return 1;
+    endfunction
+
+    // The reader takes the oldest record. The waiting record fills the room,
+    // and the next unwritten one, STATUS ahead of ABORT, waits in its place.
+    function bit read(output bypass_record_t rec);
+      rec = '{kind: BYPASS_STATUS, level: 0, abort_open: 0};
+      if (fifo.size() == 0) return 0;
+      rec = fifo.pop_front();
+      reads++;
+      if (waiting) begin
+        waiting = 0;
+        write(waiting_kind);
+        if (counted[BYPASS_STATUS] > 0) begin
+          counted[BYPASS_STATUS]--;
+          waiting      = 1;
+          waiting_kind = BYPASS_STATUS;
+        end else if (counted[BYPASS_ABORT] > 0) begin
+          counted[BYPASS_ABORT]--;
+          waiting      = 1;
+          waiting_kind = BYPASS_ABORT;
+        end
+      end
+      return 1;
+    endfunction
+
+    function bit abort_open();
+      return (waiting && waiting_kind == BYPASS_ABORT) || counted[BYPASS_ABORT] > 0;
+    endfunction
+
+    // Records still to be read, written or not
+    function int unsigned due();
+      return fifo.size() + int'(waiting) + counted[BYPASS_STATUS] + counted[BYPASS_ABORT];
+    endfunction
+
+    function void write(bypass_kind_e kind);
+      bypass_record_t rec;
+      rec.kind       = kind;
+      rec.level      = fifo.size();
+      rec.abort_open = abort_open();
+      fifo.push_back(rec);
+    endfunction
+
+    function string text();
+      return $sformatf("%0d in the FIFO, %0d waiting, %0d STATUS and %0d ABORT counted, %0d STATUS and %0d ABORT without a record",
+                       fifo.size(), waiting, counted[BYPASS_STATUS], counted[BYPASS_ABORT],
+                       dropped[BYPASS_STATUS], dropped[BYPASS_ABORT]);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Redundancy analysis, repair image and fuses
   // ---------------------------------------------------------------------------
 

@@ -19,6 +19,7 @@ module tb_top;
   import nmb_ref_pkg::fuse_crc;
   import nmb_ref_pkg::fuse_walk;
   import nmb_ref_pkg::walk_segments;
+  import nmb_ref_pkg::BYPASS_COUNT_LIMIT;
 
   localparam realtime ClkHalf = 0.938;
 

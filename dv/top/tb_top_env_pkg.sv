@@ -21,6 +21,12 @@ package tb_top_env_pkg;
   import nmb_ref_pkg::fuse_walk;
   import nmb_ref_pkg::walk_segments;
   import nmb_ref_pkg::NUM_SPARES;
+  import nmb_ref_pkg::BYPASS_COUNT_LIMIT;
+  import nmb_ref_pkg::bypass_kind_e;
+  import nmb_ref_pkg::BYPASS_STATUS;
+  import nmb_ref_pkg::BYPASS_ABORT;
+  import nmb_ref_pkg::bypass_record_t;
+  import nmb_ref_pkg::bypass_path;
   import tb_top_model_pkg::*;
 
   typedef class tb_env;
@@ -939,6 +945,10 @@ package tb_top_env_pkg;
     diag_point_t     diag_points[NUM_MEMS][$];
     int unsigned     started_order[NUM_GROUPS][$];
 
+    // STATUS and ABORT records while a test holds the result FIFO unread
+    bypass_path      bypass;
+    bit              results_held;
+
     // Scheduler-to-link view, fed by the testbench's port monitor. With
     // link_view set, an aborted RUN is checked exactly from the hand-overs
     // and results seen there.
@@ -1001,6 +1011,8 @@ package tb_top_env_pkg;
       abort_grace         = 64;
       aborts_pending      = 0;
       check_order         = 1;
+      results_held        = 0;
+      bypass              = null;
       measuring           = 0;
       drawn_peak          = 0;
       reset_shadows();
@@ -1046,6 +1058,7 @@ package tb_top_env_pkg;
       runs.delete();
       status_pending = 0;
       aborts_pending = 0;
+      results_held   = 0;
       repair_busy    = 0;
       soft_running   = 0;
       soft_runs.delete();
@@ -1186,22 +1199,28 @@ package tb_top_env_pkg;
       rcode_e kind;
       cmd.push_cycle = cycle;
       kind = infield.busy_filter(word, classify(word));
+      if (results_held && !(cmd.opcode inside {OP_STATUS, OP_ABORT} && kind == RC_OK))
+        tb_error($sformatf("command 0x%016h pushed while the results are held", word));
       if (cmd.opcode == OP_STATUS && kind == RC_OK) begin
+        if (!bypass_request(BYPASS_STATUS)) return cmd;
         status_pending++;
         infield.status_pushed();
         return cmd;
       end
       if (cmd.opcode == OP_ABORT && kind == RC_OK) begin
+        bit recorded = bypass_request(BYPASS_ABORT);
         cmd.is_abort = 1;
         abort_cycle  = cycle + abort_delay;
-        aborts_pending++;
         foreach (runs[i]) begin
           if (runs[i].done || runs[i].aborted) continue;
           runs[i].aborted  = 1;
           runs[i].abort_at = cycle + abort_delay;
         end
         infield.abort();
-        cmd_q.push_back(cmd);
+        if (recorded) begin
+          aborts_pending++;
+          cmd_q.push_back(cmd);
+        end
         return cmd;
       end
       cmd.code = kind;
@@ -1218,6 +1237,80 @@ package tb_top_env_pkg;
       end
       cmd_q.push_back(cmd);
       return cmd;
+    endfunction
+
+    // Whether a STATUS or ABORT request gives a record. While the results are
+    // held the path model decides. Otherwise the reader's timing is not
+    // known, so a request is only sure of its record while fewer than the
+    // count limit of its kind are outstanding.
+    function bit bypass_request(bypass_kind_e kind);
+      int unsigned outstanding = (kind == BYPASS_STATUS) ? status_pending : aborts_pending;
+      if (results_held) return bypass.request(kind);
+      if (outstanding >= BYPASS_COUNT_LIMIT)
+        tb_error($sformatf("%0d %s records outstanding with the reader running, so the model cannot tell whether one more gives a record",
+                           outstanding, kind == BYPASS_STATUS ? "STATUS" : "ABORT"));
+      return 1;
+    endfunction
+
+    // Hold the result FIFO unread, so that the path model places every STATUS
+    // and ABORT record. Nothing may be outstanding, so the FIFO starts empty.
+    function void hold_results();
+      if (collector_on || cmd_q.size() != 0 || status_pending != 0 || infield.engaged)
+        tb_error("results held with the reader on, the in-field mode on or records outstanding");
+      bypass       = new(RES_DEPTH);
+      results_held = 1;
+    endfunction
+
+    function void release_results();
+      if (results_held && bypass.due() != 0)
+        tb_error($sformatf("results released with %0d records still due", bypass.due()));
+      results_held = 0;
+    endfunction
+
+    // Status word of a STATUS record written while the results are held
+    function logic [31:0] held_status(bypass_record_t rec);
+      status_word_t status = '0;
+      status.res_level    = 6'(rec.level);
+      status.busy         = rec.abort_open;
+      status.opcode       = rec.abort_open ? 4'(OP_ABORT) : 4'h0;
+      status.repair_ready = 1'b1;
+      status.repair_error = rep.load_failed;
+      status.fault        = status_fault;
+      status.fault_code   = status_fault ? status_fault_code : 4'h0;
+      return 32'(status);
+    endfunction
+
+    // STATUS register while the results are held
+    function logic [31:0] held_register();
+      bypass_record_t now;
+      now.kind       = BYPASS_STATUS;
+      now.level      = bypass.fifo.size();
+      now.abort_open = bypass.abort_open();
+      return held_status(now);
+    endfunction
+
+    // Compare a record read while the results are held with the path model
+    function void held_record(word64_t rec, bypass_kind_e kind);
+      bypass_record_t expected;
+      if (!bypass.read(expected)) begin
+        tb_error($sformatf("%s read while the model holds no record", rec_text(rec)));
+        return;
+      end
+      if (expected.kind != kind) begin
+        tb_error($sformatf("%s read, the model expects %s", rec_text(rec),
+                           expected.kind == BYPASS_STATUS ? "a STATUS record" : "an ABORT completion"));
+        return;
+      end
+      if (kind == BYPASS_STATUS && rec[51:20] !== held_status(expected))
+        tb_error($sformatf("STATUS record %0d read with status word 0x%08h (%s), the model expects 0x%08h (%s)",
+                           bypass.reads, rec[51:20], status_text(rec[51:20]), held_status(expected),
+                           status_text(held_status(expected))));
+    endfunction
+
+    function string status_text(logic [31:0] bits);
+      status_word_t status = status_of(bits);
+      return $sformatf("res_level %0d, cmd_level %0d, busy %0d, opcode %0d", status.res_level,
+                       status.cmd_level, status.busy, status.opcode);
     endfunction
 
     function run_rec new_run(word64_t word);
@@ -1564,6 +1657,7 @@ package tb_top_env_pkg;
       if (rec_opcode(rec) == OP_STATUS && rec_code(rec) == RC_OK && status_pending > 0) begin
         status_pending--;
         status_records.push_back(rec);
+        if (results_held) held_record(rec, BYPASS_STATUS);
         infield.status_taken();
         check_status_word(infield.status_view(rec[51:20]), "STATUS record");
         if (rec[19:0] != 0) tb_error($sformatf("STATUS record with payload bits 19:0 set: %s", rec_text(rec)));
@@ -1583,6 +1677,7 @@ package tb_top_env_pkg;
         end
         if (rec != completion(OP_ABORT, RC_OK))
           tb_error($sformatf("ABORT completed as %s", rec_text(rec)));
+        if (results_held) held_record(rec, BYPASS_ABORT);
         for (int i = 0; i < index; i++) begin
           cmd_q[i].must_abort = 1;
           cmd_q[i].killed     = 1;
