@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 131 tests, 77 at the top level and 54 unit tests, on 202
-seeds in all, which gives 202 runs in the simulator and 194 in Verilator. Every
+``make test`` runs 132 tests, 78 at the top level and 54 unit tests, on 204
+seeds in all, which gives 204 runs in the simulator and 196 in Verilator. Every
 test runs in the simulator and in Verilator, except eight top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large`` and
@@ -96,6 +96,14 @@ STATUS with the result FIFO full: its record after top_status
 at most the one record waiting for room, ahead of
 the rest of a DIAG stream, of an ABORT completion
 and of the killed words, with res_level 31
+300 STATUS, then 300 ABORT, pushed by APB every    top_status_flood
+two cycles with the result FIFO never read: 32
+records in the FIFO, one waiting and 255 counted,
+each record and the STATUS register as the model
+predicts, and a stop pulse for every ABORT
+STATUS and ABORT mixed after a fill of 32, with    top_status_flood
+ABORT past its limit of 255 and STATUS below it,
+some pushed by JTAG, then a RUN checked in full
 Command queue full from APB (pslverr)              top_queue_full
 Command queue full from JTAG, the sticky overflow  top_queue_full
 and its clearing by IRQ_STATUS and by a TAP reset

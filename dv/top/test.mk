@@ -147,3 +147,8 @@ $(foreach t,$(TOP_PAUSE_PUSH_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 TOP_JTAG_RULE_TESTS := jtag_rules
 $(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval top_$(t)_SEEDS := 1))
+
+# STATUS and ABORT bursts against a full result FIFO that is never read,
+# small build
+TOP_FLOOD_TESTS := status_flood
+$(foreach t,$(TOP_FLOOD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))

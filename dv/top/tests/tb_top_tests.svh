@@ -19,6 +19,7 @@
 `include "test_border.svh"
 `include "test_protocol.svh"
 `include "test_pause_push.svh"
+`include "test_flood.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -96,6 +97,7 @@ task automatic run_test(string name);
     "unreachable_dispatch": test_unreachable_dispatch();
     "pause_length":      test_pause_length();
     "jtag_back_to_back": test_jtag_back_to_back();
+    "status_flood":      test_status_flood();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
