@@ -1636,10 +1636,14 @@ Unreachable groups and stops
 ABORT, STATUS and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- Every record reaches the result FIFO through one output register. A record
+  is written when it enters that register, and it moves on into the FIFO as
+  soon as the FIFO has room, so at most one written record waits for room.
 - A STATUS record goes ahead of every record not yet written, the completions
   of an earlier ABORT and of its killed words included. Only a record that is
   already waiting for room in the FIFO goes first. The status word is taken
-  when the record is written, so ``res_level`` does not count it.
+  in the cycle the record is written, so ``res_level`` does not count it, and
+  a STATUS record that waits for room keeps that word.
 - ABORT in a DIAG drops the records not yet written. The entry count of the
   completion counts the DIAG_ENTRY records written, and the last of them may
   lack some of its DIAG_MAP records.
@@ -1657,7 +1661,8 @@ ABORT, STATUS and records
   FIFO full and never read leaves 32 records in the FIFO, one waiting and 255
   counted.
 - ``busy`` and ``opcode`` show a command from its pop until its completion
-  record is written, and ABORT while its own completion waits.
+  record is written, and ABORT while its own completion is counted, that is,
+  not yet written.
 
 Repair commands
 ~~~~~~~~~~~~~~~

@@ -680,6 +680,17 @@ stream, the ABORT completion and the killed words. Its status word must show
 records are matched by memory, because their place among other records is
 free.
 
+While a test holds the results unread with nothing else running,
+``bypass_path`` in ``dv/models/nmb_ref_pkg.sv`` places every STATUS and ABORT
+record exactly: the 32 places of the FIFO, the one written record that waits
+for room, and the STATUS and ABORT counts that stop at 255. Each record keeps
+the status word of the cycle it was written in, and ``busy`` stays set while
+an ABORT completion is counted. ``top_status_flood`` uses it for bursts of
+some 300 STATUS, 300 ABORT and a mix of both with JTAG pushes, checks every
+drained record and the ``STATUS`` register against it, and ends with a RUN.
+Without the hold, the environment fails a test that leaves 255 records of
+one kind outstanding, because it cannot tell whether the next one is written.
+
 In-field model
 ~~~~~~~~~~~~~~
 

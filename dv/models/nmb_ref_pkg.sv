@@ -1320,9 +1320,9 @@ package nmb_ref_pkg;
     BYPASS_ABORT
   } bypass_kind_e;
 
-  // A record as written, with the FIFO level and whether an ABORT completion
-  // was still unwritten at that moment, which the status word of a STATUS
-  // record shows
+  // A record as written into the output register, with the FIFO level and
+  // whether an ABORT completion was still unwritten in that cycle, which the
+  // status word of a STATUS record shows
   typedef struct {
     bypass_kind_e kind;
     int unsigned  level;
@@ -1330,14 +1330,15 @@ package nmb_ref_pkg;
   } bypass_record_t;
 
   // Result FIFO while STATUS and ABORT are its only writers and every read is
-  // known. A request is written when the FIFO has room and nothing is waiting,
-  // else it waits for room if no record does, else it is counted by kind. A
-  // request that finds its count at 255 gives no record.
+  // known. A request is written into the output register when nothing waits
+  // there, and moves on into the FIFO when it has room. Else it is counted by
+  // kind, and a request that finds its count at 255 gives no record. A
+  // record keeps the status word of the cycle it was written in.
   class bypass_path;
     int unsigned    depth;
     bypass_record_t fifo[$];
     bit             waiting;
-    bypass_kind_e   waiting_kind;
+    bypass_record_t waiting_rec;
     int unsigned    counted[2];
     int unsigned    dropped[2];
     int unsigned    reads;
@@ -1355,12 +1356,12 @@ package nmb_ref_pkg;
     // Returns 0 for a request that gives no record
     function bit request(bypass_kind_e kind);
       if (!waiting && fifo.size() < depth) begin
-        write(kind);
+        fifo.push_back(form(kind, fifo.size()));
         return 1;
       end
       if (!waiting) begin
-        waiting      = 1;
-        waiting_kind = kind;
+        waiting     = 1;
+        waiting_rec = form(kind, fifo.size());
         return 1;
       end
       if (counted[kind] >= BYPASS_COUNT_LIMIT) begin
@@ -1372,30 +1373,34 @@ package nmb_ref_pkg;
     endfunction
 
     // The reader takes the oldest record. The waiting record fills the room,
-    // and the next unwritten one, STATUS ahead of ABORT, waits in its place.
+    // and in the same cycle the next unwritten one, STATUS ahead of ABORT, is
+    // written in its place, seeing the level before that fill.
     function bit read(output bypass_record_t rec);
       rec = '{kind: BYPASS_STATUS, level: 0, abort_open: 0};
       if (fifo.size() == 0) return 0;
       rec = fifo.pop_front();
       reads++;
       if (waiting) begin
+        int unsigned level = fifo.size();
         waiting = 0;
-        write(waiting_kind);
+        fifo.push_back(waiting_rec);
         if (counted[BYPASS_STATUS] > 0) begin
           counted[BYPASS_STATUS]--;
-          waiting      = 1;
-          waiting_kind = BYPASS_STATUS;
+          waiting     = 1;
+          waiting_rec = form(BYPASS_STATUS, level);
         end else if (counted[BYPASS_ABORT] > 0) begin
           counted[BYPASS_ABORT]--;
-          waiting      = 1;
-          waiting_kind = BYPASS_ABORT;
+          waiting     = 1;
+          waiting_rec = form(BYPASS_ABORT, level);
         end
       end
       return 1;
     endfunction
 
+    // An ABORT keeps busy set while its completion is counted, not once it
+    // is written
     function bit abort_open();
-      return (waiting && waiting_kind == BYPASS_ABORT) || counted[BYPASS_ABORT] > 0;
+      return counted[BYPASS_ABORT] > 0;
     endfunction
 
     // Records still to be read, written or not
@@ -1403,12 +1408,12 @@ package nmb_ref_pkg;
       return fifo.size() + int'(waiting) + counted[BYPASS_STATUS] + counted[BYPASS_ABORT];
     endfunction
 
-    function void write(bypass_kind_e kind);
+    function bypass_record_t form(bypass_kind_e kind, int unsigned level);
       bypass_record_t rec;
       rec.kind       = kind;
-      rec.level      = fifo.size();
+      rec.level      = level;
       rec.abort_open = abort_open();
-      fifo.push_back(rec);
+      return rec;
     endfunction
 
     function string text();
