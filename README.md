@@ -120,7 +120,7 @@ in [syn/README.rst](syn/README.rst):
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
 |---|---|---|---|---|
-| small | 175,192 | 26,827 um2 | +9.3 ps | +111.9 ps |
+| small | 175,018 | 26,822 um2 | +35.7 ps | +106.0 ps |
 | large | 1,064,775 | 164,049 um2 | +1.3 ps | +3.0 ps |
 
 Both builds meet the clock by the layout estimate, which decides, and the
@@ -133,7 +133,7 @@ Layout of every unit of `syn/pnr/units.txt` (`make pnr`, outside CI), 11 units
 of the small build and 24 of the large build, on version 1.0: every net
 routed, no DRC violation from the router, no negative setup or hold slack at
 the slow and fast corners (worst setup slack +274.5 ps, worst hold slack
-+13.9 ps), and every routed netlist proved equal to its RTL. The synthesized
++13.6 ps), and every routed netlist proved equal to its RTL. The synthesized
 netlist of the small build passes the smoke test (`make gate-smoke`) and
 leaves reset from unknown values with every control output known
 (`make gate-reset`), both run by `make pnr`. No layout of a whole build was
