@@ -188,7 +188,7 @@ $(foreach t,$(TESTS),$(if $(filter $(call VL_KEY,$(t)),$(VL_KEYS)),,\
 
 $(foreach t,$(TESTS),$(eval $(call TEST_RULE,$(t))))
 
-# Run the mutants of every unit whose own tests pass, MUTANT_JOBS at a time.
+# Run every mutant row once the catching tests of all rows pass, MUTANT_JOBS at a time.
 # Wait only for the catching tests, so that the long target runs go on beside.
 MUTANT_TESTS := $(sort $(shell tail -n +2 dv/mutants/table.tsv | cut -f9))
 MUTANT_JOBS ?= $(shell nproc)
