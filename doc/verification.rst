@@ -952,6 +952,10 @@ default niceness in an earlier CI run. A niceness below zero needs root.
 Without it, the run goes on at the default niceness after a warning from
 ``nice``.
 
+In the CI run of version 1.0, on an otherwise idle machine, ``top_keyon``
+took 648 s of wall time and 892 CPU seconds, and the whole ``.ci/run`` took
+1,267 s.
+
 Order of the jobs
 ~~~~~~~~~~~~~~~~~
 

@@ -111,7 +111,7 @@ a `TARGET` line.
 | Element cost at the memory port, group 0 of the small build, latencies 1 to 3, non-power-of-two rows | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
 | Element cost at the top level | at most N x k + 8 cycles | N x k + 0 | `make test-top_element_cost` |
 | Fault location, 2,000 single faults (stuck-at, transition, coupling within and between words, address decoder), March C with all backgrounds, campaign build of small geometries in four processes | at least 98% located to exact address and bit | 100.00% (2,000 of 2,000) | `make test-top_campaign_0 test-top_campaign_32 test-top_campaign_63 test-top_campaign_94` |
-| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average (20.76 of 24 units over 1,621,411 cycles), peak 24 | `make test-top_keyon` |
+| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average, peak 24 | `make test-top_keyon` |
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
@@ -143,14 +143,14 @@ so the layout runs unit by unit, the large build's group and scheduler by
 their parts. The figures of each unit are in
 [syn/README.rst](syn/README.rst).
 
-`make mutants` runs the 35 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs. Rows 29, 31, 33, 36 and 45 left the table when their
-lines changed (the decoder's used-bit masks moved into the package, and the
-scheduler's ring, the redundancy analysis's column test and the reset of the
-group watchdog were rewritten). In the CI run of this version, 33 rows were
-killed by their catching test, and rows 8 (return-bus merge node bound) and
-16 (link node fragment count) were proved equivalent on both builds, which
-waives them with the reason in the table. None survived.
+`make mutants` runs the 39 rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs. Rows 18, 29, 31, 33, 36 and 45 left the table when their
+lines were rewritten (the engine's operation valid, the decoder's used-bit
+masks moved into the package, the scheduler's ring, the redundancy analysis's
+column test and the reset of the group watchdog). In the CI run of version
+1.0, 37 rows were killed by their catching test, and rows 8 (return-bus merge
+node bound) and 16 (link node fragment count) were proved equivalent on both
+builds, which waives them with the reason in the table. None survived.
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
@@ -161,9 +161,9 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.8% in total, lowest host 91.2%, from all 190 Verilator runs | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 98.8% in total, lowest sched 97.9%, from all 190 Verilator runs | `make coverage` |
-| Cover properties of the checkers | every one reached | 19 of 19, from all 190 Verilator runs | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 96.7% in total, lowest host 91.2%, from all 196 Verilator runs | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 99.0% in total, lowest repair 97.3%, from all 196 Verilator runs | `make coverage` |
+| Cover properties of the checkers | every one reached | 19 of 19, from all 196 Verilator runs | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
@@ -177,7 +177,7 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Engine watchdog: a job whose collar never answers ends, small build, any `WATCHDOG` from 64 | within 2 x `WATCHDOG` + 5 cycles of the job's start | proved, unbounded | `make formal` |
 | In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles) | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 
-Coverage per unit (`make coverage`), from all 190 Verilator runs of
+Coverage per unit (`make coverage`), from all 196 Verilator runs of
 `make test` in the same CI run. A unit is named by the second word of its file
 names (`nmb_host_fifo.sv` belongs to host):
 
@@ -186,16 +186,16 @@ names (`nmb_host_fifo.sv` belongs to host):
 | bira | 184 of 188 (97.9%) | 188 of 188 (100.0%) |
 | collar | 54 of 59 (91.5%) | 50 of 50 (100.0%) |
 | diag | 46 of 46 (100.0%) | 74 of 74 (100.0%) |
-| event | 15 of 15 (100.0%) | 10 of 10 (100.0%) |
+| event | 16 of 16 (100.0%) | 12 of 12 (100.0%) |
 | group | 14 of 14 (100.0%) | 10 of 10 (100.0%) |
 | host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
 | lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
-| link | 69 of 69 (100.0%) | 141 of 142 (99.3%) |
-| march | 166 of 168 (98.8%) | 178 of 178 (100.0%) |
+| link | 71 of 71 (100.0%) | 141 of 142 (99.3%) |
+| march | 171 of 173 (98.8%) | 188 of 188 (100.0%) |
 | repair | 176 of 187 (94.1%) | 249 of 256 (97.3%) |
 | safe | 30 of 30 (100.0%) | 24 of 24 (100.0%) |
-| sched | 343 of 351 (97.7%) | 429 of 438 (97.9%) |
-| **total** | 1210 of 1250 (96.8%) | 1508 of 1526 (98.8%) |
+| sched | 346 of 356 (97.2%) | 435 of 442 (98.4%) |
+| **total** | 1221 of 1263 (96.7%) | 1526 of 1542 (99.0%) |
 
 ## Known issues
 
@@ -312,26 +312,16 @@ names (`nmb_host_fifo.sv` belongs to host):
   `top_protocol_error` (`a_protocol` of the link checkers), so in their
   Verilator runs no assertion is checked until the `$asserton` or the end of
   the test. This is a limit of Verilator, not of the tests.
-- CI is over its aim of half an hour. A full `.ci/run` on a clean clone of a
-  draft of this version took 2,223 s of wall time and 14,078 s user and 519 s
-  system CPU time on 8 cores, while other runs shared the machine. The longest
-  chain is the key-on run (1,982 s of wall time in that run). `top_keyon` runs
-  1,628,589 cycles, which took 1,247 s of wall time and 1,791 s of CPU time in
-  that CI run, and about a sixth of a Verilator run of the key-on test was
-  spent in Verilator's assertion-control lookups, which every concurrent
-  assertion of the bound checkers makes in every cycle. In that run the four
-  campaign parts failed to compile, because the campaign's own build
-  configuration lacked the fail log depth that had just moved into the build
-  configurations. With the fix they pass (`make test-top_campaign_0` and the
-  other three, 100.00% of 2,000 faults located), and their CPU time, about
-  1,000 s, comes on top of the figures above. Everything else passed: 9 proof
-  units, every test, coverage, 35 mutant rows, lint and elab.
 
 ## Testing
 
 The checks that CI runs on every change:
 
     make -k -j$(nproc) formal test coverage mutants lint elab
+
+A full `.ci/run` of version 1.0 on a clean clone took 1,267 s of wall time
+(9,484 s user and 447 s system CPU time on 8 cores). The longest chain is the
+key-on run in the simulator (648 s).
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
