@@ -377,6 +377,17 @@ package tb_top_env_pkg;
     // Re-test of REPAIR SOFT, with no command of its own
     bit              retest;
 
+    // Fail counts and overflow flags of the memories, kept when a later RUN
+    // clears their group's log before this RUN's completion is read
+    bit              log_kept[NUM_MEMS];
+    int unsigned     kept_fails[NUM_MEMS];
+    bit              kept_overflow[NUM_MEMS];
+
+    // Weights as they stood at the push, which a CONFIG queued behind the
+    // RUN does not change
+    bit              weights_kept;
+    int unsigned     weight[NUM_MEMS];
+
     // Link view at the scheduler's down and up ports, kept when the
     // testbench watches them: edge of each job's last hand-over and of its
     // result, and the abort cycle that stopped the RUN
@@ -402,8 +413,13 @@ package tb_top_env_pkg;
         handed_at[m]      = 0;
         result_at[m]      = 0;
         result_code[m]    = JR_PASS;
+        log_kept[m]       = 0;
+        weight[m]         = 0;
+        kept_fails[m]     = 0;
+        kept_overflow[m]  = 0;
       end
       abort_edge = 0;
+      weights_kept = 0;
       aborted  = 0;
       abort_at = 0;
       done    = 0;
@@ -428,7 +444,13 @@ package tb_top_env_pkg;
     bit          seen;
     bit          killed;
     int unsigned diag_got_entries;
+    int unsigned diag_fails;
+    bit          diag_overflow;
     longint unsigned push_cycle;
+
+    // CONFIG applied to the shadows at its push, with the values it replaced
+    bit          config_pushed;
+    int unsigned config_old[8];
 
     // Analysis, repair and fuse commands
     bit          repair_op;
@@ -454,6 +476,9 @@ package tb_top_env_pkg;
       seen         = 0;
       killed       = 0;
       diag_got_entries = 0;
+      diag_fails   = 0;
+      diag_overflow = 0;
+      config_pushed = 0;
       repair_op    = 0;
       payload_mask = '1;
       fuse_fail_expected = 0;
@@ -536,6 +561,14 @@ package tb_top_env_pkg;
     point_t          job_points[$];
     bit              point_seen[point_t];
     bit              analysis_due;
+
+    // With the image taken at the job result: the analysed job waiting for
+    // its result, and a result that came first
+    bit              image_waiting;
+    run_rec          image_run;
+    point_t          image_points[$];
+    bit              result_early;
+    bit              result_counts;
 
     // Element cost
     bit              have_element;
@@ -863,6 +896,8 @@ package tb_top_env_pkg;
       job_points.delete();
       point_seen.delete();
       analysis_due = 0;
+      image_waiting = 0;
+      result_early  = 0;
     endfunction
 
     function void add_points(int unsigned address, word_t map);
@@ -957,6 +992,20 @@ package tb_top_env_pkg;
     longint unsigned results[NUM_MEMS][$];
     jres_code_e      result_codes[NUM_MEMS][$];
 
+    // Options of the mixed command streams. With config_at_push a CONFIG
+    // applies to the shadows when it is pushed, so that commands queued
+    // behind it are predicted with its value, and is undone when it
+    // completes ABORTED. With image_at_result a job changes the repair image
+    // when its result reaches the scheduler before the abort cycle (link
+    // view), not when its collar leaves test mode.
+    bit              config_at_push;
+    bit              image_at_result;
+
+    // Fail log entries of a memory whose job was stopped with a fault in it.
+    // Whether a read in flight at the stop is logged is not specified, so
+    // DIAG of such a memory is avoided until its group's log is cleared.
+    bit              log_uncertain[NUM_MEMS];
+
     // Completion records as the scheduler first offers them to the host,
     // with the edge of that cycle
     word64_t         offer_words[$];
@@ -1000,6 +1049,9 @@ package tb_top_env_pkg;
       allow_unreachable   = 0;
       light               = 0;
       link_view           = 0;
+      config_at_push      = 0;
+      image_at_result     = 0;
+      foreach (log_uncertain[m]) log_uncertain[m] = 0;
       infield             = new(this);
       infield_built       = 0;
       next_run_id         = 0;
@@ -1234,6 +1286,11 @@ package tb_top_env_pkg;
         cmd.config_apply = 1;
         cmd.config_addr  = int'(word[CF_REG_LSB+:12]);
         cmd.config_data  = word[31:0];
+        if (config_at_push) begin
+          config_save(cmd);
+          apply_config(cmd.config_addr, cmd.config_data);
+          cmd.config_pushed = 1;
+        end
       end
       cmd_q.push_back(cmd);
       return cmd;
@@ -1334,11 +1391,13 @@ package tb_top_env_pkg;
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         if (run.args.by_mem) run.selected[m] = (m == run.args.mem);
         else run.selected[m] = (run.args.groups == 8'hFF) || run.args.groups[group_of(m)];
+        run.weight[m] = weights[m];
         if (run.selected[m]) begin
           run.over[m] = weights[m] > run.budget;
           if (agents[m].mode == FM_HOLD) run.refuse_forever[m] = 1;
         end
       end
+      run.weights_kept = 1;
       plan_order(run);
       run.binds = budget_binds(run);
       runs.push_back(run);
@@ -1453,10 +1512,11 @@ package tb_top_env_pkg;
         end
       end
       if (logs[g].run_id != run.id) begin
+        keep_log(g, run);
         logs[g].clear();
         logs[g].run_id = run.id;
       end
-      agent.start_job(run, weights[m]);
+      agent.start_job(run, run.weights_kept ? run.weight[m] : weights[m]);
       if (repair_built) check_port(m, $sformatf("start of a job of mem %0d", m));
     endfunction
 
@@ -1474,6 +1534,86 @@ package tb_top_env_pkg;
     function void result_reached(int unsigned m, jres_code_e code, longint unsigned mark);
       results[m].push_back(mark);
       result_codes[m].push_back(code);
+      if (image_at_result) job_result_taken(agents[m], code, mark);
+    endfunction
+
+    // A job result reached the scheduler: it counts when it came before the
+    // abort cycle of its RUN
+    function void job_result_taken(mem_agent agent, jres_code_e code, longint unsigned mark);
+      run_rec run = agent.image_waiting ? agent.image_run : agent.run;
+      bit counts = code inside {JR_PASS, JR_FAIL};
+      if (run != null && run.aborted && (run.abort_edge == 0 || mark >= run.abort_edge)) counts = 0;
+      if (!agent.image_waiting) begin
+        agent.result_early  = 1;
+        agent.result_counts = counts;
+        return;
+      end
+      agent.image_waiting = 0;
+      if (counts) image_job_done(agent, agent.image_run, agent.image_points);
+    endfunction
+
+    // The RUN's log is cleared at its first job in a group. A DIAG queued
+    // ahead of the RUN reads the log as it stands, and an older RUN whose
+    // completion is not read yet keeps the counts of its memories.
+    function void keep_log(int unsigned g, run_rec run);
+      foreach (cmd_q[i]) begin
+        if (cmd_q[i].run == run) break;
+        if (cmd_q[i].diag_mem >= 0 && group_of(cmd_q[i].diag_mem) == g && !cmd_q[i].killed)
+          prepare_diag(cmd_q[i]);
+      end
+      foreach (runs[i]) begin
+        if (runs[i] == run || runs[i].retest || runs[i].id > run.id) continue;
+        for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
+          int unsigned m = g * COLLARS_PER_GROUP + c;
+          if (!runs[i].selected[m] || runs[i].log_kept[m]) continue;
+          runs[i].log_kept[m]      = 1;
+          runs[i].kept_fails[m]    = logs[g].fails[c];
+          runs[i].kept_overflow[m] = logs[g].overflow[c];
+        end
+      end
+      for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) log_uncertain[g*COLLARS_PER_GROUP+c] = 0;
+    endfunction
+
+    // Shadow values that a CONFIG replaces, and their restore
+    function void config_save(cmd_rec cmd);
+      int unsigned addr = cmd.config_addr;
+      foreach (cmd.config_old[j]) cmd.config_old[j] = 0;
+      if (addr == REG_BUDGET) cmd.config_old[0] = budget_reg;
+      else if (addr == REG_PAUSE) cmd.config_old[0] = pause_reg;
+      else if (addr == REG_WATCHDOG) cmd.config_old[0] = watchdog_reg;
+      else if (addr >= REG_WEIGHT_BASE && addr < REG_WEIGHT_BASE + 4 * (NUM_MEMS / 8)) begin
+        for (int j = 0; j < 8; j++) cmd.config_old[j] = weights[8*((addr-REG_WEIGHT_BASE)/4)+j];
+      end else if (addr >= REG_UCODE_BASE && addr < REG_UCODE_BASE + 4 * UCODE_DEPTH) begin
+        cmd.config_old[0] = ucode[(addr-REG_UCODE_BASE)/4];
+        cmd.config_old[1] = ucode_written[(addr-REG_UCODE_BASE)/4];
+      end else if (addr inside {REG_FUSE_PROG, REG_FUSE_SENSE, REG_FUSE_RETRY})
+        tb_error("testbench: fuse timing written by CONFIG with config_at_push set");
+    endfunction
+
+    function void config_restore(cmd_rec cmd);
+      int unsigned addr = cmd.config_addr;
+      cmd.config_pushed = 0;
+      if (addr == REG_BUDGET) budget_reg = cmd.config_old[0];
+      else if (addr == REG_PAUSE) pause_reg = cmd.config_old[0];
+      else if (addr == REG_WATCHDOG) watchdog_reg = cmd.config_old[0];
+      else if (addr >= REG_WEIGHT_BASE && addr < REG_WEIGHT_BASE + 4 * (NUM_MEMS / 8)) begin
+        for (int j = 0; j < 8; j++) weights[8*((addr-REG_WEIGHT_BASE)/4)+j] = cmd.config_old[j];
+      end else if (addr >= REG_UCODE_BASE && addr < REG_UCODE_BASE + 4 * UCODE_DEPTH) begin
+        ucode[(addr-REG_UCODE_BASE)/4]         = 18'(cmd.config_old[0]);
+        ucode_written[(addr-REG_UCODE_BASE)/4] = cmd.config_old[1][0];
+      end
+    endfunction
+
+    // A CONFIG that completed ABORTED changed no register. Every CONFIG
+    // pushed after it and still outstanding was queued behind it when ABORT
+    // came, so it is undone too, the latest first. The test pushes no CONFIG
+    // after ABORT until these have completed.
+    function void config_undo(cmd_rec cmd);
+      for (int i = cmd_q.size() - 1; i >= 0; i--)
+        if (cmd_q[i].config_pushed) config_restore(cmd_q[i]);
+      config_restore(cmd);
+      if (!cmd.killed)
+        tb_note($sformatf("CONFIG 0x%016h was running at ABORT and completed ABORTED", cmd.word));
     endfunction
 
     function void record_offered(word64_t rec, longint unsigned mark);
@@ -1521,7 +1661,9 @@ package tb_top_env_pkg;
       agent.ended_ops     = (agent.iter != null) ? agent.iter.issued : 0;
       agent.ended_on_read = (agent.iter != null) && !agent.last_op_write;
       agent.jobs_done++;
-      if (repair_built && !run.aborted && run.complete[m]) agent.analysis_due = 1;
+      if (repair_built && run.complete[m] && (!run.aborted || image_at_result))
+        agent.analysis_due = 1;
+      if (run.aborted && !agent.fault_free()) log_uncertain[m] = 1;
       if (!run.complete[m] && !run.aborted && agent.iter != null && !light)
         tb_error($sformatf("mem %0d left test mode after %0d of %0d operations", m,
                            agent.iter.issued, agent.iter.total_ops()));
@@ -1654,6 +1796,7 @@ package tb_top_env_pkg;
     function void completion_record(word64_t rec);
       cmd_rec cmd;
       last_completion_cycle = cycle;
+      opcode_done[rec_opcode(rec)] = cycle;
       if (rec_opcode(rec) == OP_STATUS && rec_code(rec) == RC_OK && status_pending > 0) begin
         status_pending--;
         status_records.push_back(rec);
@@ -1699,6 +1842,7 @@ package tb_top_env_pkg;
       end
       if (rec_code(rec) == RC_ABORTED && (cmd_has_abort_after(cmd) || cmd.must_abort)) begin
         if (cmd.repair_op) repair_aborted(cmd);
+        if (cmd.config_pushed) config_undo(cmd);
         if (rec[51:0] != 0 && (cmd.killed ||
             !(cmd.opcode inside {OP_RUN, OP_DIAG, OP_FUSE_PROGRAM, OP_FUSE_LOAD})))
           tb_error($sformatf("%s command with a payload: %s", cmd.killed ? "removed" : "aborted",
@@ -1735,7 +1879,7 @@ package tb_top_env_pkg;
       if (rec != completion(cmd.opcode, cmd.code))
         tb_error($sformatf("command 0x%016h completed as %s, expected %s", cmd.word, rec_text(rec),
                            code_name(cmd.code)));
-      if (cmd.config_apply) apply_config(cmd.config_addr, cmd.config_data);
+      if (cmd.config_apply && !cmd.config_pushed) apply_config(cmd.config_addr, cmd.config_data);
       if (cmd.opcode == OP_INFIELD && cmd.code inside {RC_OK, RC_NOT_TESTED})
         infield.completed(rec_code(rec) == cmd.code);
     endfunction
@@ -1960,16 +2104,16 @@ package tb_top_env_pkg;
     // flag and fail count are the log's.
     function void check_aborted_diag(cmd_rec cmd, word64_t rec);
       int unsigned mem = cmd.diag_mem;
-      int unsigned g = group_of(mem);
-      int unsigned c = collar_of(mem);
-      bit          answered = (rec[43] == logs[g].overflow[c]) && (rec[42:27] == logs[g].fails[c]);
+      bit          answered;
       bit          unanswered = (rec[43] == 1'b0) && (rec[42:27] == 0);
+      prepare_diag(cmd);
+      answered = (rec[43] == cmd.diag_overflow) && (rec[42:27] == cmd.diag_fails);
       if (rec[51:44] != cmd.diag_got_entries)
         tb_error($sformatf("DIAG of mem %0d aborted after %0d DIAG_ENTRY records, its completion counts %0d",
                            mem, cmd.diag_got_entries, rec[51:44]));
       if (!(answered || (unanswered && cmd.diag_got_entries == 0)))
         tb_error($sformatf("DIAG of mem %0d aborted as %s, expected overflow %0d and %0d fails%s", mem,
-                           rec_text(rec), logs[g].overflow[c], logs[g].fails[c],
+                           rec_text(rec), cmd.diag_overflow, cmd.diag_fails,
                            cmd.diag_got_entries == 0 ? ", or zero before the first answer" : ""));
       if (result_known[mem] && rec[26:23] != 4'(result_outcome[mem]))
         tb_error($sformatf("DIAG of mem %0d aborted with outcome %0d, expected %0d", mem, rec[26:23],
@@ -2004,13 +2148,13 @@ package tb_top_env_pkg;
             tb_error($sformatf("RUN %0d: mem %0d ran an incomplete job", run.id, m));
           if (run.failed[m]) failed++;
           result_outcome[m] = run.failed[m] ? MO_FAIL : MO_PASS;
-          if (logs[g].run_id != run.id) begin
+          if (!run.log_kept[m] && logs[g].run_id != run.id) begin
             logs[g].clear();
             logs[g].run_id = run.id;
           end
         end
-        result_fails[m]    = logs[g].fails[collar_of(m)];
-        result_overflow[m] = logs[g].overflow[collar_of(m)];
+        result_fails[m]    = run.log_kept[m] ? run.kept_fails[m] : logs[g].fails[collar_of(m)];
+        result_overflow[m] = run.log_kept[m] ? run.kept_overflow[m] : logs[g].overflow[collar_of(m)];
         result_known[m]    = 1;
         result_full[m]     = !(run.over[m] || run.refuse_forever[m]);
       end
@@ -2055,7 +2199,9 @@ package tb_top_env_pkg;
         for (int unsigned c = 0; c < MAP_CHUNKS; c++)
           cmd.diag_expected.push_back(diag_map_record(mem, found[i].map, c));
       end
-      cmd.diag_entries = found.size();
+      cmd.diag_entries  = found.size();
+      cmd.diag_fails    = logs[group_of(mem)].fails[collar_of(mem)];
+      cmd.diag_overflow = logs[group_of(mem)].overflow[collar_of(mem)];
     endfunction
 
     // Keep what DIAG reported, for the fault locator
@@ -2109,7 +2255,7 @@ package tb_top_env_pkg;
         tb_error($sformatf("DIAG of mem %0d completed with %0d records missing, next %s", mem,
                            cmd.diag_expected.size(), rec_text(cmd.diag_expected[0])));
       expected = completion(OP_DIAG, RC_OK,
-                            diag_payload(cmd.diag_entries, logs[g].overflow[c], logs[g].fails[c],
+                            diag_payload(cmd.diag_entries, cmd.diag_overflow, cmd.diag_fails,
                                          result_known[mem] ? result_outcome[mem] : 0));
       if (!result_known[mem]) begin
         expected[26:23] = rec[26:23];
@@ -2119,7 +2265,7 @@ package tb_top_env_pkg;
                            rec_text(expected)));
       else
         tb_note($sformatf("DIAG of mem %0d: %0d entries, %0d fails, overflow %0d", mem,
-                          cmd.diag_entries, logs[g].fails[c], logs[g].overflow[c]));
+                          cmd.diag_entries, cmd.diag_fails, cmd.diag_overflow));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2147,10 +2293,24 @@ package tb_top_env_pkg;
         tb_error($sformatf("%s: infield %0d, expected %0d", where, status.infield, infield.engaged));
       if (!status.busy && status.opcode != 0)
         tb_error($sformatf("%s: opcode %0d while not busy", where, status.opcode));
-      if (status.busy && !(status.opcode inside {[1 : 10]}))
-        tb_error($sformatf("%s: busy with opcode %0d", where, status.opcode));
+      if (status.busy && !opcode_outstanding(status.opcode))
+        tb_error($sformatf("%s: busy with opcode %0d, which no outstanding command has (status 0x%08h)",
+                           where, status.opcode, bits));
       if (status.unreachable != 0 && !allow_unreachable)
         tb_error($sformatf("%s: groups 0x%02h unreachable", where, status.unreachable));
+    endfunction
+
+    // The running command is one whose completion is not read yet. An
+    // INVALID word shows its own opcode, 0 and 0xB to 0xF included. The JTAG
+    // status register is captured at the start of its scan, so a command
+    // whose completion was read less than status_age cycles ago also counts.
+    longint unsigned opcode_done[16];
+    int unsigned     status_age = 4096;
+
+    function bit opcode_outstanding(int unsigned opcode);
+      if (results_held && opcode == OP_ABORT) return 1;
+      foreach (cmd_q[i]) if (cmd_q[i].opcode == opcode) return 1;
+      return opcode_done[opcode] != 0 && cycle - opcode_done[opcode] < status_age;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2314,14 +2474,19 @@ package tb_top_env_pkg;
       int unsigned m = agent.mem;
       run_rec run = agent.run;
       if (run == null) return;
+      if (!run.retest && image_at_result) begin
+        if (agent.result_early) begin
+          agent.result_early = 0;
+          if (agent.result_counts) image_job_done(agent, run, agent.job_points);
+          return;
+        end
+        agent.image_waiting = 1;
+        agent.image_run     = run;
+        agent.image_points  = agent.job_points;
+        return;
+      end
       if (!run.retest) begin
-        int unsigned bg_mask = 0;
-        foreach (run.bgs[i]) bg_mask |= 1 << run.bgs[i];
-        rep.run_job_done(m, agent.job_points, run.args.alg, bg_mask, run.args.start, run.pause);
-        if (agent.job_points.size() > 0)
-          tb_note($sformatf("mem %0d: %0d fail points, verdict now %s, allocation%s", m,
-                            agent.job_points.size(), rep.image[m].verdict.name(),
-                            alloc_text(rep.image[m].alloc)));
+        image_job_done(agent, run, agent.job_points);
         return;
       end
       rep.soft_job_done(m, agent.job_points);
@@ -2339,6 +2504,17 @@ package tb_top_env_pkg;
         break;
       end
       if (soft_runs.size() == 0) retest_pass();
+    endfunction
+
+    function void image_job_done(mem_agent agent, run_rec run, point_t points[$]);
+      int unsigned m = agent.mem;
+      int unsigned bg_mask = 0;
+      foreach (run.bgs[i]) bg_mask |= 1 << run.bgs[i];
+      rep.run_job_done(m, points, run.args.alg, bg_mask, run.args.start, run.pause);
+      if (points.size() > 0)
+        tb_note($sformatf("mem %0d: %0d fail points, verdict now %s, allocation%s", m,
+                          points.size(), rep.image[m].verdict.name(),
+                          alloc_text(rep.image[m].alloc)));
     endfunction
 
     // Start the next re-test pass of REPAIR SOFT: one pass per algorithm in
