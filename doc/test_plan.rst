@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 132 tests, 78 at the top level and 54 unit tests, on 204
-seeds in all, which gives 204 runs in the simulator and 196 in Verilator. Every
+``make test`` runs 133 tests, 79 at the top level and 54 unit tests, on 207
+seeds in all, which gives 207 runs in the simulator and 199 in Verilator. Every
 test runs in the simulator and in Verilator, except eight top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large`` and
@@ -111,6 +111,20 @@ APB and JTAG pushes close together                 top_queue_full
 Whole CMD scans back to back by the shortest TAP   top_jtag_back_to_back
 path at 50 MHz, all accepted and run, and 4-bit
 scans at the minimum spacing at 50 and 62.5 MHz
+A random stream of RUN (by group and by memory,    top_random_commands
+alg 0, 1 with short pauses and user programs
+loaded by CONFIG), DIAG, STATUS, ANALYZE, CONFIG
+of weights, budget, pause and ``WATCHDOG`` from 64
+up, INVALID words of every rule, and ABORT in a
+RUN, in a DIAG stream, between commands and twice
+close together. The result reader pauses at
+random so that the FIFO fills, the queue is filled
+until a push is refused, the STATUS register is
+read at random, and single faults sit in a few
+memories. Commands queued behind a CONFIG are
+predicted with its value, and a RUN's jobs change
+the repair image only when their results reach the
+scheduler before the abort cycle
 ================================================== ============================
 
 Running tests

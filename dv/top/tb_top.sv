@@ -165,6 +165,7 @@ module tb_top;
       end
       env.power_tick();
       link_monitor();
+      mix_monitor();
     end
   end
 

@@ -152,3 +152,11 @@ $(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval top_$(t)_SEEDS := 1))
 # small build
 TOP_FLOOD_TESTS := status_flood
 $(foreach t,$(TOP_FLOOD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# Random command mix through APB: RUN, DIAG, STATUS, ANALYZE, CONFIG, INVALID
+# and ABORT, with the result reader paused at random and faults in a few
+# memories, small build
+TOP_RANDOM_TESTS := random_commands
+$(foreach t,$(TOP_RANDOM_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+top_random_commands_SEEDS := 1 2 3
+top_random_commands_ARGS += +mix_cycles=400000
