@@ -45,7 +45,8 @@ function automatic void mix_monitor();
   word = dut.cmd_bus.cmd;
   if (word[63:60] != OP_RUN) return;
   foreach (env.cmd_q[i]) begin
-    run_rec run = env.cmd_q[i].run;
+    run_rec run;
+    run = env.cmd_q[i].run;
     if (run == null || mix_popped.exists(run.id) || env.cmd_q[i].word != word) continue;
     if (run.aborted && run.abort_edge != 0 && run.abort_edge <= cycle) continue;
     mix_popped[run.id] = 1;
@@ -190,12 +191,15 @@ endtask
 function automatic longint unsigned mix_run_cycles(run_args_t args, program_t prog);
   longint unsigned longest = 0;
   int unsigned bgs = 0;
+  longint unsigned sum;
+  int unsigned m;
+  bit chosen;
   for (int unsigned b = 0; b < NUM_BG; b++) if (args.bg_all || args.bg_mask[b]) bgs++;
   for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-    longint unsigned sum = 0;
+    sum = 0;
     for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
-      int unsigned m = g * COLLARS_PER_GROUP + c;
-      bit chosen = args.by_mem ? (m == args.mem) : (args.groups == 8'hFF || args.groups[g]);
+      m = g * COLLARS_PER_GROUP + c;
+      chosen = args.by_mem ? (m == args.mem) : (args.groups == 8'hFF || args.groups[g]);
       if (chosen) sum += longint'(mem_words(m)) * program_ops(prog) * bgs;
     end
     if (sum > longest) longest = sum;
@@ -261,6 +265,8 @@ endtask
 task automatic mix_config();
   logic [31:0] data;
   int unsigned choices[$];
+  int unsigned index;
+  int unsigned top;
   choices.push_back(4);
   choices.push_back(2);
   choices.push_back(2);
@@ -268,8 +274,8 @@ task automatic mix_config();
   choices.push_back(1);
   case (mix_pick(choices))
     0: begin
-      int unsigned index = $urandom_range(NUM_MEMS / 8 - 1);
-      int unsigned top = ($urandom_range(1) == 0) ? 3 : 15;
+      index = $urandom_range(NUM_MEMS / 8 - 1);
+      top   = ($urandom_range(1) == 0) ? 3 : 15;
       for (int j = 0; j < 8; j++) data[4*j+:4] = 4'(1 + $urandom_range(top - 1));
       if ($urandom_range(7) == 0) data[4*$urandom_range(7)+:4] = 4'h0;
       mix_push(config_word(REG_WEIGHT_BASE + 12'(4 * index), data));
@@ -294,6 +300,14 @@ endtask
 function automatic word64_t mix_invalid_word(output string kind);
   word64_t word;
   int unsigned op;
+  opcode_e ops[$];
+  opcode_e chosen;
+  bit by_mem;
+  word64_t spare_bits;
+  int unsigned bit_index;
+  int unsigned groups;
+  logic [11:0] targets[$];
+  word = '0;
   case ($urandom_range(10))
     0: begin
       kind = "unlisted opcode";
@@ -301,12 +315,10 @@ function automatic word64_t mix_invalid_word(output string kind);
       word = {4'(op), 60'($urandom) << $urandom_range(40)};
     end
     1: begin
-      opcode_e ops[$] = '{OP_RUN, OP_DIAG, OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM,
-                          OP_FUSE_LOAD, OP_INFIELD, OP_STATUS, OP_ABORT, OP_CONFIG};
-      opcode_e chosen = ops[$urandom_range(ops.size() - 1)];
-      bit by_mem = 0;
-      word64_t spare_bits;
-      int unsigned bit_index;
+      ops = '{OP_RUN, OP_DIAG, OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD,
+              OP_INFIELD, OP_STATUS, OP_ABORT, OP_CONFIG};
+      chosen = ops[$urandom_range(ops.size() - 1)];
+      by_mem = 0;
       kind = $sformatf("unused bit of opcode 0x%0h", chosen);
       case (chosen)
         OP_RUN: begin
@@ -324,7 +336,7 @@ function automatic word64_t mix_invalid_word(output string kind);
       word[bit_index] = 1'b1;
     end
     2: begin
-      int unsigned groups = ($urandom_range(1) == 0) ? 0 : (1 << (NUM_GROUPS + $urandom_range(7 - NUM_GROUPS - 1)));
+      groups = ($urandom_range(1) == 0) ? 0 : (1 << (NUM_GROUPS + $urandom_range(7 - NUM_GROUPS - 1)));
       if (NUM_GROUPS >= 8) groups = 0;
       kind = "group mask";
       case ($urandom_range(2))
@@ -362,10 +374,9 @@ function automatic word64_t mix_invalid_word(output string kind);
         word = infield_word(1, 64, 50000, 2, 1 + $urandom_range(30));
     end
     8: begin
-      logic [11:0] targets[$] = '{REG_ID, REG_BUILD, REG_CMD_LO, REG_CMD_HI, REG_RES_LO, REG_STATUS,
-                                  REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_FUSE_STATUS, 12'h044,
-                                  REG_RESULT_BASE, REG_BUDGET + 12'h1,
-                                  REG_WEIGHT_BASE + 12'(4 * (NUM_MEMS / 8)), 12'h480};
+      targets = '{REG_ID, REG_BUILD, REG_CMD_LO, REG_CMD_HI, REG_RES_LO, REG_STATUS,
+                  REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_FUSE_STATUS, 12'h044, REG_RESULT_BASE,
+                  REG_BUDGET + 12'h1, REG_WEIGHT_BASE + 12'(4 * (NUM_MEMS / 8)), 12'h480};
       kind = "CONFIG target";
       word = config_word(targets[$urandom_range(targets.size() - 1)], $urandom);
     end
@@ -383,6 +394,7 @@ function automatic word64_t mix_invalid_word(output string kind);
       endcase
     end
   endcase
+  return word;
 endfunction
 
 task automatic mix_invalid();
@@ -412,11 +424,13 @@ endtask
 task automatic mix_fill_queue();
   status_word_t status;
   int unsigned tries = 0;
+  bit error;
+  logic [31:0] high;
+  logic [31:0] after;
+  word64_t word;
   env.collector_on = 0;
   while (tries < 12) begin
-    bit error;
-    logic [31:0] high;
-    word64_t word = config_word(REG_PAUSE, 32'($urandom_range(400)));
+    word = config_word(REG_PAUSE, 32'($urandom_range(400)));
     tries++;
     read_status(status);
     if (status.cmd_level < CMD_DEPTH && mix_outstanding() < CMD_DEPTH) begin
@@ -427,7 +441,6 @@ task automatic mix_fill_queue();
     env.apb.read_ok(REG_CMD_HI, high);
     env.push_apb(word, error);
     if (error) begin
-      logic [31:0] after;
       if (status.cmd_level != CMD_DEPTH)
         tb_error($sformatf("push refused with %0d words in the queue", status.cmd_level));
       env.apb.read_ok(REG_CMD_HI, after);
@@ -459,9 +472,11 @@ endtask
 
 // A single fault in a few memories that are not under test
 task automatic mix_faults(fault_generator faults, int unsigned count, int unsigned round);
+  int unsigned m;
+  fault_t fault;
   repeat (count) begin
-    int unsigned m = $urandom_range(NUM_MEMS - 1);
-    fault_t fault = faults.draw(cfg_geom(m), m, round * NUM_MEMS + m);
+    m     = $urandom_range(NUM_MEMS - 1);
+    fault = faults.draw(cfg_geom(m), m, round * NUM_MEMS + m);
     inject(m, fault);
     tb_note($sformatf("random: fault %s injected in mem %0d", fault.kind.name(), m));
   end
@@ -495,6 +510,11 @@ task automatic test_random_commands();
   while (cycle < cycle_limit) begin
     int unsigned action;
     int unsigned choices[$];
+    int unsigned burst;
+    int unsigned groups;
+    bit paused;
+    longint unsigned length;
+    run_args_t args;
     steps++;
 
     // Planned ABORT in a running command, sometimes a second one close behind
@@ -506,10 +526,7 @@ task automatic test_random_commands();
           wait_cycles($urandom_range(20));
           mix_abort("close behind the first");
         end
-        if ($urandom_range(1) == 0 && mix_settled()) begin
-          longint unsigned length;
-          mix_run(length);
-        end
+        if ($urandom_range(1) == 0 && mix_settled()) mix_run(length);
       end
     end
 
@@ -542,20 +559,19 @@ task automatic test_random_commands();
     action = mix_pick(choices);
     case (action)
       0: begin
-        longint unsigned length;
         mix_run(length);
         run_end = cycle + length;
         if (abort_due == 0 && $urandom_range(2) == 0)
           abort_due = cycle + 100 + $urandom_range(int'(length < 200_000 ? length : 200_000));
       end
       1: begin
-        bit paused = !env.collector_on;
+        paused = !env.collector_on;
         mix_diag($urandom_range(5) == 0);
         if (paused && abort_due == 0 && $urandom_range(2) == 0) abort_due = cycle + $urandom_range(3000);
       end
       2: begin
         // A burst fills the FIFO while the reader is paused
-        int unsigned burst = env.collector_on ? 1 : 8 + $urandom_range(32);
+        burst = env.collector_on ? 1 : 8 + $urandom_range(32);
         repeat (burst) begin
           mix_push(op_word(OP_STATUS), burst == 1 && $urandom_range(3) == 0);
           mix.statuses++;
@@ -567,7 +583,7 @@ task automatic test_random_commands();
 
         // The RUN right behind the last microcode write sees every entry
         if ($urandom_range(1) == 0) begin
-          run_args_t args = run_mem($urandom_range(NUM_MEMS - 1), ALG_USER, 0, 1 << $urandom_range(NUM_BG - 1));
+          args = run_mem($urandom_range(NUM_MEMS - 1), ALG_USER, 0, 1 << $urandom_range(NUM_BG - 1));
           args.start = mix_user_starts[$];
           args.pause = 2 + $urandom_range(100);
           mix_push(run_word(args));
@@ -579,7 +595,7 @@ task automatic test_random_commands();
       6: mix_abort(env.cmd_q.size() == 0 ? "between commands" : "at random");
       7: mix_status_read();
       8: begin
-        int unsigned groups = ($urandom_range(1) == 0) ? 8'hFF : 1 << $urandom_range(NUM_GROUPS - 1);
+        groups = ($urandom_range(1) == 0) ? 8'hFF : 1 << $urandom_range(NUM_GROUPS - 1);
         mix_push(analyze_word(groups));
         mix.analyzes++;
       end
