@@ -1811,8 +1811,10 @@ package tb_top_env_pkg;
         return;
       end
 
-      // ABORT completes after the running command and ahead of the queued ones
-      if (rec_opcode(rec) == OP_ABORT && aborts_pending > 0) begin
+      // ABORT completes after the running command and ahead of the queued ones.
+      // An ABORT word with other bits set is queued, so it completes INVALID,
+      // or ABORTED when an ABORT removes it.
+      if (rec_opcode(rec) == OP_ABORT && rec_code(rec) == RC_OK && aborts_pending > 0) begin
         int index = -1;
         foreach (cmd_q[i]) if (cmd_q[i].is_abort) begin
           index = i;
