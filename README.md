@@ -241,7 +241,8 @@ names (`nmb_host_fifo.sv` belongs to host):
   is refused, and one during the fuse load or after it is queued, completes
   as the model predicts and changes no memory word. A TAP held in reset at
   power-up, as IEEE 1149.1 asks of every TAP, pushes nothing, so with the rule
-  kept there is no such word.
+  kept there is no such word, and the block used as specified sees neither
+  corruption nor a hang from it.
 - JTAG: a command written by Update-DR shortly before `rst_n` falls is pushed
   after the reset when the reset ends before the next `tck` edge, because its
   request rises only at that edge (a cover of `make formal`). The
