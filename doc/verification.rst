@@ -704,7 +704,12 @@ memory, the operations of each word (a save read, then the algorithm on the
 saved word XOR the polarity), that no two groups are in test mode in one
 cycle, and that every window ends within its bound. EVENT records are compared
 with merged counts and the fields of the first fail, and the MEMORY fault must
-come within 64 cycles of the failing read. After every window, ABORT and
+come within 64 cycles of the failing read. A fail whose read data return after
+a stop may raise the fault and may give an EVENT record. Once the mode
+has ended and its records have been read, a test calls ``close_events``, and
+such a fail is no longer awaited. An ABORT pushed through JTAG ends the mode in
+the model at its Update-DR, because windows go on while it is shifted in.
+After every window, ABORT and
 ``rst_n``, every word of every memory must equal what the functional side
 wrote. Commands pushed while the mode runs, also those queued right behind
 INFIELD, must complete with BUSY, INVALID or their usual result as the
@@ -732,7 +737,8 @@ The scenarios are ``infield_traffic``, ``infield_edges`` (DR-3),
 ``infield_abort``, ``infield_reset`` (DR-9), ``infield_bound`` (DR-10),
 ``infield_events`` (R2-6), ``infield_busy``, ``infield_repair_reset`` (R2-1),
 ``infield_late_frame``, ``infield_large``, ``infield_large_run`` (RUN alg 2 on
-the large build) and the in-field safety scenarios ``safety_infield_*``.
+the large build), the random scenario ``random_infield`` and the in-field
+safety scenarios ``safety_infield_*``.
 
 Repair and fuse checks
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -325,7 +325,10 @@ package tb_top_env_pkg;
       logic [63:0] captured;
       scan(IR_CMD, 64, word, captured);
       flags = captured[1:0];
-      idle(settle);
+
+      // Skip the idle of no length, because waiting for the lock behind
+      // another scan would return long after the Update-DR
+      if (settle != 0) idle(settle);
     endtask
 
     task automatic read_result(output logic [63:0] rec);
@@ -912,6 +915,7 @@ package tb_top_env_pkg;
     // In-field mode, checked once its unit is built
     infield_model    infield;
     bit              infield_built;
+    bit              infield_abort_held;
 
     // Register shadows
     int unsigned     weights[NUM_MEMS];
@@ -1002,6 +1006,7 @@ package tb_top_env_pkg;
       link_view           = 0;
       infield             = new(this);
       infield_built       = 0;
+      infield_abort_held  = 0;
       next_run_id         = 0;
       status_pending      = 0;
       collector_on        = 0;
@@ -1216,7 +1221,7 @@ package tb_top_env_pkg;
           runs[i].aborted  = 1;
           runs[i].abort_at = cycle + abort_delay;
         end
-        infield.abort();
+        if (!infield_abort_held) infield.abort();
         if (recorded) begin
           aborts_pending++;
           cmd_q.push_back(cmd);
@@ -1389,12 +1394,16 @@ package tb_top_env_pkg;
       logic [1:0] flags;
       if (via_jtag) begin
         // Expect the command before the scan, because its record can come
-        // back within a few TCKs of the Update-DR
+        // back within a few TCKs of the Update-DR. An ABORT ends the in-field
+        // mode only at its push, because windows go on during the scan.
+        infield_abort_held = 1;
         cmd = expect_command(word, 4000);
+        infield_abort_held = 0;
         jtag.push(word, flags, 0);
         if (cmd.is_abort) begin
           abort_cycle = cycle;
           foreach (runs[i]) if (runs[i].abort_at > cycle) runs[i].abort_at = cycle;
+          infield.abort();
         end
         jtag.idle(8);
       end else begin

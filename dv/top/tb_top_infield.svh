@@ -115,8 +115,10 @@
     longint unsigned event_records;
     longint unsigned first_fail_cycle;
     bit              fault_expected;
+    bit              fault_optional;
     bit              fault_seen;
     bit              fault_late_flagged;
+    bit              prev_rst_n;
 
     // Status word references
     longint unsigned status_pushes[$];
@@ -146,8 +148,10 @@
       event_records    = 0;
       first_fail_cycle = 0;
       fault_expected   = 0;
+      fault_optional   = 0;
       fault_seen       = 0;
       fault_late_flagged = 0;
+      prev_rst_n       = 1;
       status_from_record = 0;
       content_checks   = 0;
       overlap_flagged  = 0;
@@ -283,6 +287,7 @@
       end_cycle    = cycle;
       change_cycle = cycle;
       fault_expected = 0;
+      fault_optional = 0;
       fault_seen     = 0;
       status_pushes.delete();
       foreach (in_window[m]) begin
@@ -540,10 +545,14 @@
       item.bg      = bg;
       item.seen    = cycle;
 
-      // A read in flight at a stop may be discarded by the design
+      // A read in flight at a stop may be discarded by the design, or raise
+      // the fault as any other fail
       item.optional = !engaged;
       fails[agent.mem].push_back(item);
-      if (item.optional) return;
+      if (item.optional) begin
+        fault_optional = 1;
+        return;
+      end
       if (!fault_expected) first_fail_cycle = cycle;
       fault_expected = 1;
     endfunction
@@ -562,6 +571,7 @@
     // Software cleared the fault, and the next fail raises it again
     function void fault_cleared();
       fault_expected     = 0;
+      fault_optional     = 0;
       fault_seen         = 0;
       fault_late_flagged = 0;
     endfunction
@@ -585,6 +595,15 @@
         for (int i = reported[m]; i < fails[m].size(); i++) total += !fails[m][i].optional;
       end
       return total;
+    endfunction
+
+    // Once the mode has ended and its events have been read, a fail that a
+    // stop let the design drop has no EVENT record left to come
+    function void close_events();
+      foreach (fails[m]) begin
+        reported[m]  = fails[m].size();
+        saturated[m] = 0;
+      end
     endfunction
 
     function void event_record(word64_t rec);
@@ -650,7 +669,8 @@
     // Hide a MEMORY fault that an in-field fail allows
     function logic [31:0] status_view(logic [31:0] bits);
       status_word_t status = status_of(bits);
-      if (fault_expected && status.fault && status.fault_code == 4'(FAULT_MEMORY)) begin
+      if ((fault_expected || fault_optional) && status.fault &&
+          status.fault_code == 4'(FAULT_MEMORY)) begin
         status.fault      = 1'b0;
         status.fault_code = '0;
       end
@@ -748,7 +768,10 @@
           if (now - held_from[m] + 1 == ENTER_WAIT) held[m].push_back('{held_from[m], now});
           else if (now - held_from[m] + 1 > ENTER_WAIT) held[m][$].last = now;
         end
-        while (held[m].size() > 64) void'(held[m].pop_front());
+        // Keep the spans by age, because traffic at a high rate holds a
+        // request for 16 cycles many times between two windows of a memory
+        while (held[m].size() > 0 && held[m][0].last + 16 * longint'(period) + 100_000 < now)
+          void'(held[m].pop_front());
 
         // Requests around the start and in the last cycle of a window
         if (busy[m] === 1'b1 && !prev_busy[m] && now - req_rise[m] < 16)
@@ -771,9 +794,15 @@
       if (busy_groups <= 1) overlap_flagged = 0;
 
       // MEMORY fault after an in-field fail. A fault that a safety test
-      // expects is checked by that test.
+      // expects is checked by that test. The model forgets the fault when
+      // rst_n falls, and the output clears one edge later.
+      if (!rst_n && prev_rst_n) begin
+        prev_rst_n = rst_n;
+        return;
+      end
+      prev_rst_n = rst_n;
       if (fault === 1'b1 && !(env.status_fault && fault_code === env.status_fault_code)) begin
-        if (!fault_expected)
+        if (!fault_expected && !fault_optional)
           tb_error($sformatf("fault raised with code %0d and no in-field fail", fault_code));
         else if (fault_code !== 4'(FAULT_MEMORY))
           tb_error($sformatf("fault code %0d after an in-field fail, expected MEMORY", fault_code));
