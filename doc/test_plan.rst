@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 132 tests, 78 at the top level and 54 unit tests, on 204
-seeds in all, which gives 204 runs in the simulator and 196 in Verilator. Every
+``make test`` runs 133 tests, 79 at the top level and 54 unit tests, on 207
+seeds in all, which gives 207 runs in the simulator and 199 in Verilator. Every
 test runs in the simulator and in Verilator, except eight top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large`` and
@@ -389,6 +389,15 @@ FIFO (R2-6)
 Commands during the mode and queued behind INFIELD top_infield_busy
 complete with BUSY, STATUS, DIAG and CONFIG work
 rst_n in a window on a soft-repaired row (R2-1)    top_infield_repair_reset
+Three or four modes in a row, each with algorithm  top_random_infield
+2 or a random transparent user algorithm, a random
+window and period, bursts, held requests and
+random rates on every memory, random faults with
+their EVENT records, STATUS and BUSY commands and
+the result reader paused, ended by ABORT at a
+random point or by rst_n inside a window with a
+functional access in the first cycle after it,
+then a RUN or the next INFIELD
 In-field frames lost 1 to 8 times and held behind  top_infield_late_frame
 a lost microcode copy: the late-frame rule for the
 first window time, every window within its bound,

@@ -152,3 +152,10 @@ $(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval top_$(t)_SEEDS := 1))
 # small build
 TOP_FLOOD_TESTS := status_flood
 $(foreach t,$(TOP_FLOOD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# Random in-field mode with traffic, faults, commands, ABORT and rst_n,
+# small build
+TOP_RANDOM_INFIELD_TESTS := random_infield
+$(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1 2 3))
+$(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=1500000))
