@@ -75,7 +75,7 @@ module nmb_march_chk
   logic enter_open;
   logic logged_read;
   logic gave_up;
-  logic save_open;
+  int unsigned saves_open;
   logic exit_outside;
 
   assign bus_rw = bus_valid && (bus_op == TOP_READ || bus_op == TOP_WRITE || bus_op == TOP_SAVE);
@@ -87,11 +87,15 @@ module nmb_march_chk
       enter_open   <= 1'b0;
       logged_read  <= 1'b0;
       gave_up      <= 1'b0;
-      save_open    <= 1'b0;
+      saves_open   <= 0;
       exit_outside <= 1'b0;
     end else begin
-      if (bus_valid && bus_op == TOP_SAVE) save_open <= 1'b1;
-      else if ((answer && kind == RK_SAVED) || (bus_valid && bus_op == TOP_EXIT)) save_open <= 1'b0;
+      // Count save reads not yet answered. A word without a write lets the
+      // next word's save read leave before the answer, which the collar
+      // serves in order. A job starts with none open, also after a give-up.
+      if (bus_valid && bus_op == TOP_ENTER) saves_open <= 0;
+      else if (bus_valid && bus_op == TOP_SAVE) saves_open <= saves_open + 1 - 32'(answer && kind == RK_SAVED);
+      else if (answer && kind == RK_SAVED && saves_open != 0) saves_open <= saves_open - 1;
 
       if (answer && kind == RK_GRANT) in_test <= 1'b1;
       else if (bus_valid && bus_op == TOP_EXIT) in_test <= 1'b0;
@@ -185,17 +189,18 @@ module nmb_march_chk
 
   // A transparent word is written only after its save read has returned
   a_write_after_save :
-  assert property (@(posedge clk) disable iff (!rst_n) bus_valid && bus_op == TOP_WRITE |-> !save_open)
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid && bus_op == TOP_WRITE |-> saves_open == 0)
   else begin
     failures++;
     $error("%m: a_write_after_save");
   end
 
-  a_one_save :
-  assert property (@(posedge clk) disable iff (!rst_n) bus_valid && bus_op == TOP_SAVE |-> !save_open)
+  // Every save answer belongs to a save read that is still open
+  a_save_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) answer && kind == RK_SAVED |-> saves_open != 0)
   else begin
     failures++;
-    $error("%m: a_one_save");
+    $error("%m: a_save_answered");
   end
 
   // A stop lets no further read or write out
