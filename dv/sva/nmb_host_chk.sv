@@ -320,15 +320,19 @@ module nmb_host_chk
   assert property (@(posedge tck) disable iff (!trst_n)
     cmd_req && tck_last.req[0] |-> cmd_hold == hold_word_last);
 
-  // Pushes and status requests fall only on an answer to their own id
+  // Pushes and status requests fall only on an answer to their own id. A TAP
+  // reset clears them, so the rules start one edge after trst_n rises.
   a_cmd_drop_answered :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_fell[0] |-> tck_answer_last[0]);
+  assert property (@(posedge tck) disable iff (!trst_n)
+    tck_live_last && tck_fell[0] |-> tck_answer_last[0]);
 
   a_status_drop_answered :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_fell[2] |-> tck_answer_last[2]);
+  assert property (@(posedge tck) disable iff (!trst_n)
+    tck_live_last && tck_fell[2] |-> tck_answer_last[2]);
 
   a_res_drop_answered :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_fell[1] |-> tck_answer_last[1]);
+  assert property (@(posedge tck) disable iff (!trst_n)
+    tck_live_last && tck_fell[1] |-> tck_answer_last[1]);
 
   // A fetched record stays put until the capture that shifts it out
   a_res_slot_kept :
