@@ -634,7 +634,8 @@ An in-field fail also raises ``fault`` with the MEMORY code (see Safety),
 within 64 cycles of the cycle in which the memory returns the failing read. It
 is a fault of the memory, not of the subsystem, so INFIELD goes on and nothing
 is aborted. A failing read whose data return after ABORT or a stop can be
-dropped without an event or a fault.
+dropped without an event or a fault, and it may or may not enter the fail
+log, so a DIAG after such a stop can show it or not.
 
 End of the mode
 ^^^^^^^^^^^^^^^
