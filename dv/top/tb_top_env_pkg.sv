@@ -364,6 +364,9 @@ package tb_top_env_pkg;
     bit              finished[NUM_MEMS];
     bit              complete[NUM_MEMS];
     bit              failed[NUM_MEMS];
+    bit              log_kept[NUM_MEMS];
+    int unsigned     log_fails[NUM_MEMS];
+    bit              log_overflow[NUM_MEMS];
     longint unsigned start_cycle[NUM_MEMS];
     longint unsigned end_cycle[NUM_MEMS];
     int unsigned     order[NUM_GROUPS][$];
@@ -397,6 +400,9 @@ package tb_top_env_pkg;
         finished[m]       = 0;
         complete[m]       = 0;
         failed[m]         = 0;
+        log_kept[m]       = 0;
+        log_fails[m]      = 0;
+        log_overflow[m]   = 0;
         start_cycle[m]    = 0;
         end_cycle[m]      = 0;
         handed_at[m]      = 0;
@@ -422,6 +428,8 @@ package tb_top_env_pkg;
     word64_t     diag_expected[$];
     bit          diag_started;
     int unsigned diag_entries;
+    int unsigned diag_fails;
+    bit          diag_overflow;
     bit          config_apply;
     int unsigned config_addr;
     logic [31:0] config_data;
@@ -1424,7 +1432,7 @@ package tb_top_env_pkg;
       end
       foreach (runs[i]) begin
         if (!runs[i].done && runs[i].selected[m] && !runs[i].started[m] &&
-            !handed_after_abort(runs[i], m)) begin
+            !handed_after_abort(runs[i], m) && !removed_by_abort(runs[i])) begin
           run = runs[i];
           break;
         end
@@ -1453,11 +1461,37 @@ package tb_top_env_pkg;
         end
       end
       if (logs[g].run_id != run.id) begin
+        keep_log_views(run, g);
         logs[g].clear();
         logs[g].run_id = run.id;
       end
       agent.start_job(run, weights[m]);
       if (repair_built) check_port(m, $sformatf("start of a job of mem %0d", m));
+    endfunction
+
+    // A RUN that ABORT took while it had no job on its way never starts one
+    function bit removed_by_abort(run_rec run);
+      return run.aborted && run.abort_at != 0 && cycle > run.abort_at + abort_grace;
+    endfunction
+
+    // Commands queued ahead of a RUN ran on the log as it stood before the
+    // RUN's first job in the group, so keep their view of it before it is
+    // cleared. Records may be read long after this.
+    function void keep_log_views(run_rec run, int unsigned g);
+      foreach (cmd_q[i]) begin
+        if (cmd_q[i].run == run) break;
+        if (cmd_q[i].diag_mem >= 0 && group_of(cmd_q[i].diag_mem) == g) prepare_diag(cmd_q[i]);
+      end
+      foreach (runs[i]) begin
+        if (runs[i] == run || runs[i].id > run.id) continue;
+        for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
+          int unsigned m = g * COLLARS_PER_GROUP + c;
+          if (!runs[i].selected[m] || runs[i].log_kept[m]) continue;
+          runs[i].log_kept[m]     = 1;
+          runs[i].log_fails[m]    = logs[g].fails[c];
+          runs[i].log_overflow[m] = logs[g].overflow[c];
+        end
+      end
     endfunction
 
     // A job handed to the link after a RUN's abort cycle is not that RUN's
@@ -1668,8 +1702,10 @@ package tb_top_env_pkg;
         return;
       end
 
-      // ABORT completes after the running command and ahead of the queued ones
-      if (rec_opcode(rec) == OP_ABORT && aborts_pending > 0) begin
+      // ABORT completes after the running command and ahead of the queued ones.
+      // A queued word with the ABORT opcode and a stray bit completes with
+      // INVALID, or ABORTED once an ABORT removes it, but never with OK.
+      if (rec == completion(OP_ABORT, RC_OK) && aborts_pending > 0) begin
         int index = -1;
         foreach (cmd_q[i]) if (cmd_q[i].is_abort) begin
           index = i;
@@ -1962,14 +1998,16 @@ package tb_top_env_pkg;
       int unsigned mem = cmd.diag_mem;
       int unsigned g = group_of(mem);
       int unsigned c = collar_of(mem);
-      bit          answered = (rec[43] == logs[g].overflow[c]) && (rec[42:27] == logs[g].fails[c]);
+      bit          overflow = cmd.diag_started ? cmd.diag_overflow : logs[g].overflow[c];
+      int unsigned fails = cmd.diag_started ? cmd.diag_fails : logs[g].fails[c];
+      bit          answered = (rec[43] == overflow) && (rec[42:27] == fails);
       bit          unanswered = (rec[43] == 1'b0) && (rec[42:27] == 0);
       if (rec[51:44] != cmd.diag_got_entries)
         tb_error($sformatf("DIAG of mem %0d aborted after %0d DIAG_ENTRY records, its completion counts %0d",
                            mem, cmd.diag_got_entries, rec[51:44]));
       if (!(answered || (unanswered && cmd.diag_got_entries == 0)))
         tb_error($sformatf("DIAG of mem %0d aborted as %s, expected overflow %0d and %0d fails%s", mem,
-                           rec_text(rec), logs[g].overflow[c], logs[g].fails[c],
+                           rec_text(rec), overflow, fails,
                            cmd.diag_got_entries == 0 ? ", or zero before the first answer" : ""));
       if (result_known[mem] && rec[26:23] != 4'(result_outcome[mem]))
         tb_error($sformatf("DIAG of mem %0d aborted with outcome %0d, expected %0d", mem, rec[26:23],
@@ -2004,13 +2042,13 @@ package tb_top_env_pkg;
             tb_error($sformatf("RUN %0d: mem %0d ran an incomplete job", run.id, m));
           if (run.failed[m]) failed++;
           result_outcome[m] = run.failed[m] ? MO_FAIL : MO_PASS;
-          if (logs[g].run_id != run.id) begin
+          if (logs[g].run_id < run.id) begin
             logs[g].clear();
             logs[g].run_id = run.id;
           end
         end
-        result_fails[m]    = logs[g].fails[collar_of(m)];
-        result_overflow[m] = logs[g].overflow[collar_of(m)];
+        result_fails[m]    = run.log_kept[m] ? run.log_fails[m] : logs[g].fails[collar_of(m)];
+        result_overflow[m] = run.log_kept[m] ? run.log_overflow[m] : logs[g].overflow[collar_of(m)];
         result_known[m]    = 1;
         result_full[m]     = !(run.over[m] || run.refuse_forever[m]);
       end
@@ -2055,7 +2093,9 @@ package tb_top_env_pkg;
         for (int unsigned c = 0; c < MAP_CHUNKS; c++)
           cmd.diag_expected.push_back(diag_map_record(mem, found[i].map, c));
       end
-      cmd.diag_entries = found.size();
+      cmd.diag_entries  = found.size();
+      cmd.diag_fails    = logs[group_of(mem)].fails[collar_of(mem)];
+      cmd.diag_overflow = logs[group_of(mem)].overflow[collar_of(mem)];
     endfunction
 
     // Keep what DIAG reported, for the fault locator
@@ -2109,7 +2149,7 @@ package tb_top_env_pkg;
         tb_error($sformatf("DIAG of mem %0d completed with %0d records missing, next %s", mem,
                            cmd.diag_expected.size(), rec_text(cmd.diag_expected[0])));
       expected = completion(OP_DIAG, RC_OK,
-                            diag_payload(cmd.diag_entries, logs[g].overflow[c], logs[g].fails[c],
+                            diag_payload(cmd.diag_entries, cmd.diag_overflow, cmd.diag_fails,
                                          result_known[mem] ? result_outcome[mem] : 0));
       if (!result_known[mem]) begin
         expected[26:23] = rec[26:23];
@@ -2119,7 +2159,7 @@ package tb_top_env_pkg;
                            rec_text(expected)));
       else
         tb_note($sformatf("DIAG of mem %0d: %0d entries, %0d fails, overflow %0d", mem,
-                          cmd.diag_entries, logs[g].fails[c], logs[g].overflow[c]));
+                          cmd.diag_entries, cmd.diag_fails, cmd.diag_overflow));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2145,10 +2185,10 @@ package tb_top_env_pkg;
       if (status.cmd_level > CMD_DEPTH) tb_error($sformatf("%s: cmd_level %0d", where, status.cmd_level));
       if (!infield.status_matches(status.infield))
         tb_error($sformatf("%s: infield %0d, expected %0d", where, status.infield, infield.engaged));
+      // A popped word shows its opcode as written, so while busy an invalid
+      // word can show any opcode, 0 included, until its completion is written
       if (!status.busy && status.opcode != 0)
         tb_error($sformatf("%s: opcode %0d while not busy", where, status.opcode));
-      if (status.busy && !(status.opcode inside {[1 : 10]}))
-        tb_error($sformatf("%s: busy with opcode %0d", where, status.opcode));
       if (status.unreachable != 0 && !allow_unreachable)
         tb_error($sformatf("%s: groups 0x%02h unreachable", where, status.unreachable));
     endfunction
