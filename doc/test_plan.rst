@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 132 tests, 78 at the top level and 54 unit tests, on 204
-seeds in all, which gives 204 runs in the simulator and 196 in Verilator. Every
+``make test`` runs 133 tests, 79 at the top level and 54 unit tests, on 207
+seeds in all, which gives 207 runs in the simulator and 199 in Verilator. Every
 test runs in the simulator and in Verilator, except eight top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large`` and
@@ -111,6 +111,16 @@ APB and JTAG pushes close together                 top_queue_full
 Whole CMD scans back to back by the shortest TAP   top_jtag_back_to_back
 path at 50 MHz, all accepted and run, and 4-bit
 scans at the minimum spacing at 50 and 62.5 MHz
+APB and JTAG as two independent random hosts:      top_random_hosts
+pushes of RUN, STATUS, DIAG, ABORT and invalid
+words accepted or refused by the queue level, with
+the JTAG outcome read from the push flags, every
+record read exactly once by one of the two readers
+in FIFO order, also when both read together,
+jtag_overflow and irq against the enables, TCK
+from 5 to 50 MHz on random TAP paths, and trst_n
+while idle and in mid-traffic with an access right
+after it
 ================================================== ============================
 
 Running tests

@@ -152,3 +152,8 @@ $(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval top_$(t)_SEEDS := 1))
 # small build
 TOP_FLOOD_TESTS := status_flood
 $(foreach t,$(TOP_FLOOD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+
+# APB and JTAG as two independent random hosts, with trst_n while idle and in
+# mid-traffic, small build
+$(eval $(call TOP_SMALL_TEST,random_hosts))
+top_random_hosts_SEEDS := 1 2 3

@@ -20,6 +20,7 @@
 `include "test_protocol.svh"
 `include "test_pause_push.svh"
 `include "test_flood.svh"
+`include "test_random_hosts.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -98,6 +99,7 @@ task automatic run_test(string name);
     "pause_length":      test_pause_length();
     "jtag_back_to_back": test_jtag_back_to_back();
     "status_flood":      test_status_flood();
+    "random_hosts":      test_random_hosts();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
