@@ -111,6 +111,16 @@ APB and JTAG pushes close together                 top_queue_full
 Whole CMD scans back to back by the shortest TAP   top_jtag_back_to_back
 path at 50 MHz, all accepted and run, and 4-bit
 scans at the minimum spacing at 50 and 62.5 MHz
+APB and JTAG as two independent random hosts:      top_random_hosts
+pushes of RUN, STATUS, DIAG, ABORT and invalid
+words accepted or refused by the queue level, with
+the JTAG outcome read from the push flags, every
+record read exactly once by one of the two readers
+in FIFO order, also when both read together,
+jtag_overflow and irq against the enables, TCK
+from 5 to 50 MHz on random TAP paths, and trst_n
+while idle and in mid-traffic with an access right
+after it
 ================================================== ============================
 
 Running tests

@@ -159,3 +159,8 @@ TOP_RANDOM_INFIELD_TESTS := random_infield
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1 2 3))
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=1500000))
+
+# APB and JTAG as two independent random hosts, with trst_n while idle and in
+# mid-traffic, small build
+$(eval $(call TOP_SMALL_TEST,random_hosts))
+top_random_hosts_SEEDS := 1 2 3

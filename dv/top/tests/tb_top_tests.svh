@@ -21,6 +21,7 @@
 `include "test_pause_push.svh"
 `include "test_flood.svh"
 `include "test_random_infield.svh"
+`include "test_random_hosts.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -100,6 +101,7 @@ task automatic run_test(string name);
     "jtag_back_to_back": test_jtag_back_to_back();
     "status_flood":      test_status_flood();
     "random_infield":    test_random_infield();
+    "random_hosts":      test_random_hosts();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
