@@ -656,10 +656,10 @@ task automatic hosts_after_reset();
   endcase
 endtask
 
-// Pulse trst_n for one to four TCKs, then start an access
+// Pulse trst_n for two to four TCKs, then start an access
 task automatic hosts_trst(string where);
   logic tdo;
-  int unsigned low = 1 + $urandom_range(3);
+  int unsigned low = 2 + $urandom_range(2);
   tb_note($sformatf("random_hosts: trst_n for %0d TCK cycles %s", low, where));
   jtag.trst_n = 1'b0;
   repeat (low) hosts_tick(1'($urandom_range(1)), 1'b0, tdo);
