@@ -1648,11 +1648,15 @@ ABORT, STATUS and records
 - ABORT in a DIAG drops the records not yet written. The entry count of the
   completion counts the DIAG_ENTRY records written, and the last of them may
   lack some of its DIAG_MAP records.
-- A command whose completion record reaches the result FIFO, or waits there
-  for room, by the cycle after the abort cycle is complete and keeps its own
-  code. A RUN whose last job result was taken before the abort cycle, but
-  whose record comes later, is still the running command, so it completes with
-  ``ABORTED`` and counts that job as tested.
+- A command whose completion record is ready to be written by the abort
+  cycle is complete and keeps its own code. A ready record is written in the
+  next cycle, unless a written record waits for room or STATUS records are
+  counted, and it then waits behind them with its code kept. So when nothing
+  waits, a command keeps its own code exactly when its record is written by
+  the cycle after the abort cycle. A RUN whose last job result was taken
+  before the abort cycle, but whose record is ready later, is still the
+  running command, so it completes with ``ABORTED`` and counts that job as
+  tested.
 - The STATUS requests whose records are not yet written are counted up to
   255, and a STATUS request that comes while 255 are counted gives no record.
   The ABORT completions not yet written are counted the same way, and an

@@ -580,11 +580,12 @@ the abort cycle at one cycle before, in and after the cycle in which the
 scheduler offers that record to the host, which the testbench watches at the
 scheduler's record port.
 
-A RUN keeps its own code under ABORT only when its record was offered by the
-cycle after the abort cycle, because until its record reaches the result FIFO
-it is the running command. A RUN whose last result was taken before the abort
-cycle and whose record is offered later completes ABORTED and counts that job
-as tested. The specification gives no time from the last result's take to the
+A RUN keeps its own code under ABORT only when its completion record was
+ready by the abort cycle, because until then it is the running command. The
+testbench takes the first cycle in which the scheduler's own record port
+offers the record, where the record can still wait behind STATUS records or
+for room. A RUN whose last result was taken before the abort cycle and whose
+record is ready later completes ABORTED and counts that job as tested. The specification gives no time from the last result's take to the
 record, so when every result was taken before the abort cycle the model
 accepts either code, each checked against the cycle of the record's offer.
 

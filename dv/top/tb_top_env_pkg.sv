@@ -1969,11 +1969,11 @@ package tb_top_env_pkg;
                         stopped, rec_text(rec)));
       if (not_tested == 0 && stopped == 0) begin
         longint unsigned offered = offer_of(rec, run.push_cycle);
-        if (offered != 0 && offered <= at + 1)
-          tb_error($sformatf("RUN %0d: completion %s offered at cycle %0d, by the cycle after its abort cycle %0d",
+        if (offered != 0 && offered <= at)
+          tb_error($sformatf("RUN %0d: completion %s ready at cycle %0d, by its abort cycle %0d",
                              run.id, rec_text(rec), offered, at));
         else
-          tb_note($sformatf("RUN %0d: every result taken before the abort cycle %0d, completion still unwritten, so ABORTED",
+          tb_note($sformatf("RUN %0d: every result taken before the abort cycle %0d, completion not yet ready, so ABORTED",
                             run.id, at));
       end
       if (tested < tested_lo || tested > tested_hi || failed < failed_lo || failed > failed_hi ||
@@ -1983,8 +1983,8 @@ package tb_top_env_pkg;
                            failed_hi, not_tested));
     endfunction
 
-    // A RUN keeps its own code under ABORT only when its record reached the
-    // result FIFO by the cycle after the abort cycle, waiting for room or not,
+    // A RUN keeps its own code under ABORT only when its completion record
+    // was ready by the abort cycle, waiting behind other records or not,
     // because until then it is the running command. No time is given from the
     // last take to the record, so once every result is taken either code is
     // accepted, each checked against the cycle of its record.
@@ -1992,11 +1992,11 @@ package tb_top_env_pkg;
       longint unsigned offered = offer_of(rec, run.push_cycle);
       if (offered == 0)
         tb_error($sformatf("RUN %0d: completion %s never seen at the record port", run.id, rec_text(rec)));
-      else if (offered > run.abort_edge + 1)
-        tb_error($sformatf("RUN %0d completed as %s, offered at cycle %0d, later than the cycle after the abort cycle %0d, where it runs and must complete ABORTED",
+      else if (offered > run.abort_edge)
+        tb_error($sformatf("RUN %0d completed as %s, ready at cycle %0d, later than the abort cycle %0d, where it runs and must complete ABORTED",
                            run.id, rec_text(rec), offered, run.abort_edge));
       else
-        tb_note($sformatf("RUN %0d completed before ABORT: record offered at cycle %0d, abort cycle %0d",
+        tb_note($sformatf("RUN %0d completed before ABORT: record ready at cycle %0d, abort cycle %0d",
                           run.id, offered, run.abort_edge));
     endfunction
 

@@ -62,11 +62,13 @@ function automatic void link_monitor();
                         g * COLLARS_PER_GROUP + int'(res.collar)));
   end
 
-  // Completion records offered to the host, once per record
-  if (dut.cmd_bus.res_valid === 1'b1 && !mon_res_open &&
-      rec_kind(dut.cmd_bus.res) == REC_COMPLETION)
-    env.record_offered(dut.cmd_bus.res, cycle);
-  mon_res_open = (dut.cmd_bus.res_valid === 1'b1 && dut.cmd_bus.res_ready !== 1'b1);
+  // Completion records ready to be written, once per record, at the
+  // scheduler's own record port, where a record can wait behind STATUS
+  // records or for room in the FIFO
+  if (dut.u_sched.rec_valid === 1'b1 && !mon_res_open &&
+      rec_kind(dut.u_sched.rec) == REC_COMPLETION)
+    env.record_offered(dut.u_sched.rec, cycle);
+  mon_res_open = (dut.u_sched.rec_valid === 1'b1 && dut.u_sched.rec_ready !== 1'b1);
 
   // Link readiness and unreachable flags
   for (int unsigned i = 0; i < NUM_GROUPS; i++) begin
