@@ -111,6 +111,16 @@ APB and JTAG pushes close together                 top_queue_full
 Whole CMD scans back to back by the shortest TAP   top_jtag_back_to_back
 path at 50 MHz, all accepted and run, and 4-bit
 scans at the minimum spacing at 50 and 62.5 MHz
+APB and JTAG as two independent random hosts:      top_random_hosts
+pushes of RUN, STATUS, DIAG, ABORT and invalid
+words accepted or refused by the queue level, with
+the JTAG outcome read from the push flags, every
+record read exactly once by one of the two readers
+in FIFO order, also when both read together,
+jtag_overflow and irq against the enables, TCK
+from 5 to 50 MHz on random TAP paths, and trst_n
+while idle and in mid-traffic with an access right
+after it
 A random stream of RUN (by group and by memory,    top_random_commands
 alg 0, 1 with short pauses and user programs
 loaded by CONFIG), DIAG, STATUS, ANALYZE, CONFIG
@@ -403,6 +413,15 @@ FIFO (R2-6)
 Commands during the mode and queued behind INFIELD top_infield_busy
 complete with BUSY, STATUS, DIAG and CONFIG work
 rst_n in a window on a soft-repaired row (R2-1)    top_infield_repair_reset
+Three or four modes in a row, each with algorithm  top_random_infield
+2 or a random transparent user algorithm, a random
+window and period, bursts, held requests and
+random rates on every memory, random faults with
+their EVENT records, STATUS and BUSY commands and
+the result reader paused, ended by ABORT at a
+random point or by rst_n inside a window with a
+functional access in the first cycle after it,
+then a RUN or the next INFIELD
 In-field frames lost 1 to 8 times and held behind  top_infield_late_frame
 a lost microcode copy: the late-frame rule for the
 first window time, every window within its bound,

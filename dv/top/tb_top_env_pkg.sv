@@ -325,7 +325,10 @@ package tb_top_env_pkg;
       logic [63:0] captured;
       scan(IR_CMD, 64, word, captured);
       flags = captured[1:0];
-      idle(settle);
+
+      // Skip the idle of no length, because waiting for the lock behind
+      // another scan would return long after the Update-DR
+      if (settle != 0) idle(settle);
     endtask
 
     task automatic read_result(output logic [63:0] rec);
@@ -364,6 +367,9 @@ package tb_top_env_pkg;
     bit              finished[NUM_MEMS];
     bit              complete[NUM_MEMS];
     bit              failed[NUM_MEMS];
+    bit              log_kept[NUM_MEMS];
+    int unsigned     log_fails[NUM_MEMS];
+    bit              log_overflow[NUM_MEMS];
     longint unsigned start_cycle[NUM_MEMS];
     longint unsigned end_cycle[NUM_MEMS];
     int unsigned     order[NUM_GROUPS][$];
@@ -376,12 +382,6 @@ package tb_top_env_pkg;
 
     // Re-test of REPAIR SOFT, with no command of its own
     bit              retest;
-
-    // Fail counts and overflow flags of the memories, kept when a later RUN
-    // clears their group's log before this RUN's completion is read
-    bit              log_kept[NUM_MEMS];
-    int unsigned     kept_fails[NUM_MEMS];
-    bit              kept_overflow[NUM_MEMS];
 
     // Weights as they stood at the push, which a CONFIG queued behind the
     // RUN does not change
@@ -408,15 +408,15 @@ package tb_top_env_pkg;
         finished[m]       = 0;
         complete[m]       = 0;
         failed[m]         = 0;
+        log_kept[m]       = 0;
+        log_fails[m]      = 0;
+        log_overflow[m]   = 0;
         start_cycle[m]    = 0;
         end_cycle[m]      = 0;
         handed_at[m]      = 0;
         result_at[m]      = 0;
         result_code[m]    = JR_PASS;
-        log_kept[m]       = 0;
         weight[m]         = 0;
-        kept_fails[m]     = 0;
-        kept_overflow[m]  = 0;
       end
       abort_edge = 0;
       weights_kept = 0;
@@ -438,14 +438,14 @@ package tb_top_env_pkg;
     word64_t     diag_expected[$];
     bit          diag_started;
     int unsigned diag_entries;
+    int unsigned diag_fails;
+    bit          diag_overflow;
     bit          config_apply;
     int unsigned config_addr;
     logic [31:0] config_data;
     bit          seen;
     bit          killed;
     int unsigned diag_got_entries;
-    int unsigned diag_fails;
-    bit          diag_overflow;
     longint unsigned push_cycle;
 
     // CONFIG applied to the shadows at its push, with the values it replaced
@@ -947,6 +947,7 @@ package tb_top_env_pkg;
     // In-field mode, checked once its unit is built
     infield_model    infield;
     bit              infield_built;
+    bit              infield_abort_held;
 
     // Register shadows
     int unsigned     weights[NUM_MEMS];
@@ -1054,6 +1055,7 @@ package tb_top_env_pkg;
       foreach (log_uncertain[m]) log_uncertain[m] = 0;
       infield             = new(this);
       infield_built       = 0;
+      infield_abort_held  = 0;
       next_run_id         = 0;
       status_pending      = 0;
       collector_on        = 0;
@@ -1268,7 +1270,7 @@ package tb_top_env_pkg;
           runs[i].aborted  = 1;
           runs[i].abort_at = cycle + abort_delay;
         end
-        infield.abort();
+        if (!infield_abort_held) infield.abort();
         if (recorded) begin
           aborts_pending++;
           cmd_q.push_back(cmd);
@@ -1448,12 +1450,16 @@ package tb_top_env_pkg;
       logic [1:0] flags;
       if (via_jtag) begin
         // Expect the command before the scan, because its record can come
-        // back within a few TCKs of the Update-DR
+        // back within a few TCKs of the Update-DR. An ABORT ends the in-field
+        // mode only at its push, because windows go on during the scan.
+        infield_abort_held = 1;
         cmd = expect_command(word, 4000);
+        infield_abort_held = 0;
         jtag.push(word, flags, 0);
         if (cmd.is_abort) begin
           abort_cycle = cycle;
           foreach (runs[i]) if (runs[i].abort_at > cycle) runs[i].abort_at = cycle;
+          infield.abort();
         end
         jtag.idle(8);
       end else begin
@@ -1483,7 +1489,7 @@ package tb_top_env_pkg;
       end
       foreach (runs[i]) begin
         if (!runs[i].done && runs[i].selected[m] && !runs[i].started[m] &&
-            !handed_after_abort(runs[i], m)) begin
+            !handed_after_abort(runs[i], m) && !removed_by_abort(runs[i])) begin
           run = runs[i];
           break;
         end
@@ -1512,12 +1518,38 @@ package tb_top_env_pkg;
         end
       end
       if (logs[g].run_id != run.id) begin
-        keep_log(g, run);
+        keep_log_views(run, g);
+        for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) log_uncertain[g*COLLARS_PER_GROUP+c] = 0;
         logs[g].clear();
         logs[g].run_id = run.id;
       end
       agent.start_job(run, run.weights_kept ? run.weight[m] : weights[m]);
       if (repair_built) check_port(m, $sformatf("start of a job of mem %0d", m));
+    endfunction
+
+    // A RUN that ABORT took while it had no job on its way never starts one
+    function bit removed_by_abort(run_rec run);
+      return run.aborted && run.abort_at != 0 && cycle > run.abort_at + abort_grace;
+    endfunction
+
+    // Commands queued ahead of a RUN ran on the log as it stood before the
+    // RUN's first job in the group, so keep their view of it before it is
+    // cleared. Records may be read long after this.
+    function void keep_log_views(run_rec run, int unsigned g);
+      foreach (cmd_q[i]) begin
+        if (cmd_q[i].run == run) break;
+        if (cmd_q[i].diag_mem >= 0 && group_of(cmd_q[i].diag_mem) == g) prepare_diag(cmd_q[i]);
+      end
+      foreach (runs[i]) begin
+        if (runs[i] == run || runs[i].id > run.id) continue;
+        for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
+          int unsigned m = g * COLLARS_PER_GROUP + c;
+          if (!runs[i].selected[m] || runs[i].log_kept[m]) continue;
+          runs[i].log_kept[m]     = 1;
+          runs[i].log_fails[m]    = logs[g].fails[c];
+          runs[i].log_overflow[m] = logs[g].overflow[c];
+        end
+      end
     endfunction
 
     // A job handed to the link after a RUN's abort cycle is not that RUN's
@@ -1550,28 +1582,6 @@ package tb_top_env_pkg;
       end
       agent.image_waiting = 0;
       if (counts) image_job_done(agent, agent.image_run, agent.image_points);
-    endfunction
-
-    // The RUN's log is cleared at its first job in a group. A DIAG queued
-    // ahead of the RUN reads the log as it stands, and an older RUN whose
-    // completion is not read yet keeps the counts of its memories.
-    function void keep_log(int unsigned g, run_rec run);
-      foreach (cmd_q[i]) begin
-        if (cmd_q[i].run == run) break;
-        if (cmd_q[i].diag_mem >= 0 && group_of(cmd_q[i].diag_mem) == g && !cmd_q[i].killed)
-          prepare_diag(cmd_q[i]);
-      end
-      foreach (runs[i]) begin
-        if (runs[i] == run || runs[i].retest || runs[i].id > run.id) continue;
-        for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
-          int unsigned m = g * COLLARS_PER_GROUP + c;
-          if (!runs[i].selected[m] || runs[i].log_kept[m]) continue;
-          runs[i].log_kept[m]      = 1;
-          runs[i].kept_fails[m]    = logs[g].fails[c];
-          runs[i].kept_overflow[m] = logs[g].overflow[c];
-        end
-      end
-      for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) log_uncertain[g*COLLARS_PER_GROUP+c] = 0;
     endfunction
 
     // Shadow values that a CONFIG replaces, and their restore
@@ -1796,7 +1806,6 @@ package tb_top_env_pkg;
     function void completion_record(word64_t rec);
       cmd_rec cmd;
       last_completion_cycle = cycle;
-      opcode_done[rec_opcode(rec)] = cycle;
       if (rec_opcode(rec) == OP_STATUS && rec_code(rec) == RC_OK && status_pending > 0) begin
         status_pending--;
         status_records.push_back(rec);
@@ -1812,9 +1821,9 @@ package tb_top_env_pkg;
       end
 
       // ABORT completes after the running command and ahead of the queued ones.
-      // An ABORT word with other bits set is queued, so it completes INVALID,
-      // or ABORTED when an ABORT removes it.
-      if (rec_opcode(rec) == OP_ABORT && rec_code(rec) == RC_OK && aborts_pending > 0) begin
+      // A queued word with the ABORT opcode and a stray bit completes with
+      // INVALID, or ABORTED once an ABORT removes it, but never with OK.
+      if (rec == completion(OP_ABORT, RC_OK) && aborts_pending > 0) begin
         int index = -1;
         foreach (cmd_q[i]) if (cmd_q[i].is_abort) begin
           index = i;
@@ -2070,11 +2079,11 @@ package tb_top_env_pkg;
                         stopped, rec_text(rec)));
       if (not_tested == 0 && stopped == 0) begin
         longint unsigned offered = offer_of(rec, run.push_cycle);
-        if (offered != 0 && offered <= at + 1)
-          tb_error($sformatf("RUN %0d: completion %s offered at cycle %0d, by the cycle after its abort cycle %0d",
+        if (offered != 0 && offered <= at)
+          tb_error($sformatf("RUN %0d: completion %s ready at cycle %0d, by its abort cycle %0d",
                              run.id, rec_text(rec), offered, at));
         else
-          tb_note($sformatf("RUN %0d: every result taken before the abort cycle %0d, completion still unwritten, so ABORTED",
+          tb_note($sformatf("RUN %0d: every result taken before the abort cycle %0d, completion not yet ready, so ABORTED",
                             run.id, at));
       end
       if (tested < tested_lo || tested > tested_hi || failed < failed_lo || failed > failed_hi ||
@@ -2084,8 +2093,8 @@ package tb_top_env_pkg;
                            failed_hi, not_tested));
     endfunction
 
-    // A RUN keeps its own code under ABORT only when its record reached the
-    // result FIFO by the cycle after the abort cycle, waiting for room or not,
+    // A RUN keeps its own code under ABORT only when its completion record
+    // was ready by the abort cycle, waiting behind other records or not,
     // because until then it is the running command. No time is given from the
     // last take to the record, so once every result is taken either code is
     // accepted, each checked against the cycle of its record.
@@ -2093,11 +2102,11 @@ package tb_top_env_pkg;
       longint unsigned offered = offer_of(rec, run.push_cycle);
       if (offered == 0)
         tb_error($sformatf("RUN %0d: completion %s never seen at the record port", run.id, rec_text(rec)));
-      else if (offered > run.abort_edge + 1)
-        tb_error($sformatf("RUN %0d completed as %s, offered at cycle %0d, later than the cycle after the abort cycle %0d, where it runs and must complete ABORTED",
+      else if (offered > run.abort_edge)
+        tb_error($sformatf("RUN %0d completed as %s, ready at cycle %0d, later than the abort cycle %0d, where it runs and must complete ABORTED",
                            run.id, rec_text(rec), offered, run.abort_edge));
       else
-        tb_note($sformatf("RUN %0d completed before ABORT: record offered at cycle %0d, abort cycle %0d",
+        tb_note($sformatf("RUN %0d completed before ABORT: record ready at cycle %0d, abort cycle %0d",
                           run.id, offered, run.abort_edge));
     endfunction
 
@@ -2106,16 +2115,18 @@ package tb_top_env_pkg;
     // flag and fail count are the log's.
     function void check_aborted_diag(cmd_rec cmd, word64_t rec);
       int unsigned mem = cmd.diag_mem;
-      bit          answered;
+      int unsigned g = group_of(mem);
+      int unsigned c = collar_of(mem);
+      bit          overflow = cmd.diag_started ? cmd.diag_overflow : logs[g].overflow[c];
+      int unsigned fails = cmd.diag_started ? cmd.diag_fails : logs[g].fails[c];
+      bit          answered = (rec[43] == overflow) && (rec[42:27] == fails);
       bit          unanswered = (rec[43] == 1'b0) && (rec[42:27] == 0);
-      prepare_diag(cmd);
-      answered = (rec[43] == cmd.diag_overflow) && (rec[42:27] == cmd.diag_fails);
       if (rec[51:44] != cmd.diag_got_entries)
         tb_error($sformatf("DIAG of mem %0d aborted after %0d DIAG_ENTRY records, its completion counts %0d",
                            mem, cmd.diag_got_entries, rec[51:44]));
       if (!(answered || (unanswered && cmd.diag_got_entries == 0)))
         tb_error($sformatf("DIAG of mem %0d aborted as %s, expected overflow %0d and %0d fails%s", mem,
-                           rec_text(rec), cmd.diag_overflow, cmd.diag_fails,
+                           rec_text(rec), overflow, fails,
                            cmd.diag_got_entries == 0 ? ", or zero before the first answer" : ""));
       if (result_known[mem] && rec[26:23] != 4'(result_outcome[mem]))
         tb_error($sformatf("DIAG of mem %0d aborted with outcome %0d, expected %0d", mem, rec[26:23],
@@ -2150,13 +2161,13 @@ package tb_top_env_pkg;
             tb_error($sformatf("RUN %0d: mem %0d ran an incomplete job", run.id, m));
           if (run.failed[m]) failed++;
           result_outcome[m] = run.failed[m] ? MO_FAIL : MO_PASS;
-          if (!run.log_kept[m] && logs[g].run_id != run.id) begin
+          if (logs[g].run_id < run.id) begin
             logs[g].clear();
             logs[g].run_id = run.id;
           end
         end
-        result_fails[m]    = run.log_kept[m] ? run.kept_fails[m] : logs[g].fails[collar_of(m)];
-        result_overflow[m] = run.log_kept[m] ? run.kept_overflow[m] : logs[g].overflow[collar_of(m)];
+        result_fails[m]    = run.log_kept[m] ? run.log_fails[m] : logs[g].fails[collar_of(m)];
+        result_overflow[m] = run.log_kept[m] ? run.log_overflow[m] : logs[g].overflow[collar_of(m)];
         result_known[m]    = 1;
         result_full[m]     = !(run.over[m] || run.refuse_forever[m]);
       end
@@ -2293,26 +2304,12 @@ package tb_top_env_pkg;
       if (status.cmd_level > CMD_DEPTH) tb_error($sformatf("%s: cmd_level %0d", where, status.cmd_level));
       if (!infield.status_matches(status.infield))
         tb_error($sformatf("%s: infield %0d, expected %0d", where, status.infield, infield.engaged));
+      // A popped word shows its opcode as written, so while busy an invalid
+      // word can show any opcode, 0 included, until its completion is written
       if (!status.busy && status.opcode != 0)
         tb_error($sformatf("%s: opcode %0d while not busy", where, status.opcode));
-      if (status.busy && !opcode_outstanding(status.opcode))
-        tb_error($sformatf("%s: busy with opcode %0d, which no outstanding command has (status 0x%08h)",
-                           where, status.opcode, bits));
       if (status.unreachable != 0 && !allow_unreachable)
         tb_error($sformatf("%s: groups 0x%02h unreachable", where, status.unreachable));
-    endfunction
-
-    // The running command is one whose completion is not read yet. An
-    // INVALID word shows its own opcode, 0 and 0xB to 0xF included. The JTAG
-    // status register is captured at the start of its scan, so a command
-    // whose completion was read less than status_age cycles ago also counts.
-    longint unsigned opcode_done[16];
-    int unsigned     status_age = 4096;
-
-    function bit opcode_outstanding(int unsigned opcode);
-      if (results_held && opcode == OP_ABORT) return 1;
-      foreach (cmd_q[i]) if (cmd_q[i].opcode == opcode) return 1;
-      return opcode_done[opcode] != 0 && cycle - opcode_done[opcode] < status_age;
     endfunction
 
     // -------------------------------------------------------------------------

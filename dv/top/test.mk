@@ -153,6 +153,18 @@ $(foreach t,$(TOP_JTAG_RULE_TESTS),$(eval top_$(t)_SEEDS := 1))
 TOP_FLOOD_TESTS := status_flood
 $(foreach t,$(TOP_FLOOD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 
+# Random in-field mode with traffic, faults, commands, ABORT and rst_n,
+# small build
+TOP_RANDOM_INFIELD_TESTS := random_infield
+$(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1 2 3))
+$(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=1500000))
+
+# APB and JTAG as two independent random hosts, with trst_n while idle and in
+# mid-traffic, small build
+$(eval $(call TOP_SMALL_TEST,random_hosts))
+top_random_hosts_SEEDS := 1 2 3
+
 # Random command mix through APB: RUN, DIAG, STATUS, ANALYZE, CONFIG, INVALID
 # and ABORT, with the result reader paused at random and faults in a few
 # memories, small build
