@@ -1193,6 +1193,7 @@ Code   Name       Length  Data register
                           capture, or the EMPTY record, and takes the next
                           record from the FIFO
 0xA    STATUS     64      Capture-DR loads the status word in bits 31:0
+                          and zero in bits 63:32
 0xF    BYPASS     1       Bypass, captures 0. Every other code selects
                           BYPASS too
 ====== ========== ======= =====================================================
@@ -1517,7 +1518,8 @@ Bit   Meaning
 ===== ==================================================================
 
 Bits 0 and 2 are settled when the TAP stays in Run-Test/Idle for at least two
-TCK cycles between Update-DR and the next Capture-DR. Bit 1 and the JTAG status
+TCK cycles between Update-DR and the next Capture-DR. After a TAP reset both
+read 0 until the next push. Bit 1 and the JTAG status
 register show the ``clk`` side as it was at most 12 TCK cycles before
 Capture-DR, and bit 1 always includes a refusal that bit 0 reports. Every scan
 of ``CMD`` ends in Update-DR and pushes the word shifted in, so to read the
