@@ -1287,6 +1287,8 @@ Job held at the scheduler's down port in the    Withdrawn, never sent, counts
 abort cycle and not taken by the link           as not tested, outcome aborted
 Stop lines                                      High for one cycle, in the
                                                 cycle after the abort cycle
+Failing read of a stopped job whose data        May or may not enter the fail
+return after the abort cycle                    log
 Second ABORT or fault while a group's stop is   The group's quiet interval
 still quiet                                     restarts, and everything the
                                                 centre holds for the group and
