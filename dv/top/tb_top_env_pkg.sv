@@ -1003,7 +1003,7 @@ package tb_top_env_pkg;
     bit              image_at_result;
 
     // Fail log entries of a memory whose job was stopped with a fault in it.
-    // Whether a read in flight at the stop is logged is not specified, so
+    // A failing read returned after the stop may or may not be logged, so
     // DIAG of such a memory is avoided until its group's log is cleared.
     bit              log_uncertain[NUM_MEMS];
 
