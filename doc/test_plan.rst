@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 133 tests, 79 at the top level and 54 unit tests, on 207
-seeds in all, which gives 207 runs in the simulator and 199 in Verilator. Every
+``make test`` runs 135 tests, 81 at the top level and 54 unit tests, on 213
+seeds in all, which gives 213 runs in the simulator and 205 in Verilator. Every
 test runs in the simulator and in Verilator, except eight top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large`` and
