@@ -1277,6 +1277,11 @@ cycle                                           without running, after the
                                                 running command and ABORT
 Command taken from the queue before the abort   Is the running command and
 cycle, also in the push cycle                   completes with ``ABORTED``
+CONFIG that is the running command              Writes its register and
+                                                completes with ``OK`` when its
+                                                record is ready by the abort
+                                                cycle, else writes nothing and
+                                                completes with ``ABORTED``
 Command pushed by APB or JTAG in the abort      Stays in the queue and runs
 cycle or later                                  normally after ABORT
 JTAG push in the push cycle of an APB ABORT     Taken one cycle later, in the
