@@ -285,8 +285,8 @@ names (`nmb_host_fifo.sv` belongs to host):
   test. The word that each window tests is tested in full, every word keeps
   its data, and the memory's progress moves on by one word a window, so the
   mode still covers the whole memory, only more slowly than the specification
-  gives. It is neither corruption nor a hang. Algorithm 2 and every algorithm
-  of more than one operation a word fill their windows.
+  gives. It is neither corruption nor a hang. Algorithm 2 and the algorithms
+  of more than one operation a word in the in-field tests fill their windows.
 - `top_random_hosts` fails in the simulator on seed 1, because the test finds
   no RUN in test mode at the head of the queue when it wants to pulse `trst_n`
   in mid-traffic, and it reports that as an error. This is a limit of the
