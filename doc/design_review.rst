@@ -184,7 +184,7 @@ outside it.
        test-top_campaign_63``, ``make test-top_campaign_94`` and ``make
        test-top_keyon`` (in the simulator, its own process). Each run prints
        its wall and CPU time in the CI log. A full CI run of
-       version 1.0 took 1,267 s, within the half-hour aim.
+       version 1.0 took 1,296 s, within the half-hour aim.
    * - R2-1
      - ``rst_n`` alone during an in-field window on a row held by a soft
        repair was followed by an automatic FUSE LOAD. It dropped the soft

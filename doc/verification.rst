@@ -960,8 +960,8 @@ Without it, the run goes on at the default niceness after a warning from
 ``nice``.
 
 In the CI run of version 1.0, on an otherwise idle machine, ``top_keyon``
-took 648 s of wall time and 892 CPU seconds, and the whole ``.ci/run`` took
-1,267 s.
+took 594 s of wall time and 805 CPU seconds, and the whole ``.ci/run`` took
+1,296 s.
 
 Order of the jobs
 ~~~~~~~~~~~~~~~~~

@@ -161,9 +161,9 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.7% in total, lowest host 91.2%, from all 196 Verilator runs | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 99.0% in total, lowest repair 97.3%, from all 196 Verilator runs | `make coverage` |
-| Cover properties of the checkers | every one reached | 19 of 19, from all 196 Verilator runs | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 96.7% in total, lowest host 91.2%, from all 205 Verilator runs | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 99.0% in total, lowest repair 97.3%, from all 205 Verilator runs | `make coverage` |
+| Cover properties of the checkers | every one reached | 19 of 19, from all 205 Verilator runs | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
@@ -177,7 +177,7 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Engine watchdog: a job whose collar never answers ends, small build, any `WATCHDOG` from 64 | within 2 x `WATCHDOG` + 5 cycles of the job's start | proved, unbounded | `make formal` |
 | In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles) | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 
-Coverage per unit (`make coverage`), from all 196 Verilator runs of
+Coverage per unit (`make coverage`), from all 205 Verilator runs of
 `make test` in the same CI run. A unit is named by the second word of its file
 names (`nmb_host_fifo.sv` belongs to host):
 
@@ -334,9 +334,9 @@ The checks that CI runs on every change:
 
     make -k -j$(nproc) formal test coverage mutants lint elab
 
-A full `.ci/run` of version 1.0 on a clean clone took 1,267 s of wall time
-(9,484 s user and 447 s system CPU time on 8 cores). The longest chain is the
-key-on run in the simulator (648 s).
+A full `.ci/run` of version 1.0 on a clean clone took 1,296 s of wall time
+(9,838 s user and 367 s system CPU time on 8 cores). The longest chain is the
+key-on run in the simulator (594 s).
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
