@@ -120,7 +120,8 @@ in FIFO order, also when both read together,
 jtag_overflow and irq against the enables, TCK
 from 5 to 50 MHz on random TAP paths, and trst_n
 while idle and in mid-traffic with an access right
-after it
+after it (a known issue: seed 1 in the simulator
+finds no RUN for its mid-traffic trst_n)
 A random stream of RUN (by group and by memory,    top_random_commands
 alg 0, 1 with short pauses and user programs
 loaded by CONFIG), DIAG, STATUS, ANALYZE, CONFIG
@@ -421,7 +422,9 @@ their EVENT records, STATUS and BUSY commands and
 the result reader paused, ended by ABORT at a
 random point or by rst_n inside a window with a
 functional access in the first cycle after it,
-then a RUN or the next INFIELD
+then a RUN or the next INFIELD (a known issue:
+seed 2 in the simulator shows windows of a
+one-operation word ending after one word)
 In-field frames lost 1 to 8 times and held behind  top_infield_late_frame
 a lost microcode copy: the late-frame rule for the
 first window time, every window within its bound,
