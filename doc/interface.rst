@@ -25,6 +25,7 @@ Largest memory                 16K x 144         4K x 72
 Spare rows, spare columns      2, 2              1, 1
 Word backgrounds (``NUM_BG``)  9                 8
 ``MAP_CHUNKS``                 3                 2
+``MISR_W``, ``SIG_CHUNKS``     144, 3            72, 2
 ``REPAIR_W``                   52                23
 Link ``TIMEOUT`` in cycles     668               200
 ``BUILD`` register             ``0x22901008``    ``0x11480802``
@@ -315,29 +316,34 @@ Opcode Command           Fields
 0x8    STATUS            none
 0x9    ABORT             none
 0xA    CONFIG            reg, data
+0xB    SIGNATURE         sig_mem, chunk, sig_data
 ====== ================= ====================================================
 
-Opcodes 0x0 and 0xB to 0xF complete with ``INVALID``.
+Opcodes 0x0 and 0xC to 0xF complete with ``INVALID``.
 
-========= ======= ============================================================
-Bits      Field   Meaning
-========= ======= ============================================================
-59        by_mem  RUN: 1 selects one memory by ``mem``, 0 selects groups
-58:57     alg     Algorithm: 0 March C, 1 9N March, 2 transparent March C,
-                  3 user microcode
-56:52     start   First microcode entry of a user algorithm (alg 3), else zero
-51        bg_all  RUN: run every background of the build
-50:42     bg      RUN: background mask, bit k selects background k
-51:42     window  INFIELD: operations per window
-41:34     groups  Group mask, bit g selects group g. 0xFF selects every group
-                  of the build
-40:34     mem     Memory number (RUN with by_mem, DIAG)
-33:26     budget  RUN: power budget, 0 takes the ``BUDGET`` register
-25:2      pause   RUN: pause length in cycles, 0 takes the ``PAUSE`` register
-25:2      period  INFIELD: window period in cycles
-59:48     reg     CONFIG: byte address of a configuration register
-31:0      data    CONFIG: value written
-========= ======= ============================================================
+========= ======== ============================================================
+Bits      Field    Meaning
+========= ======== ============================================================
+59        by_mem   RUN: 1 selects one memory by ``mem``, 0 selects groups
+58:57     alg      Algorithm: 0 March C, 1 9N March, 2 transparent March C,
+                   3 user microcode
+56:52     start    First microcode entry of a user algorithm (alg 3), else zero
+51        bg_all   RUN: run every background of the build
+50:42     bg       RUN: background mask, bit k selects background k
+51:42     window   INFIELD: operations per window
+41:34     groups   Group mask, bit g selects group g. 0xFF selects every group
+                   of the build
+40:34     mem      Memory number (RUN with by_mem, DIAG)
+33:26     budget   RUN: power budget, 0 takes the ``BUDGET`` register
+25:2      pause    RUN: pause length in cycles, 0 takes the ``PAUSE`` register
+25:2      period   INFIELD: window period in cycles
+1         misr     RUN: run every selected memory in signature mode
+59:48     reg      CONFIG: byte address of a configuration register
+31:0      data     CONFIG: value written
+56:55     chunk    SIGNATURE: chunk index, 3 for the setting key
+54:48     sig_mem  SIGNATURE: memory number
+47:0      sig_data SIGNATURE: chunk bits or setting key
+========= ======== ============================================================
 
 A command completes with ``INVALID`` and has no other effect when:
 
@@ -353,8 +359,10 @@ A command completes with ``INVALID`` and has no other effect when:
   entry from ``start`` to entry 31 has the last flag, or an entry between
   ``start`` and the first last flag was never written,
 - ``start`` is nonzero with an algorithm other than 3,
+- RUN with alg 2 has the ``misr`` bit set,
 - CONFIG names an address that is not a writable configuration register,
-  writes a zero weight, or writes ``WATCHDOG`` with bits 23:0 below 64.
+  writes a zero weight, or writes ``WATCHDOG`` with bits 23:0 below 64,
+- SIGNATURE breaks one of its own rules, given under SIGNATURE.
 
 
 Running tests
@@ -508,7 +516,9 @@ memory's fail count counts every failing read and saturates at 65535.
 
 DIAG mem=N streams the log entries of memory N in increasing index order. Each
 entry gives one DIAG_ENTRY record followed by ``MAP_CHUNKS`` DIAG_MAP
-records, and the completion record follows the last entry.
+records. When the memory's last signature is valid, ``SIG_CHUNKS`` SIGNATURE
+records follow the entries (see Signature mode), and the completion record
+follows the last record.
 
 
 In-field test
@@ -648,6 +658,243 @@ between the read and the write of one operation issues no write. A group whose
 stop line rises for another reason, such as the group becoming unreachable,
 stops its windows, and the ``infield`` bit stays high until ABORT. Pending
 events at the centre are kept and written after the mode ends.
+
+
+Signature mode
+--------------
+
+Some memories have no compare data: their read data passes through logic that
+the engine does not model, so no expected word exists for a read. Such a
+memory is tested in signature mode. Every read answer of its job is folded
+into a signature register (MISR), and at the end of the job the signature is
+compared with an expected signature that you write beforehand with SIGNATURE
+commands.
+
+Compare flag
+~~~~~~~~~~~~
+
+Each memory of the build table has a compare flag (field ``compare`` of
+``geom_t``). A memory whose flag is 0 has no compare data. The builds have
+these memories without compare data, and the build of the fault-location
+campaign has none:
+
+========== ============ ==================================================
+Build      Memory       Geometry
+========== ============ ==================================================
+Small      5 (group 0)  64 words x 8 bits, read latency 1
+Small      14 (group 1) 80 words x 12 bits, read latency 3
+Large      13 (group 0) 88 words x 48 bits, read latency 1
+Large      37 (group 2) 1024 words x 144 bits, read latency 2
+Large      90 (group 5) 256 words x 144 bits, read latency 1
+========== ============ ==================================================
+
+Jobs in signature mode
+~~~~~~~~~~~~~~~~~~~~~~
+
+A job runs in signature mode when its memory has no compare data, or when its
+RUN has the ``misr`` bit set, which puts every selected memory in signature
+mode. Signature mode is never transparent:
+
+- RUN with the ``misr`` bit and alg 2 completes with ``INVALID``,
+- a memory without compare data in a RUN with alg 2 is not tested, no job
+  is started for it, and it counts as not tested,
+- INFIELD never enters a memory without compare data. The round robin of its
+  group passes over it.
+
+A job in signature mode issues exactly the memory operations of the same job
+in compare mode, with the same pauses, and meets the element cost target.
+The collar's forced-mismatch check runs at its start as before. The collar
+answers every read with the read word, masked to the memory's width, in place
+of the fail map, and never reports a fail. The fail log and the analysis
+therefore see nothing from the job, and the memory's fail count and overflow
+flag in ``RESULT`` are zero after it. The log of the group is still cleared
+when the first job of a RUN starts in that group, whatever its mode.
+
+MISR
+~~~~
+
+Each group has one signature register of ``MISR_W`` bits, equal to
+``MAX_WIDTH`` (144 in the large build, 72 in the small build). Bit i of the
+register is the coefficient of x^i of a polynomial over GF(2). The feedback
+polynomial is primitive:
+
+============ ============================================================
+Build        Polynomial
+============ ============================================================
+Large (144)  x^144 + x^143 + x^75 + x^74 + 1
+Small (72)   x^72 + x^66 + x^25 + x^19 + 1
+============ ============================================================
+
+The register is cleared to zero when a signature job starts. Every read
+answer of the job, over every element and background, is folded in the order
+in which the reads were issued, which is the order in which they return. A
+fold of answer A takes the signature S to S x x mod P + A, that is::
+
+    S' = {S[MISR_W-2:0], 1'b0} ^ (S[MISR_W-1] ? T : 0) ^ A
+
+where T has bit i set for every term x^i of P below x^MISR_W (bit 0
+included). A is the read word masked to the memory's width, and its bits at
+and above the width are zero. Writes, check operations and status reads are
+not folded. The signature of the job is the register after the fold of its
+last read answer.
+
+Expected signatures and SIGNATURE
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every memory has an expected signature of ``SIG_CHUNKS`` chunks of 48 bits
+(three in the large build, two in the small build) and a setting key, each
+with a written flag. Chunk c holds signature bits 48c+47 to 48c. The key holds
+the setting of the test that the expected signature belongs to:
+
+========= ======== ====================================================
+Key bits  Field    Meaning
+========= ======== ====================================================
+15:14     alg      Algorithm 0, 1 or 3
+13:9      start    First microcode entry for alg 3, else zero
+8:0       bg       Background mask, bit k for background k
+========= ======== ====================================================
+
+SIGNATURE sig_mem=N chunk=c sig_data=D writes chunk c of memory N's expected
+signature with D, or its key with the low 16 bits of D when c is 3, and sets
+that chunk's written flag. A chunk is written whole, so a chunk write needs no
+write mask. SIGNATURE tests nothing and is accepted while INFIELD runs. It
+completes with:
+
+- ``OK`` when the memory's group has taken the chunk,
+- ``NOT_TESTED`` when the memory's group is unreachable when the command
+  starts, in which case nothing is written,
+- ``INVALID`` when ``sig_mem`` is at or above the memory count, a data chunk
+  index is at or above ``SIG_CHUNKS`` (so chunk 2 of the small build is
+  invalid), a data chunk sets a bit at or above ``MAX_WIDTH``, or the key has
+  alg 2, a nonzero ``start`` with alg 0 or 1, a zero background mask, a mask
+  bit at or above ``NUM_BG``, or any of bits 47:16 set.
+
+A group that becomes unreachable while it has not acknowledged the chunk
+completes the command with ``NOT_TESTED``, and the chunk may or may not be
+written. SIGNATURE has no payload.
+
+``rst_n`` clears every written flag. A write to the microcode RAM (``UCODE``
+by APB, or CONFIG) clears the key's written flag of every memory whose key has
+alg 3, because the user algorithm may have changed. A key written by a
+SIGNATURE command that is taken from the queue after the microcode write
+completes is kept.
+
+Outcome of a signature job
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The setting of a job is its RUN's algorithm, ``start`` and background mask.
+With ``bg_all`` the mask has every bit below ``NUM_BG`` set, and alg 2 has no
+setting because it never runs in signature mode. When the last read answer
+of a signature job has been folded, the group compares the signature with the
+memory's expected signature, if every chunk and the key are written and the
+key equals the job's setting. The job's outcome is then:
+
+================ ======================== ===================================
+Outcome          Condition                Counted by RUN as
+================ ======================== ===================================
+pass             Expected signature equal tested
+fail             Expected signature       tested and failed
+                 differs in any bit
+no expected      A chunk or the key not   not tested
+signature        written, or the key
+                 differs from the setting
+================ ======================== ===================================
+
+The ``RESULT`` outcome of the memory is pass, fail or not tested in these
+three cases. RUN gives its code by the usual order, so a RUN with a memory
+that has no expected signature completes with ``NOT_TESTED`` unless
+``ABORTED`` or ``OVER_BUDGET`` applies.
+
+In every case the group keeps the signature as the memory's last signature,
+with a valid flag and whether it matched, until the memory's next signature
+job. DIAG reads it (see DIAG). The job result that the group sends to the
+centre carries only the outcome, so it still takes one link slot.
+
+A signature job leaves the memory's analysis state unchanged: its allocation,
+verdict, tested flag, analysed flag and failing settings. A memory's
+signature-fail flag in the ``SIG`` registers is set by a signature job that
+fails, and the register keeps that job's setting. The flag is cleared by a
+later signature job of the memory that passes, whatever its setting, and, for
+a memory with compare data, by a later compare job that passes or fails and
+whose setting covers the failing one: the same algorithm and ``start``, and a
+background mask that contains the failing mask. Such a compare job sees every
+fail that a signature of its setting can, and its fails reach the analysis as
+usual. A job with no expected signature changes neither the flag nor the
+setting. ``rst_n`` clears the flags.
+
+While the signature-fail flag of a memory is set:
+
+- ANALYZE reports the memory in its VERDICT record with verdict unrepairable
+  and the signature bit set, and counts it as unrepairable. The image entry
+  keeps its own verdict.
+- REPAIR SOFT lets an analysed memory take no part in the shift and re-test,
+  and counts it as not repaired. Its VERDICT record after the command has the
+  repaired flag clear and the signature bit set. A signature gives no fail
+  address, so no allocation exists to confirm.
+
+Compare check
+~~~~~~~~~~~~~
+
+In every signature job, after the last fold and before the compare, the
+group safety unit drives the signature compare with the signature against its
+own inverse. The difference must come back all ones over ``MISR_W`` bits. A
+missing mismatch raises the comparator-check fault (``CHECK_MISSED``), the
+job ends with its memory not tested, and its last signature is left not
+valid. The check does not access the memory.
+
+DIAG of a signature
+~~~~~~~~~~~~~~~~~~~
+
+DIAG mem=N fetches memory N's last signature from its group after the log
+entries. When it is valid, DIAG writes one SIGNATURE record per chunk, chunk 0
+first, ahead of the completion record. Bits 22 and 21 of the DIAG payload
+tell whether a signature was streamed and whether it matched its expected
+signature. A memory that has not run a signature job since ``rst_n``, or whose
+last signature job was stopped before its end, streams no SIGNATURE record.
+
+Stops and resets
+~~~~~~~~~~~~~~~~
+
+ABORT and a fault stop a signature job in any of its stages (folding, the
+check and compare, and the store of the last signature) like any other job.
+The job completes as aborted, and the memory's last signature is left not
+valid. When the stop reaches the group after the group has handed the job's
+result to the link, the job has ended at the group, and the last signature
+is the whole signature of that job with its valid flag, while the centre may
+still count the job as aborted. Which of the two happens is free, but DIAG
+never streams chunks of two signatures. A stop never changes an expected
+signature, its key or their written flags. The ``SIG`` register of the memory
+changes only with a result that the centre takes.
+
+ABORT or a fault during a SIGNATURE command completes it with ``ABORTED``. The
+chunk is then either written whole, with its written flag, or not at all,
+which of the two is free. ABORT or a fault during the signature fetch of a
+DIAG completes the DIAG with ``ABORTED``, and the records already written stay
+in the result FIFO.
+
+``rst_n`` alone clears every written flag, every valid flag of a last
+signature and every signature-fail flag, and ends every job and command like
+any other. A command in the first cycle after the reset runs normally.
+
+Requests on one memory's signature store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The expected signature of a memory is read only by the compare of its job,
+and written only by SIGNATURE. The last signature is written only by the
+store at the end of its job, and read only by a DIAG fetch. Commands run one
+at a time, so at the ports a SIGNATURE or a DIAG never meets a job of its
+memory, and the order of these requests is the command order. Inside a group
+the following also holds, whatever the timing:
+
+- a SIGNATURE chunk write that arrives while the compare of the same memory
+  reads its expected signature waits until the compare has ended, so the
+  compare sees the expected signature either whole before the write or whole
+  after it,
+- a fetch that arrives while the store of the same memory runs, in the same
+  cycle as its start or later, answers not valid, because the valid flag
+  falls in the first cycle of the store and rises in its last,
+- a SIGNATURE write and a fetch in the same or the next cycle touch different
+  signatures and do not affect each other.
 
 
 Redundancy analysis and repair
@@ -970,6 +1217,9 @@ Bits    Field
 43      Overflow flag of the memory
 42:27   Fail count of the memory
 26:23   Outcome of the memory in the result table
+22      SIGNATURE records streamed
+21      The streamed signature matched its expected
+        signature
 ======= =============================================
 
 The overflow flag and the fail count are the log's own for the memory, so they
@@ -1009,7 +1259,7 @@ FUSE PROGRAM payload: records burned in bits 51:44, first free word in bits
 uncommitted segments skipped in bits 43:36, loads made in bits 35:34, first
 free word in bits 33:25.
 
-CONFIG, ABORT and INFIELD have no payload, and neither has a command that
+CONFIG, ABORT, INFIELD and SIGNATURE have no payload, and neither has a command that
 completes with ``INVALID`` or ``BUSY`` or is removed from the queue by ABORT.
 
 DIAG records
@@ -1038,6 +1288,15 @@ Bits    Field       DIAG_MAP
 47:0    map         Fail map bits, zero above the width
 ======= =========== ============================================
 
+======= =========== ============================================
+Bits    Field       SIGNATURE
+======= =========== ============================================
+63:60   kind        0x7
+59:53   mem         Memory number
+52:51   chunk       Chunk c holds signature bits 48c+47 to 48c
+47:0    signature   Signature bits, zero above ``MISR_W``
+======= =========== ============================================
+
 VERDICT and SPARE records
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1053,6 +1312,8 @@ Bits    Field       VERDICT
 47:44   algs        Algorithms of the failing settings, bit a for alg a
 43:35   bg          Union of the failing background masks, zero above
                     ``NUM_BG``
+34      signature   The memory's signature-fail flag is set, and the
+                    verdict field reads unrepairable
 ======= =========== ==========================================================
 
 ======= ================= ====================================================
@@ -1141,10 +1402,14 @@ Address Name           Type  Reset        Description
                                           31:16 fail count
 0x400   UCODE[e]       RW    0            17:0 microcode entry e, 31 written
                                           (read-only)
+0x600   SIG[m]         RO    0            8:0 background mask, 13:9 start,
+                                          15:14 algorithm of the failing
+                                          signature job, 16 signature-fail
+                                          flag
 ======= ============== ===== ============ ====================================
 
-``WEIGHT`` has ``NUM_MEMS / 8`` words and ``RESULT`` has ``NUM_MEMS`` words,
-4 bytes apart. ``UCODE`` has 32 words, and its bit 31 is set by any write to
+``WEIGHT`` has ``NUM_MEMS / 8`` words, and ``RESULT`` and ``SIG`` have
+``NUM_MEMS`` words, 4 bytes apart. ``UCODE`` has 32 words, and its bit 31 is set by any write to
 the entry. ``BUILD`` reads the value given for each build under the build
 table.
 
@@ -1160,7 +1425,7 @@ clear it. ``irq`` is a register that is high in the cycle after any bit is
 set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
 The reset weight of a memory is ``min(15, 1 + floor(words x width / 2^18))``.
-The registers from ``0x024`` up, except ``FUSE_STATUS`` and ``RESULT``, can
+The registers from ``0x024`` up, except ``FUSE_STATUS``, ``RESULT`` and ``SIG``, can
 also be written by a CONFIG command. When an APB write and a CONFIG command
 write one register in the same cycle, the CONFIG value is kept. Writes to two
 different registers in one cycle both take effect.
@@ -1356,8 +1621,14 @@ Group unreachable                               Its memories not tested, its
                                                 weight held until its collars
                                                 are functional or for at most
                                                 ``STOP_BOUND`` cycles
-Lockstep mismatch, missed comparator check,     ``fault`` raised, everything
-watchdog time-out, link protocol error          aborted, see Safety
+RUN with the ``misr`` bit and alg 2             Completion with ``INVALID``
+Signature job without a written expected        Signature kept, memory not
+signature of its setting                        tested, ``NOT_TESTED``
+SIGNATURE to an unreachable group               Nothing written,
+                                                ``NOT_TESTED``
+Lockstep mismatch, missed comparator or         ``fault`` raised, everything
+signature compare check, watchdog time-out,     aborted, see Safety
+link protocol error
 =============================================== ==============================
 
 

@@ -24,7 +24,7 @@ package nmb_link_pkg;
   typedef struct packed {
     logic               occupied;
     frame_e             frame;
-    logic [1:0]         kind;
+    logic [KIND_W-1:0]  kind;
     logic [GROUP_W-1:0] group;
     logic               seq;
     logic               epoch;

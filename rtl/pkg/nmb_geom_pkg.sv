@@ -10,6 +10,7 @@ package nmb_geom_pkg;
     logic [7:0]  width;      // data bits, 1 .. 144
     logic [1:0]  latency;    // read latency 1 .. 3
     logic [3:0]  weight;     // default power weight 1 .. 15
+    logic        compare;    // 0: no compare data, the memory runs in signature mode
   } geom_t;
 
   // Apply the default weight rule: one unit per 2^18 bits, plus one, at most 15
@@ -29,6 +30,17 @@ package nmb_geom_pkg;
     g.width     = 8'(width);
     g.latency   = 2'(latency);
     g.weight    = 4'(weight_rule(rows * col_mux * banks, width));
+    g.compare   = 1'b1;
+    return g;
+  endfunction
+
+  // Build a record of a memory without compare data
+  function automatic geom_t geom_no_compare(int unsigned rows, int unsigned col_mux,
+                                            int unsigned banks, int unsigned width,
+                                            int unsigned latency);
+    geom_t g;
+    g = geom(rows, col_mux, banks, width, latency);
+    g.compare = 1'b0;
     return g;
   endfunction
 

@@ -84,6 +84,36 @@ interface nmb_diag_if;
   modport log(input req_valid, req, output req_ready, rsp_valid, rsp, overflow, fails);
 endinterface
 
+// Engine to signature unit, and the unit's compare check to the group safety unit.
+// The engine forwards every read answer of a signature job in return order, and
+// waits for done before its job result.
+interface nmb_sig_if;
+  import nmb_cfg::*;
+  import nmb_pkg::*;
+
+  logic                   start;
+  logic [COLLAR_W-1:0]    collar;
+  sig_key_t               key;
+  logic                   fold;
+  logic [MISR_W-1:0]      answer;
+  logic                   finish;
+  logic                   abort;
+  logic                   done;
+  jres_code_e             outcome;
+
+  logic                   check_valid;
+  logic [SIG_CHUNK_W-1:0] check_diff;
+  logic [SIG_CHUNK_W-1:0] check_mask;
+  logic                   check_error;
+
+  modport engine(output start, collar, key, fold, answer, finish, abort,
+                 input done, outcome, check_error);
+  modport misr(input start, collar, key, fold, answer, finish, abort,
+               output done, outcome, check_valid, check_diff, check_mask);
+  modport safe(input start, finish, abort, check_valid, check_diff, check_mask,
+               output check_error);
+endinterface
+
 // Link node to group controller
 interface nmb_job_if;
   import nmb_cfg::*;
@@ -115,18 +145,32 @@ interface nmb_job_if;
   event_t    evt;
   logic      evt_ready;
 
+  logic      sig_valid;
+  sig_wr_t   sig;
+  logic      sig_ready;
+
+  logic      sreq_valid;
+  sig_req_t  sreq;
+  logic      sreq_ready;
+
+  logic      srsp_valid;
+  sig_rsp_t  srsp;
+  logic      srsp_ready;
+
   logic      stop;
   logic      idle;
 
   modport node(
       output job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode,
-      infield_valid, infield, evt_ready, stop,
-      input job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, evt_valid, evt, idle
+      infield_valid, infield, evt_ready, sig_valid, sig, sreq_valid, sreq, srsp_ready, stop,
+      input job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, evt_valid, evt, sig_ready,
+      sreq_ready, srsp_valid, srsp, idle
   );
   modport group(
       input job_valid, job, res_ready, dreq_valid, dreq, drsp_ready, ucode_valid, ucode,
-      infield_valid, infield, evt_ready, stop,
-      output job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, evt_valid, evt, idle
+      infield_valid, infield, evt_ready, sig_valid, sig, sreq_valid, sreq, srsp_ready, stop,
+      output job_ready, res_valid, res, dreq_ready, drsp_valid, drsp, evt_valid, evt, sig_ready,
+      sreq_ready, srsp_valid, srsp, idle
   );
 endinterface
 

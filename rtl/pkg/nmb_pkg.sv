@@ -128,6 +128,7 @@ package nmb_pkg;
     logic [BG_W-1:0]   bg;
     logic              polarity;
     logic              transparent;
+    logic              signature;
   } desc_t;
 
   typedef struct packed {
@@ -180,6 +181,65 @@ package nmb_pkg;
     VD_UNREPAIRABLE = 2'd3
   } verdict_e;
 
+  // ---------------------------------------------------------------------------
+  // Signature mode
+  // ---------------------------------------------------------------------------
+
+  // The MISR is as wide as the widest word. Its expected and last signatures
+  // travel in chunks of the fail map's chunk width, and the setting key is a
+  // chunk of its own.
+  localparam int unsigned MISR_W        = MAX_WIDTH;
+  localparam int unsigned SIG_CHUNK_W   = 48;
+  localparam int unsigned SIG_CHUNKS    = (MISR_W + SIG_CHUNK_W - 1) / SIG_CHUNK_W;
+  localparam int unsigned SIG_CHUNK_IDX_W = 2;
+  localparam logic [SIG_CHUNK_IDX_W-1:0] SIG_KEY_CHUNK = 2'd3;
+
+  // Feedback terms of the MISR polynomial below x^MISR_W, bit i for x^i.
+  // Widths other than the builds' serve the proofs.
+  localparam int unsigned MISR_TAPS_MAX_W = 144;
+
+  function automatic logic [MISR_W-1:0] misr_taps(int unsigned width);
+    logic [MISR_TAPS_MAX_W-1:0] taps;
+    taps = '0;
+    taps[0] = 1'b1;
+    case (width)
+      144: begin
+        taps[143] = 1'b1;
+        taps[75]  = 1'b1;
+        taps[74]  = 1'b1;
+      end
+      72: begin
+        taps[66] = 1'b1;
+        taps[25] = 1'b1;
+        taps[19] = 1'b1;
+      end
+      16: begin
+        taps[14] = 1'b1;
+        taps[13] = 1'b1;
+        taps[11] = 1'b1;
+      end
+      8: begin
+        taps[6] = 1'b1;
+        taps[5] = 1'b1;
+        taps[4] = 1'b1;
+      end
+      4: taps[3] = 1'b1;
+      default: taps = '0;
+    endcase
+    return taps[MISR_W-1:0];
+  endfunction
+
+  localparam logic [MISR_W-1:0] MISR_TAPS = misr_taps(MISR_W);
+
+  // Fold one read answer into the signature
+  function automatic logic [MISR_W-1:0] misr_fold(logic [MISR_W-1:0] signature,
+                                                  logic [MISR_W-1:0] answer);
+    logic [MISR_W-1:0] shifted;
+    shifted = signature << 1;
+    if (signature[MISR_W-1]) shifted = shifted ^ MISR_TAPS;
+    return shifted ^ answer;
+  endfunction
+
   // Fail points that one analysis can hold
   localparam int unsigned CAM_DEPTH = 2 * SPARE_ROWS * SPARE_COLS;
 
@@ -216,6 +276,7 @@ package nmb_pkg;
     logic [NUM_BG-1:0]   bg_mask;
     logic [PAUSE_W-1:0]  pause;
     logic                clear_log;
+    logic                signature;
     repair_t             kept;
   } job_t;
 
@@ -225,13 +286,17 @@ package nmb_pkg;
     JR_REFUSED     = 3'd2,
     JR_ABORTED     = 3'd3,
     JR_CHECK_ERROR = 3'd4,
-    JR_INVALID     = 3'd5
+    JR_INVALID     = 3'd5,
+    JR_NO_SIGNATURE = 3'd6
   } jres_code_e;
 
-  // repair: the allocation after the job's analysis, valid with JR_PASS and JR_FAIL
+  // repair: the allocation after the job's analysis, valid with JR_PASS and JR_FAIL of a
+  // compare job. signature: the job ran in signature mode, and JR_PASS and JR_FAIL are
+  // the outcome of its signature compare
   typedef struct packed {
     logic [COLLAR_W-1:0]    collar;
     jres_code_e             code;
+    logic                   signature;
     logic [JOB_FAILS_W-1:0] fails;
     logic                   overflow;
     verdict_e               verdict;
@@ -257,6 +322,36 @@ package nmb_pkg;
     instr_t              instr;
   } ucode_wr_t;
 
+  // Setting key of an expected signature
+  typedef struct packed {
+    alg_e                alg;
+    logic [UCODE_AW-1:0] start;
+    logic [NUM_BG-1:0]   bg_mask;
+  } sig_key_t;
+
+  // SIGNATURE chunk write. chunk: 0 .. SIG_CHUNKS-1 signature bits 48c+47 .. 48c, or
+  // SIG_KEY_CHUNK with the key in the low bits of data
+  typedef struct packed {
+    logic [COLLAR_W-1:0]        collar;
+    logic [SIG_CHUNK_IDX_W-1:0] chunk;
+    logic [SIG_CHUNK_W-1:0]     data;
+  } sig_wr_t;
+
+  // Fetch of one chunk of a memory's last signature
+  typedef struct packed {
+    logic [COLLAR_W-1:0]        collar;
+    logic [SIG_CHUNK_IDX_W-1:0] chunk;
+  } sig_req_t;
+
+  // valid: the last signature is valid. matched: it was compared and equal. data is
+  // zero when valid is clear
+  typedef struct packed {
+    logic                       valid;
+    logic                       matched;
+    logic [SIG_CHUNK_IDX_W-1:0] chunk;
+    logic [SIG_CHUNK_W-1:0]     data;
+  } sig_rsp_t;
+
   // In-field start for one group. first: its first window on the time base
   typedef struct packed {
     alg_e                  alg;
@@ -277,26 +372,33 @@ package nmb_pkg;
   } event_t;
 
   // Link message kinds and payloads
-  typedef enum logic [1:0] {
-    DN_JOB      = 2'd0,
-    DN_DIAG_REQ = 2'd1,
-    DN_UCODE    = 2'd2,
-    DN_INFIELD  = 2'd3
+  localparam int unsigned KIND_W = 3;
+
+  typedef enum logic [KIND_W-1:0] {
+    DN_JOB       = 3'd0,
+    DN_DIAG_REQ  = 3'd1,
+    DN_UCODE     = 3'd2,
+    DN_INFIELD   = 3'd3,
+    DN_SIGNATURE = 3'd4,
+    DN_SIG_FETCH = 3'd5
   } dn_kind_e;
 
-  typedef enum logic [1:0] {
-    UP_RESULT = 2'd0,
-    UP_DIAG   = 2'd1,
-    UP_EVENT  = 2'd2
+  typedef enum logic [KIND_W-1:0] {
+    UP_RESULT    = 3'd0,
+    UP_DIAG      = 3'd1,
+    UP_EVENT     = 3'd2,
+    UP_SIGNATURE = 3'd3
   } up_kind_e;
 
   function automatic int unsigned max2(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
   endfunction
 
-  localparam int unsigned DN_W = max2(max2($bits(job_t), $bits(diag_req_t)),
-                                     max2($bits(ucode_wr_t), $bits(infield_t)));
-  localparam int unsigned UP_W = max2(max2($bits(jres_t), $bits(diag_rsp_t)), $bits(event_t));
+  localparam int unsigned DN_W = max2(max2(max2($bits(job_t), $bits(diag_req_t)),
+                                          max2($bits(ucode_wr_t), $bits(infield_t))),
+                                     max2($bits(sig_wr_t), $bits(sig_req_t)));
+  localparam int unsigned UP_W = max2(max2($bits(jres_t), $bits(diag_rsp_t)),
+                                     max2($bits(event_t), $bits(sig_rsp_t)));
 
   // ---------------------------------------------------------------------------
   // Command words
@@ -312,7 +414,8 @@ package nmb_pkg;
     OP_INFIELD      = 4'h7,
     OP_STATUS       = 4'h8,
     OP_ABORT        = 4'h9,
-    OP_CONFIG       = 4'hA
+    OP_CONFIG       = 4'hA,
+    OP_SIGNATURE    = 4'hB
   } opcode_e;
 
   // Command word fields, lowest bit and width. Fields of different commands
@@ -337,12 +440,28 @@ package nmb_pkg;
   localparam int unsigned CF_BUDGET_W    = 8;
   localparam int unsigned CF_PAUSE_LSB   = 2;
   localparam int unsigned CF_PAUSE_W     = 24;
+  localparam int unsigned CF_MISR        = 1;
   localparam int unsigned CF_PERIOD_LSB  = 2;
   localparam int unsigned CF_PERIOD_W    = 24;
   localparam int unsigned CF_REG_LSB     = 48;
   localparam int unsigned CF_REG_W       = 12;
   localparam int unsigned CF_DATA_LSB    = 0;
   localparam int unsigned CF_DATA_W      = 32;
+  localparam int unsigned CF_SIG_CHUNK_LSB = 55;
+  localparam int unsigned CF_SIG_CHUNK_W   = 2;
+  localparam int unsigned CF_SIG_MEM_LSB   = 48;
+  localparam int unsigned CF_SIG_MEM_W     = 7;
+  localparam int unsigned CF_SIG_DATA_LSB  = 0;
+  localparam int unsigned CF_SIG_DATA_W    = 48;
+
+  // Setting key in the data of a SIGNATURE key chunk
+  localparam int unsigned CF_KEY_BG_LSB    = 0;
+  localparam int unsigned CF_KEY_BG_W      = 9;
+  localparam int unsigned CF_KEY_START_LSB = 9;
+  localparam int unsigned CF_KEY_START_W   = 5;
+  localparam int unsigned CF_KEY_ALG_LSB   = 14;
+  localparam int unsigned CF_KEY_ALG_W     = 2;
+  localparam int unsigned CF_KEY_W         = 16;
 
   typedef logic [63:0] cmd_word_t;
 
@@ -354,7 +473,7 @@ package nmb_pkg;
   // Bits that each command uses, besides the opcode
   localparam cmd_word_t CF_RUN_COMMON = cf_bits(CF_BY_MEM, 1) | cf_bits(CF_ALG_LSB, CF_ALG_W) |
       cf_bits(CF_START_LSB, CF_START_W) | cf_bits(CF_BG_ALL, 1) | cf_bits(CF_BG_LSB, CF_BG_W) |
-      cf_bits(CF_BUDGET_LSB, CF_BUDGET_W) | cf_bits(CF_PAUSE_LSB, CF_PAUSE_W);
+      cf_bits(CF_BUDGET_LSB, CF_BUDGET_W) | cf_bits(CF_PAUSE_LSB, CF_PAUSE_W) | cf_bits(CF_MISR, 1);
   localparam cmd_word_t CF_RUN_GROUPS_USED = CF_RUN_COMMON | cf_bits(CF_GROUPS_LSB, CF_GROUPS_W);
   localparam cmd_word_t CF_RUN_MEM_USED = CF_RUN_COMMON | cf_bits(CF_MEM_LSB, CF_MEM_W);
   localparam cmd_word_t CF_DIAG_USED = cf_bits(CF_MEM_LSB, CF_MEM_W);
@@ -364,6 +483,8 @@ package nmb_pkg;
       cf_bits(CF_GROUPS_LSB, CF_GROUPS_W) | cf_bits(CF_PERIOD_LSB, CF_PERIOD_W);
   localparam cmd_word_t CF_CONFIG_USED = cf_bits(CF_REG_LSB, CF_REG_W) |
       cf_bits(CF_DATA_LSB, CF_DATA_W);
+  localparam cmd_word_t CF_SIGNATURE_USED = cf_bits(CF_SIG_CHUNK_LSB, CF_SIG_CHUNK_W) |
+      cf_bits(CF_SIG_MEM_LSB, CF_SIG_MEM_W) | cf_bits(CF_SIG_DATA_LSB, CF_SIG_DATA_W);
 
   // Read the opcode, and the bits below it
   function automatic logic [CF_OP_W-1:0] cmd_opcode(cmd_word_t word);
@@ -395,7 +516,8 @@ package nmb_pkg;
     REC_DIAG_MAP   = 4'h3,
     REC_VERDICT    = 4'h4,
     REC_EVENT      = 4'h5,
-    REC_SPARE      = 4'h6
+    REC_SPARE      = 4'h6,
+    REC_SIGNATURE  = 4'h7
   } rec_kind_e;
 
   localparam int unsigned MAP_CHUNK_W = 48;
@@ -427,6 +549,7 @@ package nmb_pkg;
   localparam logic [PADDR_W-1:0] REG_WEIGHT_BASE = 12'h100;
   localparam logic [PADDR_W-1:0] REG_RESULT_BASE = 12'h200;
   localparam logic [PADDR_W-1:0] REG_UCODE_BASE  = 12'h400;
+  localparam logic [PADDR_W-1:0] REG_SIG_BASE    = 12'h600;
 
   localparam logic [31:0] ID_VALUE = 32'h4E4D_4231;
 
@@ -650,7 +773,9 @@ package nmb_pkg;
     logic        overflow;
     logic [15:0] fails;
     outcome_e    outcome;
-    logic [22:0] zero;
+    logic        sig_streamed;
+    logic        sig_matched;
+    logic [20:0] zero;
   } pay_diag_t;
 
   typedef struct packed {
@@ -704,6 +829,7 @@ package nmb_pkg;
     logic [11:0]            zero;
   } rec_entry_t;
 
+  // DIAG_MAP, and SIGNATURE with a signature chunk in map
   typedef struct packed {
     rec_kind_e              kind;
     logic [REC_MEM_W-1:0]   mem;
@@ -721,7 +847,8 @@ package nmb_pkg;
     logic                 repaired;
     logic [3:0]           algs;
     logic [8:0]           bg;
-    logic [34:0]          zero;
+    logic                 signature;
+    logic [33:0]          zero;
   } rec_verdict_t;
 
   typedef struct packed {
@@ -767,5 +894,14 @@ package nmb_pkg;
     logic [30-INSTR_W:0] zero;
     instr_t              entry;
   } reg_ucode_t;
+
+  // Signature-fail flag and the setting of the failing signature job
+  typedef struct packed {
+    logic [14:0] zero;
+    logic        fail;
+    alg_e        alg;
+    logic [4:0]  start;
+    logic [8:0]  bg;
+  } reg_sig_t;
 
 endpackage

@@ -42,7 +42,7 @@ package nmb_cfg;
     geom(  21,  4, 1,  72, 1),  //  10: 84 words, weight 1
     geom(  16,  4, 4,  12, 2),  //  11: 256 words, weight 1
     geom(  16,  4, 1, 100, 3),  //  12: 64 words, weight 1
-    geom(  22,  4, 1,  48, 1),  //  13: 88 words, weight 1
+    geom_no_compare(  22,  4, 1,  48, 1),  //  13: 88 words, weight 1, no compare data
     geom(  16,  8, 1, 144, 2),  //  14: 128 words, weight 1
     geom(  16,  4, 1,  72, 2),  //  15: 64 words, weight 1
     geom( 256,  4, 4,  72, 2),  //  16: 4096 words, weight 2
@@ -66,7 +66,7 @@ package nmb_cfg;
     geom( 128, 16, 1, 144, 2),  //  34: 2048 words, weight 2
     geom( 512,  4, 1, 128, 3),  //  35: 2048 words, weight 2
     geom( 200,  8, 1, 144, 1),  //  36: 1600 words, weight 1
-    geom( 256,  4, 1, 144, 2),  //  37: 1024 words, weight 1
+    geom_no_compare( 256,  4, 1, 144, 2),  //  37: 1024 words, weight 1, no compare data
     geom(  96,  8, 1, 100, 3),  //  38: 768 words, weight 1
     geom(  64,  8, 1,  64, 1),  //  39: 512 words, weight 1
     geom(  40,  4, 2,  72, 2),  //  40: 320 words, weight 1
@@ -119,7 +119,7 @@ package nmb_cfg;
     geom(  64,  8, 1,  64, 1),  //  87: 512 words, weight 1
     geom(  40,  4, 2,  72, 2),  //  88: 320 words, weight 1
     geom(  64,  4, 1,  32, 3),  //  89: 256 words, weight 1
-    geom(  32,  8, 1, 144, 1),  //  90: 256 words, weight 1
+    geom_no_compare(  32,  8, 1, 144, 1),  //  90: 256 words, weight 1, no compare data
     geom(  16, 16, 1,  80, 2),  //  91: 256 words, weight 1
     geom(  33,  4, 1,  16, 3),  //  92: 132 words, weight 1
     geom(  16,  4, 2,  64, 1),  //  93: 128 words, weight 1

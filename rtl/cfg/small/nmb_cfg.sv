@@ -34,7 +34,7 @@ package nmb_cfg;
     geom(  32, 16, 1,  72, 3),  //  2: 512 words, weight 1
     geom(  16,  4, 4,  32, 1),  //  3: 256 words, weight 1
     geom( 100,  4, 1,  16, 2),  //  4: 400 words, weight 1
-    geom(  16,  4, 1,   8, 1),  //  5: 64 words, weight 1
+    geom_no_compare(  16,  4, 1,   8, 1),  //  5: 64 words, weight 1, no compare data
     geom(  64,  8, 1,  39, 3),  //  6: 512 words, weight 1
     geom(  24, 16, 2,  72, 2),  //  7: 768 words, weight 1
     geom(1000,  4, 1,  72, 3),  //  8: 4000 words, weight 2
@@ -43,7 +43,7 @@ package nmb_cfg;
     geom(  33,  4, 2,  20, 3),  // 11: 264 words, weight 1
     geom(  16, 16, 4,  36, 1),  // 12: 1024 words, weight 1
     geom(  50,  8, 1,  72, 2),  // 13: 400 words, weight 1
-    geom(  20,  4, 1,  12, 3),  // 14: 80 words, weight 1
+    geom_no_compare(  20,  4, 1,  12, 3),  // 14: 80 words, weight 1, no compare data
     geom(  64,  4, 2,  48, 1)  // 15: 512 words, weight 1
   };
 
