@@ -161,6 +161,14 @@ package nmb_fault_pkg;
     return bits[MAX_WIDTH-1:0];
   endfunction
 
+  // Scramble of the read port of a memory without compare data. Writes do
+  // not apply it, so a read returns the stored word XOR this word.
+  localparam longint unsigned SCRAMBLE_SEED = 64'h5CA3_B1E5_0DD5_EED5;
+
+  function automatic word_t read_scramble(int unsigned address);
+    return init_word(SCRAMBLE_SEED, address, 3);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Fault descriptors
   // ---------------------------------------------------------------------------

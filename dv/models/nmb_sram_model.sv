@@ -11,7 +11,8 @@ module nmb_sram_model
     parameter int COL_BITS  = -1,
     parameter int BANK_BITS = -1,
     parameter int WIDTH     = -1,
-    parameter int LATENCY   = -1
+    parameter int LATENCY   = -1,
+    parameter bit SCRAMBLE  = 0
 ) (
     input  logic                               clk,
     input  logic                               mem_ce,
@@ -52,6 +53,8 @@ module nmb_sram_model
   // Sample the port at the rising edge. Read data is valid only in the cycle
   // before the edge where the collar samples it, and is X (random bits in a
   // two-state simulator) in every other cycle, so a misaligned capture fails.
+  // With SCRAMBLE the port returns the stored word XOR the scramble of its
+  // address, as for a memory whose read data passes through unknown logic.
   always @(posedge clk) begin
     word_t result;
 `ifdef VERILATOR
@@ -71,6 +74,7 @@ module nmb_sram_model
         store.write(int'(mem_addr), mem_wdata);
       end else begin
         result = store.read(int'(mem_addr));
+        if (SCRAMBLE) result = result ^ (read_scramble(int'(mem_addr)) & store.mask);
       end
     end else if (mem_ce !== 1'b0) begin
       store.unknown_enables++;

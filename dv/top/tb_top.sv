@@ -117,7 +117,8 @@ module tb_top;
   // One SRAM model per memory
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     nmb_sram_model #(
-        .MEM(m)
+        .MEM     (m),
+        .SCRAMBLE(!GEOM[m].compare)
     ) u_sram (
         .clk         (clk),
         .mem_ce      (mem_ce[m]),
