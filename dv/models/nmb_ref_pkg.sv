@@ -77,6 +77,32 @@ package nmb_ref_pkg;
       repair = port;
     endfunction
 
+    // Independent copy with the same contents, faults, repair and time
+    function ref_memory copy();
+      ref_memory twin;
+      twin                 = new(geom);
+      twin.repair          = repair;
+      twin.now             = now;
+      twin.data            = data;
+      twin.row_spare_data  = row_spare_data;
+      twin.col_spare_data  = col_spare_data;
+      twin.stuck_ones      = stuck_ones;
+      twin.stuck_zeros     = stuck_zeros;
+      twin.no_rise         = no_rise;
+      twin.no_fall         = no_fall;
+      twin.decoders        = decoders;
+      twin.edge_couplings  = edge_couplings;
+      twin.aggressor_words = aggressor_words;
+      twin.state_couplings = state_couplings;
+      twin.row_spare_ones  = row_spare_ones;
+      twin.row_spare_zeros = row_spare_zeros;
+      twin.col_spare_stuck = col_spare_stuck;
+      twin.fault_total     = fault_total;
+      twin.retentions      = retentions;
+      twin.written_at      = written_at;
+      return twin;
+    endfunction
+
     function bit inject(fault_t fault);
       string problem;
       problem = fault_problem(geom, fault);
@@ -1883,8 +1909,12 @@ package nmb_ref_pkg;
     bit          soft_not_run [NUM_MEMS];
     int unsigned soft_round;
 
+    // Memories that REPAIR SOFT leaves out of its shift and re-test
+    bit          soft_excluded[NUM_MEMS];
+
     function new();
       foreach (image[m]) clear_entry(m, 1'b1);
+      foreach (soft_excluded[m]) soft_excluded[m] = 1'b0;
       foreach (collar[m]) collar[m] = '0;
       load_failed    = 1'b0;
       loads_made     = 0;
@@ -2017,7 +2047,8 @@ package nmb_ref_pkg;
         soft_not_run[m]  = 1'b0;
       end
       for (int m = 0; m < NUM_MEMS; m++)
-        if (image[m].analysed && image[m].verdict == VD_REPAIRABLE) soft_members.push_back(m);
+        if (image[m].analysed && image[m].verdict == VD_REPAIRABLE && !soft_excluded[m])
+          soft_members.push_back(m);
       foreach (soft_members[i]) soft_enter(soft_members[i]);
     endfunction
 

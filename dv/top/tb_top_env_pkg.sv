@@ -383,6 +383,18 @@ package tb_top_env_pkg;
     // Re-test of REPAIR SOFT, with no command of its own
     bit              retest;
 
+    // Signature mode: the setting of the jobs, the memories that run in
+    // signature mode or that alg 2 leaves untested, the outcome and signature
+    // of each signature job, and the expected signatures as the RUN finds them
+    bit              misr;
+    setting_t        setting;
+    bit              skipped[NUM_MEMS];
+    bit              sig_mode[NUM_MEMS];
+    jres_code_e      sig_outcome[NUM_MEMS];
+    signature_t      signature[NUM_MEMS];
+    bit              sig_touched[NUM_MEMS];
+    signature_store  sig_store;
+
     // Weights as they stood at the push, which a CONFIG queued behind the
     // RUN does not change
     bit              weights_kept;
@@ -417,7 +429,15 @@ package tb_top_env_pkg;
         result_at[m]      = 0;
         result_code[m]    = JR_PASS;
         weight[m]         = 0;
+        skipped[m]        = 0;
+        sig_mode[m]       = 0;
+        sig_outcome[m]    = JR_PASS;
+        signature[m]      = '0;
+        sig_touched[m]    = 0;
       end
+      misr      = 0;
+      setting   = '0;
+      sig_store = null;
       abort_edge = 0;
       weights_kept = 0;
       aborted  = 0;
@@ -462,6 +482,16 @@ package tb_top_env_pkg;
     bit          fuse_fail_expected;
     int unsigned fuse_pulse_mark;
 
+    // SIGNATURE, and the SIGNATURE records of a DIAG whose last signature a
+    // stop may or may not have left valid
+    int          sig_mem;
+    int unsigned sig_chunk;
+    bit          diag_sig_known;
+    bit          diag_streamed;
+    bit          diag_matched;
+    word64_t     diag_sig_optional[$];
+    int unsigned diag_sig_got;
+
     function new(word64_t word);
       this.word    = word;
       opcode       = int'(word[63:60]);
@@ -482,6 +512,12 @@ package tb_top_env_pkg;
       repair_op    = 0;
       payload_mask = '1;
       fuse_fail_expected = 0;
+      sig_mem      = -1;
+      sig_chunk    = 0;
+      diag_sig_known = 1;
+      diag_streamed  = 0;
+      diag_matched   = 0;
+      diag_sig_got   = 0;
     endfunction
   endclass
 
@@ -570,6 +606,13 @@ package tb_top_env_pkg;
     bit              result_early;
     bit              result_counts;
 
+    // Signature job: the register folded from the model's read words. A
+    // memory without compare data reads back through the port's scramble.
+    bit              no_compare;
+    bit              sig_job;
+    signature_t      job_signature;
+    int unsigned     job_folds;
+
     // Element cost
     bit              have_element;
     longint unsigned element_first;
@@ -609,6 +652,15 @@ package tb_top_env_pkg;
       held_cycles  = 0;
       for (int i = 0; i < 6; i++) hot_addrs.push_back(random_addr(mem));
       refmem = new(cfg_geom(mem));
+      no_compare    = !mem_compare(mem);
+      sig_job       = 0;
+      job_signature = '0;
+      job_folds     = 0;
+    endfunction
+
+    // What the read port adds to the stored word
+    function word_t scramble(int unsigned address);
+      return no_compare ? (read_scramble(address) & mask) : '0;
     endfunction
 
     function bit fault_free();
@@ -739,8 +791,9 @@ package tb_top_env_pkg;
           read.due         = cycle + latency;
           read.test        = 0;
           read.addr        = int'(faddr);
-          read.expected    = shadow.exists(int'(faddr)) ? shadow[int'(faddr)] : '0;
-          read.model       = refmem.read(int'(faddr));
+          read.expected    = shadow.exists(int'(faddr)) ?
+              (shadow[int'(faddr)] ^ scramble(int'(faddr))) : '0;
+          read.model       = refmem.read(int'(faddr)) ^ scramble(int'(faddr));
           read.check_model = 1;
           read.shadow_known = shadow.exists(int'(faddr));
           read.shadow      = read.expected;
@@ -819,10 +872,10 @@ package tb_top_env_pkg;
         read.test        = 1;
         read.addr        = op.addr;
         read.expected    = op.data;
-        read.model       = refmem.read(op.addr);
+        read.model       = refmem.read(op.addr) ^ scramble(op.addr);
         read.check_model = 1;
         read.shadow_known = shadow.exists(op.addr);
-        read.shadow      = read.shadow_known ? shadow[op.addr] : '0;
+        read.shadow      = read.shadow_known ? (shadow[op.addr] ^ scramble(op.addr)) : '0;
         read.fault_free  = fault_free();
         read.element     = op.element;
         read.bg          = op.bg;
@@ -860,6 +913,12 @@ package tb_top_env_pkg;
       word_t map;
       seen = rdata & mask;
       reads_checked++;
+
+      // Fold the model's word, so that the signature never comes from the design
+      if (read.test && sig_job) begin
+        job_signature = signature_fold(job_signature, read.model & mask);
+        job_folds++;
+      end
       if (read.check_model && seen !== read.model) begin
         tb_error($sformatf("mem %0d: read of 0x%0h returned 0x%0h at latency %0d, the reference memory predicts 0x%0h",
                            mem, read.addr, seen, latency, read.model));
@@ -874,6 +933,7 @@ package tb_top_env_pkg;
       if (read.shadow_known && read.fault_free && seen !== read.shadow)
         tb_error($sformatf("mem %0d: fault-free memory read 0x%0h at 0x%0h, last written 0x%0h",
                            mem, seen, read.addr, read.shadow));
+      if (sig_job) return;
       map = (read.expected ^ seen) & mask;
       if (map != 0) begin
         add_points(read.addr, map);
@@ -893,6 +953,9 @@ package tb_top_env_pkg;
       test_ops    = 0;
       weight_held = weight;
       have_element = 0;
+      sig_job       = run.sig_mode[mem];
+      job_signature = '0;
+      job_folds     = 0;
       job_points.delete();
       point_seen.delete();
       analysis_due = 0;
@@ -1032,9 +1095,27 @@ package tb_top_env_pkg;
     int unsigned     fuse_failed_loads;
     bit              soft_running;
     run_rec          soft_runs[$];
+    bit              soft_flagged[NUM_MEMS];
+
+    // Signature mode: the expected signatures as every command pushed so far
+    // leaves them, each memory's last signature, and the SIG registers.
+    // Where a stop leaves a value open, its known flag is clear.
+    signature_store  sig_pushed;
+    signature_t      sig_last[NUM_MEMS];
+    bit              sig_last_valid[NUM_MEMS];
+    bit              sig_last_matched[NUM_MEMS];
+    bit              sig_last_known[NUM_MEMS];
+    bit              sig_fail[NUM_MEMS];
+    setting_t        sig_setting[NUM_MEMS];
+    bit              sig_setting_known[NUM_MEMS];
+    bit              sig_reg_known[NUM_MEMS];
+
+    // Groups that a test has made unreachable
+    bit              group_down[NUM_GROUPS];
 
     function new(virtual tb_apb_if apb_vif, virtual tb_jtag_if jtag_vif);
       rep  = new();
+      sig_pushed = new();
       repair_built      = 0;
       repair_busy       = 0;
       repair_settling   = 0;
@@ -1100,6 +1181,23 @@ package tb_top_env_pkg;
         logs[g].clear();
         logs[g].run_id = -1;
       end
+      signature_reset();
+    endfunction
+
+    // rst_n clears every written flag, last signature and signature-fail flag
+    function void signature_reset();
+      sig_pushed.clear();
+      foreach (sig_last[m]) begin
+        sig_last[m]          = '0;
+        sig_last_valid[m]    = 0;
+        sig_last_matched[m]  = 0;
+        sig_last_known[m]    = 1;
+        sig_fail[m]          = 0;
+        sig_setting[m]       = '0;
+        sig_setting_known[m] = 1;
+        sig_reg_known[m]     = 1;
+      end
+      foreach (group_down[g]) group_down[g] = 0;
     endfunction
 
     // Everything in flight is lost at rst_n
@@ -1129,7 +1227,7 @@ package tb_top_env_pkg;
       bit by_mem;
       int unsigned alg;
       int unsigned start;
-      if (!(op inside {[1 : 10]})) return RC_INVALID;
+      if (!(op inside {[1 : 11]})) return RC_INVALID;
       by_mem = (op == OP_RUN) && word[CF_BY_MEM];
       if ((word & ~field_mask(opcode_e'(op), by_mem)) != 0) return RC_INVALID;
       alg   = int'(word[CF_ALG_LSB+:2]);
@@ -1141,6 +1239,7 @@ package tb_top_env_pkg;
           end else if (!groups_valid(int'(word[CF_GROUPS_LSB+:8]))) return RC_INVALID;
           if (alg == ALG_TRANSPARENT) begin
             if (!word[CF_BG_ALL]) return RC_INVALID;
+            if (word[1]) return RC_INVALID;
           end else begin
             if (!word[CF_BG_ALL] && word[CF_BG_LSB+:9] == 0) return RC_INVALID;
             if ((word[CF_BG_LSB+:9] >> NUM_BG) != 0) return RC_INVALID;
@@ -1167,8 +1266,29 @@ package tb_top_env_pkg;
           if (!config_writable(int'(word[CF_REG_LSB+:12]), word[31:0])) return RC_INVALID;
           return RC_OK;
         end
+        OP_SIGNATURE: return signature_valid(word) ? RC_OK : RC_INVALID;
         default: return RC_OK;
       endcase
+    endfunction
+
+    // SIGNATURE rules: memory in range, a data chunk below SIG_CHUNKS within
+    // the width, a key of alg 0, 1 or 3 with a background mask in range
+    function bit signature_valid(word64_t word);
+      int unsigned mem   = int'(word[54:48]);
+      int unsigned chunk = int'(word[56:55]);
+      logic [47:0] data  = word[47:0];
+      if (mem >= NUM_MEMS) return 0;
+      if (chunk != KEY_CHUNK) begin
+        if (chunk >= SIGNATURE_CHUNKS) return 0;
+        for (int unsigned i = 0; i < SIGNATURE_CHUNK; i++)
+          if (data[i] && chunk * SIGNATURE_CHUNK + i >= MAX_WIDTH) return 0;
+        return 1;
+      end
+      if (data[47:16] != 0) return 0;
+      if (data[15:14] == 2'd2) return 0;
+      if (data[15:14] != 2'd3 && data[13:9] != 0) return 0;
+      if (data[8:0] == 0) return 0;
+      return (data[8:0] >> NUM_BG) == 0;
     endfunction
 
     function bit groups_valid(int unsigned groups);
@@ -1265,6 +1385,7 @@ package tb_top_env_pkg;
         bit recorded = bypass_request(BYPASS_ABORT);
         cmd.is_abort = 1;
         abort_cycle  = cycle + abort_delay;
+        signature_stops();
         foreach (runs[i]) begin
           if (runs[i].done || runs[i].aborted) continue;
           runs[i].aborted  = 1;
@@ -1281,6 +1402,10 @@ package tb_top_env_pkg;
       if (kind == RC_OK && cmd.opcode == OP_RUN) cmd.run = new_run(word);
       if (kind == RC_OK && cmd.opcode == OP_DIAG) cmd.diag_mem = int'(word[CF_MEM_LSB+:7]);
       if (kind == RC_OK && cmd.opcode == OP_INFIELD) infield.begin_mode(word);
+      if (kind == RC_OK && cmd.opcode == OP_SIGNATURE) signature_pushed(cmd);
+      if (kind == RC_OK && cmd.opcode == OP_CONFIG && word[CF_REG_LSB+:12] >= REG_UCODE_BASE &&
+          word[CF_REG_LSB+:12] < REG_UCODE_BASE + 4 * UCODE_DEPTH)
+        sig_pushed.microcode_written();
       if (kind == RC_OK && cmd.opcode inside {OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM,
                                               OP_FUSE_LOAD})
         repair_issue(cmd);
@@ -1296,6 +1421,34 @@ package tb_top_env_pkg;
       end
       cmd_q.push_back(cmd);
       return cmd;
+    endfunction
+
+    // A SIGNATURE runs after every command pushed before it, so its chunk
+    // enters the expected signatures at the push. An unreachable group takes
+    // nothing.
+    function void signature_pushed(cmd_rec cmd);
+      cmd.sig_mem   = int'(cmd.word[54:48]);
+      cmd.sig_chunk = int'(cmd.word[56:55]);
+      if (group_down[group_of(cmd.sig_mem)]) begin
+        cmd.code = RC_NOT_TESTED;
+        return;
+      end
+      sig_pushed.write(cmd.sig_mem, cmd.sig_chunk, cmd.word[47:0]);
+    endfunction
+
+    // ABORT or a fault may or may not let a SIGNATURE or a microcode CONFIG
+    // still outstanding write, so the memories they touch are uncertain until
+    // a later SIGNATURE writes them again
+    function void signature_stops();
+      foreach (cmd_q[i]) begin
+        if (cmd_q[i].is_abort || cmd_q[i].code != RC_OK) continue;
+        if (cmd_q[i].opcode == OP_SIGNATURE)
+          sig_pushed.uncertain[cmd_q[i].sig_mem][cmd_q[i].sig_chunk] = 1'b1;
+        if (cmd_q[i].opcode == OP_CONFIG && cmd_q[i].config_addr >= REG_UCODE_BASE &&
+            cmd_q[i].config_addr < REG_UCODE_BASE + 4 * UCODE_DEPTH)
+          foreach (sig_pushed.key[m])
+            if (sig_pushed.key[m][15:14] == 2'd3) sig_pushed.uncertain[m][KEY_CHUNK] = 1'b1;
+      end
     endfunction
 
     // Whether a STATUS or ABORT request gives a record. While the results are
@@ -1383,6 +1536,8 @@ package tb_top_env_pkg;
       run.args.mem     = int'(word[CF_MEM_LSB+:7]);
       run.args.budget  = int'(word[CF_BUDGET_LSB+:8]);
       run.args.pause   = int'(word[CF_PAUSE_LSB+:24]);
+      run.args.misr    = word[1];
+      run.misr         = word[1];
       run.push_cycle   = cycle;
       run.budget       = (run.args.budget != 0) ? run.args.budget : budget_reg;
       run.pause        = (run.args.pause != 0) ? run.args.pause : pause_reg;
@@ -1390,10 +1545,19 @@ package tb_top_env_pkg;
           rom_program(run.args.alg);
       for (int unsigned b = 0; b < NUM_BG; b++)
         if (run.args.bg_all || run.args.bg_mask[b]) run.bgs.push_back(b);
+      run.setting = setting_of(run.args.alg, run.args.start,
+                               run.args.bg_all ? every_background() :
+                               (run.args.bg_mask & every_background()));
+      run.sig_store = sig_pushed.copy();
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         if (run.args.by_mem) run.selected[m] = (m == run.args.mem);
         else run.selected[m] = (run.args.groups == 8'hFF) || run.args.groups[group_of(m)];
         run.weight[m] = weights[m];
+        if (run.selected[m] && run.args.alg == ALG_TRANSPARENT && !mem_compare(m)) begin
+          run.skipped[m] = 1;
+          continue;
+        end
+        run.sig_mode[m] = run.selected[m] && (run.misr || !mem_compare(m));
         if (run.selected[m]) begin
           run.over[m] = weights[m] > run.budget;
           if (agents[m].mode == FM_HOLD) run.refuse_forever[m] = 1;
@@ -1413,7 +1577,8 @@ package tb_top_env_pkg;
         int unsigned late[$];
         for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++) begin
           int unsigned m = g * COLLARS_PER_GROUP + c;
-          if (run.selected[m] && !run.over[m] && !run.refuse_forever[m]) list.push_back(m);
+          if (run.selected[m] && !run.over[m] && !run.refuse_forever[m] && !run.skipped[m])
+            list.push_back(m);
         end
         list.sort() with (int'(mem_words(item)) * -1024 + int'(item % COLLARS_PER_GROUP));
         foreach (list[i]) begin
@@ -1488,7 +1653,7 @@ package tb_top_env_pkg;
         return;
       end
       foreach (runs[i]) begin
-        if (!runs[i].done && runs[i].selected[m] && !runs[i].started[m] &&
+        if (!runs[i].done && runs[i].selected[m] && !runs[i].skipped[m] && !runs[i].started[m] &&
             !handed_after_abort(runs[i], m) && !removed_by_abort(runs[i])) begin
           run = runs[i];
           break;
@@ -1671,7 +1836,9 @@ package tb_top_env_pkg;
       agent.ended_ops     = (agent.iter != null) ? agent.iter.issued : 0;
       agent.ended_on_read = (agent.iter != null) && !agent.last_op_write;
       agent.jobs_done++;
-      if (repair_built && run.complete[m] && (!run.aborted || image_at_result))
+      if (run.sig_mode[m]) signature_job_ended(agent, run);
+      else compare_job_ended(agent, run);
+      if (repair_built && run.complete[m] && (!run.aborted || image_at_result) && !run.sig_mode[m])
         agent.analysis_due = 1;
       if (run.aborted && !agent.fault_free()) log_uncertain[m] = 1;
       if (!run.complete[m] && !run.aborted && agent.iter != null && !light)
@@ -1681,6 +1848,64 @@ package tb_top_env_pkg;
           !run.aborted)
         tb_error($sformatf("mem %0d left test mode before its last read data arrived", m));
       agent.iter = null;
+    endfunction
+
+    // A signature job compares its signature with the expected one that the
+    // RUN found, keeps it as the last signature and sets or clears the
+    // signature-fail flag. Under ABORT the group may or may not have stored it
+    // and the centre may or may not take the result.
+    function void signature_job_ended(mem_agent agent, run_rec run);
+      int unsigned m = agent.mem;
+      jres_code_e  outcome;
+      if (!run.complete[m]) begin
+        sig_last_valid[m] = 0;
+        sig_last_known[m] = 1;
+        return;
+      end
+      if (run.sig_store.uncertain[m] != 0)
+        tb_error($sformatf("testbench: signature job of mem %0d while a stop left its expected signature open; write it again first",
+                           m));
+      outcome = run.sig_store.outcome(m, run.setting, agent.job_signature);
+      run.sig_outcome[m] = outcome;
+      run.signature[m]   = agent.job_signature;
+      run.failed[m]      = (outcome == JR_FAIL);
+      tb_note($sformatf("mem %0d: signature job of %s, %0d reads folded, signature 0x%0h, %s", m,
+                        setting_text(run.setting), agent.job_folds, agent.job_signature,
+                        outcome == JR_PASS ? "pass" : outcome == JR_FAIL ? "fail" :
+                        "no expected signature"));
+      sig_last[m]         = agent.job_signature;
+      sig_last_valid[m]   = 1;
+      sig_last_matched[m] = (outcome == JR_PASS);
+      sig_last_known[m]   = !run.aborted;
+      if (outcome == JR_NO_SIGNATURE) return;
+      run.sig_touched[m] = 1;
+      if (run.aborted) begin
+        sig_reg_known[m] = 0;
+      end else if (outcome == JR_FAIL) begin
+        sig_fail[m]          = 1;
+        sig_setting[m]       = run.setting;
+        sig_setting_known[m] = 1;
+      end else if (sig_fail[m]) begin
+        sig_fail[m]          = 0;
+        sig_setting_known[m] = 0;
+      end
+    endfunction
+
+    // A compare job of a memory with compare data clears the flag when its
+    // setting covers the failing one
+    function void compare_job_ended(mem_agent agent, run_rec run);
+      int unsigned m = agent.mem;
+      if (!run.complete[m] || !mem_compare(m) || !sig_fail[m]) return;
+      if (!setting_covers(run.setting, sig_setting[m])) return;
+      run.sig_touched[m] = 1;
+      if (run.aborted) begin
+        sig_reg_known[m] = 0;
+        return;
+      end
+      tb_note($sformatf("mem %0d: compare job of %s clears the signature-fail flag of %s", m,
+                        setting_text(run.setting), setting_text(sig_setting[m])));
+      sig_fail[m]          = 0;
+      sig_setting_known[m] = 0;
     endfunction
 
     function void add_fail(mem_agent agent, int unsigned addr, word_t map, int unsigned element,
@@ -1796,7 +2021,7 @@ package tb_top_env_pkg;
       last_record_cycle = cycle;
       case (rec_kind(rec))
         REC_COMPLETION: completion_record(rec);
-        REC_DIAG_ENTRY, REC_DIAG_MAP: diag_record(rec);
+        REC_DIAG_ENTRY, REC_DIAG_MAP, REC_SIGNATURE: diag_record(rec);
         REC_VERDICT, REC_SPARE: repair_record(rec);
         REC_EVENT: infield.event_record(rec);
         default: tb_error($sformatf("unexpected record %s", rec_text(rec)));
@@ -1935,6 +2160,8 @@ package tb_top_env_pkg;
       int unsigned in_flight = 0;
       int unsigned selected = 0;
       int unsigned stopped = 0;
+      int unsigned unsigned_lo = 0;
+      int unsigned unsigned_hi = 0;
       bit          busy_at_abort[NUM_GROUPS];
       bit          may_dispatch[NUM_GROUPS];
       bit          entered_late[NUM_GROUPS];
@@ -1960,7 +2187,22 @@ package tb_top_env_pkg;
         if (!run.selected[m]) continue;
         selected++;
         result_full[m] = 0;
-        if (!run.started[m]) begin
+
+        // A job with no expected signature counts as not tested, or in no
+        // field when its result may still be on the ring
+        if (run.skipped[m]) begin
+          waiting++;
+          result_known[m] = 0;
+        end else if (run.sig_mode[m] && run.complete[m] && run.sig_outcome[m] == JR_NO_SIGNATURE) begin
+          unsigned_hi++;
+          if (longint'(run.end_cycle[m]) + RESULT_WINDOW <= at) begin
+            unsigned_lo++;
+            result_known[m]   = 1;
+            result_outcome[m] = MO_NOT_TESTED;
+          end else begin
+            result_known[m] = 0;
+          end
+        end else if (!run.started[m]) begin
           waiting++;
           result_known[m]   = !(run.over[m] || run.refuse_forever[m]);
           result_outcome[m] = MO_ABORTED;
@@ -1976,6 +2218,8 @@ package tb_top_env_pkg;
           tested_hi++;
           failed_hi += run.failed[m];
           result_known[m] = 0;
+          if (run.sig_mode[m]) sig_last_known[m] = 0;
+          if (run.sig_touched[m]) sig_reg_known[m] = 0;
         end else begin
           stopped++;
           result_known[m]   = 1;
@@ -1994,17 +2238,18 @@ package tb_top_env_pkg;
       failed     = int'(rec[43:36]);
       not_tested = int'(rec[35:28]);
       tb_note($sformatf("RUN %0d aborted: predicted %0d to %0d tested, %0d to %0d failed, %0d to %0d not tested, %0d stopped; completion %s",
-                        run.id, tested_lo, tested_hi, failed_lo, failed_hi, waiting - in_flight,
-                        waiting, stopped, rec_text(rec)));
-      if (waiting == 0 && stopped == 0 && tested_lo == tested_hi)
+                        run.id, tested_lo, tested_hi, failed_lo, failed_hi,
+                        waiting - in_flight + unsigned_lo, waiting + unsigned_hi, stopped,
+                        rec_text(rec)));
+      if (waiting == 0 && stopped == 0 && tested_lo == tested_hi && unsigned_lo == unsigned_hi)
         tb_error($sformatf("RUN %0d: every job ended before ABORT, yet it completed as %s", run.id,
                            rec_text(rec)));
       if (tested < tested_lo || tested > tested_hi || failed < failed_lo || failed > failed_hi ||
-          not_tested + in_flight < waiting || not_tested > waiting ||
+          not_tested + in_flight < waiting + unsigned_lo || not_tested > waiting + unsigned_hi ||
           tested + not_tested > selected)
         tb_error($sformatf("RUN %0d aborted with %0d tested, %0d failed, %0d not tested; the model predicts %0d to %0d, %0d to %0d, %0d to %0d",
                            run.id, tested, failed, not_tested, tested_lo, tested_hi, failed_lo,
-                           failed_hi, waiting - in_flight, waiting));
+                           failed_hi, waiting - in_flight + unsigned_lo, waiting + unsigned_hi));
     endfunction
 
     // The same from the link view. A job handed to the link up to and
@@ -2032,6 +2277,11 @@ package tb_top_env_pkg;
         if (!run.selected[m]) continue;
         result_full[m] = 0;
         result_known[m] = 1;
+        if (run.skipped[m]) begin
+          not_tested++;
+          result_known[m] = 0;
+          continue;
+        end
 
         // Last hand-over of this RUN up to the abort cycle, and any after it
         foreach (handovers[m][i]) begin
@@ -2059,6 +2309,9 @@ package tb_top_env_pkg;
           not_tested++;
           result_outcome[m] = MO_ABORTED;
           result_known[m]   = !(run.over[m] || run.refuse_forever[m]);
+        end else if (reached != 0 && reached < at && code == JR_NO_SIGNATURE) begin
+          not_tested++;
+          result_outcome[m] = MO_NOT_TESTED;
         end else if (reached != 0 && reached < at && code inside {JR_PASS, JR_FAIL}) begin
           tested_lo++;
           tested_hi++;
@@ -2068,6 +2321,8 @@ package tb_top_env_pkg;
         end else begin
           stopped++;
           result_outcome[m] = MO_ABORTED;
+          if (run.sig_mode[m] && run.complete[m]) sig_last_known[m] = 0;
+          if (run.sig_touched[m]) sig_reg_known[m] = 0;
         end
       end
 
@@ -2149,10 +2404,21 @@ package tb_top_env_pkg;
           not_tested++;
           if (run.started[m]) tb_error($sformatf("RUN %0d: mem %0d over budget was tested", run.id, m));
           result_outcome[m] = MO_OVER_BUDGET;
-        end else if (run.refuse_forever[m]) begin
+        end else if (run.refuse_forever[m] || run.skipped[m]) begin
           any_refused = 1;
           not_tested++;
           result_outcome[m] = MO_NOT_TESTED;
+          if (run.skipped[m] && run.started[m])
+            tb_error($sformatf("RUN %0d: mem %0d without compare data ran a transparent job", run.id, m));
+        end else if (run.sig_mode[m] && run.finished[m] && run.complete[m] &&
+                     run.sig_outcome[m] == JR_NO_SIGNATURE) begin
+          any_refused = 1;
+          not_tested++;
+          result_outcome[m] = MO_NOT_TESTED;
+          if (logs[g].run_id < run.id) begin
+            logs[g].clear();
+            logs[g].run_id = run.id;
+          end
         end else begin
           tested++;
           if (!run.started[m] || !run.finished[m])
@@ -2169,7 +2435,7 @@ package tb_top_env_pkg;
         result_fails[m]    = run.log_kept[m] ? run.log_fails[m] : logs[g].fails[collar_of(m)];
         result_overflow[m] = run.log_kept[m] ? run.log_overflow[m] : logs[g].overflow[collar_of(m)];
         result_known[m]    = 1;
-        result_full[m]     = !(run.over[m] || run.refuse_forever[m]);
+        result_full[m]     = !(run.over[m] || run.refuse_forever[m] || run.skipped[m]);
       end
       if (any_over) code = RC_OVER_BUDGET;
       else if (any_refused) code = RC_NOT_TESTED;
@@ -2194,6 +2460,19 @@ package tb_top_env_pkg;
         mask     = result_full[m] ? 32'hFFFF_001F : 32'h0000_000F;
         apb.expect_read(REG_RESULT_BASE + 12'(4 * m), expected, 0, mask);
       end
+      check_signature_registers();
+    endtask
+
+    // SIG[m]: the flag, and the failing setting while it is known
+    task automatic check_signature_registers();
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        logic [31:0] expected;
+        logic [31:0] mask;
+        if (!sig_reg_known[m]) continue;
+        expected = {15'h0, sig_fail[m], sig_setting_known[m] ? sig_setting[m] : 16'h0};
+        mask     = sig_setting_known[m] ? 32'hFFFF_FFFF : 32'hFFFF_0000;
+        apb.expect_read(REG_SIG_BASE + 12'(4 * m), expected, 0, mask);
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -2215,6 +2494,15 @@ package tb_top_env_pkg;
       cmd.diag_entries  = found.size();
       cmd.diag_fails    = logs[group_of(mem)].fails[collar_of(mem)];
       cmd.diag_overflow = logs[group_of(mem)].overflow[collar_of(mem)];
+
+      // The last signature follows the entries, chunk 0 first
+      cmd.diag_sig_known = sig_last_known[mem];
+      cmd.diag_streamed  = sig_last_valid[mem];
+      cmd.diag_matched   = sig_last_valid[mem] && sig_last_matched[mem];
+      for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++) begin
+        if (!sig_last_known[mem]) cmd.diag_sig_optional.push_back(signature_record(mem, c, sig_last[mem]));
+        else if (sig_last_valid[mem]) cmd.diag_expected.push_back(signature_record(mem, c, sig_last[mem]));
+      end
     endfunction
 
     // Keep what DIAG reported, for the fault locator
@@ -2248,6 +2536,14 @@ package tb_top_env_pkg;
       end
       prepare_diag(cmd);
       if (rec_kind(rec) == REC_DIAG_ENTRY) cmd.diag_got_entries++;
+      if (cmd.diag_expected.size() == 0 && rec_kind(rec) == REC_SIGNATURE &&
+          cmd.diag_sig_got < cmd.diag_sig_optional.size()) begin
+        if (rec != cmd.diag_sig_optional[cmd.diag_sig_got])
+          tb_error($sformatf("DIAG of mem %0d: record %s, expected %s", cmd.diag_mem, rec_text(rec),
+                             rec_text(cmd.diag_sig_optional[cmd.diag_sig_got])));
+        cmd.diag_sig_got++;
+        return;
+      end
       if (cmd.diag_expected.size() == 0) begin
         tb_error($sformatf("DIAG of mem %0d: extra record %s", cmd.diag_mem, rec_text(rec)));
         return;
@@ -2267,9 +2563,19 @@ package tb_top_env_pkg;
       if (cmd.diag_expected.size() != 0)
         tb_error($sformatf("DIAG of mem %0d completed with %0d records missing, next %s", mem,
                            cmd.diag_expected.size(), rec_text(cmd.diag_expected[0])));
+      if (!cmd.diag_sig_known) begin
+        if (cmd.diag_sig_got != 0 && cmd.diag_sig_got != SIGNATURE_CHUNKS)
+          tb_error($sformatf("DIAG of mem %0d streamed %0d of %0d SIGNATURE records", mem,
+                             cmd.diag_sig_got, SIGNATURE_CHUNKS));
+        cmd.diag_streamed = (cmd.diag_sig_got != 0);
+        cmd.diag_matched  = cmd.diag_streamed && sig_last_matched[mem];
+        tb_note($sformatf("DIAG of mem %0d: the last signature, open after a stop, was %sstreamed", mem,
+                          cmd.diag_streamed ? "" : "not "));
+      end
       expected = completion(OP_DIAG, RC_OK,
                             diag_payload(cmd.diag_entries, cmd.diag_overflow, cmd.diag_fails,
-                                         result_known[mem] ? result_outcome[mem] : 0));
+                                         result_known[mem] ? result_outcome[mem] : 0,
+                                         cmd.diag_streamed, cmd.diag_matched));
       if (!result_known[mem]) begin
         expected[26:23] = rec[26:23];
       end
@@ -2361,7 +2667,8 @@ package tb_top_env_pkg;
       drain(limit_cycles, "DIAG");
     endtask
 
-    // Write microcode entries through APB and keep the shadow
+    // Write microcode entries through APB and keep the shadow. Every write
+    // drops the keys of the user algorithm.
     task automatic load_program(int unsigned start, program_t prog);
       foreach (prog[i]) begin
         logic [17:0] entry = prog[i];
@@ -2369,7 +2676,81 @@ package tb_top_env_pkg;
         apb.write_ok(REG_UCODE_BASE + 12'(4 * (start + i)), {14'h0, entry});
         ucode[start+i]         = entry;
         ucode_written[start+i] = 1;
+        sig_pushed.microcode_written();
       end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Expected signatures
+    // -------------------------------------------------------------------------
+
+    // Signature of a job of the setting on the memory as it stands: the
+    // operations run on a copy of its reference memory, and every read word,
+    // through the port's scramble and masked to the width, is folded in
+    // order. fault_free runs it on the copy without its faults. Retention
+    // faults follow the copy's own clock, which does not advance, so they are
+    // not predicted.
+    function signature_t predict_signature(int unsigned mem, setting_t setting,
+                                           bit fault_free = 0);
+      ref_memory   twin = agents[mem].refmem.copy();
+      program_t    prog;
+      int unsigned bgs[$];
+      march_iter   iter;
+      march_op_t   op;
+      signature_t  value = '0;
+      if (fault_free) twin.clear_faults();
+      prog = (setting[15:14] == 2'd3) ? user_program(int'(setting[13:9])) :
+          rom_program(int'(setting[15:14]));
+      for (int unsigned b = 0; b < NUM_BG; b++) if (setting[b]) bgs.push_back(b);
+      iter = new(mem, prog, bgs);
+      while (iter.next(op)) begin
+        if (op.write) twin.write(op.addr, op.data);
+        else value = signature_fold(value, (twin.read(op.addr) ^ agents[mem].scramble(op.addr)) &
+                                            mem_mask(mem));
+      end
+      return value;
+    endfunction
+
+    // Write an expected signature and its key by SIGNATURE, chunk 0 first
+    task automatic write_signature(int unsigned mem, setting_t setting, signature_t value,
+                                   bit wait_done = 1);
+      cmd_rec cmd;
+      for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++)
+        issue(signature_word(mem, c, signature_chunk(value, c)), cmd);
+      issue(key_word(mem, setting), cmd);
+      if (wait_done) drain(20_000, "SIGNATURE");
+    endtask
+
+    // Setting of a RUN's jobs
+    function setting_t run_setting(run_args_t args);
+      return setting_of(args.alg, args.start, args.bg_all ? every_background() :
+                        (args.bg_mask & every_background()));
+    endfunction
+
+    // Whether a RUN puts a memory in signature mode
+    function bit runs_in_signature(run_args_t args, int unsigned mem);
+      bit selected;
+      if (args.by_mem) selected = (mem == args.mem);
+      else selected = (args.groups == 8'hFF) || args.groups[group_of(mem)];
+      return selected && args.alg != ALG_TRANSPARENT && (args.misr || !mem_compare(mem));
+    endfunction
+
+    // Write the predicted signature of every memory that a RUN runs in
+    // signature mode, so that a fault-free memory passes it
+    task automatic sign_run(run_args_t args, bit fault_free = 0);
+      setting_t setting = run_setting(args);
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        if (!runs_in_signature(args, m)) continue;
+        write_signature(m, setting, predict_signature(m, setting, fault_free), 0);
+      end
+      drain(50_000, "SIGNATURE");
+    endtask
+
+    // Sign, then issue the RUN and check it
+    task automatic signed_run_and_check(run_args_t args, longint unsigned limit_cycles = 2_000_000,
+                                        bit via_jtag = 0);
+      sign_run(args);
+      run_and_check(args, limit_cycles, via_jtag);
     endtask
 
     task automatic set_weight(int unsigned mem, int unsigned weight);
@@ -2534,6 +2915,7 @@ package tb_top_env_pkg;
               run.binds        = 1;
               run.args         = run_mem(m, alg, 0, rep.image[m].bg_mask, 0, rep.image[m].pause,
                                          rep.image[m].start);
+              run.setting      = setting_of(alg, rep.image[m].start, rep.image[m].bg_mask);
               run.push_cycle   = cycle;
               run.budget       = budget_reg;
               run.pause        = rep.image[m].pause;
@@ -2569,6 +2951,13 @@ package tb_top_env_pkg;
         OP_REPAIR_SOFT: begin
           repair_busy  = 1;
           soft_running = 1;
+          foreach (soft_flagged[m]) begin
+            if (!sig_reg_known[m])
+              tb_error($sformatf("testbench: REPAIR SOFT while the signature-fail flag of mem %0d is open",
+                                 m));
+            soft_flagged[m]          = sig_fail[m] && rep.image[m].analysed;
+            rep.soft_excluded[m] = sig_fail[m];
+          end
           rep.soft_begin();
           soft_next_alg = 0;
           retest_pass();
@@ -2677,7 +3066,9 @@ package tb_top_env_pkg;
         if (!rep.adopt(m, reported[m]))
           tb_error($sformatf("ANALYZE: mem %0d reports allocation%s, the analysis allows%s", m,
                              alloc_text(reported[m]), alloc_text(rep.image[m].alloc)));
-        expected.push_back(rep.verdict_record(m, 0));
+        if (!sig_reg_known[m])
+          tb_error($sformatf("testbench: ANALYZE while the signature-fail flag of mem %0d is open", m));
+        expected.push_back(signature_verdict(rep.verdict_record(m, 0), m));
         masks.push_back('1);
         for (int unsigned s = 0; s < NUM_SPARES; s++) begin
           if (!rep.spare_reported(m, s)) continue;
@@ -2686,6 +3077,11 @@ package tb_top_env_pkg;
         end
       end
       rep.analyze(groups, counts);
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        if ((groups != 8'hFF && !groups[group_of(m)]) || !sig_fail[m]) continue;
+        counts[rep.image[m].verdict]--;
+        counts[VD_UNREPAIRABLE]++;
+      end
       compare_records("ANALYZE", cmd.repair_records, expected, masks);
       payload = '0;
       payload[51:44] = 8'(counts[VD_CLEAN]);
@@ -2699,6 +3095,15 @@ package tb_top_env_pkg;
       else
         tb_note($sformatf("ANALYZE completed: %0d clean, %0d repairable, %0d exhausted, %0d unrepairable",
                           counts[0], counts[1], counts[2], counts[3]));
+    endfunction
+
+    // A memory with its signature-fail flag set reads unrepairable, with the
+    // signature bit
+    function word64_t signature_verdict(word64_t rec, int unsigned mem);
+      if (!sig_fail[mem]) return rec;
+      rec[52:51] = 2'(VD_UNREPAIRABLE);
+      rec[34]    = 1'b1;
+      return rec;
     endfunction
 
     function void soft_completion(cmd_rec cmd, word64_t rec);
@@ -2717,11 +3122,21 @@ package tb_top_env_pkg;
         soft_runs.delete();
       end
 
-      // One VERDICT record per member. Only a repaired memory has defined
-      // tested and analysed flags (both clear).
-      foreach (rep.soft_members[i]) begin
-        int unsigned m = rep.soft_members[i];
+      // One VERDICT record per member, and per analysed memory with its
+      // signature-fail flag set, which counts as not repaired. Only a
+      // repaired memory has defined tested and analysed flags (both clear).
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         word64_t mask = '1;
+        bit      member = 0;
+        foreach (rep.soft_members[i]) if (rep.soft_members[i] == m) member = 1;
+        if (!member && !soft_flagged[m]) continue;
+        if (!member) begin
+          mask[50:49] = 2'b00;
+          expected.push_back(signature_verdict(rep.verdict_record(m, 0), m));
+          masks.push_back(mask);
+          failed++;
+          continue;
+        end
         expected.push_back(rep.verdict_record(m, rep.soft_repaired[m]));
         if (!rep.soft_repaired[m]) mask[50:49] = 2'b00;
         else mask[50] = 1'b0;

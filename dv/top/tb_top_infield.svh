@@ -329,9 +329,17 @@
       late  = late_start(decode_lo + group_offset(group, 0), frame_hi[group]);
       start_index[group] = early;
       for (int k = early; k <= late && k <= index; k++)
-        if ((index - k) % COLLARS_PER_GROUP == int'(collar)) start_index[group] = k;
+        if (round_robin(group, index - k) == collar) start_index[group] = k;
       tb_note($sformatf("infield: group %0d took its frame between %0d and %0d, first window at index %0d (rule gives %0d to %0d)",
                         group, frame_lo[group], frame_hi[group], start_index[group], early, late));
+    endfunction
+
+    // The round robin passes over the memories without compare data
+    function int unsigned round_robin(int unsigned group, int unsigned step);
+      int unsigned order[$];
+      for (int unsigned c = 0; c < COLLARS_PER_GROUP; c++)
+        if (mem_compare(group * COLLARS_PER_GROUP + c)) order.push_back(c);
+      return order[step % order.size()];
     endfunction
 
     function longint group_offset(int unsigned group, int index);
@@ -345,7 +353,8 @@
     function bit owns_entry(mem_agent agent);
       if (!env.infield_built || !ever) return 0;
       foreach (env.runs[i])
-        if (!env.runs[i].done && env.runs[i].selected[agent.mem] && !env.runs[i].started[agent.mem])
+        if (!env.runs[i].done && env.runs[i].selected[agent.mem] && !env.runs[i].skipped[agent.mem] &&
+            !env.runs[i].started[agent.mem])
           return 0;
       return 1;
     endfunction
@@ -361,6 +370,7 @@
 
       busy_rise[m] = cycle;
       if (engaged) mode_windows++;
+      if (!mem_compare(m)) tb_error($sformatf("INFIELD entered mem %0d, which has no compare data", m));
       if (!engaged) begin
         if (cycle > end_cycle + env.abort_grace)
           tb_error($sformatf("mem %0d entered test mode %0d cycles after the in-field mode ended", m,
@@ -391,7 +401,7 @@
                              g, index, start_index[g]));
         if (index <= last_index[g])
           tb_error($sformatf("group %0d opened a second window in period %0d (mem %0d)", g, index, m));
-        expected = (index - start_index[g]) % COLLARS_PER_GROUP;
+        expected = round_robin(g, index - start_index[g]);
         if (agent.collar != expected)
           tb_error($sformatf("window %0d of group %0d took mem %0d, expected mem %0d", index, g, m,
                              g * COLLARS_PER_GROUP + expected));
@@ -412,6 +422,7 @@
       agent.iter.transparent = 1;
       agent.iter.visit   = window_first[m];
       agent.iter.words   = window_end[m];
+      agent.sig_job      = 0;
       agent.job_failed   = 0;
       agent.job_fails    = 0;
       agent.job_start    = cycle;
@@ -427,7 +438,7 @@
 
     // A window time with no window must have met a refusal
     function void check_refused(int unsigned group, int index);
-      int unsigned m = group * COLLARS_PER_GROUP + (index - start_index[group]) % COLLARS_PER_GROUP;
+      int unsigned m = group * COLLARS_PER_GROUP + round_robin(group, index - start_index[group]);
       longint      earliest = decode_lo + group_offset(group, index);
       longint      latest = decode_hi + group_offset(group, index) + bound;
       foreach (held[m][i]) begin

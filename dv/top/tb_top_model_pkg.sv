@@ -40,6 +40,10 @@ package tb_top_model_pkg;
     return int'(GEOM[mem].latency);
   endfunction
 
+  function automatic bit mem_compare(int unsigned mem);
+    return GEOM[mem].compare;
+  endfunction
+
   function automatic int unsigned mem_default_weight(int unsigned mem);
     return weight_rule(mem_words(mem), mem_width(mem));
   endfunction
@@ -106,12 +110,13 @@ package tb_top_model_pkg;
     int unsigned mem;
     int unsigned budget;
     int unsigned pause;
+    bit          misr;
   } run_args_t;
 
   function automatic run_args_t run_groups(int unsigned groups, int unsigned alg = 0,
                                            bit bg_all = 1, int unsigned bg_mask = 0,
                                            int unsigned budget = 0, int unsigned pause = 0,
-                                           int unsigned start = 0);
+                                           int unsigned start = 0, bit misr = 0);
     run_args_t args;
     args.by_mem  = 0;
     args.alg     = alg;
@@ -122,14 +127,16 @@ package tb_top_model_pkg;
     args.mem     = 0;
     args.budget  = budget;
     args.pause   = pause;
+    args.misr    = misr;
     return args;
   endfunction
 
   function automatic run_args_t run_mem(int unsigned mem, int unsigned alg = 0, bit bg_all = 1,
                                         int unsigned bg_mask = 0, int unsigned budget = 0,
-                                        int unsigned pause = 0, int unsigned start = 0);
+                                        int unsigned pause = 0, int unsigned start = 0,
+                                        bit misr = 0);
     run_args_t args;
-    args        = run_groups(0, alg, bg_all, bg_mask, budget, pause, start);
+    args        = run_groups(0, alg, bg_all, bg_mask, budget, pause, start, misr);
     args.by_mem = 1;
     args.mem    = mem;
     return args;
@@ -147,6 +154,7 @@ package tb_top_model_pkg;
     else word[CF_GROUPS_LSB+:8] = 8'(args.groups);
     word[CF_BUDGET_LSB+:8] = 8'(args.budget);
     word[CF_PAUSE_LSB+:24] = 24'(args.pause);
+    word[1]                = args.misr;
     return word;
   endfunction
 
@@ -199,7 +207,7 @@ package tb_top_model_pkg;
     case (op)
       OP_RUN: begin
         mask[59:26] = '1;
-        mask[25:2]  = '1;
+        mask[25:1]  = '1;
         if (by_mem) mask[41] = 1'b0;
       end
       OP_DIAG:    mask[40:34] = '1;
@@ -212,6 +220,7 @@ package tb_top_model_pkg;
         mask[59:48] = '1;
         mask[31:0]  = '1;
       end
+      OP_SIGNATURE: mask[56:0] = '1;
       default: ;
     endcase
     return mask;
@@ -247,12 +256,15 @@ package tb_top_model_pkg;
   endfunction
 
   function automatic logic [51:0] diag_payload(int unsigned entries, bit overflow,
-                                               int unsigned fails, int unsigned outcome);
+                                               int unsigned fails, int unsigned outcome,
+                                               bit streamed = 0, bit matched = 0);
     logic [51:0] payload = '0;
     payload[51:44] = 8'(entries);
     payload[43]    = overflow;
     payload[42:27] = 16'(fails);
     payload[26:23] = 4'(outcome);
+    payload[22]    = streamed;
+    payload[21]    = matched;
     return payload;
   endfunction
 
@@ -267,6 +279,7 @@ package tb_top_model_pkg;
       RC_ABORTED:       return "ABORTED";
       RC_NOT_AVAILABLE: return "NOT_AVAILABLE";
       RC_FUSE_ERROR:    return "FUSE_ERROR";
+      RC_CHAIN_ERROR:   return "CHAIN_ERROR";
       default:          return $sformatf("code 0x%0h", code);
     endcase
   endfunction
@@ -284,6 +297,12 @@ package tb_top_model_pkg;
       REC_DIAG_MAP:
       return $sformatf("DIAG_MAP mem %0d chunk %0d map 0x%012h", rec[59:53], rec[52:51],
                        rec[47:0]);
+      REC_SIGNATURE:
+      return $sformatf("SIGNATURE mem %0d chunk %0d bits 0x%012h", rec[59:53], rec[52:51],
+                       rec[47:0]);
+      REC_VERDICT:
+      return $sformatf("VERDICT mem %0d verdict %0d tested %0d analysed %0d repaired %0d signature %0d",
+                       rec[59:53], rec[52:51], rec[50], rec[49], rec[48], rec[34]);
       default: return $sformatf("record 0x%016h", rec);
     endcase
   endfunction
@@ -700,5 +719,171 @@ package tb_top_model_pkg;
     rec[47:0]  = wide[chunk*MAP_CHUNK_W+:MAP_CHUNK_W];
     return rec;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Signature mode
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SIGNATURE_W      = MAX_WIDTH;
+  localparam int unsigned SIGNATURE_CHUNK  = 48;
+  localparam int unsigned SIGNATURE_CHUNKS = (SIGNATURE_W + SIGNATURE_CHUNK - 1) / SIGNATURE_CHUNK;
+  localparam int unsigned KEY_CHUNK        = 3;
+
+  typedef logic [SIGNATURE_W-1:0] signature_t;
+  typedef logic [15:0] setting_t;
+
+  // Terms of the build's feedback polynomial below x^W, bit 0 included
+  function automatic signature_t feedback_terms();
+    logic [143:0] terms = '0;
+    terms[0] = 1'b1;
+    if (SIGNATURE_W == 144) begin
+      terms[74]  = 1'b1;
+      terms[75]  = 1'b1;
+      terms[143] = 1'b1;
+    end else if (SIGNATURE_W == 72) begin
+      terms[19] = 1'b1;
+      terms[25] = 1'b1;
+      terms[66] = 1'b1;
+    end else begin
+      $fatal(1, "no signature polynomial for a width of %0d", SIGNATURE_W);
+    end
+    return terms[SIGNATURE_W-1:0];
+  endfunction
+
+  // Multiply by x modulo the polynomial, then add the answer
+  function automatic signature_t signature_fold(signature_t state, word_t answer);
+    signature_t next;
+    bit         carry;
+    carry = state[SIGNATURE_W-1];
+    next  = '0;
+    for (int unsigned i = 1; i < SIGNATURE_W; i++) next[i] = state[i-1];
+    if (carry) next = next ^ feedback_terms();
+    for (int unsigned i = 0; i < SIGNATURE_W; i++) next[i] = next[i] ^ answer[i];
+    return next;
+  endfunction
+
+  // Setting of a job: algorithm, start entry and background mask
+  function automatic setting_t setting_of(int unsigned alg, int unsigned start, int unsigned bg_mask);
+    setting_t key;
+    key[15:14] = 2'(alg);
+    key[13:9]  = 5'(start);
+    key[8:0]   = 9'(bg_mask);
+    return key;
+  endfunction
+
+  function automatic int unsigned every_background();
+    return (1 << NUM_BG) - 1;
+  endfunction
+
+  function automatic string setting_text(setting_t key);
+    return $sformatf("alg %0d start %0d backgrounds 0x%0h", key[15:14], key[13:9], key[8:0]);
+  endfunction
+
+  // A compare setting covers a failing one with the same algorithm and
+  // start and every failing background
+  function automatic bit setting_covers(setting_t compare, setting_t failing);
+    return compare[15:9] == failing[15:9] && (failing[8:0] & ~compare[8:0]) == 0;
+  endfunction
+
+  function automatic logic [47:0] signature_chunk(signature_t value, int unsigned chunk);
+    logic [191:0] wide;
+    wide = 192'(value);
+    return wide[chunk*SIGNATURE_CHUNK+:SIGNATURE_CHUNK];
+  endfunction
+
+  function automatic word64_t signature_word(int unsigned mem, int unsigned chunk,
+                                             logic [47:0] data);
+    word64_t word = op_word(OP_SIGNATURE);
+    word[56:55] = 2'(chunk);
+    word[54:48] = 7'(mem);
+    word[47:0]  = data;
+    return word;
+  endfunction
+
+  function automatic word64_t key_word(int unsigned mem, setting_t key);
+    return signature_word(mem, KEY_CHUNK, 48'(key));
+  endfunction
+
+  function automatic word64_t signature_record(int unsigned mem, int unsigned chunk,
+                                               signature_t value);
+    word64_t rec = '0;
+    rec[63:60] = REC_SIGNATURE;
+    rec[59:53] = 7'(mem);
+    rec[52:51] = 2'(chunk);
+    rec[47:0]  = signature_chunk(value, chunk);
+    return rec;
+  endfunction
+
+  // Expected signatures and setting keys of every memory, with their written
+  // flags. uncertain has bit c set for a chunk, and bit 3 for the key, that a
+  // stop may or may not have written. A later write makes it certain again.
+  class signature_store;
+    logic [47:0] chunk      [NUM_MEMS][SIGNATURE_CHUNKS];
+    bit          written    [NUM_MEMS][SIGNATURE_CHUNKS];
+    setting_t    key        [NUM_MEMS];
+    bit          key_written[NUM_MEMS];
+    logic [3:0]  uncertain  [NUM_MEMS];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++) begin
+          chunk[m][c]   = '0;
+          written[m][c] = 0;
+        end
+        key[m]         = '0;
+        key_written[m] = 0;
+        uncertain[m]   = '0;
+      end
+    endfunction
+
+    function signature_store copy();
+      signature_store twin = new();
+      twin.chunk       = chunk;
+      twin.written     = written;
+      twin.key         = key;
+      twin.key_written = key_written;
+      twin.uncertain   = uncertain;
+      return twin;
+    endfunction
+
+    function void write(int unsigned mem, int unsigned index, logic [47:0] data);
+      uncertain[mem][index] = 1'b0;
+      if (index == KEY_CHUNK) begin
+        key[mem]         = data[15:0];
+        key_written[mem] = 1;
+      end else begin
+        chunk[mem][index]   = data;
+        written[mem][index] = 1;
+      end
+    endfunction
+
+    // A microcode write drops every key of the user algorithm
+    function void microcode_written();
+      for (int unsigned m = 0; m < NUM_MEMS; m++)
+        if (key_written[m] && key[m][15:14] == 2'd3) key_written[m] = 0;
+    endfunction
+
+    function signature_t value(int unsigned mem);
+      logic [191:0] wide = '0;
+      for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++)
+        wide[c*SIGNATURE_CHUNK+:SIGNATURE_CHUNK] = chunk[mem][c];
+      return wide[SIGNATURE_W-1:0];
+    endfunction
+
+    function bit complete(int unsigned mem, setting_t setting);
+      for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++) if (!written[mem][c]) return 0;
+      return key_written[mem] && key[mem] == setting;
+    endfunction
+
+    // Outcome of a signature job that ended with this signature
+    function jres_code_e outcome(int unsigned mem, setting_t setting, signature_t signature);
+      if (!complete(mem, setting)) return JR_NO_SIGNATURE;
+      return (value(mem) == signature) ? JR_PASS : JR_FAIL;
+    endfunction
+  endclass
 
 endpackage
