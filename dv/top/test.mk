@@ -174,3 +174,23 @@ TOP_RANDOM_TESTS := random_commands
 $(foreach t,$(TOP_RANDOM_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 top_random_commands_SEEDS := 1 2 3
 top_random_commands_ARGS += +mix_cycles=400000
+
+# Signature mode: signature RUNs at every read latency, memories with and
+# without compare data, not tested for want of an expected signature, element
+# cost, the stuck signature compare, a signature fail then its repair, ABORT
+# and rst_n in every stage, an unreachable group and INFIELD, small build
+TOP_SIGNATURE_TESTS := sig_latency sig_groups sig_not_tested sig_element_cost sig_check_stuck \
+  sig_fail_repair sig_abort sig_reset sig_unreachable sig_infield
+$(foreach t,$(TOP_SIGNATURE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_SIGNATURE_TESTS),$(eval top_$(t)_SEEDS := 1))
+top_sig_infield_ARGS += +timeout=2000000
+
+# Groups with and without compare data on the large build, in the simulator
+# alone for the same reason as top_fuse_retire
+TESTS += top_sig_groups_large
+top_sig_groups_large_FILES := $(TOP_TB_FILES)
+top_sig_groups_large_TOP := tb_top
+top_sig_groups_large_BUILD := large
+top_sig_groups_large_ARGS := +test=sig_groups_large
+top_sig_groups_large_SEEDS := 1
+top_sig_groups_large_SIM_ONLY := yes

@@ -23,6 +23,7 @@
 `include "test_random_infield.svh"
 `include "test_random_hosts.svh"
 `include "test_random_commands.svh"
+`include "test_signature.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -104,6 +105,17 @@ task automatic run_test(string name);
     "random_infield":    test_random_infield();
     "random_hosts":      test_random_hosts();
     "random_commands":   test_random_commands();
+    "sig_latency":       test_sig_latency();
+    "sig_groups":        test_sig_groups();
+    "sig_groups_large":  test_sig_groups_large();
+    "sig_not_tested":    test_sig_not_tested();
+    "sig_element_cost":  test_sig_element_cost();
+    "sig_check_stuck":   test_sig_check_stuck();
+    "sig_fail_repair":   test_sig_fail_repair();
+    "sig_abort":         test_sig_abort();
+    "sig_reset":         test_sig_reset();
+    "sig_unreachable":   test_sig_unreachable();
+    "sig_infield":       test_sig_infield();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
