@@ -81,10 +81,10 @@ endtask
 task automatic test_abort_sweep();
   cmd_rec cmd;
   int unsigned between = 0;
-  int unsigned mem = 5;
+  int unsigned mem = 9;
   env.collector_on = 1;
 
-  tb_note("abort_sweep: every word of mem 5 fails its reads");
+  tb_note("abort_sweep: every word of mem 9 fails its reads");
   for (int unsigned a = 0; a < mem_words(mem); a++) begin
     int unsigned addr = linear_addr(mem, a, 0);
     inject(mem, stuck_at(addr, a % mem_width(mem), 1'b1));

@@ -282,6 +282,7 @@ task automatic test_abort_border();
   int unsigned mem = 5;
   int unsigned next_mem = 14;
   env.collector_on = 1;
+  env.sign_run(border_run(next_mem));
   env.link_view = 1;
   mon_print = 1;
   traffic(0);
@@ -330,6 +331,7 @@ task automatic test_fault_border();
   int unsigned next_mem = 14;
   longint unsigned latency = 0;
   env.collector_on = 1;
+  env.sign_run(border_run(next_mem));
   env.link_view = 1;
   traffic(0);
 
@@ -407,6 +409,7 @@ task automatic test_stop_quiet();
   longint unsigned delay;
   int unsigned points[$];
   env.collector_on = 1;
+  env.sign_run(border_run(next_mem));
   env.link_view = 1;
   traffic(0);
   border_calibrate(LINK_QUIET, mem, next_mem, delay);
@@ -667,6 +670,8 @@ task automatic test_unreachable_dispatch();
   end
 
   tb_note("unreachable_dispatch: budget 3, memories 5, 14 and 9 of weight 1, every other over budget");
+  env.sign_run(run_groups(8'h03, 1, 0, 'b1));
+  env.sign_run(run_mem(5, 0, 0, 'b1));
   for (int unsigned m = 0; m < NUM_MEMS; m++) env.set_weight(m, 4);
   foreach (eligible[i]) env.set_weight(eligible[i], 1);
 

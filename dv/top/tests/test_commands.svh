@@ -273,11 +273,12 @@ task automatic test_invalid();
 
   // Opcodes
   cases.push_back('{64'h0, RC_INVALID, "opcode 0"});
-  for (int op = 'hB; op <= 'hF; op++) cases.push_back('{64'(op) << 60, RC_INVALID, "unlisted opcode"});
+  for (int op = 'hC; op <= 'hF; op++) cases.push_back('{64'(op) << 60, RC_INVALID, "unlisted opcode"});
 
   // Bits outside the fields
   cases.push_back('{run_word(run_mem(5, 0, 1, 0)) | 64'h1, RC_INVALID, "RUN bit 0"});
-  cases.push_back('{run_word(run_mem(5, 0, 1, 0)) | 64'h2, RC_INVALID, "RUN bit 1"});
+  cases.push_back('{run_word(run_mem(5, 0, 1, 0)) | 64'h2, RC_OK, "RUN bit 1, the misr bit"});
+  cases.push_back('{run_word(run_mem(9, 2, 1, 0)) | 64'h2, RC_INVALID, "RUN alg 2 with the misr bit"});
   cases.push_back('{run_word(run_mem(5, 0, 1, 0)) | (64'h1 << 41), RC_INVALID, "RUN by_mem with bit 41"});
   cases.push_back('{diag_word(5) | (64'h1 << 45), RC_INVALID, "DIAG bit 45"});
   cases.push_back('{diag_word(5) | (64'h1 << 41), RC_INVALID, "DIAG bit 41"});
@@ -290,6 +291,22 @@ task automatic test_invalid();
   cases.push_back('{config_word(REG_BUDGET, 10) | (64'h1 << 40), RC_INVALID, "CONFIG bit 40"});
   cases.push_back('{op_word(OP_STATUS) | 64'h4, RC_INVALID, "STATUS bit 2"});
   cases.push_back('{op_word(OP_ABORT) | (64'h1 << 10), RC_INVALID, "ABORT bit 10"});
+  cases.push_back('{signature_word(7, 0, 48'h1) | (64'h1 << 57), RC_INVALID, "SIGNATURE bit 57"});
+  cases.push_back('{signature_word(7, 0, 48'h1) | (64'h1 << 59), RC_INVALID, "SIGNATURE bit 59"});
+
+  // SIGNATURE chunks and keys
+  cases.push_back('{signature_word(NUM_MEMS, 0, 48'h1), RC_INVALID, "SIGNATURE mem at the count"});
+  if (SIGNATURE_CHUNKS < 3)
+    cases.push_back('{signature_word(7, 2, 48'h1), RC_INVALID, "SIGNATURE chunk at SIG_CHUNKS"});
+  cases.push_back('{signature_word(7, SIGNATURE_CHUNKS - 1, 48'h1 << (MAX_WIDTH - 48 * (SIGNATURE_CHUNKS - 1))),
+                    RC_INVALID, "SIGNATURE bit at MAX_WIDTH"});
+  cases.push_back('{signature_word(7, SIGNATURE_CHUNKS - 1, 48'h1 << (MAX_WIDTH - 1 - 48 * (SIGNATURE_CHUNKS - 1))),
+                    RC_OK, "SIGNATURE bit below MAX_WIDTH"});
+  cases.push_back('{key_word(7, setting_of(2, 0, 1)), RC_INVALID, "SIGNATURE key of alg 2"});
+  cases.push_back('{key_word(7, setting_of(0, 1, 1)), RC_INVALID, "SIGNATURE key of alg 0 with a start"});
+  cases.push_back('{key_word(7, setting_of(1, 0, 0)), RC_INVALID, "SIGNATURE key with no background"});
+  cases.push_back('{signature_word(7, KEY_CHUNK, 48'h1_0001), RC_INVALID, "SIGNATURE key with bit 16"});
+  cases.push_back('{key_word(7, setting_of(3, 9, 1)), RC_OK, "SIGNATURE key of alg 3"});
 
   // Selections
   cases.push_back('{run_word(run_groups(0, 0, 1)), RC_INVALID, "RUN with no group"});
@@ -321,11 +338,12 @@ task automatic test_invalid();
   cases.push_back('{run_word(run_mem(5, 2, 0, 1, 0, 0, 4)), RC_INVALID, "start with transparent March"});
   cases.push_back('{infield_word(1, 64, 50000, 2, 3), RC_INVALID, "INFIELD start with alg 2"});
   cases.push_back('{run_word(run_mem(5, 2, 0, 'b1)), RC_INVALID, "transparent March without bg_all"});
-  cases.push_back('{run_word(run_mem(5, 2, 1, 'b11)), RC_OK, "transparent March ignores the mask"});
+  cases.push_back('{run_word(run_mem(9, 2, 1, 'b11)), RC_OK, "transparent March ignores the mask"});
 
   // CONFIG targets
   targets = '{REG_ID, REG_CMD_LO, REG_STATUS, REG_IRQ_ENABLE, REG_RESULT_BASE, 12'h040, 12'h026,
-              REG_WEIGHT_BASE + 12'(4 * (NUM_MEMS / 8)), REG_UCODE_BASE + 12'h080, 12'h300};
+              REG_WEIGHT_BASE + 12'(4 * (NUM_MEMS / 8)), REG_UCODE_BASE + 12'h080, 12'h300,
+              REG_SIG_BASE, REG_SIG_BASE + 12'(4 * (NUM_MEMS - 1))};
   foreach (targets[i]) cases.push_back('{config_word(targets[i], 32'h1), RC_INVALID, "CONFIG target not writable"});
   cases.push_back('{config_word(REG_WEIGHT_BASE, 32'h1111_0111), RC_INVALID, "CONFIG zero weight"});
   cases.push_back('{config_word(REG_FAULT, 32'h1), RC_OK, "CONFIG clearing FAULT"});

@@ -38,12 +38,12 @@ function automatic int unsigned next_segment(output logic [15:0] words[$]);
   return nmb_ref_pkg::list_end(cells);
 endfunction
 
-// Segment of one record that repairs row 3 of mem 5 with spare row 0, as a
+// Segment of one record that repairs row 3 of mem 3 with spare row 0, as a
 // part leaves wafer sort with it. The CRC comes from a separate CRC-CCITT
 // routine.
 function automatic void preload_row_repair(int unsigned first);
   logic [15:0] words[$];
-  words = '{16'h8001, 16'h40A0, 16'h0003, 16'h9302, 16'h0007};
+  words = '{16'h8001, 16'h4060, 16'h0003, 16'hB5F5, 16'h0007};
   foreach (words[i]) efuse_registry.cells[first+i] = words[i];
 endfunction
 
@@ -63,34 +63,34 @@ task automatic test_fuse_power_up();
   repair_setup(DEFAULT_FUSE_PROG, DEFAULT_FUSE_SENSE);
   traffic(10);
 
-  tb_note("fuse_power_up: repair row 3 of mem 5, burn it with the default timing");
-  fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_mem(5, 0, 0, 'b1));
+  tb_note("fuse_power_up: repair row 3 of mem 3, burn it with the default timing");
+  fail_row(3, 0, 3, 2, 5);
+  repair_cycle(run_mem(3, 0, 0, 'b1));
 
   // Segment worked out by hand, with the CRC of a separate CRC-CCITT routine
-  known = '{16'h8001, 16'h40A0, 16'h0003, 16'h9302, 16'h0007};
+  known = '{16'h8001, 16'h4060, 16'h0003, 16'hB5F5, 16'h0007};
   if (next_segment(words) != 0 || words != known)
-    tb_error("model segment for mem 5 row 3 differs from the known answer");
+    tb_error("model segment for mem 3 row 3 differs from the known answer");
   fuse_program(1_000_000);
 
   tb_note("fuse_power_up: nothing left to burn");
   fuse_program();
 
-  tb_note("fuse_power_up: repair a stuck I/O in mem 14, burn it with short timing");
+  tb_note("fuse_power_up: repair a stuck I/O in mem 11, burn it with short timing");
   set_fuse_timing(20, 4, 32'h33);
-  fail_column(14, 7, '{2, 9, 15});
-  repair_cycle(run_mem(14, 0, 0, 'b1));
+  fail_column(11, 7, '{2, 9, 15});
+  repair_cycle(run_mem(11, 0, 0, 'b1));
   fuse_program();
   analyze();
 
   power_cycle();
   expect_load(2, 0, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
-  expect_port(14, 0, 0, 1, 7);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
+  expect_port(11, 0, 0, 1, 7);
   tb_note("fuse_power_up: the repaired memories pass after power-up");
-  env.run_and_check(run_groups(8'hFF, 0, 0, 'b110));
-  expect_verdict(5, VD_CLEAN);
-  expect_verdict(14, VD_CLEAN);
+  env.signed_run_and_check(run_groups(8'hFF, 0, 0, 'b110));
+  expect_verdict(3, VD_CLEAN);
+  expect_verdict(11, VD_CLEAN);
   analyze();
 
   tb_note("fuse_power_up: FUSE LOAD on command");
@@ -106,42 +106,42 @@ task automatic test_fuse_crc_retry();
   repair_setup();
   traffic(10);
 
-  tb_note("fuse_crc_retry: a part with row 3 of mem 5 repaired in its fuses");
-  fail_row(5, 0, 3, 2, 5);
+  tb_note("fuse_crc_retry: a part with row 3 of mem 3 repaired in its fuses");
+  fail_row(3, 0, 3, 2, 5);
   preload_row_repair(first);
   power_cycle();
   expect_load(1, 0, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
 
   tb_note("fuse_crc_retry: a record bit reads 0 in the first pair of reads of FUSE LOAD");
   efuse_registry.add_weak(weak_bit(first + 1, 14, 0, 1, 0, 2));
   env.fuse_failed_loads = 1;
   fuse_load();
   expect_load(1, 0, 2);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
 
   tb_note("fuse_crc_retry: the same at power-up");
   efuse_registry.add_weak(weak_bit(first + 1, 14, 0, 1, 0, 2));
   env.fuse_failed_loads = 1;
   power_cycle();
   expect_load(1, 0, 2);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
 
   tb_note("fuse_crc_retry: a bit that always reads wrong fails every load");
   efuse_registry.add_weak(weak_bit(first + 1, 14, 0, 1, 100));
   fuse_load();
   expect_load(0, 0, 3, 1);
-  expect_port(5, 0, 0, 0, 0);
+  expect_port(3, 0, 0, 0, 0);
   if (repair_error !== 1'b1) tb_error("repair_error low after a failed FUSE LOAD");
 
   tb_note("fuse_crc_retry: the bit recovers and the next load passes");
   efuse_registry.clear_weak();
   fuse_load();
   expect_load(1, 0, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
   if (repair_error !== 1'b0) tb_error("repair_error high after a good FUSE LOAD");
-  env.run_and_check(run_mem(5, 0, 0, 'b1));
-  expect_verdict(5, VD_CLEAN);
+  env.run_and_check(run_mem(3, 0, 0, 'b1));
+  expect_verdict(3, VD_CLEAN);
   traffic(0);
   finish("fuse_crc_retry");
 endtask
@@ -153,26 +153,26 @@ task automatic test_fuse_commit_weak();
   repair_setup();
   traffic(10);
 
-  tb_note("fuse_commit_weak: a part with row 3 of mem 5 repaired in its fuses");
-  fail_row(5, 0, 3, 2, 5);
+  tb_note("fuse_commit_weak: a part with row 3 of mem 3 repaired in its fuses");
+  fail_row(3, 0, 3, 2, 5);
   preload_row_repair(first);
 
   tb_note("fuse_commit_weak: commit bit 0 always reads 0");
   efuse_registry.add_weak(weak_bit(first + 4, 0, 0, 1, 100));
   fuse_load();
   expect_load(1, 0, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
   power_cycle();
   expect_load(1, 0, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
 
   tb_note("fuse_commit_weak: commit bits 0 and 2 always read 0");
   efuse_registry.add_weak(weak_bit(first + 4, 2, 0, 1, 100));
   fuse_load();
   expect_load(1, 0, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
-  env.run_and_check(run_mem(5, 0, 0, 'b1));
-  expect_verdict(5, VD_CLEAN);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
+  env.run_and_check(run_mem(3, 0, 0, 'b1));
+  expect_verdict(3, VD_CLEAN);
   traffic(0);
   finish("fuse_commit_weak");
 endtask
@@ -190,8 +190,8 @@ task automatic test_fuse_cut();
   traffic(10);
 
   tb_note("fuse_cut: a record bit that never takes its pulse");
-  fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_mem(5, 0, 0, 'b1));
+  fail_row(3, 0, 3, 2, 5);
+  repair_cycle(run_mem(3, 0, 0, 'b1));
   first = next_segment(words);
   efuse_registry.add_weak(weak_bit(first + 1, 14, 0, 1, 100));
   mark = efuse_registry.pulse_address.size();
@@ -204,10 +204,10 @@ task automatic test_fuse_cut();
   tb_note("fuse_cut: FUSE LOAD skips the uncommitted segment");
   fuse_load();
   expect_load(0, 1, 1);
-  expect_port(5, 0, 0, 0, 0);
+  expect_port(3, 0, 0, 0, 0);
 
   tb_note("fuse_cut: repair again and ABORT in the middle of FUSE PROGRAM");
-  repair_cycle(run_mem(5, 0, 0, 'b1));
+  repair_cycle(run_mem(3, 0, 0, 'b1));
   first = next_segment(words);
   mark = efuse_registry.pulse_address.size();
   efuse_registry.allowed = 1;
@@ -225,15 +225,15 @@ task automatic test_fuse_cut();
   expect_load(0, 2, 1);
 
   tb_note("fuse_cut: repair again, program and load");
-  repair_cycle(run_mem(5, 0, 0, 'b1));
+  repair_cycle(run_mem(3, 0, 0, 'b1));
   fuse_program();
   fuse_load();
   expect_load(1, 2, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
   power_cycle(20, 4, 32'h32);
   expect_load(1, 2, 1);
-  env.run_and_check(run_mem(5, 0, 0, 'b1));
-  expect_verdict(5, VD_CLEAN);
+  env.run_and_check(run_mem(3, 0, 0, 'b1));
+  expect_verdict(3, VD_CLEAN);
   traffic(0);
   finish("fuse_cut");
 endtask
@@ -255,12 +255,12 @@ task automatic test_fuse_full();
   expect_load(84, 0, 1);
 
   tb_note("fuse_full: a segment of one record does not fit");
-  fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_mem(5, 0, 0, 'b1));
+  fail_row(3, 0, 3, 2, 5);
+  repair_cycle(run_mem(3, 0, 0, 'b1));
   fuse_program();
   fuse_load();
   expect_load(84, 0, 1);
-  expect_port(5, 0, 0, 0, 0);
+  expect_port(3, 0, 0, 0, 0);
   traffic(0);
   finish("fuse_full");
 endtask
@@ -325,16 +325,16 @@ task automatic test_fuse_reset();
   repair_setup();
   traffic(10);
 
-  tb_note("fuse_reset: a part with row 3 of mem 5 repaired in its fuses");
-  fail_row(5, 0, 3, 2, 5);
+  tb_note("fuse_reset: a part with row 3 of mem 3 repaired in its fuses");
+  fail_row(3, 0, 3, 2, 5);
   preload_row_repair(0);
   power_cycle();
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
 
   tb_note("fuse_reset: functional traffic on the repaired row");
-  env.agents[5].hot_addrs.delete();
-  for (int unsigned c = 0; c < 4; c++) env.agents[5].hot_addrs.push_back(pack_addr(5, 0, 3, c));
-  env.agents[5].hot_addrs.push_back(pack_addr(5, 0, 4, 0));
+  env.agents[3].hot_addrs.delete();
+  for (int unsigned c = 0; c < 4; c++) env.agents[3].hot_addrs.push_back(pack_addr(3, 0, 3, c));
+  env.agents[3].hot_addrs.push_back(pack_addr(3, 0, 4, 0));
   traffic(40);
   wait_cycles(2000);
 
@@ -351,19 +351,19 @@ task automatic test_fuse_reset();
     // A RUN pushed while the image is rebuilt waits for repair_ready
     if (i == 2) begin
       cmd_rec cmd;
-      env.issue_run(run_mem(5, 0, 0, 'b1), cmd);
+      env.issue_run(run_mem(3, 0, 0, 'b1), cmd);
       env.drain(200_000, "RUN pushed right after rst_n");
     end
     wait_cycles(1500 + $urandom_range(1500));
     if (env.repair_settling) tb_error("repair_ready did not rise after rst_n");
-    expect_port(5, 1, line_of(0, 3), 0, 0);
+    expect_port(3, 1, line_of(0, 3), 0, 0);
   end
 
   tb_note("fuse_reset: the rebuilt image keeps the burned flag and a RUN passes");
   set_fuse_timing(20, 4, 32'h33);
   analyze();
-  env.run_and_check(run_mem(5, 0, 0, 'b1));
-  expect_verdict(5, VD_CLEAN);
+  env.run_and_check(run_mem(3, 0, 0, 'b1));
+  expect_verdict(3, VD_CLEAN);
   traffic(0);
   finish("fuse_reset");
 endtask

@@ -143,7 +143,8 @@ task automatic test_infield_traffic();
   tb_note($sformatf("infield_traffic: %0d memories wrapped to word 0", wrapped));
   if (wrapped == 0) tb_error("no memory was tested to its last word");
   foreach (env.infield.windows[m])
-    if (env.infield.windows[m] == 0) tb_error($sformatf("mem %0d never had a window", m));
+    if (mem_compare(m) && env.infield.windows[m] == 0)
+      tb_error($sformatf("mem %0d never had a window", m));
 
   tb_note("infield_traffic: user algorithm of eight operations, window 30, period 500");
   prog.push_back(element(ORD_UP, '{R0, W1, R1, W0}));
@@ -155,7 +156,7 @@ task automatic test_infield_traffic();
 
   tb_note("infield_traffic: RUN alg=2 after the mode");
   traffic(10);
-  env.run_and_check(run_mem(5, 2, 1, 0));
+  env.run_and_check(run_mem(4, 2, 1, 0));
   infield_end("infield_traffic");
 endtask
 
@@ -182,10 +183,10 @@ task automatic test_infield_edges();
   tb_note("infield_edges: one request on each edge from 10 before to 4 after a window's start");
   for (int offset = -10; offset <= 4; offset++) begin
     index = int'((cycle - anchor) / period) + 2;
-    mem   = index % COLLARS_PER_GROUP;
+    mem   = env.infield.round_robin(0, index);
     if (mem == 5) begin
       index++;
-      mem = index % COLLARS_PER_GROUP;
+      mem = env.infield.round_robin(0, index);
     end
     request_at(mem, anchor + index * period + longint'(offset));
     infield_wait_window(mem);
@@ -197,10 +198,10 @@ task automatic test_infield_edges();
   for (int offset = -4; offset <= 1; offset++) begin
     longint unsigned expected_end;
     index = int'((cycle - anchor) / period) + 2;
-    mem   = index % COLLARS_PER_GROUP;
+    mem   = env.infield.round_robin(0, index);
     if (mem == 5) begin
       index++;
-      mem = index % COLLARS_PER_GROUP;
+      mem = env.infield.round_robin(0, index);
     end
     expected_end = anchor + index * period + env.infield.last_length[mem];
     request_at(mem, expected_end + longint'(offset));
@@ -425,7 +426,7 @@ endtask
 task automatic test_infield_events();
   cmd_rec          cmd;
   status_word_t    status;
-  int unsigned     mem = 5;
+  int unsigned     mem = 4;
   int unsigned     addr;
   word_t           stored;
   longint unsigned windows_before[NUM_MEMS];
@@ -455,7 +456,7 @@ task automatic test_infield_events();
 
   tb_note("infield_events: every memory still tested, the failing one reported, nothing aborted");
   foreach (windows_before[m])
-    if (env.infield.windows[m] < windows_before[m] + 10)
+    if (mem_compare(m) && env.infield.windows[m] < windows_before[m] + 10)
       tb_error($sformatf("mem %0d had %0d windows while the FIFO was full", m,
                          env.infield.windows[m] - windows_before[m]));
   if (env.infield.fails[mem].size() == 0) tb_error($sformatf("mem %0d never failed", mem));
@@ -594,11 +595,11 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic test_infield_repair_reset();
-  int unsigned mem = 5;
+  int unsigned mem = 4;
   repair_setup();
   traffic(10);
 
-  tb_note("infield_repair_reset: soft repair of row 3 in mem 5");
+  tb_note("infield_repair_reset: soft repair of row 3 in mem 4");
   fail_row(mem, 0, 3, 2, 5);
   repair_cycle(run_mem(mem, 0, 0, 'b1));
   expect_port(mem, 1, line_of(0, 3), 0, 0);

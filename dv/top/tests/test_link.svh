@@ -183,6 +183,7 @@ task automatic link_lose_group(int unsigned group, int unsigned budget);
   longint unsigned open_end = 0;
   int unsigned peak_before = env.drawn_peak;
 
+  env.sign_run(run_groups(8'hFF, 0, 0, 'b1, budget));
   env.issue_run(run_groups(8'hFF, 0, 0, 'b1, budget), cmd);
   run = cmd.run;
   env.collector_on = 0;

@@ -302,6 +302,14 @@ function automatic bit result_dropped(int unsigned group, longint unsigned after
   return 0;
 endfunction
 
+// A memory without compare data fails by its signature: expect the signature
+// of March C on background 0 of the memory without its faults
+task automatic sign_fault_free(int unsigned mem);
+  setting_t setting = setting_of(0, 0, 'b1);
+  if (mem_compare(mem)) return;
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+endtask
+
 // ABORT during a failing RUN of every group, with job results and DIAG
 // entries on the ring: the old-epoch frames are dropped silently, no fault
 task automatic test_abort_results();
@@ -323,6 +331,7 @@ task automatic test_abort_results();
     env.set_weight(victims[i], 1);
     inject(victims[i], stuck_at(linear_addr(victims[i], 1, 0), 0, 1'b1));
     inject(victims[i], stuck_at(linear_addr(victims[i], 5, 0), mem_width(victims[i]) - 1, 1'b0));
+    sign_fault_free(victims[i]);
   end
   env.set_budget(2);
 
@@ -473,6 +482,7 @@ task automatic test_result_border();
     victims[g] = g * COLLARS_PER_GROUP + 5;
     inject(victims[g], stuck_at(linear_addr(victims[g], 1, 0), 0, 1'b1));
     inject(victims[g], stuck_at(linear_addr(victims[g], 5, 0), mem_width(victims[g]) - 1, 1'b0));
+    sign_fault_free(victims[g]);
   end
 
   // Sweep a group RUN, then a RUN of the failing memory alone

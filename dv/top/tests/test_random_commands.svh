@@ -311,12 +311,12 @@ function automatic word64_t mix_invalid_word(output string kind);
   case ($urandom_range(10))
     0: begin
       kind = "unlisted opcode";
-      op   = ($urandom_range(5) == 0) ? 0 : 11 + $urandom_range(4);
+      op   = ($urandom_range(5) == 0) ? 0 : 12 + $urandom_range(3);
       word = {4'(op), 60'($urandom) << $urandom_range(40)};
     end
     1: begin
       ops = '{OP_RUN, OP_DIAG, OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD,
-              OP_INFIELD, OP_STATUS, OP_ABORT, OP_CONFIG};
+              OP_INFIELD, OP_STATUS, OP_ABORT, OP_CONFIG, OP_SIGNATURE};
       chosen = ops[$urandom_range(ops.size() - 1)];
       by_mem = 0;
       kind = $sformatf("unused bit of opcode 0x%0h", chosen);
@@ -329,6 +329,7 @@ function automatic word64_t mix_invalid_word(output string kind);
         OP_ANALYZE: word = analyze_word(1);
         OP_INFIELD: word = infield_word(1, 64, 50000);
         OP_CONFIG:  word = config_word(REG_BUDGET, 32'd24);
+        OP_SIGNATURE: word = signature_word(7, 0, 48'h1);
         default:    word = op_word(chosen);
       endcase
       spare_bits = ~field_mask(chosen, by_mem);

@@ -474,7 +474,11 @@ task automatic test_random_infield();
   env.repair_built = 1;
   fault_allowed = 1;
   foreach (random_infield_target[m]) random_infield_target[m] = 0;
-  for (int i = 0; i < RANDOM_INFIELD_TARGETS; i++) random_infield_target[$urandom_range(NUM_MEMS - 1)] = 1;
+  for (int i = 0; i < RANDOM_INFIELD_TARGETS; i++) begin
+    int unsigned m = $urandom_range(NUM_MEMS - 1);
+    while (!mem_compare(m)) m = $urandom_range(NUM_MEMS - 1);
+    random_infield_target[m] = 1;
+  end
   tb_note($sformatf("random_infield: %0d rounds, rst_n ends round %0d", rounds, reset_round));
 
   for (int unsigned round = 0; round < rounds; round++) begin

@@ -45,7 +45,7 @@ endtask
 
 // Test, analyse and repair in soft form
 task automatic repair_cycle(run_args_t args);
-  env.run_and_check(args);
+  env.signed_run_and_check(args);
   analyze();
   repair_soft();
 endtask
@@ -74,9 +74,9 @@ task automatic test_repair();
   repair_setup();
   traffic(10);
 
-  tb_note("repair: a failing row in mem 5, a stuck I/O in mem 14, both in mem 3");
-  fail_row(5, 0, 3, 2, 5);
-  fail_column(14, 7, '{2, 9, 15});
+  tb_note("repair: a failing row in mem 4, a stuck I/O in mem 11, both in mem 3");
+  fail_row(4, 0, 3, 2, 5);
+  fail_column(11, 7, '{2, 9, 15});
   fail_row(3, 1, 4, 0, 9);
   fail_column(3, 20, '{1, 7, 10});
 
@@ -84,9 +84,9 @@ task automatic test_repair();
   // must-repair rows (DR-2)
   for (int unsigned r = 0; r < 16; r++) inject(12, stuck_at(pack_addr(12, 0, r, 3), 17, 1'b1));
   inject(12, stuck_at(pack_addr(12, 2, 5, 9), 4, 1'b0));
-  env.run_and_check(run_groups(8'hFF, 0, 0, 'b1));
-  expect_verdict(5, VD_REPAIRABLE);
-  expect_verdict(14, VD_REPAIRABLE);
+  env.signed_run_and_check(run_groups(8'hFF, 0, 0, 'b1));
+  expect_verdict(4, VD_REPAIRABLE);
+  expect_verdict(11, VD_REPAIRABLE);
   expect_verdict(3, VD_REPAIRABLE);
   expect_verdict(12, VD_REPAIRABLE);
 
@@ -96,14 +96,14 @@ task automatic test_repair();
 
   tb_note("repair: REPAIR SOFT shifts the repairs and re-tests");
   repair_soft();
-  expect_port(5, 1, line_of(0, 3), 0, 0);
-  expect_port(14, 0, 0, 1, 7);
+  expect_port(4, 1, line_of(0, 3), 0, 0);
+  expect_port(11, 0, 0, 1, 7);
   expect_port(3, 1, line_of(1, 4), 1, 20);
   expect_port(12, 1, line_of(2, 5), 1, 17);
   for (int unsigned m = 0; m < NUM_MEMS; m++) expect_verdict(m, VD_CLEAN);
 
   tb_note("repair: two more backgrounds pass on the repaired memories");
-  env.run_and_check(run_groups(8'hFF, 0, 0, 'b110));
+  env.signed_run_and_check(run_groups(8'hFF, 0, 0, 'b110));
   for (int unsigned m = 0; m < NUM_MEMS; m++) expect_verdict(m, VD_CLEAN);
   analyze();
 
@@ -120,28 +120,28 @@ task automatic test_repair_spare_row();
   repair_setup();
   traffic(10);
 
-  tb_note("repair_spare_row: rows 3 of mem 5 and 4 of mem 14 fail, both spare rows are bad");
-  fail_row(5, 0, 3, 2, 5);
-  inject(5, spare_row_stuck(0, 1, 6, 1'b1));
-  fail_row(14, 0, 4, 1, 8);
-  inject(14, spare_row_dead(0, 1'b0));
-  env.run_and_check(run_groups(8'hFF, 0, 0, 'b1));
-  expect_verdict(5, VD_REPAIRABLE);
-  expect_verdict(14, VD_REPAIRABLE);
+  tb_note("repair_spare_row: rows 3 of mem 4 and 4 of mem 11 fail, both spare rows are bad");
+  fail_row(4, 0, 3, 2, 5);
+  inject(4, spare_row_stuck(0, 1, 6, 1'b1));
+  fail_row(11, 0, 4, 1, 8);
+  inject(11, spare_row_dead(0, 1'b0));
+  env.signed_run_and_check(run_groups(8'hFF, 0, 0, 'b1));
+  expect_verdict(4, VD_REPAIRABLE);
+  expect_verdict(11, VD_REPAIRABLE);
   analyze();
 
-  tb_note("repair_spare_row: REPAIR SOFT, two rounds for mem 5");
+  tb_note("repair_spare_row: REPAIR SOFT, two rounds for mem 4");
   repair_soft();
-  expect_verdict(5, VD_CLEAN);
-  expect_verdict(14, VD_EXHAUSTED);
-  expect_port(5, 1, line_of(0, 3), 1, 6);
-  expect_port(14, 1, line_of(0, 4), 0, 0);
+  expect_verdict(4, VD_CLEAN);
+  expect_verdict(11, VD_EXHAUSTED);
+  expect_port(4, 1, line_of(0, 3), 1, 6);
+  expect_port(11, 1, line_of(0, 4), 0, 0);
   if (env.rep.soft_round != 2) tb_error($sformatf("model ran %0d rounds, expected 2", env.rep.soft_round));
 
   tb_note("repair_spare_row: ANALYZE reports the exhausted memory");
   analyze();
-  env.run_and_check(run_mem(5, 0, 1, 0));
-  expect_verdict(5, VD_CLEAN);
+  env.run_and_check(run_mem(4, 0, 1, 0));
+  expect_verdict(4, VD_CLEAN);
   traffic(0);
   finish("repair_spare_row");
 endtask
@@ -150,29 +150,29 @@ task automatic test_repair_verdicts();
   repair_setup();
   traffic(10);
 
-  tb_note("repair_verdicts: three failing rows in mem 3, a stuck I/O in mem 14");
+  tb_note("repair_verdicts: three failing rows in mem 3, a stuck I/O in mem 11");
   fail_row(3, 0, 2, 1, 4);
   fail_row(3, 0, 5, 6, 11);
   fail_row(3, 0, 9, 13, 30);
-  fail_column(14, 7, '{2, 9, 15});
+  fail_column(11, 7, '{2, 9, 15});
   repair_cycle(run_groups(8'hFF, 0, 0, 'b1));
   expect_verdict(3, VD_UNREPAIRABLE);
-  expect_verdict(14, VD_CLEAN);
-  expect_port(14, 0, 0, 1, 7);
+  expect_verdict(11, VD_CLEAN);
+  expect_port(11, 0, 0, 1, 7);
   expect_port(3, 0, 0, 0, 0);
 
-  tb_note("repair_verdicts: a second stuck I/O in mem 14 finds its spare column used");
-  fail_column(14, 3, '{2, 9});
-  env.run_and_check(run_groups(8'h02, 0, 0, 'b1));
-  expect_verdict(14, VD_EXHAUSTED);
+  tb_note("repair_verdicts: a second stuck I/O in mem 11 finds its spare column used");
+  fail_column(11, 3, '{2, 9});
+  env.signed_run_and_check(run_groups(8'h02, 0, 0, 'b1));
+  expect_verdict(11, VD_EXHAUSTED);
   analyze();
 
   tb_note("repair_verdicts: a passing RUN keeps the worse verdicts");
   clear_faults();
   env.forget_all();
-  env.run_and_check(run_groups(8'hFF, 0, 0, 'b10));
+  env.signed_run_and_check(run_groups(8'hFF, 0, 0, 'b10));
   expect_verdict(3, VD_UNREPAIRABLE);
-  expect_verdict(14, VD_EXHAUSTED);
+  expect_verdict(11, VD_EXHAUSTED);
   analyze();
   repair_soft();
   traffic(0);
@@ -185,25 +185,25 @@ task automatic test_repair_retention();
   repair_setup();
   traffic(10);
 
-  tb_note("repair_retention: two cells of row 6 in mem 5 lose a 1 after 3000 cycles");
-  inject(5, retention(pack_addr(5, 0, 6, 2), 1, 1'b0, 3000));
-  inject(5, retention(pack_addr(5, 0, 6, 2), 4, 1'b0, 3000));
-  env.run_and_check(run_mem(5, 1, 0, 'b1, 0, 5000));
-  expect_verdict(5, VD_REPAIRABLE);
+  tb_note("repair_retention: two cells of row 6 in mem 4 lose a 1 after 3000 cycles");
+  inject(4, retention(pack_addr(4, 0, 6, 2), 1, 1'b0, 3000));
+  inject(4, retention(pack_addr(4, 0, 6, 2), 4, 1'b0, 3000));
+  env.run_and_check(run_mem(4, 1, 0, 'b1, 0, 5000));
+  expect_verdict(4, VD_REPAIRABLE);
 
   tb_note("repair_retention: March C passes and the verdict stays");
-  env.run_and_check(run_mem(5, 0, 0, 'b1));
-  expect_verdict(5, VD_REPAIRABLE);
-  if (env.rep.image[5].algs != 4'b0010)
-    tb_error($sformatf("model keeps failing algorithms 0x%0h, expected alg 1 only", env.rep.image[5].algs));
+  env.run_and_check(run_mem(4, 0, 0, 'b1));
+  expect_verdict(4, VD_REPAIRABLE);
+  if (env.rep.image[4].algs != 4'b0010)
+    tb_error($sformatf("model keeps failing algorithms 0x%0h, expected alg 1 only", env.rep.image[4].algs));
   analyze();
 
   tb_note("repair_retention: REPAIR SOFT re-tests with the 9N March");
   repair_soft();
-  expect_verdict(5, VD_CLEAN);
-  expect_port(5, 1, line_of(0, 6), 0, 0);
-  env.run_and_check(run_mem(5, 1, 0, 'b1, 0, 5000));
-  expect_verdict(5, VD_CLEAN);
+  expect_verdict(4, VD_CLEAN);
+  expect_port(4, 1, line_of(0, 6), 0, 0);
+  env.run_and_check(run_mem(4, 1, 0, 'b1, 0, 5000));
+  expect_verdict(4, VD_CLEAN);
   analyze();
   traffic(0);
   finish("repair_retention");
@@ -245,15 +245,15 @@ task automatic test_repair_reset();
   repair_setup();
   traffic(10);
 
-  tb_note("repair_reset: soft repair of row 3 in mem 5");
-  fail_row(5, 0, 3, 2, 5);
-  repair_cycle(run_mem(5, 0, 0, 'b1));
-  expect_port(5, 1, line_of(0, 3), 0, 0);
+  tb_note("repair_reset: soft repair of row 3 in mem 4");
+  fail_row(4, 0, 3, 2, 5);
+  repair_cycle(run_mem(4, 0, 0, 'b1));
+  expect_port(4, 1, line_of(0, 3), 0, 0);
 
   tb_note("repair_reset: functional traffic on the repaired row");
-  env.agents[5].hot_addrs.delete();
-  for (int unsigned c = 0; c < 4; c++) env.agents[5].hot_addrs.push_back(pack_addr(5, 0, 3, c));
-  env.agents[5].hot_addrs.push_back(pack_addr(5, 0, 4, 0));
+  env.agents[4].hot_addrs.delete();
+  for (int unsigned c = 0; c < 4; c++) env.agents[4].hot_addrs.push_back(pack_addr(4, 0, 3, c));
+  env.agents[4].hot_addrs.push_back(pack_addr(4, 0, 4, 0));
   traffic(40);
   wait_cycles(3000);
 
@@ -268,15 +268,15 @@ task automatic test_repair_reset();
     env.collector_on = 1;
     wait_cycles(2000 + $urandom_range(2000));
     if (env.repair_settling) tb_error("repair_ready did not rise after rst_n");
-    expect_port(5, 1, line_of(0, 3), 0, 0);
+    expect_port(4, 1, line_of(0, 3), 0, 0);
   end
 
   tb_note("repair_reset: the rebuilt image reports the repair and a RUN passes");
   env.repair_built = 1;
   set_fuse_timing(20, 4, 32'h33);
   analyze();
-  env.run_and_check(run_groups(8'hFF, 0, 0, 'b1));
-  expect_verdict(5, VD_CLEAN);
+  env.signed_run_and_check(run_groups(8'hFF, 0, 0, 'b1));
+  expect_verdict(4, VD_CLEAN);
   traffic(0);
   finish("repair_reset");
 endtask

@@ -110,8 +110,8 @@ task automatic fault_aftermath(fault_e code, bit clear_by_config, string why, in
   if (bits[2] !== 1'b0) tb_error($sformatf("%s: IRQ_STATUS 0x%08h keeps the fault bit", why, bits));
 
   tb_note($sformatf("%s: a RUN after the clear passes", why));
-  if (mem < 0) env.run_and_check(run_groups(8'hFF, 0, 0, 'b1));
-  else env.run_and_check(run_mem(mem, 0, 0, 'b1));
+  if (mem < 0) env.signed_run_and_check(run_groups(8'hFF, 0, 0, 'b1));
+  else env.signed_run_and_check(run_mem(mem, 0, 0, 'b1));
   expect_idle_status(why);
 endtask
 
@@ -341,13 +341,13 @@ task automatic safety_fuse_program(bit scheduler, string name);
   int unsigned late_mark;
   repair_setup(20, SAFETY_FUSE_SENSE, 32'h33);
   traffic(10);
-  fail_row(5, 0, 3, 2, 5);
+  fail_row(3, 0, 3, 2, 5);
 
   for (int p = FUSE_AT_HEADER; p <= FUSE_AT_READBACK; p++) begin
     fuse_point_e point = fuse_point_e'(p);
 
-    tb_note($sformatf("%s: repair row 3 of mem 5 in soft form", name));
-    repair_cycle(run_mem(5, 0, 0, 'b1));
+    tb_note($sformatf("%s: repair row 3 of mem 3 in soft form", name));
+    repair_cycle(run_mem(3, 0, 0, 'b1));
 
     tb_note($sformatf("%s: FUSE PROGRAM with a CONFIG queued, fault at %s", name, point.name()));
     env.issue(op_word(OP_FUSE_PROGRAM), cmd);
@@ -373,23 +373,23 @@ task automatic safety_fuse_program(bit scheduler, string name);
         tb_error($sformatf("%s: word %0d bit %0d pulsed after the fault", name,
                            efuse_registry.pulse_address[i], efuse_registry.pulse_bit[i]));
     env.apb.expect_read(REG_PAUSE, env.pause_reg, 0, 32'hFF_FFFF);
-    fault_aftermath(code, p % 2, name, 5);
+    fault_aftermath(code, p % 2, name, 3);
 
     tb_note($sformatf("%s: FUSE LOAD skips every cut segment", name));
     fuse_load();
     skipped++;
     expect_load(0, skipped, 1);
-    expect_port(5, 0, 0, 0, 0);
+    expect_port(3, 0, 0, 0, 0);
   end
 
   tb_note($sformatf("%s: repair again, program after the cut segments and load", name));
-  repair_cycle(run_mem(5, 0, 0, 'b1));
+  repair_cycle(run_mem(3, 0, 0, 'b1));
   fuse_program();
   fuse_load();
   expect_load(1, skipped, 1);
-  expect_port(5, 1, line_of(0, 3), 0, 0);
-  env.run_and_check(run_mem(5, 0, 0, 'b1));
-  expect_verdict(5, VD_CLEAN);
+  expect_port(3, 1, line_of(0, 3), 0, 0);
+  env.run_and_check(run_mem(3, 0, 0, 'b1));
+  expect_verdict(3, VD_CLEAN);
   traffic(0);
   finish(name);
 endtask

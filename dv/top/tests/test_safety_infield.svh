@@ -212,7 +212,7 @@ endtask
 // replaces the code and ends the mode
 task automatic test_safety_infield_memory();
   string name = "safety_infield_memory";
-  int unsigned mem = 5;
+  int unsigned mem = 4;
   int unsigned other;
   int unsigned addr;
   word_t stored;
@@ -240,7 +240,7 @@ task automatic test_safety_infield_memory();
   infield_wait_periods(2 * COLLARS_PER_GROUP + 2);
   env.drain(40_000, "DIAG with a MEMORY fault latched");
   foreach (windows_before[m])
-    if (env.infield.windows[m] < windows_before[m] + 1)
+    if (mem_compare(m) && env.infield.windows[m] < windows_before[m] + 1)
       tb_error($sformatf("%s: mem %0d had no window after the MEMORY fault", name, m));
   read_status(status);
   if (status.infield !== 1'b1 || status.fault !== 1'b1 || status.fault_code !== 4'(FAULT_MEMORY))

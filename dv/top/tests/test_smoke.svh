@@ -26,9 +26,9 @@ task automatic test_smoke();
   env.issue(op_word(OP_STATUS), cmd, 1);
   env.drain(2000, "STATUS through JTAG");
 
-  tb_note("smoke: RUN mem=5, two backgrounds, then DIAG");
+  tb_note("smoke: SIGNATURE and RUN mem=5, two backgrounds, then DIAG");
   traffic(10);
-  env.run_and_check(run_mem(5, 0, 0, 'b11));
+  env.signed_run_and_check(run_mem(5, 0, 0, 'b11));
   env.diag_and_check(5);
 
   tb_note("smoke: RUN mem=9 through JTAG, results read through JTAG");
@@ -66,6 +66,7 @@ task automatic test_registers();
     env.apb.expect_read(REG_WEIGHT_BASE + 12'(4 * w), env.weight_word(w));
   for (int m = 0; m < NUM_MEMS; m++) env.apb.expect_read(REG_RESULT_BASE + 12'(4 * m), 32'h0);
   for (int e = 0; e < UCODE_DEPTH; e++) env.apb.expect_read(REG_UCODE_BASE + 12'(4 * e), 32'h0);
+  for (int m = 0; m < NUM_MEMS; m++) env.apb.expect_read(REG_SIG_BASE + 12'(4 * m), 32'h0);
 
   tb_note("registers: empty result FIFO");
   env.apb.expect_read(REG_RES_LO, 32'h0, 1);
@@ -73,7 +74,7 @@ task automatic test_registers();
 
   tb_note("registers: unmapped addresses and read-only registers");
   unmapped = '{12'h044, 12'h0FC, 12'h100 + 12'(4 * (NUM_MEMS / 8)), 12'h200 + 12'(4 * NUM_MEMS),
-               12'h480, 12'h800, 12'hFFC};
+               12'h480, REG_SIG_BASE + 12'(4 * NUM_MEMS), 12'h800, 12'hFFC};
   foreach (unmapped[i]) begin
     logic [11:0] addr = unmapped[i];
     env.apb.expect_read(addr, 32'h0, 1);
@@ -81,7 +82,7 @@ task automatic test_registers();
     if (!error) tb_error($sformatf("write to unmapped 0x%03h accepted", addr));
   end
   read_only = '{REG_ID, REG_BUILD, REG_RES_LO, REG_RES_HI, REG_STATUS, REG_RESULT_BASE,
-               REG_FUSE_STATUS};
+               REG_FUSE_STATUS, REG_SIG_BASE, REG_SIG_BASE + 12'(4 * (NUM_MEMS - 1))};
   foreach (read_only[i]) begin
     logic [11:0] addr = read_only[i];
     env.apb.write(addr, 32'h1234_5678, error);
