@@ -8,12 +8,13 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 135 tests, 81 at the top level and 54 unit tests, on 213
-seeds in all, which gives 213 runs in the simulator and 205 in Verilator. Every
-test runs in the simulator and in Verilator, except eight top-level tests that
+``make test`` runs 146 tests, 92 at the top level and 54 unit tests, on 224
+seeds in all, which gives 224 runs in the simulator and 215 in Verilator. Every
+test runs in the simulator and in Verilator, except nine top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
-builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large`` and
-``top_infield_large_run`` on the large build, and the four campaign parts
+builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,
+``top_infield_large_run`` and ``top_sig_groups_large`` on the large build, and
+the four campaign parts
 ``top_campaign_0``, ``_32``, ``_63`` and ``_94``. No test runs in Verilator
 alone. The unit tests of the large build run in both. The seeds of every test
 are listed in its ``test.mk``.
@@ -38,6 +39,14 @@ that the reference memory predicts, sampled
 exactly L cycles after the read
 Every fail (expected XOR read) enters the model    Scoreboard, on DIAG records
 log, so DIAG and RESULT must match it              and RESULT reads
+A memory without compare data reads back through   Memory agent, at edge E + L
+the scramble of its address, functional reads too
+Every job in signature mode folds the model's read Scoreboard, on the RUN
+words, and its outcome against the expected        completion, RESULT, SIG and
+signature gives the RUN counts, RESULT, SIG and    DIAG records
+the SIGNATURE records of DIAG
+No in-field window enters a memory without compare In-field model
+data
 Outside test mode the memory port equals the       Memory agent, every cycle
 functional port, and func_rdata equals mem_rdata
 Test mode starts only after a cycle with func_req  Memory agent
@@ -605,6 +614,69 @@ ram, ram_macro                   small 1 to 3      RAM wrappers, Verification
 models_small, models_large       small 1 and 2,    Verification, Self-test
                                  large 1
 ================================ ================= ============================
+
+Signature mode
+--------------
+
+Unless the table says otherwise, the expected signatures come from
+``predict_signature`` and are written by SIGNATURE before the RUN, and every
+test ends with a RUN that passes.
+
+================================================== ============================
+Feature or corner case                             Test
+================================================== ============================
+RUN with the misr bit on memories with compare     top_sig_latency
+data of read latency 1, 2 and 3 and widths 1 to
+72, with March C, the 9N March and a user
+algorithm, and DIAG of their SIGNATURE records
+Memories without compare data (latency 1 and 3)    top_sig_latency
+with every background, and every group by misr
+A group RUN without expected signatures completes  top_sig_groups
+NOT_TESTED, and passes once they are written
+RUN alg=2 leaves the memories without compare data top_sig_groups
+untested, by group and by memory
+Large build, in the simulator alone: RUN mem=37    top_sig_groups_large
+without an expected signature, then RUN groups=ALL
+with memories 13, 37 and 90 signed
+A missing chunk, a key of another setting (March C top_sig_not_tested
+key, RUN alg=1), and a microcode write by APB and
+by CONFIG before a RUN of alg 3 each leave the
+memory not tested, a March C key survives the
+write, and a key queued behind the CONFIG is kept
+(S-1)
+Every INVALID rule of SIGNATURE, words that just   top_sig_not_tested,
+meet them, RUN alg=2 with the misr bit             top_invalid
+Element cost in signature mode against N x k + 8,  top_sig_element_cost
+TARGET line, and the link TIMEOUT of the build
+table, so a job result still takes one slot (S-2)
+The signature compare of group 0 forced to equal:  top_sig_check_stuck
+CHECK_MISSED, the RUN aborted, no SIGNATURE
+record, the flag kept (S-3)
+A stuck cell in a memory with compare data fails   top_sig_fail_repair
+its RUN by misr and sets the flag, ANALYZE reports
+it unrepairable with the signature bit, REPAIR
+SOFT counts it not repaired, a compare RUN of the
+same setting clears the flag and finds the cell,
+ANALYZE repairable, REPAIR SOFT repairs and
+re-tests it (S-4)
+A compare RUN of fewer backgrounds or another      top_sig_fail_repair
+algorithm keeps the flag, a passing signature RUN
+clears it
+ABORT while the signature folds, in each cycle     top_sig_abort
+from six operations before the end of a job to 30
+cycles after it, during SIGNATURE commands and
+during the signature fetch of DIAG
+rst_n alone in mid-job and in mid-SIGNATURE, with  top_sig_reset
+a SIGNATURE pushed from the first cycle after it:
+every written flag, last signature and flag
+cleared
+SIGNATURE to a group made unreachable by lost      top_sig_unreachable
+acknowledgements writes nothing and completes
+NOT_TESTED
+SIGNATURE during INFIELD, and INFIELD under        top_sig_infield
+functional traffic never entering a memory without
+compare data
+================================================== ============================
 
 Limits of the top-level tests
 -----------------------------

@@ -30,6 +30,8 @@ Parameter      Default Meaning
 ``BANK_BITS``  -1      log2 of the banks
 ``WIDTH``      -1      Data bits
 ``LATENCY``    -1      Read latency, 1 to 3
+``SCRAMBLE``   0       Read port returns the stored word XOR the scramble
+                       of its address
 ============== ======= ==================================================
 
 The model samples the port at each rising edge of ``clk`` as the interface
@@ -50,6 +52,18 @@ address or write data bit, two enabled spare rows on the row being accessed,
 two enabled spare columns on one bit, and an enabled spare column outside the
 width. Cycles where ``mem_ce`` is X are counted, not reported, because the
 collar outputs are unknown before the first reset edge.
+
+With ``SCRAMBLE`` set the model stands in for a memory without compare data,
+whose read data passes through logic that the engine does not model. Every
+read at the port, functional or test, returns the stored word XOR
+``read_scramble(address)`` masked to the width, and writes store the word as
+written. ``read_scramble`` in ``nmb_fault_pkg`` is the testbench's own
+function: the word that ``init_word`` gives for the seed
+``0x5CA3B1E50DD5EED5``, the address as the index and salt 3. A comparing test
+of such a memory therefore fails at nearly every read, and only a model that
+knows the scramble predicts its reads and its signature. ``tb_top`` sets
+``SCRAMBLE`` for every memory whose compare flag in ``nmb_cfg::GEOM`` is 0,
+and ``peek``, ``poke`` and the fault rules see the stored word.
 
 The storage of each instance registers itself in ``nmb_fault_pkg::sram_registry``
 under its ``ID``, so a testbench reaches every memory by number.
@@ -423,8 +437,8 @@ Top-level testbench
 
 The top-level testbench ``tb_top`` drives and checks ``nmb_top`` through its
 ports, as an integrator sees it. The exceptions are few and named where they
-occur: the safety tests force errors into an engine, a scheduler copy or a
-collar's comparator, the link tests drop or forge frames at the ring hops, and
+occur: the safety tests force errors into an engine, a scheduler copy, a
+collar's comparator or a group's signature compare, the link tests drop or forge frames at the ring hops, and
 the border tests watch the scheduler's ports inside the block. It is written
 from the interface specification, and every expected value comes from its own
 model or from the reference memory, never from the design. One testbench serves
@@ -785,8 +799,9 @@ one seed in one simulator. Every test prints its steps as it goes and ends
 with ``PASS: <scenario>`` or with ``FAIL`` and a nonzero exit status. A test
 stops after 20 errors.
 
-The four tests of the large build (``top_keyon``, ``top_fuse_retire``,
-``top_infield_large`` and ``top_infield_large_run``) and the four campaign
+The five tests of the large build (``top_keyon``, ``top_fuse_retire``,
+``top_infield_large``, ``top_infield_large_run`` and ``top_sig_groups_large``)
+and the four campaign
 parts (``top_campaign_0``, ``_32``, ``_63`` and ``_94``) run in the simulator
 alone, because Verilator takes over 20 minutes to compile the large build and
 the campaign build, far longer than the simulator takes to run them. Every
@@ -819,6 +834,79 @@ supports it (``+verilator+rand+reset+2`` in Verilator), and the SRAM models stay
 quiet about accesses during the power-on reset, when the design's registers are
 still random.
 
+Signature mode model
+~~~~~~~~~~~~~~~~~~~~
+
+The command-level model follows the specification's Signature mode section
+with a MISR of its own in ``tb_top_model_pkg``. ``signature_fold`` multiplies
+the signature by x modulo the build's polynomial and adds the read word,
+``feedback_terms`` holds the terms below x^MISR_W as the polynomial table gives
+them, and the register starts at zero. It does not call the package's fold. A
+job runs in signature mode when its memory's compare flag is 0 or its RUN has
+the misr bit. The memory agent then folds the reference memory's word of every
+test read, scramble included and masked to the width, in the order of the
+reads, and adds nothing to the fail log, so the signature never comes from the
+design.
+
+================================================ ============================
+Prediction                                       Where
+================================================ ============================
+Expected chunks and keys with their written      ``signature_store``,
+flags, as every command pushed so far leaves      ``tb_env.sig_pushed``
+them, the keys of alg 3 dropped by a microcode
+write, and the INVALID rules of SIGNATURE
+The outcome of a signature job: pass, fail or    ``signature_store.outcome``
+no expected signature, against the expected
+signatures the RUN found at its push
+RUN code and counts, RESULT outcome and fail     ``check_run``,
+count zero, memories without compare data left   ``check_aborted_run``
+untested by alg 2
+SIG registers: the flag set by a failing         ``signature_job_ended``,
+signature job with its setting, cleared by a     ``compare_job_ended``,
+passing one or by a compare job whose setting    ``check_signature_registers``
+covers it
+SIGNATURE records of DIAG, chunk 0 first, and    ``prepare_diag``
+payload bits 22 and 21
+VERDICT signature bit, unrepairable count of     ``analyze_completion``,
+ANALYZE, and REPAIR SOFT counting a flagged      ``soft_completion``
+memory as not repaired with no re-test
+INFIELD round robin passing over the memories    ``infield_model.round_robin``
+without compare data, which it never enters
+================================================ ============================
+
+Commands run in push order, so a SIGNATURE and a microcode write change the
+expected signatures when they are pushed, and a RUN takes a copy of them at
+its push. ``rst_n`` clears every written flag, last signature and
+signature-fail flag. ABORT or a fault leaves the chunk of a SIGNATURE still
+outstanding, and the key of a memory whose key has alg 3 behind an
+outstanding microcode CONFIG, open until the next SIGNATURE writes it. A
+signature job that meets such an open chunk is a testbench error, so a test
+writes the chunk again first. A complete signature job of an aborted RUN
+leaves the memory's last signature and SIG register open, because the group
+may have stored it and the centre may not have taken its result. DIAG then
+accepts every chunk of that job's signature or none, never a part, and ANALYZE
+and REPAIR SOFT refuse to predict while a flag is open.
+
+``predict_signature`` gives the signature that a job of a setting will have,
+from a copy of the memory's reference memory (``ref_memory.copy``), with or
+without its faults. ``sign_run`` writes it by SIGNATURE for every memory that a
+RUN will run in signature mode, and ``signed_run_and_check`` then runs the RUN.
+The copy's clock does not advance, so a retention fault is not predicted by
+it.
+
+The signature tests (``test_signature.svh``) each end with a RUN that passes.
+``sig_latency`` runs memories with compare data of every read latency and
+several widths by misr, and ``sig_groups`` mixes memories with and without
+compare data in group RUNs, with alg 2 leaving the latter untested.
+``sig_not_tested`` covers S-1 and the INVALID rules of SIGNATURE,
+``sig_element_cost`` S-2 with its TARGET line and the link's retry time of the
+build table, ``sig_check_stuck`` S-3 and ``sig_fail_repair`` S-4.
+``sig_abort``, ``sig_reset``, ``sig_unreachable`` and ``sig_infield`` cover
+the stops and resets, an unreachable group and INFIELD. ``sig_check_stuck``
+forces the group's signature compare by the hierarchical name in the define
+``NMB_SIG_COMPARE_PATH`` at the top of the file, and without it the test
+fails.
+
 Where the specification leaves a choice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -844,6 +932,14 @@ The testbench takes these readings, and a test that depends on them says so.
   defective. The repair port lines of disabled spares are not compared.
 - In a VERDICT record of REPAIR SOFT, the tested flag is not compared, and
   neither is the analysed flag of a memory that was not repaired.
+- REPAIR SOFT writes a VERDICT record for every analysed memory whose
+  signature-fail flag is set, in memory order among the members, and counts
+  it as not repaired, whatever its own verdict.
+- While the signature-fail flag is clear, the setting bits of ``SIG[m]`` are
+  compared only until the flag is first cleared, where the specification
+  leaves them open.
+- A memory without compare data that a RUN with alg 2 selects counts as not
+  tested, never as over budget.
 - The first free word in ``FUSE_STATUS`` is that of the last load or program.
   After a failed load it is not compared, and the last-program-failed bit is
   not compared after an aborted FUSE PROGRAM until the next one ends.
