@@ -238,7 +238,10 @@ the block, which holds no fault. It answers NOT_AVAILABLE for RUN with alg 2,
 whose transparent pass it does not predict, and for every other command it
 does not model. The ``transparent_built`` flag, which would let RUN with alg 2
 through, is never set, because the block would then run algorithm 2 as an
-ordinary March over every background. Only the self-test runs it. The
+ordinary March over every background. Only the self-test runs it. The block
+writes no expected signature, so a memory that a RUN runs in signature mode is
+predicted not tested, and SIGNATURE and a DIAG of a memory with a valid last
+signature are answered NOT_AVAILABLE. The
 top-level testbench checks every INVALID rule in its own command-level model
 (Top-level testbench, below).
 

@@ -939,6 +939,10 @@ package nmb_ref_pkg;
     int unsigned        fail_counts       [   NUM_MEMS];
     job_result          jobs              [   NUM_MEMS];
 
+    // Memories whose last signature job left a valid signature. The block
+    // writes no expected signature, so it cannot predict its SIGNATURE records.
+    bit                 signed_last       [   NUM_MEMS];
+
     // Memories in the order their jobs start, size order when empty
     int unsigned        dispatch_order    [          $];
 
@@ -968,6 +972,7 @@ package nmb_ref_pkg;
         outcomes[m]    = OUTCOME_NONE;
         overflows[m]   = 1'b0;
         fail_counts[m] = 0;
+        signed_last[m] = 1'b0;
         jobs[m]        = null;
       end
       budget       = DEFAULT_BUDGET;
@@ -1008,7 +1013,9 @@ package nmb_ref_pkg;
         if (command[58:57] == ALG_TRANSPARENT && !transparent_built)
           complete(opcode, RC_NOT_AVAILABLE, '0);
         else run(command);
-        OP_DIAG: diag(int'(command[40:34]));
+        OP_DIAG:
+        if (signed_last[command[40:34]]) complete(opcode, RC_NOT_AVAILABLE, '0);
+        else diag(int'(command[40:34]));
         OP_STATUS: begin
           expected.push_back(completion_record(opcode, RC_OK, '0));
           expected_mask.push_back({12'hFFF, 32'h0, 20'hFFFFF});
@@ -1046,7 +1053,8 @@ package nmb_ref_pkg;
       alg    = command[58:57];
       start  = command[56:52];
       case (command[63:60])
-        OP_RUN: used = command[59] ? 64'hFFFF_FDFF_FFFF_FFFC : 64'hFFFF_FFFF_FFFF_FFFC;
+        OP_RUN: used = command[59] ? 64'hFFFF_FDFF_FFFF_FFFE : 64'hFFFF_FFFF_FFFF_FFFE;
+        OP_SIGNATURE: used[56:0] = '1;
         OP_DIAG: used[40:34] = '1;
         OP_ANALYZE: used[41:34] = '1;
         OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD, OP_STATUS, OP_ABORT: ;
@@ -1079,8 +1087,9 @@ package nmb_ref_pkg;
             return 1'b0;
           end
 
-          // Require bg_all with algorithm 2, which ignores the mask
-          if (alg == ALG_TRANSPARENT) return command[51];
+          // Require bg_all with algorithm 2, which ignores the mask and never
+          // runs in signature mode
+          if (alg == ALG_TRANSPARENT) return command[51] && !command[1];
           if (!command[51] && command[50:42] == '0) return 1'b0;
           if ((int'(command[50:42]) >> NUM_BG) != 0) return 1'b0;
         end
@@ -1091,9 +1100,27 @@ package nmb_ref_pkg;
           return infield_valid(command);
         end
         OP_CONFIG: return register_writable(int'(command[59:48]), command[31:0]);
+        OP_SIGNATURE: return signature_valid(command);
         default: ;
       endcase
       return 1'b1;
+    endfunction
+
+    // A data chunk below SIG_CHUNKS within the width, or a key of alg 0, 1 or
+    // 3 with a start only for alg 3 and a background mask in range
+    function bit signature_valid(logic [63:0] command);
+      int unsigned chunk;
+      chunk = command[56:55];
+      if (int'(command[54:48]) >= NUM_MEMS) return 1'b0;
+      if (chunk != 3) begin
+        if (chunk >= SIG_CHUNKS) return 1'b0;
+        for (int i = 0; i < SIG_CHUNK_W; i++)
+          if (command[i] && chunk * SIG_CHUNK_W + i >= MAX_WIDTH) return 1'b0;
+        return 1'b1;
+      end
+      if (command[47:16] != '0 || command[15:14] == 2'd2) return 1'b0;
+      if (command[15:14] != 2'd3 && command[13:9] != '0) return 1'b0;
+      return command[8:0] != '0 && (int'(command[8:0]) >> NUM_BG) == 0;
     endfunction
 
     // Algorithm, window and period checks of INFIELD
@@ -1226,6 +1253,7 @@ package nmb_ref_pkg;
       int unsigned        tested;
       int unsigned        failed;
       int unsigned        untested;
+      int unsigned        not_signed;
       logic        [51:0] payload;
       rcode_e             code;
 
@@ -1240,6 +1268,7 @@ package nmb_ref_pkg;
       tested = 0;
       failed = 0;
       untested = 0;
+      not_signed = 0;
       for (int m = 0; m < NUM_MEMS; m++) begin
         selected[m] = command[59] ? (m == int'(command[40:34])) :
             (command[41:34] == 8'hFF || command[34+m/COLLARS_PER_GROUP]);
@@ -1253,15 +1282,31 @@ package nmb_ref_pkg;
         end
       end
 
-      // Jobs, group by group
+      // Jobs, group by group. A memory without compare data, or any memory
+      // of a RUN with the misr bit, runs in signature mode, and with no
+      // expected signature written it is not tested. Algorithm 2 starts no job
+      // for a memory without compare data.
       for (int g = 0; g < NUM_GROUPS; g++) begin
         int unsigned order[$];
+        bit          any_job;
         group_jobs(g, selected, order);
-        if (order.size() > 0) logs[g].clear();
+        any_job = 1'b0;
+        foreach (order[i])
+          if (geoms_compare(order[i]) || command[58:57] != ALG_TRANSPARENT) any_job = 1'b1;
+        if (any_job) logs[g].clear();
         foreach (order[i]) begin
           int unsigned mem;
           job_stream   stream;
           mem              = order[i];
+          if (command[1] || !geoms_compare(mem)) begin
+            outcomes[mem]    = OUTCOME_NOT_TESTED;
+            overflows[mem]   = 1'b0;
+            fail_counts[mem] = 0;
+            jobs[mem]        = null;
+            signed_last[mem] = command[58:57] != ALG_TRANSPARENT;
+            not_signed++;
+            continue;
+          end
           stream           = new(geoms[mem], algorithm, bg_mask, run_pause);
           jobs[mem]        = run_job(memory(mem), stream, mem % COLLARS_PER_GROUP, logs[g], 1'b0);
           outcomes[mem]    = jobs[mem].pass ? OUTCOME_PASS : OUTCOME_FAIL;
@@ -1274,12 +1319,13 @@ package nmb_ref_pkg;
 
       // Completion
       if (untested > 0) code = RC_OVER_BUDGET;
+      else if (not_signed > 0) code = RC_NOT_TESTED;
       else if (failed > 0) code = RC_FAIL;
       else code = RC_OK;
       payload        = '0;
       payload[51:44] = 8'(tested);
       payload[43:36] = 8'(failed);
-      payload[35:28] = 8'(untested);
+      payload[35:28] = 8'(untested + not_signed);
       complete(OP_RUN, code, payload);
     endfunction
 
@@ -1316,6 +1362,10 @@ package nmb_ref_pkg;
       payload[42:27] = 16'(logs[group].fail_count(collar));
       payload[26:23] = 4'(outcomes[mem]);
       complete(OP_DIAG, RC_OK, payload);
+    endfunction
+
+    function bit geoms_compare(int unsigned mem);
+      return GEOM[mem].compare;
     endfunction
 
     // RESULT register of a memory

@@ -14,7 +14,7 @@ module tb_models;
   localparam int PortWidth = 12;
 
   // A memory of the build with 16 rows, mux 4, 1 bank, 8 bits, in group 0
-  localparam int TinyMem = (NUM_MEMS == 16) ? 5 : 1;
+  localparam int TinyMem = (NUM_MEMS == 16) ? 3 : 1;
 
   logic                                      clk = 1'b0;
   logic                                      ce = 1'b0;
@@ -861,7 +861,7 @@ module tb_models;
 
     // Invalid commands
     block.execute(64'h0);
-    block.execute(64'hB000_0000_0000_0000);
+    block.execute(64'hC000_0000_0000_0000);
     block.execute(run_command(1'b0, ALG_MARCH_C, 0, 1'b1, 0, 0, 0, 0));
     block.execute(run_command(1'b0, ALG_MARCH_C, 0, 1'b0, 0, 1, 0, 0));
     block.execute(run_command(1'b0, ALG_MARCH_C, 3, 1'b1, 0, 1, 0, 0));
@@ -872,7 +872,7 @@ module tb_models;
     block.execute(config_command('h100, 32'h1111_1101));
     records.delete();
     records.push_back(completion(0, 2, 0));
-    records.push_back(completion(11, 2, 0));
+    records.push_back(completion(12, 2, 0));
     for (int i = 0; i < 5; i++) records.push_back(completion(1, 2, 0));
     records.push_back(completion(2, 2, 0));
     records.push_back(completion(10, 2, 0));
@@ -923,8 +923,9 @@ module tb_models;
     void'(block.memory(TinyMem).inject(stuck_at((3 << 2) | 2, 4, 1'b0)));
     block.execute(run_command(1'b0, ALG_MARCH_C, 0, 1'b0, 1, 1, 0, 0));
     records.delete();
-    records.push_back(completion(1, 1, (52'(COLLARS_PER_GROUP) << 44) | (52'd1 << 36)));
-    expect_records(block, records, "RUN group 0");
+    records.push_back(completion(1, 5, (52'(COLLARS_PER_GROUP - 1) << 44) | (52'd1 << 36) |
+                                       (52'd1 << 28)));
+    expect_records(block, records, "RUN group 0, its memory without compare data not tested");
     check(block.result_register(TinyMem) == 32'h0002_0002, "RESULT of the failing memory");
     check(block.result_register(0) == 32'h0000_0001, "RESULT of a passing memory");
 
@@ -1040,12 +1041,36 @@ module tb_models;
 
     // Opcodes outside the table
     for (int op = 0; op < 16; op++) begin
-      if (op == 0 || op > 10) expect_invalid(block, 64'(op) << 60, $sformatf("opcode 0x%0h", op));
+      if (op == 0 || op > 11) expect_invalid(block, 64'(op) << 60, $sformatf("opcode 0x%0h", op));
     end
+    expect_accepted(block, 64'hB000_0000_0000_0000, "SIGNATURE of chunk 0 of memory 0");
 
     // Bits outside the fields
     expect_accepted(block, run_base, "RUN groups=0x01 bg=ALL");
-    expect_invalid(block, run_base | 64'h2, "RUN bit 1");
+    expect_accepted(block, run_base | 64'h2, "RUN with the misr bit");
+    expect_invalid(block, run_base | 64'h1, "RUN bit 0");
+    expect_invalid(block, run_command(1'b0, ALG_TRANSPARENT, 0, 1'b1, 0, 8'h01, 0, 0) | 64'h2,
+                   "RUN alg=2 with the misr bit");
+
+    // SIGNATURE chunks and keys
+    expect_invalid(block, 64'hB000_0000_0000_0000 | (64'h1 << 57), "SIGNATURE bit 57");
+    if (NUM_MEMS < 128)
+      expect_invalid(block, 64'hB000_0000_0000_0000 | (64'(NUM_MEMS) << 48),
+                     "SIGNATURE of a memory at the count");
+    if (SIG_CHUNKS < 3)
+      expect_invalid(block, 64'hB000_0000_0000_0000 | (64'(SIG_CHUNKS) << 55) | 64'h1,
+                     "SIGNATURE chunk at SIG_CHUNKS");
+    if (MAX_WIDTH < 48 * SIG_CHUNKS)
+      expect_invalid(block, 64'hB000_0000_0000_0000 | (64'(SIG_CHUNKS - 1) << 55) |
+                     (64'h1 << (MAX_WIDTH - 48 * (SIG_CHUNKS - 1))), "SIGNATURE bit at MAX_WIDTH");
+    expect_accepted(block, 64'hB000_0000_0000_0000 | (64'(SIG_CHUNKS - 1) << 55) |
+                    (64'h1 << (MAX_WIDTH - 1 - 48 * (SIG_CHUNKS - 1))), "SIGNATURE bit below MAX_WIDTH");
+    expect_invalid(block, 64'hB180_0000_0000_8001, "SIGNATURE key of alg 2");
+    expect_invalid(block, 64'hB180_0000_0000_0201, "SIGNATURE key of alg 0 with a start");
+    expect_invalid(block, 64'hB180_0000_0000_4000, "SIGNATURE key with no background");
+    expect_invalid(block, 64'hB180_0000_0001_0001, "SIGNATURE key with bit 16");
+    expect_accepted(block, 64'hB180_0000_0000_FE01, "SIGNATURE key of alg 3 from entry 31");
+    expect_code(block, 64'hB180_0000_0000_4001, 7, "SIGNATURE, which the block does not model");
     expect_invalid(block, run_command(1'b1, ALG_MARCH_C, 0, 1'b1, 0, 0, 0, 0) | (64'h1 << 41),
                    "RUN by memory with bit 41");
     expect_invalid(block, diag_command(0) | 64'h1, "DIAG bit 0");
