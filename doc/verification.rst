@@ -241,9 +241,8 @@ through, is never set, because the block would then run algorithm 2 as an
 ordinary March over every background. Only the self-test runs it. The block
 writes no expected signature, so a memory that a RUN runs in signature mode is
 predicted not tested, and SIGNATURE and a DIAG of a memory with a valid last
-signature are answered NOT_AVAILABLE. The
-top-level testbench checks every INVALID rule in its own command-level model
-(Top-level testbench, below).
+signature are answered NOT_AVAILABLE. The top-level testbench checks every
+INVALID rule in its own command-level model (Top-level testbench, below).
 
 Give each memory under test a ``ref_memory`` with the same seed and faults as
 its memory model, or the block creates a fault-free one with zero contents.

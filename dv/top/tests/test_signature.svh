@@ -64,7 +64,6 @@ task automatic signature_run(run_args_t args, rcode_e code, string what,
   env.drain(limit, what);
   env.check_results();
   if (cmd.run != null) begin
-    int unsigned m = args.by_mem ? args.mem : 0;
     seen = RC_OK;
     for (int unsigned n = 0; n < NUM_MEMS; n++) begin
       if (!cmd.run.selected[n]) continue;
@@ -268,8 +267,6 @@ task automatic test_sig_not_tested();
   signature_expect(key_word(mem, user_key), RC_OK, "key of the user algorithm");
   signature_run(run_mem(mem, 3, 0, 'b110, 0, 0, 4), RC_OK, "user algorithm with its key again");
   command_expect(config_word(REG_UCODE_BASE + 12'(4 * 24), {14'h0, 18'(prog[0])}));
-  env.ucode[24] = prog[0];
-  env.ucode_written[24] = 1;
   signature_run(run_mem(mem, 3, 0, 'b110, 0, 0, 4), RC_NOT_TESTED, "user algorithm after a CONFIG write");
 
   tb_note("sig_not_tested: a key queued right behind the microcode CONFIG is kept");
@@ -278,8 +275,6 @@ task automatic test_sig_not_tested();
     env.issue(config_word(REG_UCODE_BASE + 12'(4 * 25), {14'h0, 18'(prog[1])}), cmd);
     env.issue(key_word(mem, user_key), cmd);
     env.drain(20_000, "CONFIG and SIGNATURE");
-    env.ucode[25] = prog[1];
-    env.ucode_written[25] = 1;
   end
   signature_run(run_mem(mem, 3, 0, 'b110, 0, 0, 4), RC_OK, "user algorithm, key after the CONFIG");
   env.diag_and_check(mem);
