@@ -1857,6 +1857,7 @@ package tb_top_env_pkg;
     function void signature_job_ended(mem_agent agent, run_rec run);
       int unsigned m = agent.mem;
       jres_code_e  outcome;
+      string       text;
       if (!run.complete[m]) begin
         sig_last_valid[m] = 0;
         sig_last_known[m] = 1;
@@ -1869,10 +1870,11 @@ package tb_top_env_pkg;
       run.sig_outcome[m] = outcome;
       run.signature[m]   = agent.job_signature;
       run.failed[m]      = (outcome == JR_FAIL);
+      if (outcome == JR_PASS) text = "pass";
+      else if (outcome == JR_FAIL) text = "fail";
+      else text = "no expected signature";
       tb_note($sformatf("mem %0d: signature job of %s, %0d reads folded, signature 0x%0h, %s", m,
-                        setting_text(run.setting), agent.job_folds, agent.job_signature,
-                        outcome == JR_PASS ? "pass" : outcome == JR_FAIL ? "fail" :
-                        "no expected signature"));
+                        setting_text(run.setting), agent.job_folds, agent.job_signature, text));
       sig_last[m]         = agent.job_signature;
       sig_last_valid[m]   = 1;
       sig_last_matched[m] = (outcome == JR_PASS);
