@@ -426,7 +426,7 @@ endtask
 task automatic test_infield_events();
   cmd_rec          cmd;
   status_word_t    status;
-  int unsigned     mem = 4;
+  int unsigned     mem = 9;
   int unsigned     addr;
   word_t           stored;
   longint unsigned windows_before[NUM_MEMS];
@@ -449,7 +449,7 @@ task automatic test_infield_events();
   addr   = linear_addr(mem, 3, 0);
   stored = sram_registry[mem].peek(addr);
   fault_allowed = 1;
-  inject(mem, stuck_at(addr, 2, !stored[2]));
+  inject(mem, stuck_at(addr, 0, !stored[0]));
   env.infield.exempt_word(mem, addr);
   foreach (windows_before[m]) windows_before[m] = env.infield.windows[m];
   infield_wait_periods(140);
