@@ -71,7 +71,8 @@ VL_BIN = $(BUILD_DIR)/vl/$(call VL_KEY,$(1))/sim
 # Make starts prerequisites in their order, so the longest runs come first and
 # every Verilator build next, to keep them off the end of a make -j run. The
 # longest unit tests follow the builds, ahead of the other tests.
-FIRST_TESTS ?= top_keyon top_fuse_retire top_campaign_0 top_campaign_32 top_campaign_63 top_campaign_94
+FIRST_TESTS ?= top_keyon top_fuse_retire top_campaign_0 top_campaign_32 top_campaign_63 top_campaign_94 \
+  top_sig_campaign_0 top_sig_campaign_32 top_sig_campaign_63 top_sig_campaign_94
 EARLY_TESTS ?= review_group group
 RUN_TESTS := $(filter-out $(LONG_TESTS),$(filter $(TESTS),$(FIRST_TESTS) $(EARLY_TESTS)) \
   $(filter-out $(FIRST_TESTS) $(EARLY_TESTS),$(TESTS)))

@@ -38,6 +38,21 @@ top_campaign_$(2)_SIM_ONLY := yes
 endef
 $(foreach p,$(TOP_CAMPAIGN_PARTS),$(eval $(call TOP_CAMPAIGN_TEST,$(p),$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))))))
 
+# Signature detection: the same 125 runs of 16 faults with the misr bit, in
+# four processes
+TOP_SIG_CAMPAIGN_PARTS := $(TOP_CAMPAIGN_PARTS)
+
+define TOP_SIG_CAMPAIGN_TEST
+TESTS += top_sig_campaign_$(2)
+top_sig_campaign_$(2)_FILES := dv/top/campaign/campaign.f
+top_sig_campaign_$(2)_TOP := tb_top
+top_sig_campaign_$(2)_BUILD :=
+top_sig_campaign_$(2)_ARGS := +test=sig_campaign +first_run=$(2) +runs=$(3) +timeout=40000000
+top_sig_campaign_$(2)_SEEDS := 1
+top_sig_campaign_$(2)_SIM_ONLY := yes
+endef
+$(foreach p,$(TOP_SIG_CAMPAIGN_PARTS),$(eval $(call TOP_SIG_CAMPAIGN_TEST,$(p),$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))))))
+
 # Key-on schedule on the large build, in the simulator alone, because a
 # Verilator build of the large build takes over 20 minutes. Light mode follows
 # test mode and the drawn power only, because checking every operation of 128

@@ -50,6 +50,7 @@ task automatic run_test(string name);
     "link_errors":      test_link_errors();
     "element_cost":     test_element_cost();
     "campaign":         test_campaign();
+    "sig_campaign":     test_sig_campaign();
     "keyon":            test_keyon();
     "repair_rows_cols": test_repair();
     "repair_spare_row": test_repair_spare_row();

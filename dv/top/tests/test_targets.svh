@@ -120,3 +120,164 @@ task automatic test_keyon();
                                              env.drawn_peak));
   finish("keyon");
 endtask
+
+// Signature detection: the campaign's faults in RUNs with the misr bit
+
+// Walk a job of the setting on a copy of the memory's reference, folding
+// every read as the model's signature and comparing it with its expected word
+// as a compare job would. points gets the failing addresses with their maps
+// merged, like the fail log.
+function automatic signature_t sig_campaign_walk(int unsigned mem, setting_t setting,
+                                                 output diag_point_t points[$]);
+  nmb_ref_pkg::ref_memory twin = env.agents[mem].refmem.copy();
+  int unsigned bgs[$];
+  int          slot[int unsigned];
+  march_iter   iter;
+  march_op_t   op;
+  signature_t  value = '0;
+  points.delete();
+  for (int unsigned b = 0; b < NUM_BG; b++) if (setting[b]) bgs.push_back(b);
+  iter = new(mem, rom_program(int'(setting[15:14])), bgs);
+  while (iter.next(op)) begin
+    word_t seen;
+    word_t map;
+    if (op.write) begin
+      twin.write(op.addr, op.data);
+      continue;
+    end
+    seen  = (twin.read(op.addr) ^ env.agents[mem].scramble(op.addr)) & mem_mask(mem);
+    value = signature_fold(value, seen);
+    map   = (seen ^ op.data) & mem_mask(mem);
+    if (map == 0) continue;
+    if (!slot.exists(op.addr)) begin
+      diag_point_t point;
+      point.address = op.addr;
+      point.map     = '0;
+      slot[op.addr] = points.size();
+      points.push_back(point);
+    end
+    points[slot[op.addr]].map |= map;
+  end
+  return value;
+endfunction
+
+task automatic test_sig_campaign();
+  fault_generator generator;
+  fault_scorer    locator = new();
+  int unsigned    first_run = 0;
+  int unsigned    runs = 4;
+  int unsigned    seed = 1;
+  setting_t       march_all = setting_of(0, 0, every_background());
+  run_args_t      args = run_groups(8'hFF, 0, 1, 0, 0, 0, 0, 1);
+  signature_t     good[NUM_MEMS];
+  signature_t     walked[NUM_MEMS];
+  diag_point_t    points[NUM_MEMS][$];
+  fault_t         faults[NUM_MEMS];
+  int unsigned    drawn[NUM_CLASSES];
+  int unsigned    changed[NUM_CLASSES];
+  int unsigned    compare_seen = 0;
+  int unsigned    located = 0;
+  int unsigned    total = 0;
+  int unsigned    found = 0;
+  string          misses[$];
+  fault_class_e   miss_classes[$];
+  string          unseen[$];
+  longint unsigned start_cycle = cycle;
+  void'($value$plusargs("first_run=%d", first_run));
+  void'($value$plusargs("runs=%d", runs));
+  void'($value$plusargs("campaign_seed=%d", seed));
+  generator = new(seed);
+  foreach (drawn[c]) begin
+    drawn[c]   = 0;
+    changed[c] = 0;
+  end
+  env.collector_on = 1;
+  env.check_order  = 1;
+
+  // Keep the memories still between the walk and the RUN, so that the walk
+  // starts from the contents that the job finds
+  traffic(0);
+  tb_note($sformatf("sig_campaign: runs %0d to %0d, %0d faults, March C with every background by misr",
+                    first_run, first_run + runs - 1, runs * NUM_MEMS));
+
+  // Write the fault-free signatures once. March C writes every word before
+  // its first read, so they hold for every run.
+  clear_faults();
+  for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+    good[m] = env.predict_signature(m, march_all, 1);
+    env.write_signature(m, march_all, good[m], 0);
+  end
+  env.drain(100_000, "SIGNATURE");
+
+  for (int unsigned r = first_run; r < first_run + runs; r++) begin
+    clear_faults();
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      faults[m] = generator.draw(cfg_geom(m), m, r);
+      inject(m, faults[m]);
+      walked[m] = sig_campaign_walk(m, march_all, points[m]);
+    end
+    env.run_and_check(args, 2_000_000);
+
+    // Count a fault as detected when the design's outcome is a fail
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      logic [31:0]  result;
+      fault_class_e chosen = fault_class(faults[m]);
+      string        label;
+      bit           detected;
+      bit           compare_fail = (points[m].size() != 0);
+      label = $sformatf("run %0d mem %0d: %s", r, m, fault_text(cfg_geom(m), faults[m]));
+      env.apb.read_ok(REG_RESULT_BASE + 12'(4 * m), result);
+      if (!(result[3:0] inside {MO_PASS, MO_FAIL}))
+        tb_error($sformatf("sig_campaign: %s, outcome %0d in RESULT", label, result[3:0]));
+      detected = (result[3:0] == MO_FAIL);
+      if (!env.sig_last_valid[m] || env.sig_last[m] != walked[m])
+        tb_error($sformatf("testbench: %s, the job folded 0x%0h, the walk 0x%0h", label, env.sig_last[m],
+                           walked[m]));
+      if (detected != (walked[m] != good[m]))
+        tb_error($sformatf("sig_campaign: %s, the design %s, the walked signature 0x%0h %s the fault-free 0x%0h",
+                           label, detected ? "fails" : "passes", walked[m],
+                           walked[m] != good[m] ? "differs from" : "equals", good[m]));
+      env.diag_and_check(m);
+      drawn[chosen]++;
+      total++;
+      if (compare_fail) compare_seen++;
+      if (locator.located(cfg_geom(m), faults[m], points[m])) located++;
+      if (detected) begin
+        changed[chosen]++;
+        found++;
+      end else begin
+        misses.push_back($sformatf("%s (%0d failing addresses by compare)", label, points[m].size()));
+        miss_classes.push_back(chosen);
+        if (compare_fail) unseen.push_back(label);
+      end
+    end
+    tb_note($sformatf("sig_campaign: run %0d done, %0d of %0d signatures changed so far", r, found,
+                      total));
+  end
+  clear_faults();
+
+  // Tally by class, then every miss and every compare fail that kept the signature
+  for (int c = 0; c < NUM_CLASSES; c++) begin
+    if (drawn[c] == 0) continue;
+    $display("sig_campaign: %s, %0d drawn, %0d changed the signature", class_name(fault_class_e'(c)),
+             drawn[c], changed[c]);
+  end
+  $display("sig_campaign: total %0d drawn, %0d changed the signature, %0d fail by compare, %0d located by compare",
+           total, found, compare_seen, located);
+  for (int c = 0; c < NUM_CLASSES; c++)
+    foreach (misses[i])
+      if (miss_classes[i] == fault_class_e'(c))
+        $display("sig_campaign: miss, %s, %s", class_name(fault_class_e'(c)), misses[i]);
+  foreach (unseen[i]) begin
+    $display("sig_campaign: compare fail with the fault-free signature, %s", unseen[i]);
+    tb_error($sformatf("sig_campaign: %s fails by compare and keeps the fault-free signature", unseen[i]));
+  end
+  tb_note($sformatf("sig_campaign: %0d cycles simulated", cycle - start_cycle));
+  report_target($sformatf("signature_detection runs %0d-%0d", first_run, first_run + runs - 1),
+                $sformatf("%0d.%02d%% of %0d faults change the signature, %0d of %0d compare fails kept it",
+                          total == 0 ? 0 : (found * 10000 / total) / 100,
+                          total == 0 ? 0 : (found * 10000 / total) % 100, total, unseen.size(),
+                          compare_seen),
+                "every fault that fails by compare", unseen.size() == 0 && total != 0);
+  finish("sig_campaign");
+endtask
