@@ -83,12 +83,35 @@ task automatic test_keyon();
   longint unsigned start;
   longint unsigned stop;
   int unsigned permille;
+  setting_t march_all = setting_of(0, 0, every_background());
+  int unsigned none[$];
+  signature_t expected[$];
   env.collector_on = 0;
   if ($test$plusargs("light")) begin
     tb_note("keyon: light mode, memory operations are not checked");
     env.light = 1;
   end
+
+  // Write the expected signatures of the memories without compare data
+  env.collector_on = 1;
+  start = cycle;
+  for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+    if (mem_compare(m)) continue;
+    none.push_back(m);
+    expected.push_back(env.predict_signature(m, march_all, 1));
+    tb_note($sformatf("keyon: mem %0d, %0d words of %0d bits, no compare data, signature 0x%0h", m,
+                      mem_words(m), mem_width(m), expected[$]));
+    env.write_signature(m, march_all, expected[$], 0);
+  end
+  env.drain(50_000, "SIGNATURE");
+  tb_note($sformatf("keyon: expected signatures of %0d memories written in %0d cycles", none.size(),
+                    cycle - start));
+  env.collector_on = 0;
+
+  // Clear the completion bit that SIGNATURE left, so that irq marks the RUN's
+  env.apb.write_ok(REG_IRQ_STATUS, 32'h2);
   env.apb.write_ok(REG_IRQ_ENABLE, 32'h2);
+  wait_cycles(2);
   tb_note("keyon: RUN groups=0xFF alg=0 bg=ALL budget=24");
   env.measure_sum    = 0;
   env.measure_cycles = 0;
@@ -109,6 +132,19 @@ task automatic test_keyon();
   if (irq !== 1'b1) tb_error("key-on RUN did not complete");
   env.collector_on = 1;
   env.drain(10_000, "key-on RUN");
+
+  // Light mode folds no read, so the walked signature stands for the job's
+  // own. DIAG then streams the design's signature against it.
+  foreach (none[i]) begin
+    if (env.light) begin
+      env.sig_last[none[i]]         = expected[i];
+      env.sig_last_valid[none[i]]   = 1;
+      env.sig_last_matched[none[i]] = 1;
+      env.sig_last_known[none[i]]   = 1;
+    end
+    env.diag_and_check(none[i]);
+  end
+  env.check_results();
   permille = (env.measure_cycles == 0) ? 0 : int'((env.measure_sum * 1000) / (env.measure_cycles * 24));
   tb_note($sformatf("keyon: %0d cycles from command to result, average draw %0d.%03d units",
                     stop - start, env.measure_sum / env.measure_cycles,
