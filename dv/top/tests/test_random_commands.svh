@@ -7,6 +7,8 @@ typedef struct {
   int unsigned diags;
   int unsigned analyzes;
   int unsigned configs;
+  int unsigned signatures;
+  int unsigned misr_runs;
   int unsigned invalids;
   int unsigned statuses;
   int unsigned aborts;
@@ -207,6 +209,96 @@ function automatic longint unsigned mix_run_cycles(run_args_t args, program_t pr
   return longest;
 endfunction
 
+// A random setting that a SIGNATURE key accepts
+function automatic setting_t mix_setting();
+  int unsigned alg = ($urandom_range(2) == 0) ? 1 : 0;
+  int unsigned start = 0;
+  int unsigned mask = 1 << $urandom_range(NUM_BG - 1);
+  if (mix_user_starts.size() > 0 && $urandom_range(3) == 0) begin
+    alg   = ALG_USER;
+    start = mix_user_starts[$urandom_range(mix_user_starts.size() - 1)];
+  end
+  if ($urandom_range(4) == 0) mask = every_background();
+  else if ($urandom_range(2) == 0) mask |= 1 << $urandom_range(NUM_BG - 1);
+  return setting_of(alg, start, mask);
+endfunction
+
+// Chunk bits that a SIGNATURE accepts, zero at and above MAX_WIDTH
+function automatic logic [47:0] mix_chunk_bits(int unsigned chunk);
+  logic [191:0] wide = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  signature_t   value = wide[SIGNATURE_W-1:0];
+  return signature_chunk(value, chunk);
+endfunction
+
+// Write again every chunk and key of a memory that a stop left open, with
+// the value last pushed. A signature job may only start on a known store.
+task automatic mix_sign_again(int unsigned mem);
+  for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++) begin
+    if (!env.sig_pushed.uncertain[mem][c]) continue;
+    mix_push(signature_word(mem, c, env.sig_pushed.chunk[mem][c]));
+    mix.signatures++;
+  end
+  if (env.sig_pushed.uncertain[mem][KEY_CHUNK]) begin
+    mix_push(key_word(mem, env.sig_pushed.key[mem]));
+    mix.signatures++;
+  end
+endtask
+
+// Expected signatures for the memories that a RUN puts in signature mode:
+// the model's signature of the memory as it stands, the fault-free one, a
+// wrong one, one chunk left out or the key of another setting, or none
+task automatic mix_sign(run_args_t args);
+  setting_t setting = env.run_setting(args);
+  bit       write_any = ($urandom_range(3) != 0);
+  for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+    signature_t value;
+    int unsigned kind;
+    if (!env.runs_in_signature(args, m)) continue;
+    mix_sign_again(m);
+    if (!write_any || $urandom_range(4) == 0) continue;
+    kind = $urandom_range(19);
+    if (kind < 10) value = env.predict_signature(m, setting);
+    else if (kind < 15) value = env.predict_signature(m, setting, 1);
+    else value = env.predict_signature(m, setting) ^ (signature_t'(1) << $urandom_range(mem_width(m) - 1));
+    for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++) begin
+      if (kind == 18 && c == SIGNATURE_CHUNKS - 1) continue;
+      mix_push(signature_word(m, c, signature_chunk(value, c)));
+      mix.signatures++;
+    end
+    mix_push(key_word(m, (kind == 19) ? mix_setting() : setting));
+    mix.signatures++;
+  end
+endtask
+
+// One SIGNATURE word on its own: a chunk of random bits or a key
+task automatic mix_signature();
+  int unsigned mem = $urandom_range(NUM_MEMS - 1);
+  int unsigned chunk = $urandom_range(SIGNATURE_CHUNKS);
+  word64_t     word;
+  if (chunk == SIGNATURE_CHUNKS) word = key_word(mem, mix_setting());
+  else word = signature_word(mem, chunk, mix_chunk_bits(chunk));
+  if (env.classify(word) != RC_OK)
+    tb_error($sformatf("testbench: SIGNATURE 0x%016h is not valid for the model", word));
+  mix_push(word, $urandom_range(7) == 0);
+  mix.signatures++;
+endtask
+
+// Take the SIG register of every memory whose flag a stop left open. The
+// centre may or may not have taken the result of a job that a stop met on
+// the link, so once every command has ended the register gives the flag.
+task automatic mix_settle_signatures();
+  for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+    logic [31:0] bits;
+    if (env.sig_reg_known[m]) continue;
+    env.apb.read_ok(REG_SIG_BASE + 12'(4 * m), bits);
+    env.sig_fail[m]          = bits[16];
+    env.sig_setting[m]       = bits[15:0];
+    env.sig_setting_known[m] = bits[16];
+    env.sig_reg_known[m]     = 1;
+    tb_note($sformatf("random: SIG of mem %0d left open by a stop reads 0x%08h", m, bits));
+  end
+endtask
+
 // A RUN by group mask or by memory, March C, the 9N March or a user program
 task automatic mix_run(output longint unsigned length);
   run_args_t args;
@@ -234,6 +326,7 @@ task automatic mix_run(output longint unsigned length);
   if (!args.bg_all && $urandom_range(2) == 0) args.bg_mask |= 1 << $urandom_range(NUM_BG - 1);
   if ($urandom_range(3) == 0) args.budget = 1 + $urandom_range(29);
   if ($urandom_range(2) != 0) args.pause = 2 + $urandom_range(300);
+  args.misr = ($urandom_range(3) == 0);
   prog = (alg == ALG_USER) ? env.user_program(start) : rom_program(alg);
 
   // Keep the longest runs short enough to end or to meet an ABORT
@@ -244,12 +337,14 @@ task automatic mix_run(output longint unsigned length);
   length = mix_run_cycles(args, prog);
   if (env.classify(run_word(args)) != RC_OK)
     tb_error($sformatf("testbench: RUN 0x%016h is not valid for the model", run_word(args)));
+  mix_sign(args);
   mix_push(run_word(args));
   mix.runs++;
-  tb_note($sformatf("random: RUN %s alg %0d bg %s budget %0d pause %0d, about %0d cycles",
+  if (args.misr) mix.misr_runs++;
+  tb_note($sformatf("random: RUN %s alg %0d bg %s budget %0d pause %0d%s, about %0d cycles",
                     args.by_mem ? $sformatf("mem=%0d", args.mem) : $sformatf("groups=0x%02h", args.groups),
                     alg, args.bg_all ? "ALL" : $sformatf("0x%0h", args.bg_mask), args.budget,
-                    args.pause, length));
+                    args.pause, args.misr ? " misr" : "", length));
 endtask
 
 // A DIAG of a memory whose log the model predicts
@@ -308,7 +403,7 @@ function automatic word64_t mix_invalid_word(output string kind);
   int unsigned groups;
   logic [11:0] targets[$];
   word = '0;
-  case ($urandom_range(10))
+  case ($urandom_range(11))
     0: begin
       kind = "unlisted opcode";
       op   = ($urandom_range(5) == 0) ? 0 : 12 + $urandom_range(3);
@@ -360,8 +455,11 @@ function automatic word64_t mix_invalid_word(output string kind);
       endcase
     end
     5: begin
-      kind = "transparent RUN without bg_all";
-      word = run_word(run_mem($urandom_range(NUM_MEMS - 1), ALG_TRANSPARENT, 0, 1 + $urandom_range(3)));
+      kind = "transparent RUN without bg_all or with misr";
+      if ($urandom_range(2) == 0)
+        word = run_word(run_mem($urandom_range(NUM_MEMS - 1), ALG_TRANSPARENT, 1, 0, 0, 0, 0, 1));
+      else
+        word = run_word(run_mem($urandom_range(NUM_MEMS - 1), ALG_TRANSPARENT, 0, 1 + $urandom_range(3)));
     end
     6: begin
       kind = "user start";
@@ -385,6 +483,26 @@ function automatic word64_t mix_invalid_word(output string kind);
       kind = "CONFIG zero weight or short watchdog";
       if ($urandom_range(1) == 0) word = config_word(REG_WEIGHT_BASE, 32'h1111_1110 << (4 * $urandom_range(7)));
       else word = config_word(REG_WATCHDOG, {8'($urandom), 24'($urandom_range(63))});
+    end
+    11: begin
+      kind = "SIGNATURE rule";
+      op   = $urandom_range(NUM_MEMS - 1);
+      case ($urandom_range(5))
+        0: word = signature_word(NUM_MEMS + $urandom_range(127 - NUM_MEMS), 0, 48'($urandom));
+        1: begin
+          word = signature_word(op, SIGNATURE_CHUNKS - 1, 48'($urandom));
+          if (48 * SIGNATURE_CHUNKS > MAX_WIDTH)
+            word[MAX_WIDTH - 48 * (SIGNATURE_CHUNKS - 1) + $urandom_range(48 * SIGNATURE_CHUNKS - MAX_WIDTH - 1)] = 1'b1;
+        end
+        2: word = key_word(op, setting_of(2, 0, 1 + $urandom_range(every_background() - 1)));
+        3: word = key_word(op, setting_of($urandom_range(1), 1 + $urandom_range(30), 1));
+        4: word = key_word(op, setting_of($urandom_range(1), 0, ($urandom_range(1) == 0) ? 0 : 1 << NUM_BG));
+        default: begin
+          word = key_word(op, mix_setting());
+          word[16 + $urandom_range(31)] = 1'b1;
+        end
+      endcase
+      if (SIGNATURE_CHUNKS < 3 && $urandom_range(3) == 0) word = signature_word(op, 2, 48'($urandom));
     end
     default: begin
       kind = "INFIELD setting";
@@ -557,6 +675,7 @@ task automatic test_random_commands();
     choices.push_back((env.cmd_q.size() == 0) ? 1 : 0);
     choices.push_back((run_end > cycle && mix_settled()) ? 1 : 0);
     choices.push_back(3);
+    choices.push_back(2);
     action = mix_pick(choices);
     case (action)
       0: begin
@@ -587,6 +706,7 @@ task automatic test_random_commands();
           args = run_mem($urandom_range(NUM_MEMS - 1), ALG_USER, 0, 1 << $urandom_range(NUM_BG - 1));
           args.start = mix_user_starts[$];
           args.pause = 2 + $urandom_range(100);
+          mix_sign(args);
           mix_push(run_word(args));
           mix.runs++;
           run_end = cycle + mix_run_cycles(args, env.user_program(args.start));
@@ -597,6 +717,7 @@ task automatic test_random_commands();
       7: mix_status_read();
       8: begin
         groups = ($urandom_range(1) == 0) ? 8'hFF : 1 << $urandom_range(NUM_GROUPS - 1);
+        mix_settle_signatures();
         mix_push(analyze_word(groups));
         mix.analyzes++;
       end
@@ -608,14 +729,16 @@ task automatic test_random_commands();
         end
       end
       10: mix_fill_queue();
+      12: mix_signature();
       default: wait_cycles($urandom_range(4000));
     endcase
     wait_cycles($urandom_range(300));
 
     if (steps % 25 == 0)
-      tb_note($sformatf("random: step %0d, %0d commands pushed (%0d RUN, %0d DIAG, %0d ANALYZE, %0d CONFIG, %0d INVALID, %0d STATUS, %0d ABORT, %0d refused), %0d records checked, cycle %0d",
-                        steps, mix.pushed, mix.runs, mix.diags, mix.analyzes, mix.configs,
-                        mix.invalids, mix.statuses, mix.aborts, mix.refused, env.records, cycle));
+      tb_note($sformatf("random: step %0d, %0d commands pushed (%0d RUN, %0d of them misr, %0d DIAG, %0d ANALYZE, %0d CONFIG, %0d SIGNATURE, %0d INVALID, %0d STATUS, %0d ABORT, %0d refused), %0d records checked, cycle %0d",
+                        steps, mix.pushed, mix.runs, mix.misr_runs, mix.diags, mix.analyzes,
+                        mix.configs, mix.signatures, mix.invalids, mix.statuses, mix.aborts,
+                        mix.refused, env.records, cycle));
   end
 
   tb_note("random: end of the stream, draining");
@@ -623,6 +746,7 @@ task automatic test_random_commands();
   mix_checkpoint("end");
   env.collector_on = 1;
   if (!mix_pending(OP_ANALYZE)) begin
+    mix_settle_signatures();
     mix_push(analyze_word(8'hFF));
     mix.analyzes++;
   end
@@ -630,9 +754,9 @@ task automatic test_random_commands();
   traffic(0);
   wait_cycles(100);
   expect_idle_status("after the random stream");
-  tb_note($sformatf("random: %0d steps, %0d commands pushed (%0d RUN, %0d DIAG, %0d ANALYZE, %0d CONFIG, %0d INVALID, %0d STATUS, %0d ABORT), %0d pushes refused, %0d STATUS reads, %0d reader pauses, %0d with the FIFO full",
-                    steps, mix.pushed, mix.runs, mix.diags, mix.analyzes, mix.configs, mix.invalids,
-                    mix.statuses, mix.aborts, mix.refused, mix.status_reads, mix.reader_pauses,
-                    mix.full_fifo));
+  tb_note($sformatf("random: %0d steps, %0d commands pushed (%0d RUN, %0d of them misr, %0d DIAG, %0d ANALYZE, %0d CONFIG, %0d SIGNATURE, %0d INVALID, %0d STATUS, %0d ABORT), %0d pushes refused, %0d STATUS reads, %0d reader pauses, %0d with the FIFO full",
+                    steps, mix.pushed, mix.runs, mix.misr_runs, mix.diags, mix.analyzes, mix.configs,
+                    mix.signatures, mix.invalids, mix.statuses, mix.aborts, mix.refused,
+                    mix.status_reads, mix.reader_pauses, mix.full_fifo));
   finish("random_commands");
 endtask
