@@ -81,29 +81,116 @@ longint unsigned hosts_either;
 longint unsigned hosts_copies;
 longint unsigned hosts_irq_checks;
 longint unsigned hosts_tap_resets;
+longint unsigned hosts_signatures;
+longint unsigned hosts_misr_runs;
+
+// Signature mode: words queued behind the expected signature of a RUN, the
+// expected signatures before a JTAG SIGNATURE push whose acceptance is still
+// open, and a signature RUN that the JTAG host is shifting in
+word64_t         hosts_queued[$];
+signature_store  hosts_sig_saved;
+bit              hosts_scan_signature;
 
 // ---------------------------------------------------------------------------
 // Command words
 // ---------------------------------------------------------------------------
 
+// A RUN by memory that puts it in signature mode
+function automatic bit hosts_signature_run(word64_t word);
+  int unsigned mem = int'(word[CF_MEM_LSB+:7]);
+  if (word[63:60] != OP_RUN || !word[CF_BY_MEM] || word[CF_ALG_LSB+:2] == ALG_TRANSPARENT) return 0;
+  return mem < NUM_MEMS && (word[1] || !mem_compare(mem));
+endfunction
+
+// The first chunk or key of a memory that a stop left open, as last pushed.
+// A signature job may only start on a known store.
+function automatic bit hosts_sign_again(int unsigned mem, output word64_t word);
+  for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++) begin
+    if (!env.sig_pushed.uncertain[mem][c]) continue;
+    word = signature_word(mem, c, env.sig_pushed.chunk[mem][c]);
+    return 1;
+  end
+  word = key_word(mem, env.sig_pushed.key[mem]);
+  return env.sig_pushed.uncertain[mem][KEY_CHUNK];
+endfunction
+
+// A RUN by memory, behind its expected signature now and then: the model's
+// signature of the memory as it stands, the fault-free one or a wrong one
+function automatic word64_t hosts_run(run_args_t args);
+  setting_t    setting = env.run_setting(args);
+  signature_t  value;
+  int unsigned kind = $urandom_range(9);
+  word64_t     word;
+  if (!env.runs_in_signature(args, args.mem)) return run_word(args);
+  if (hosts_sign_again(args.mem, word)) return word;
+  if ($urandom_range(2) == 0) return run_word(args);
+  if (kind < 5) value = env.predict_signature(args.mem, setting);
+  else if (kind < 8) value = env.predict_signature(args.mem, setting, 1);
+  else value = env.predict_signature(args.mem, setting) ^ (signature_t'(1) << $urandom_range(mem_width(args.mem) - 1));
+  for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++)
+    hosts_queued.push_back(signature_word(args.mem, c, signature_chunk(value, c)));
+  hosts_queued.push_back(key_word(args.mem, setting));
+  hosts_queued.push_back(run_word(args));
+  return hosts_queued.pop_front();
+endfunction
+
+// One SIGNATURE word on its own: random chunk bits or a key
+function automatic word64_t hosts_signature_word();
+  int unsigned  mem = $urandom_range(NUM_MEMS - 1);
+  int unsigned  chunk = $urandom_range(SIGNATURE_CHUNKS);
+  logic [191:0] wide = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  if (chunk < SIGNATURE_CHUNKS)
+    return signature_word(mem, chunk, signature_chunk(wide[SIGNATURE_W-1:0], chunk));
+  return key_word(mem, setting_of($urandom_range(1), 0, 1 + $urandom_range(every_background() - 1)));
+endfunction
+
 function automatic word64_t hosts_word(bit allow_abort);
-  int unsigned pick = $urandom_range(99);
+  int unsigned pick;
   word64_t word;
-  if (pick < 40) begin
+  word64_t again;
+
+  // Words queued behind an expected signature go first, and a stop since
+  // then has its chunks written again ahead of the RUN
+  if (hosts_queued.size() > 0) begin
+    word = hosts_queued.pop_front();
+    if (hosts_signature_run(word) && hosts_sign_again(int'(word[CF_MEM_LSB+:7]), again)) begin
+      hosts_queued.push_front(word);
+      word = again;
+    end
+    if (word[63:60] == OP_SIGNATURE) hosts_signatures++;
+    else if (word[1]) hosts_misr_runs++;
+    return word;
+  end
+
+  // No ABORT while the JTAG host shifts in a signature RUN drawn on the
+  // expected signatures as they stand
+  if (hosts_scan_signature) allow_abort = 0;
+  pick = $urandom_range(99);
+  if (pick < 36) begin
     int unsigned mem = $urandom_range(NUM_MEMS - 1);
     int unsigned alg = ($urandom_range(3) == 0) ? 1 : 0;
     int unsigned bg = $urandom_range(NUM_BG - 1);
     int unsigned wait_length = (alg == 1) ? 50 + $urandom_range(1500) : 0;
+    run_args_t   args;
 
     // Keep the two largest memories short
     if (mem_words(mem) > 2048 && $urandom_range(2) != 0) mem = 5 + $urandom_range(1) * 9;
-    return run_word(run_mem(mem, alg, 0, 1 << bg, 0, wait_length));
+    args = run_mem(mem, alg, 0, 1 << bg, 0, wait_length);
+    args.misr = ($urandom_range(3) == 0);
+    word = hosts_run(args);
+    if (word[63:60] == OP_SIGNATURE) hosts_signatures++;
+    else if (word[1]) hosts_misr_runs++;
+    return word;
+  end
+  if (pick < 40) begin
+    hosts_signatures++;
+    return hosts_signature_word();
   end
   if (pick < 60) return op_word(OP_STATUS);
   if (pick < 75) return diag_word($urandom_range(NUM_MEMS - 1));
   if (pick < 99 || !allow_abort) begin
     // Words that complete with INVALID, some of them queued as STATUS or ABORT with a stray bit
-    case ($urandom_range(5))
+    case ($urandom_range(6))
       0: word = {4'h0, 60'($urandom()) << $urandom_range(40)};
       1: word = {4'($urandom_range(11, 15)), 28'($urandom()), 32'($urandom())};
       2: begin
@@ -115,9 +202,16 @@ function automatic word64_t hosts_word(bit allow_abort);
         word[$urandom_range(59)] = 1'b1;
       end
       4: word = diag_word(NUM_MEMS + $urandom_range(127 - NUM_MEMS));
+      5: begin
+        // A SIGNATURE key of alg 2, or a chunk index above the chunks of the build
+        word = key_word($urandom_range(NUM_MEMS - 1), setting_of(2, 0, 1));
+        if (SIGNATURE_CHUNKS < 3 && $urandom_range(1) == 0)
+          word = signature_word($urandom_range(NUM_MEMS - 1), 2, 48'($urandom()));
+      end
       default: begin
         word = run_word(run_mem($urandom_range(NUM_MEMS - 1), 0, 0, 1));
-        word[1:0] = 2'($urandom_range(1, 3));
+        word[0] = 1'b1;
+        word[1] = 1'($urandom_range(1));
       end
     endcase
     return word;
@@ -160,8 +254,10 @@ function automatic void hosts_level(cmd_rec self, longint unsigned limit, output
   end
 endfunction
 
-// Forget a command that the DUT refused
+// Forget a command that the DUT refused. A refused SIGNATURE is the last
+// word pushed, so the expected signatures go back to where they stood.
 function automatic void hosts_drop(cmd_rec cmd);
+  if (cmd.opcode == OP_SIGNATURE && hosts_sig_saved != null) env.sig_pushed = hosts_sig_saved;
   foreach (env.cmd_q[i]) if (env.cmd_q[i] == cmd) begin
     env.cmd_q.delete(i);
     break;
@@ -350,6 +446,7 @@ task automatic hosts_jtag_push(word64_t word, realtime at);
     hosts_push_state = PUSH_ACCEPTED;
     return;
   end
+  if (word[63:60] == OP_SIGNATURE) hosts_sig_saved = env.sig_pushed.copy();
   hosts_level(null, push_edge, lo, hi, running);
   held_run = (running >= 0) ? env.cmd_q[running].run : null;
   cmd = env.expect_command(word);
@@ -714,7 +811,12 @@ task automatic hosts_jtag_host();
     if (hosts_tracing)
       tb_note($sformatf("random_hosts: JTAG step %0d at %0.1f MHz from state %s", pick, hosts_mhz,
                         env.jtag.state.name()));
-    if (pick < 25) hosts_jtag_command(hosts_word(1), $urandom_range(4));
+    if (pick < 25) begin
+      word64_t word = hosts_word(1);
+      hosts_scan_signature = hosts_signature_run(word);
+      hosts_jtag_command(word, $urandom_range(4));
+      hosts_scan_signature = 0;
+    end
     else if (pick < 60) hosts_jtag_result();
     else if (pick < 70) hosts_jtag_status();
     else if (pick < 80) hosts_jtag_other();
@@ -1029,6 +1131,9 @@ task automatic test_random_hosts();
   hosts_status_optional = 0;
   hosts_mid_phase       = 0;
   hosts_push_optional   = 0;
+  hosts_scan_signature  = 0;
+  hosts_sig_saved       = null;
+  hosts_queued.delete();
   hosts_tcks            = 0;
   hosts_push_tck        = 0;
   hosts_idle_after_push = 0;
@@ -1063,9 +1168,9 @@ task automatic test_random_hosts();
   wait_cycles(50);
   env.check_results();
   expect_idle_status("status register at the end");
-  tb_note($sformatf("random_hosts: %0d APB pushes (%0d refused), %0d JTAG pushes (%0d refused), %0d records by APB, %0d by JTAG, %0d EMPTY, %0d TAP resets, %0d irq checks over a read",
+  tb_note($sformatf("random_hosts: %0d APB pushes (%0d refused), %0d JTAG pushes (%0d refused), %0d records by APB, %0d by JTAG, %0d EMPTY, %0d TAP resets, %0d irq checks over a read, %0d SIGNATURE and %0d misr RUN words drawn",
                     hosts_apb_pushes, hosts_apb_refused, hosts_jtag_pushes, hosts_jtag_refused,
                     hosts_apb_records, hosts_jtag_records, hosts_jtag_empty, hosts_tap_resets,
-                    hosts_irq_checks));
+                    hosts_irq_checks, hosts_signatures, hosts_misr_runs));
   finish("random_hosts");
 endtask
