@@ -123,6 +123,21 @@ def shares(pool, count):
     return share
 
 
+def changed_lines(root, since):
+    # Lines added or changed since a revision, from git's zero-context diff
+    result = subprocess.run(["git", "-C", root, "diff", "-U0", since, "--", "rtl"],
+                            capture_output=True, text=True, check=True)
+    changed, path = set(), None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, length = int(match.group(1)), int(match.group(2) or "1")
+            changed.update((path, number) for number in range(first, first + length))
+    return changed
+
+
 def draw(args):
     rows = []
     if os.path.exists(args.table):
@@ -132,6 +147,9 @@ def draw(args):
     pool = [c for c in candidates(args.root) if (c[0], str(c[1])) not in taken]
     if args.units:
         pool = [c for c in pool if c[3] in args.units.split(",")]
+    if args.changed_since:
+        changed = changed_lines(args.root, args.changed_since)
+        pool = [c for c in pool if (c[0], c[1]) in changed]
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for unit, count in sorted(shares(pool, args.count).items()):
         for kind, kind_count in (("control", count - count // 2), ("data", count // 2)):
@@ -332,6 +350,7 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--units", default="")
+    p_draw.add_argument("--changed-since", default="")
     p_draw.add_argument("--root", default=".")
     p_run = sub.add_parser("run")
     p_run.add_argument("--table", required=True)
