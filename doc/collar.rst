@@ -84,7 +84,8 @@ Operation       Memory access         Result         Effect
 =============== ===================== ============== =============================
 ``TOP_IDLE``    none                  none           none
 ``TOP_READ``    read at ``addr``      ``RK_READ``    fail map against the expected
-                                                     word
+                                                     word, or the read word in
+                                                     signature mode
 ``TOP_WRITE``   write at ``addr``     none           a transparent write at the
                                                      save address moves the
                                                      dirty flag
@@ -112,12 +113,14 @@ Field       Content of a result
 ``valid``   High for one cycle per result
 ``source``  The collar index
 ``kind``    The result kind from the table above
-``fail``    ``RK_READ`` and ``RK_CHECK``: the fail map is not zero.
+``fail``    ``RK_READ`` and ``RK_CHECK``: the fail map is not zero,
+            and always zero for a read in signature mode.
             ``RK_SAVED``: the save register was not loaded (outside
             test mode, or the save read was refused).
             ``RK_EXITED``: the collar was not in test mode when the
             exit reached it. Zero for every other kind
-``map``     ``RK_READ``: expected XOR read data, masked to the width.
+``map``     ``RK_READ``: expected XOR read data, masked to the width,
+            or in signature mode the read data masked to the width.
             ``RK_CHECK``: all ones over the width.
             ``RK_STATUS``: the repair register in bits ``REPAIR_W-1:0``.
             Zero for every other kind
@@ -147,6 +150,15 @@ collar folds the pattern bit and the polarity into one inversion flag from the
 bus fields as it captures the operation, and gives both generators that flag
 as the polarity, with the solid pattern and zero address bits, so the address
 bits do not fan out to every data bit in either stage.
+
+A read whose descriptor has the ``signature`` bit set runs in signature mode.
+The generator then gives a zero word, so the fail map stage passes the read
+word, masked to the width, unchanged, and the collar clears ``fail`` for that
+read. The answer leaves in the same cycle as a compared read of the same
+latency. The write generator always gets the bit cleared, so a write in
+signature mode writes the same word as in compare mode. A ``TOP_CHECK`` with
+the bit set compares zero with its inverse and still returns all ones with
+``fail`` set, so the forced-mismatch check at job start works in both modes.
 
 
 Pipeline
@@ -339,22 +351,26 @@ checked in its exact cycle.
 
 The tests cover every operation at every latency, back-to-back reads and
 writes at one address, every pattern and background at both polarities,
-injected corruption with its exact fail map, a grant at each of the 16 possible
-cycles and a refusal, the write-back at exit, transparent writes to a word
-other than the saved one (which must leave the dirty flag alone), save reads
-refused while the saved word is inverted (at a new word and at the saved word)
-followed by the exit or by a restoring write, ``rst_n`` at each cycle of a
-transparent word with an access from both sides in the first cycle after
-reset, ``rst_n`` during traffic, ``por_n`` alone in test mode followed by
-operations and the marked exit, the repair chain and ``por_n``. The checker
-``nmb_collar_chk`` is bound to every collar and asserts the handshake timing,
-the exclusive use of the memory port, one result per operation with its tag at
-its fixed latency, the zero return bus, the marked exit, the write-back at
-exit and in reset, the saved word and address kept while the flag is set, and
-the stability of the repair port.
+injected corruption with its exact fail map, signature reads at every latency
+(the read word of the memory model, corrupted or not, with no fail, back to
+back with compared reads and checks, and clean outside test mode), a grant at
+each of the 16 possible cycles and a refusal, the write-back at exit,
+transparent writes to a word other than the saved one (which must leave the
+dirty flag alone), save reads refused while the saved word is inverted (at a
+new word and at the saved word) followed by the exit or by a restoring write,
+``rst_n`` at each cycle of a transparent word with an access from both sides
+in the first cycle after reset, ``rst_n`` during traffic, ``por_n`` alone in
+test mode followed by operations and the marked exit, the repair chain and
+``por_n``. Random descriptors set the signature bit in one operation of four.
+The checker ``nmb_collar_chk`` is bound to every collar and asserts the
+handshake timing, the exclusive use of the memory port, one result per
+operation with its tag at its fixed latency, the zero return bus, a signature
+read that never fails, the marked exit, the write-back at exit and in reset,
+the saved word and address kept while the flag is set, and the stability of
+the repair port.
 
 Run the tests with ``make test-collar`` (small build, seeds 1 to 3) and
 ``make test-collar_large`` (large build, seeds 4 and 5). ``make formal`` proves
-the ownership of the memory port, ``func_busy``, the write-back and the
-answer timing for memories 9 and 14 of the small build (see Formal
-proofs).
+the ownership of the memory port, ``func_busy``, the write-back, the
+answer timing and the answer of a signature read (the read word, no fail)
+for memories 9 and 14 of the small build (see Formal proofs).

@@ -89,9 +89,12 @@ Collar ownership         Small build, memory 14 (80     PDR                     
 Collar, covers           Small build, memory 9          BMC, 24 steps           Request served after
                                                                                 waiting at step 4,
                                                                                 write-back at exit and
-                                                                                in reset at step 6, grant
-                                                                                in the last enter cycle
-                                                                                and refusal at step 17
+                                                                                in reset at step 6,
+                                                                                signature read of a
+                                                                                nonzero word at step 8,
+                                                                                grant in the last enter
+                                                                                cycle and refusal at
+                                                                                step 17
 Engine watchdog          Small build, group 0, any      Induction, 4 steps      Proved, unbounded
                          ``WATCHDOG`` from 64
 Engine watchdog, covers  ``WATCHDOG`` 8                 BMC, 32 steps           Give-up after a read or
@@ -426,6 +429,10 @@ Assertion                      Property
                                stage, and every enter 3 + L cycles after its
                                decision, in order, with its kind and tag, and
                                nothing else appears on the return bus
+``a_signature_read``           A read in signature mode answers with
+                               ``fail`` low and the memory's read data of
+                               its compare stage, masked to the width, as
+                               its map, or a zero map outside test mode
 ============================== ==============================================
 
 A functional request is lost when the memory never performs it. The master
@@ -435,8 +442,9 @@ after a cycle without a request. So every request is performed in the first
 cycle in which ``func_busy`` is low, and a grant never cuts one off. Both
 proofs are unbounded, so they hold in every reachable state, for any
 sequence of operations, resets and functional traffic within the
-assumptions. The fail flags and fail maps of the answers are not part of
-this proof.
+assumptions. Apart from signature reads, the fail flags and fail maps of the
+answers are not part of this proof. A cover reaches a signature read that
+returns a nonzero word.
 
 Engine watchdog
 ---------------

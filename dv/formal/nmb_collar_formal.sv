@@ -250,9 +250,11 @@ module nmb_collar_formal
   // Expect one answer 3 + L cycles after each decode or enter decision, in
   // order and with its tag. A reset drops the answers in flight.
   typedef struct packed {
-    logic   valid;
+    logic valid;
     rkind_e kind;
-    tag_t   tag;
+    tag_t tag;
+    logic signature;
+    logic access;
   } answer_t;
 
   answer_t answer_due[LATENCY+3];
@@ -270,8 +272,10 @@ module nmb_collar_formal
       answer_now.kind  = grant ? RK_GRANT : RK_REFUSE;
       answer_now.tag   = enter_wait ? enter_tag : in_tag;
     end else if (in_hit && in_op inside {TOP_READ, TOP_SAVE, TOP_CHECK, TOP_STATUS, TOP_EXIT}) begin
-      answer_now.valid = 1'b1;
-      answer_now.tag   = in_tag;
+      answer_now.valid     = 1'b1;
+      answer_now.tag       = in_tag;
+      answer_now.signature = (in_op == TOP_READ) && in_desc.signature;
+      answer_now.access    = access;
       unique case (in_op)
         TOP_READ: answer_now.kind = RK_READ;
         TOP_SAVE: answer_now.kind = RK_SAVED;
@@ -292,6 +296,15 @@ module nmb_collar_formal
         answer_due[i] <= answer_due[i+1];
       end
     end
+  end
+
+  // Keep the read data of the compare stage, two cycles before the answer
+  word_t read_word_q;
+  word_t read_word_qq;
+
+  always_ff @(posedge clk) begin
+    read_word_q  <= mem_rdata & WIDTH_MASK;
+    read_word_qq <= read_word_q;
   end
 
   // Predict the owner and the access of the memory port
@@ -342,6 +355,9 @@ module nmb_collar_formal
       assert (rbus.valid == answer_due[0].valid && (!rbus.valid ||
                               (rbus.kind == answer_due[0].kind && rbus.tag == answer_due[0].tag &&
                                rbus.source == COLLAR_W'(INDEX))));
+      a_signature_read :
+      assert (!rbus.valid || !answer_due[0].signature || (!rbus.fail &&
+          rbus.map == (answer_due[0].access ? read_word_qq : '0)));
       a_request_served :
       assert (!held_q || func_busy || (mem_ce && mem_we == held_we &&
                                  mem_addr == (held_addr & ADDR_MASK)));
@@ -350,8 +366,8 @@ module nmb_collar_formal
     end
   end
 
-  // Reach a late grant, a refusal, the write-back at exit and in reset, and a
-  // request served after waiting
+  // Reach a late grant, a refusal, the write-back at exit and in reset, a
+  // request served after waiting and a signature read of a nonzero word
   always_comb begin
     if (checking) begin
       c_grant_last :
@@ -360,6 +376,7 @@ module nmb_collar_formal
       c_exit_restore : cover (restore_q && rst_n);
       c_reset_restore : cover (restore_q && !rst_n);
       c_request_waited : cover (held_q && !func_busy);
+      c_signature_read : cover (rbus.valid && answer_due[0].signature && rbus.map != '0);
     end
   end
 

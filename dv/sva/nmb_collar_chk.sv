@@ -142,6 +142,7 @@ module nmb_collar_chk
   tag_t tag_delay[RESULT_DELAY+1];
   rkind_e kind_delay[RESULT_DELAY+1];
   logic outside_delay[RESULT_DELAY+1];
+  logic signature_delay[RESULT_DELAY+1];
   logic [REPAIR_PORT_W-1:0] repair_port;
   logic [REPAIR_PORT_W-1:0] repair_port_q;
 
@@ -158,6 +159,7 @@ module nmb_collar_chk
   assign tag_delay[0]     = in_tag;
   assign kind_delay[0]    = fixed_kind;
   assign outside_delay[0] = !test_q;
+  assign signature_delay[0] = in_hit && (in_op == TOP_READ) && in_desc.signature;
   assign repair_port      = {rep_row_en, rep_row_addr, rep_col_en, rep_col_bit};
 
   always_ff @(posedge clk) begin
@@ -170,6 +172,7 @@ module nmb_collar_chk
       tag_delay[i]     <= tag_delay[i-1];
       kind_delay[i]    <= kind_delay[i-1];
       outside_delay[i] <= outside_delay[i-1];
+      signature_delay[i] <= signature_delay[i-1];
     end
   end
 
@@ -180,7 +183,8 @@ module nmb_collar_chk
   assign test_in_range = ((mem_addr & ~ADDR_MASK) == '0) && ((mem_wdata & ~WIDTH_MASK) == '0);
   assign return_zero = (ret_source == '0) && (ret_kind == rkind_e'(0)) && !ret_fail &&
       (ret_map == '0) && (ret_tag == '0);
-  assign compare_result = ret_valid && ((ret_kind == RK_READ) || (ret_kind == RK_CHECK));
+  assign compare_result = ret_valid && ((ret_kind == RK_READ) || (ret_kind == RK_CHECK)) &&
+      !signature_delay[RESULT_DELAY];
   assign map_consistent = (ret_fail == (ret_map != '0)) && ((ret_map & ~WIDTH_MASK) == '0);
   assign check_result = ret_valid && (ret_kind == RK_CHECK);
   assign restore_write = func_busy && !test_q && mem_ce && mem_we && (mem_addr == save_addr_past);
@@ -278,6 +282,12 @@ module nmb_collar_chk
   a_fail_is_map :
   assert property (disable iff (!ctrl_rst_n) compare_result |-> map_consistent)
   else $error("collar %0d: fail flag or map inconsistent", MEM);
+
+  // A signature read answers with the read word and never fails
+  a_signature_read :
+  assert property (disable iff (!ctrl_rst_n)
+      ret_valid && signature_delay[RESULT_DELAY] |-> !ret_fail && ((ret_map & ~WIDTH_MASK) == '0))
+  else $error("collar %0d: signature read failed or its word exceeds the width", MEM);
 
   a_exit_marked :
   assert property (disable iff (!ctrl_rst_n)

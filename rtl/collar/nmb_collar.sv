@@ -304,9 +304,10 @@ module nmb_collar
   // inversion flag at the input register, as for the expected word, so that
   // the address bits do not fan out to every data bit on the write path.
   always_comb begin
-    write_desc          = in_desc;
-    write_desc.pattern  = PAT_SOLID;
-    write_desc.polarity = in_invert;
+    write_desc           = in_desc;
+    write_desc.pattern   = PAT_SOLID;
+    write_desc.polarity  = in_invert;
+    write_desc.signature = 1'b0;
   end
 
   nmb_dgen #(
@@ -410,10 +411,15 @@ module nmb_collar
       .word   (expected)
   );
 
-  // Compare the read data, or the inverse of the expected word for a check
+  // Compare the read data, or the inverse of the expected word for a check. A
+  // signature read compares with a zero word and never fails, so its map is the
+  // read word masked to the width.
+  logic signature_read;
+
   assign compare = head.valid &&
       ((head.kind == RK_CHECK) || ((head.kind == RK_READ) && head.access));
   assign compare_data = (head.kind == RK_CHECK) ? ~expected : mem_rdata;
+  assign signature_read = (head.kind == RK_READ) && head.desc.signature;
 
   always_comb begin
     if (head.kind == RK_STATUS) begin
@@ -441,7 +447,7 @@ module nmb_collar
     end else begin
       m_valid   <= head.valid;
       m_kind    <= head.kind;
-      m_compare <= compare;
+      m_compare <= compare && !signature_read;
       m_skipped <= skipped;
       m_tag     <= head.tag;
     end

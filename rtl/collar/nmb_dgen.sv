@@ -45,7 +45,15 @@ module nmb_dgen
     endcase
   end
 
-  assign word = WIDTH_MASK & (desc.transparent ? save ^ {MAX_WIDTH{desc.polarity}}
-                                               : background ^ {MAX_WIDTH{flip ^ desc.polarity}});
+  // Give no expected word for a signature read, so that its fail map is the read word
+  always_comb begin
+    if (desc.signature) begin
+      word = '0;
+    end else if (desc.transparent) begin
+      word = WIDTH_MASK & (save ^ {MAX_WIDTH{desc.polarity}});
+    end else begin
+      word = WIDTH_MASK & (background ^ {MAX_WIDTH{flip ^ desc.polarity}});
+    end
+  end
 
 endmodule

@@ -272,6 +272,7 @@ module tb_collar;
     desc.bg          = BG_W'($urandom_range(NUM_BG - 1));
     desc.polarity    = 1'($urandom_range(1));
     desc.transparent = 1'b0;
+    desc.signature   = ($urandom_range(3) == 0);
     return desc;
   endfunction
 
@@ -282,6 +283,7 @@ module tb_collar;
     desc.bg          = BG_W'(bg);
     desc.polarity    = polarity;
     desc.transparent = transparent;
+    desc.signature   = 1'b0;
     return desc;
   endfunction
 
@@ -556,7 +558,9 @@ module tb_collar;
     item.kind = RK_READ;
     unique case (op)
       TOP_READ: begin
-        if (model_test[d]) begin
+        if (model_test[d] && desc.signature) begin
+          item.map = (model_mem[d][location] ^ corruption(d, location)) & width_mask(d);
+        end else if (model_test[d]) begin
           content   = model_mem[d][location] ^ corruption(d, location);
           item.map  = (model_word(d, desc, address) ^ content) & width_mask(d);
           item.fail = item.map != '0;
@@ -878,6 +882,70 @@ module tb_collar;
       corrupt_on[d] = 1'b0;
     end
     leave(d);
+  endtask
+
+  // Scenario: signature reads give the read word and never fail
+  task automatic test_signature(int d);
+    maddr_t addresses [8];
+    desc_t  desc;
+    desc_t  read_desc;
+    $display("collar tb: memory %0d (latency %0d, width %0d), signature reads", DUT_MEM[d],
+             latency(d), geometry(d).width);
+
+    // Outside test mode the answer is clean
+    quiesce();
+    read_desc = random_desc();
+    read_desc.signature = 1'b1;
+    send(d, TOP_READ, random_address(d), read_desc);
+    wait_results(d);
+
+    set_traffic(FUNC_RANDOM, 30);
+    enter_expect(d, 1'b1);
+    set_traffic(FUNC_RANDOM, 60);
+    addresses[0] = '0;
+    addresses[1] = last_address(d);
+    for (int i = 2; i < 8; i++) addresses[i] = random_address(d);
+
+    // Writes in signature mode write the generated word, reads return the word in every cycle
+    for (int round = 0; round < 4; round++) begin
+      desc = random_desc();
+      desc.signature = 1'(round % 2);
+      foreach (addresses[i]) send(d, TOP_WRITE, addresses[i], desc);
+      read_desc = desc;
+      read_desc.signature = 1'b1;
+      foreach (addresses[i]) send(d, TOP_READ, addresses[i], read_desc);
+      send(d, TOP_CHECK, addresses[0], read_desc);
+      foreach (addresses[i]) begin
+        send(d, TOP_READ, addresses[i], read_desc);
+        send(d, TOP_READ, addresses[i], desc);
+      end
+    end
+
+    // A corrupted word is returned as read, with no fail
+    wait_results(d);
+    corrupt_addr[d] = linear_address(d, addresses[2]);
+    corrupt_mask[d] = random_word();
+    corrupt_on[d]   = 1'b1;
+    send(d, TOP_READ, addresses[2], read_desc);
+    send(d, TOP_READ, addresses[2], desc);
+    wait_results(d);
+    corrupt_on[d] = 1'b0;
+
+    // Signature and compare reads at random, back to back
+    for (int i = 0; i < 200; i++) begin
+      int unsigned choice;
+      desc   = random_desc();
+      choice = random_up_to(4);
+      unique case (choice)
+        0, 1:    send(d, TOP_READ, addresses[$urandom_range(7)], desc);
+        2:       send(d, TOP_WRITE, addresses[$urandom_range(7)], desc);
+        3:       send(d, TOP_CHECK, addresses[$urandom_range(7)], desc);
+        default: send(d, TOP_IDLE, addresses[$urandom_range(7)], desc);
+      endcase
+    end
+    wait_results(d);
+    leave(d);
+    check_memories("signature reads");
   endtask
 
   // Scenario: functional requests in every cycle but one around entry
@@ -1355,6 +1423,7 @@ module tb_collar;
     for (int d = 0; d < NUM_DUT; d++) test_patterns(d);
     for (int d = 0; d < NUM_DUT; d++) test_back_to_back(d);
     for (int d = 0; d < NUM_DUT; d++) test_corruption(d);
+    for (int d = 0; d < NUM_DUT; d++) test_signature(d);
     for (int d = 0; d < NUM_DUT; d++) test_enter_gaps(d);
     for (int d = 0; d < NUM_DUT; d++) test_refusal(d);
     for (int d = 0; d < NUM_DUT; d++) test_save_refused(d);
