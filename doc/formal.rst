@@ -55,9 +55,11 @@ JTAG push crossing,      Full size                      BMC, 80 steps           
 covers
 Link node, acceptance    Small build, group 0           Induction, 20 steps     Proved, unbounded
 Link node, order         Small build, group 0           Induction, 20 steps     Proved, unbounded
-Link node, covers        Small build, group 0           BMC, 40 steps           Gap refused at step 20,
-                                                                                repeat acknowledged at
-                                                                                step 34, second command
+Link node, covers        Small build, group 0           BMC, 40 steps           Gap refused, signature
+                                                                                write and fetch handed
+                                                                                over at step 20, repeat
+                                                                                acknowledged at step 34,
+                                                                                second command
                                                                                 acknowledged at step 36
 Link node, order covers  Small build, group 0           BMC, 36 steps           Repeat acknowledged at
                                                                                 step 34
@@ -208,8 +210,12 @@ current epoch, outside a stop, as follows:
 ========================================= ===================================
 Frame                                     Outcome
 ========================================= ===================================
-Expected ``seq``, no command held         Held and offered to the group
-Expected ``seq``, command held            Dropped
+Expected ``seq`` and a known kind, no     Held and offered to the group
+command held
+Expected ``seq`` and a known kind,        Dropped
+command held
+Expected ``seq`` and a kind that no       Refused, ``protocol_error`` for one
+command has                               cycle
 Other ``seq``, a command already handed   Acknowledged again with its own
 over in this epoch                        ``seq``, not run
 Other ``seq``, nothing handed over yet    Refused, ``protocol_error`` for one
@@ -221,8 +227,9 @@ sent
 A command that the group takes is acknowledged with its ``seq``, and the
 other ``seq`` is expected next. The proof shows at every cycle:
 
-- ``job``, ``dreq``, ``ucode`` and ``infield`` are offered exactly while the
-  reference holds a command of that kind, with its payload.
+- ``job``, ``dreq``, ``ucode``, ``infield``, ``sig`` and ``sreq`` are
+  offered exactly while the reference holds a command of that kind, with its
+  payload.
 - ``protocol_error`` is high exactly in the cycle after a refused frame.
 - ``stop_out`` and ``stop`` follow the stop line one cycle late, and the
   fault line stays low.
@@ -235,7 +242,8 @@ other ``seq`` is expected next. The proof shows at every cycle:
 
 The order task adds the centre's side. The harness keeps a stop-and-wait
 sender with the current and the previous command of each epoch. The solver
-picks the payload and kind of each command. The sender moves to a new command
+picks the payload and kind of each command, among the six kinds that the
+link defines. The sender moves to a new command
 only after the node has sent a ``CACK`` of the current ``seq`` in the current
 epoch, and then whenever the solver chooses. These assumptions are added:
 

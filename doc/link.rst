@@ -43,7 +43,8 @@ Field      Bits     Meaning
 ========== ======== ===========================================================
 occupied   1        the slot carries a frame
 frame      2        frame type, below
-kind       2        ``dn_kind_e`` of a command, ``up_kind_e`` of a message
+kind       3        ``dn_kind_e`` of a command, ``up_kind_e`` of a message
+                    (``KIND_W``)
 group      GROUP_W  the group that sends or receives the frame
 seq        1        sequence number of the frame, or of the frame acknowledged
 epoch      1        epoch of the group when the frame was written
@@ -56,23 +57,51 @@ included.
 ========= ======== ====== ==================================================
 Frame     Code     From   Meaning
 ========= ======== ====== ==================================================
-``CMD``   0        centre a command (job, DIAG request, microcode write or
-                          in-field start)
+``CMD``   0        centre a command (job, DIAG request, microcode write,
+                          in-field start, signature write or signature
+                          fetch)
 ``CACK``  1        group  acknowledges the command with the given ``seq``
-``RES``   2        group  one fragment of a message (job result, DIAG entry or
-                          in-field event)
+``RES``   2        group  one fragment of a message (job result, DIAG entry,
+                          signature answer or in-field event)
 ``RACK``  3        centre acknowledges the fragment with the given ``seq``
 ========= ======== ====== ==================================================
 
 A command fills the payload from bit 0 and always fits one slot. A message
 longer than the payload (a DIAG entry) is sent as fragments of the payload
 width, lowest bits first, and the centre joins them again. In both builds a
-job result and an in-field event take one slot each, and a DIAG entry takes
-two. The payload is sized by the largest command, which is the job (97 bits)
-in the large build and the in-field start (81 bits) in the small build.
+job result, a signature answer and an in-field event take one slot each, and
+a DIAG entry takes two. The payload is sized by the largest command, which is
+the job (98 bits) in the large build and the in-field start (81 bits) in the
+small build.
+
+================================ ================ ===== =====
+Message                          Kind             Small Large
+================================ ================ ===== =====
+Job (``job_t``)                  ``DN_JOB``       67    98
+DIAG request (``diag_req_t``)    ``DN_DIAG_REQ``  9     10
+Microcode write (``ucode_wr_t``) ``DN_UCODE``     23    23
+In-field start (``infield_t``)   ``DN_INFIELD``   81    81
+Signature write (``sig_wr_t``)   ``DN_SIGNATURE`` 53    54
+Signature fetch (``sig_req_t``)  ``DN_SIG_FETCH`` 5     6
+Job result (``jres_t``)          ``UP_RESULT``    49    79
+DIAG entry (``diag_rsp_t``)      ``UP_DIAG``      132   207
+In-field event (``event_t``)     ``UP_EVENT``     36    39
+Signature answer (``sig_rsp_t``) ``UP_SIGNATURE`` 52    52
+Header (``header_t``)                             10    12
+================================ ================ ===== =====
+
+Signature mode leaves the slot as it was. The 3-bit kind makes the header 10
+bits (small) and 12 bits (large), which still fill two beats. The job's
+signature bit makes the large build's job 98 bits, which still fits its 104
+payload bits, and the signature frames are shorter than the largest command
+and than the DIAG entry. ``HEADER_BEATS`` is therefore 2 in both builds,
+``PAYLOAD_BEATS`` 11 (small) and 13 (large), ``SLOT_BEATS`` 15 and 17 and
+``FRAGMENTS`` 2, and ``LAP``, ``QUIET`` and ``TIMEOUT`` keep the values given
+under Timing. The link testbench checks these figures at the start of every
+test.
 
 The lane width follows from the slot length and the round trip. The job
-command in the large build is 97 bits, so 8 bits give a 17-beat slot and a
+command in the large build is 98 bits, so 8 bits give a 17-beat slot and a
 ``LAP`` of 62 cycles, against 100 cycles with 4 bits. The 9 lane wires sit
 beside the link's 24 stop, idle and fault lines of the large build, so a
 narrower lane would save little.
@@ -142,22 +171,29 @@ pending frame or an empty slot. It also writes its frames into empty slots.
 An acknowledgement goes before a message fragment.
 
 A command with the expected sequence number, the node's epoch and good check beats
-is held in the node and offered to the group on ``job``, ``dreq``, ``ucode`` or
-``infield`` of ``nmb_job_if``. When the group takes it, the node acknowledges
-it and expects the other sequence number. ``ucode_valid`` and ``infield_valid``
-are one-cycle pulses that need no ready, so a microcode write or an in-field
-start is taken in the cycle after it arrives. A duplicate of the command still
-held is dropped, and a duplicate of the previous command is acknowledged again
-without being run.
+is held in the node and offered to the group on ``job``, ``dreq``, ``ucode``,
+``infield``, ``sig`` or ``sreq`` of ``nmb_job_if``, by its kind. When the group
+takes it, the node acknowledges it and expects the other sequence number.
+``ucode_valid`` and ``infield_valid`` are one-cycle pulses that need no ready,
+so a microcode write or an in-field start is taken in the cycle after it
+arrives. A signature write (``sig``) and a signature fetch (``sreq``) are held
+until the group raises ``sig_ready`` or ``sreq_ready``, as a job and a DIAG
+request are, so the acknowledgement of a signature write tells the centre that
+the group has taken the chunk. A duplicate of the command still held is
+dropped, and a duplicate of the previous command is acknowledged again without
+being run. A group that holds a command back through eight timeouts of the
+centre is therefore marked unreachable.
 
 Messages
 ~~~~~~~~
 
 A node takes one message at a time from the group: a job result (``res``), a
-DIAG entry (``drsp``) or an in-field event (``evt``). A job result goes before
-a DIAG entry. When an event is offered together with either of them, the two
-sides take turns. After the node has taken a result or DIAG entry, a waiting
-event goes next, and after an event, a waiting result or DIAG entry goes next.
+DIAG entry (``drsp``), a signature answer (``srsp``) or an in-field event
+(``evt``). A job result goes before a DIAG entry, and a DIAG entry before a
+signature answer. When an event is offered together with one of them, the two
+sides take turns. After the node has taken a result, DIAG entry or signature
+answer, a waiting event goes next, and after an event, a waiting result, DIAG
+entry or signature answer goes next.
 Neither side can therefore hold the other off for more than one message. The
 node sends the fragments of a message one by one, each with the next sequence
 number, and each waits for its acknowledgement. Events share the sequence
@@ -173,10 +209,10 @@ acknowledgement and is sent again later. A duplicate of an earlier fragment is
 acknowledged again and dropped.
 
 A group therefore must not have a second message ready before the scheduler
-has taken the first. The scheduler meets this by sending a group its next job
-or DIAG request only after it has taken the answer to the last one. DIAG
-entries are pulled one request at a time, so the result FIFO provides the
-flow control.
+has taken the first. The scheduler meets this by sending a group its next job,
+DIAG request or signature fetch only after it has taken the answer to the last
+one. DIAG entries and signature chunks are pulled one request at a time, so
+the result FIFO provides the flow control.
 
 An event frame goes to the group's event register, which is separate from the
 message buffer, so a result or DIAG entry that waits for the up port never
@@ -185,6 +221,28 @@ stored and acknowledged when the register is empty, and is dropped without an
 acknowledgement otherwise. The event registers go to the up port ahead of the
 message buffers, by round robin among the groups, with ``up_kind`` set to
 ``UP_EVENT`` and the event zero-extended.
+
+Signature writes and fetches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler sends one chunk of a SIGNATURE command as a ``DN_SIGNATURE``
+command with a ``sig_wr_t`` in the low bits of ``dn_payload``, and the fetch
+of one chunk of a last signature as a ``DN_SIG_FETCH`` command with a
+``sig_req_t``. The bits above them are zero.
+
+A signature write has no answer. Its acknowledgement leaves the node only
+after the group has taken the chunk, so the write is done when
+``dn_ready[g]`` rises again after the take, as for an in-field start. When
+``unreachable[g]`` rises first, the chunk may or may not have been written,
+and when a stop comes first, the centre drops the write if it holds it.
+
+A fetch is answered with one message, as a DIAG request is: ``up_valid`` with
+``up_kind`` set to ``UP_SIGNATURE`` and the ``sig_rsp_t`` zero-extended in
+``up_payload``. The answer fits one slot, and the centre expects it from the
+first send of the fetch until it is stored. The scheduler takes it in the
+cycle it is offered, as it takes a DIAG entry, and sends the group no other
+job, DIAG request or fetch before that. A stop drops a fetch or an answer
+that the centre holds and has not offered, as it does for a DIAG request.
 
 Event acknowledgement bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -302,9 +360,11 @@ input, and the centre three cycles after.
 ============== ================================================ ===============
 Receiver       Frame of the current epoch                       Outcome
 ============== ================================================ ===============
-node           ``CMD`` with the expected ``seq``                held, or
-                                                                dropped while a
+node           ``CMD`` with the expected ``seq`` and a known    held, or
+               kind                                             dropped while a
                                                                 command is held
+node           ``CMD`` with the expected ``seq`` and a kind     error
+               that no command has
 node           ``CMD`` with the other ``seq``, after a command  acknowledged
                was handed over in this epoch                    again
 node           ``CMD`` with the other ``seq``, before any       error
@@ -331,11 +391,14 @@ centre         ``CMD`` or ``RACK``                              error
 
 A fragment fits when it answers what the centre has sent and sits in its
 place. A job result is expected from the first send of a job until the
-result is stored, and a DIAG entry likewise for a DIAG request, because a
-group has at most one of them open. An event is expected at any time. A job
-result and an event are a single fragment with ``last`` set, and a DIAG entry
-takes ``FRAGMENTS`` fragments (2 in both builds) with ``last`` set on the
-final one only. The centre never receives a
+result is stored, a DIAG entry likewise for a DIAG request and a signature
+answer for a signature fetch, because a group has at most one of them open.
+An event is expected at any time. A job result, a signature answer and an
+event are a single fragment with ``last`` set, and a DIAG entry takes
+``FRAGMENTS`` fragments (2 in both builds) with ``last`` set on the final one
+only. A fragment of a kind that no message has (4 to 7) never fits, and
+neither does a command of a kind that no command has (6 and 7), which the
+node refuses. The centre never receives a
 ``CMD`` or ``RACK``, because the node of its group takes every such slot.
 ``last`` of commands and acknowledgements and ``kind`` of acknowledgements are
 not checked.
@@ -412,6 +475,16 @@ any time, except that a sender retries only when neither its frame nor the
 answer is on the ring, and a quiet period ends only when the ring holds no
 frame of its group. The RTL gets both from ``TIMEOUT`` and ``QUIET`` being
 longer than a round trip, which the checker asserts (below).
+
+The signature write and the signature fetch add payload kinds under
+unchanged rules, so the model is unchanged. A fetch is a command answered by
+one message, which is how the model treats every command. A write has no
+answer, as a microcode write, and the node acknowledges it only when the group
+takes it, which is how the model acknowledges every command ("group takes a
+command" runs only while the group is free). The centre's check that an
+answer fits the command sent, which adds the signature answer beside the job
+result and the DIAG entry, is a payload check that the model leaves out with
+the payloads.
 
 The model checks that:
 
@@ -557,11 +630,29 @@ Test                   Case
                        ``protocol_error`` at the right end, the same frames
                        with broken check beats, of the old epoch or during a
                        stop do not, and neither do repeats of the last
-                       command, result and acknowledgements
+                       command, result, signature answer and
+                       acknowledgements. The forged frames include a command
+                       and a fragment of unknown kinds, a signature answer
+                       with no fetch sent or where a result is due, and a
+                       result, a DIAG entry or a two-fragment answer where a
+                       signature answer is due
+``link_signature``     at the first and the last group: signature writes and
+                       fetches on a clean ring, with lost commands, lost
+                       acknowledgements (duplicates acknowledged again and not
+                       run), lost answers and lost answer acknowledgements
+                       (duplicate answers acknowledged again and dropped), a
+                       write that the group holds back while the centre
+                       retries, and a stop while a write or a fetch waits at
+                       the node, while a write's acknowledgement is on the
+                       ring and while a fetch answer is on the ring, each
+                       followed by a command that must run once. Then random
+                       traffic of every kind with lost slots, bit errors,
+                       copies, stops, events and in-field starts
 ``*_large``            ``link_smoke``, ``link_random``, ``link_unreachable``,
                        ``link_giveup``, ``link_events``,
-                       ``link_backpressure``, ``link_beats``, ``link_pairs``
-                       and ``link_protocol`` in the large build, and
+                       ``link_backpressure``, ``link_beats``, ``link_pairs``,
+                       ``link_protocol`` and ``link_signature`` in the large
+                       build, and
                        ``link_directed_large``, which runs ``link_dr5``.
                        ``link_dr4``, ``link_reset`` and ``link_infield`` run
                        in the small build only
@@ -591,9 +682,12 @@ Signal            Driven by                            Read by
 ================= ==================================== ================
 
 A slot starts on the beat with ``start`` set, and the header is in the first
-beats as described under Slots. In both builds the first beat holds
-``occupied``, ``frame`` and ``group``, so a forcing process can decide from it
-alone what to do with the rest of the slot. Force a beat just after the clock
+beats as described under Slots. In the small build the first beat holds
+``occupied``, ``frame``, ``kind``, ``group`` and ``seq``, so a forcing process
+can decide from it alone what to do with the rest of the slot. In the large
+build the first beat ends with the two upper bits of ``group``, and the lowest
+bit of ``group`` is bit 7 of the second beat, so a process that selects by
+group must wait for the second beat there. Force a beat just after the clock
 edge that drives it, from the value at the driving port, and release it only
 after the next edge, at which the reader samples it. A release before that
 edge gives the reader the driver's value again.

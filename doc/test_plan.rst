@@ -593,7 +593,7 @@ host, host_large                 small 1 and 2,    Host alone: reset values,
                                                    traffic, ``tck`` stopped in
                                                    every TAP state, random
                                                    traffic at 5 to 50 MHz
-``link_*`` (23 tests)            small and large,  Link, Tests
+``link_*`` (25 tests)            small and large,  Link, Tests
                                  seeds in its
                                  ``test.mk``
 sched, sched_large               small 1 to 3,     Scheduler, Tests

@@ -17,6 +17,8 @@ module nmb_link_node_formal
     input logic [NUM_GROUPS-1:0] fault_in,
     input logic                  job_ready,
     input logic                  dreq_ready,
+    input logic                  sig_ready,
+    input logic                  sreq_ready,
     input logic                  group_idle,
     input logic                  advance,
     input dn_kind_e              next_kind,
@@ -67,6 +69,10 @@ module nmb_link_node_formal
   assign job.drsp       = '0;
   assign job.evt_valid  = 1'b0;
   assign job.evt        = '0;
+  assign job.sig_ready  = sig_ready;
+  assign job.sreq_ready = sreq_ready;
+  assign job.srsp_valid = 1'b0;
+  assign job.srsp       = '0;
 
   // Start in reset and hold every reset for two cycles
   logic       checking = 1'b0;
@@ -160,6 +166,7 @@ module nmb_link_node_formal
   logic                 model_ack_due;
   logic                 model_ack_seq;
   logic                 model_error;
+  logic                 frame_known;
 
   logic                 frame_good;
   header_t              frame_header;
@@ -185,9 +192,14 @@ module nmb_link_node_formal
     frame_here  = frame_good && frame_header.occupied && frame_header.group == ME
                   && (frame_header.frame == FT_CMD || frame_header.frame == FT_RACK)
                   && active && frame_header.epoch == model_epoch;
+    frame_known = frame_header.kind inside {KIND_W'(DN_JOB), KIND_W'(DN_DIAG_REQ),
+                  KIND_W'(DN_UCODE), KIND_W'(DN_INFIELD), KIND_W'(DN_SIGNATURE),
+                  KIND_W'(DN_SIG_FETCH)};
     taken       = model_held && ((model_kind == DN_JOB && job_ready)
                   || (model_kind == DN_DIAG_REQ && dreq_ready)
-                  || model_kind == DN_UCODE || model_kind == DN_INFIELD);
+                  || model_kind == DN_UCODE || model_kind == DN_INFIELD
+                  || (model_kind == DN_SIGNATURE && sig_ready)
+                  || (model_kind == DN_SIG_FETCH && sreq_ready));
     head        = in_history[1].start;
     head_header = header_t'({in_history[1].data, in_history[0].data} >> (2 * LANE_W - HEADER_W));
     head_mine   = head_header.occupied && head_header.group == ME
@@ -214,9 +226,11 @@ module nmb_link_node_formal
       // Send the pending acknowledgement
       if (head && head_mode == OUT_FILL) model_ack_due <= 1'b0;
 
-      // Hold a new command, acknowledge a repeat, refuse a gap
+      // Hold a new command, acknowledge a repeat, refuse a gap or an unknown kind
       if (frame_here && frame_header.frame == FT_CMD) begin
-        if (frame_header.seq == model_expect) begin
+        if (frame_header.seq == model_expect && !frame_known) begin
+          model_error <= 1'b1;
+        end else if (frame_header.seq == model_expect) begin
           if (!model_held) begin
             model_held    <= 1'b1;
             model_kind    <= dn_kind_e'(frame_header.kind);
@@ -286,10 +300,14 @@ module nmb_link_node_formal
         a_dreq_valid : assert (job.dreq_valid == (model_held && model_kind == DN_DIAG_REQ));
         a_ucode_valid : assert (job.ucode_valid == (model_held && model_kind == DN_UCODE));
         a_infield_valid : assert (job.infield_valid == (model_held && model_kind == DN_INFIELD));
+        a_sig_valid : assert (job.sig_valid == (model_held && model_kind == DN_SIGNATURE));
+        a_sreq_valid : assert (job.sreq_valid == (model_held && model_kind == DN_SIG_FETCH));
         a_job : assert (!job.job_valid || job.job == job_t'(model_payload[$bits(job_t)-1:0]));
         a_dreq : assert (!job.dreq_valid || job.dreq == diag_req_t'(model_payload[$bits(diag_req_t)-1:0]));
         a_ucode : assert (!job.ucode_valid || job.ucode == ucode_wr_t'(model_payload[$bits(ucode_wr_t)-1:0]));
         a_infield : assert (!job.infield_valid || job.infield == infield_t'(model_payload[$bits(infield_t)-1:0]));
+        a_sig : assert (!job.sig_valid || job.sig == sig_wr_t'(model_payload[$bits(sig_wr_t)-1:0]));
+        a_sreq : assert (!job.sreq_valid || job.sreq == sig_req_t'(model_payload[$bits(sig_req_t)-1:0]));
         a_start : assert (ring_out.start == in_history[2].start);
         a_pass : assert (out_beat == BEAT_W'(SLOT_BEATS) || out_mode != OUT_PASS
                          || ring_out.data == in_history[2].data);
@@ -328,10 +346,14 @@ module nmb_link_node_formal
         a_dreq_valid : assume (job.dreq_valid == (model_held && model_kind == DN_DIAG_REQ));
         a_ucode_valid : assume (job.ucode_valid == (model_held && model_kind == DN_UCODE));
         a_infield_valid : assume (job.infield_valid == (model_held && model_kind == DN_INFIELD));
+        a_sig_valid : assume (job.sig_valid == (model_held && model_kind == DN_SIGNATURE));
+        a_sreq_valid : assume (job.sreq_valid == (model_held && model_kind == DN_SIG_FETCH));
         a_job : assume (!job.job_valid || job.job == job_t'(model_payload[$bits(job_t)-1:0]));
         a_dreq : assume (!job.dreq_valid || job.dreq == diag_req_t'(model_payload[$bits(diag_req_t)-1:0]));
         a_ucode : assume (!job.ucode_valid || job.ucode == ucode_wr_t'(model_payload[$bits(ucode_wr_t)-1:0]));
         a_infield : assume (!job.infield_valid || job.infield == infield_t'(model_payload[$bits(infield_t)-1:0]));
+        a_sig : assume (!job.sig_valid || job.sig == sig_wr_t'(model_payload[$bits(sig_wr_t)-1:0]));
+        a_sreq : assume (!job.sreq_valid || job.sreq == sig_req_t'(model_payload[$bits(sig_req_t)-1:0]));
         a_start : assume (ring_out.start == in_history[2].start);
         a_pass : assume (out_beat == BEAT_W'(SLOT_BEATS) || out_mode != OUT_PASS
                          || ring_out.data == in_history[2].data);
@@ -362,8 +384,8 @@ module nmb_link_node_formal
     end
   end
 
-  // Reach a repeat acknowledged, and from a free ring also a gap refused and
-  // a second command acknowledged
+  // Reach a repeat acknowledged, and from a free ring also a gap refused, a
+  // second command acknowledged and a signature write and fetch handed over
   logic [1:0] handed = 2'd0;
 
   always_ff @(posedge clk) begin
@@ -382,6 +404,8 @@ module nmb_link_node_formal
       if (checking && rst_n) begin
         c_gap : cover (protocol_error);
         c_second : cover (handed == 2'd2 && out_check && out_mode == OUT_FILL);
+        c_signature : cover (job.sig_valid && sig_ready);
+        c_fetch : cover (job.sreq_valid && sreq_ready);
       end
     end
   end
@@ -409,7 +433,12 @@ module nmb_link_node_formal
     assign ack_out = out_good && out_header.occupied && out_header.frame == FT_CACK
                      && out_header.group == ME && out_header.epoch == model_epoch;
     assign handed_over = (job.job_valid && job_ready) || (job.dreq_valid && dreq_ready)
-                         || job.ucode_valid || job.infield_valid;
+                         || job.ucode_valid || job.infield_valid || (job.sig_valid && sig_ready)
+                         || (job.sreq_valid && sreq_ready);
+
+    // Send commands of the kinds that the link defines
+    assume property (@(posedge clk) next_kind inside {DN_JOB, DN_DIAG_REQ, DN_UCODE, DN_INFIELD,
+                                                      DN_SIGNATURE, DN_SIG_FETCH});
 
     // Hold the stop line for the quiet period, which outlasts every slot
     logic [$clog2(QUIET + 1)-1:0] quiet;
@@ -465,6 +494,8 @@ module nmb_link_node_formal
         a_dreq_order : assert (!job.dreq_valid || job.dreq == diag_req_t'(centre_payload[$bits(diag_req_t)-1:0]));
         a_ucode_order : assert (!job.ucode_valid || job.ucode == ucode_wr_t'(centre_payload[$bits(ucode_wr_t)-1:0]));
         a_infield_order : assert (!job.infield_valid || job.infield == infield_t'(centre_payload[$bits(infield_t)-1:0]));
+        a_sig_order : assert (!job.sig_valid || job.sig == sig_wr_t'(centre_payload[$bits(sig_wr_t)-1:0]));
+        a_sreq_order : assert (!job.sreq_valid || job.sreq == sig_req_t'(centre_payload[$bits(sig_req_t)-1:0]));
         a_ack_after_run : assert (!ack_out || out_header.seq != centre_seq || delivered || handed_over);
         a_no_error : assert (!protocol_error);
       end
@@ -483,6 +514,10 @@ module nmb_link_node_formal
                            || out_header.group != ME || out_header.frame == FT_CMD
                            || out_header.frame == FT_RACK);
         i_ack_centre : assert (!ack_seen || delivered);
+        i_kind_centre : assert (centre_kind inside {DN_JOB, DN_DIAG_REQ, DN_UCODE, DN_INFIELD,
+                                DN_SIGNATURE, DN_SIG_FETCH} && (!previous_valid || previous_kind
+                                inside {DN_JOB, DN_DIAG_REQ, DN_UCODE, DN_INFIELD, DN_SIGNATURE,
+                                DN_SIG_FETCH}));
         i_seen_centre : assert (!delivered || current_seen);
         i_sending_centre : assert (out_beat == BEAT_W'(SLOT_BEATS) || out_mode != OUT_FILL
                                    || out_epoch != model_epoch

@@ -12,7 +12,7 @@ module nmb_link_chk
     input logic                                                 up_valid,
     input logic                                                 up_ready,
     input logic    [   GROUP_W-1:0]                             up_group,
-    input logic    [           1:0]                             up_kind,
+    input logic    [    KIND_W-1:0]                             up_kind,
     input logic    [      UP_W-1:0]                             up_payload,
     input logic    [NUM_GROUPS-1:0]                             stop,
     input logic    [NUM_GROUPS-1:0]                             dn_ready,

@@ -21,6 +21,12 @@ module nmb_link_node_chk
     input diag_req_t              dreq,
     input logic                   ucode_valid,
     input logic                   infield_valid,
+    input logic                   sig_valid,
+    input logic                   sig_ready,
+    input sig_wr_t                sig,
+    input logic                   sreq_valid,
+    input logic                   sreq_ready,
+    input sig_req_t               sreq,
     input logic                   evt_valid,
     input logic                   evt_ready,
     input event_t                 evt,
@@ -52,6 +58,20 @@ module nmb_link_node_chk
   ))
   else $error("group %0d diag request withdrawn", GROUP);
 
+  a_sig_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_valid && !sig_ready && !stop_next |=> sig_valid && $stable(
+      sig
+  ))
+  else $error("group %0d signature write withdrawn", GROUP);
+
+  a_sreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sreq_valid && !sreq_ready && !stop_next |=> sreq_valid && $stable(
+      sreq
+  ))
+  else $error("group %0d signature fetch withdrawn", GROUP);
+
   a_infield_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) infield_valid |=> !infield_valid)
   else $error("group %0d in-field start held", GROUP);
@@ -71,7 +91,8 @@ module nmb_link_node_chk
   // Nothing reaches a stopped group
   a_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stopped |-> !job_valid && !dreq_valid && !ucode_valid && !infield_valid)
+    stopped |-> !job_valid && !dreq_valid && !ucode_valid && !infield_valid && !sig_valid
+      && !sreq_valid)
   else $error("group %0d given a command while stopped", GROUP);
 
   a_fault_cleared :
@@ -190,7 +211,12 @@ module nmb_link_node_chk
   assign frame_here = frame_good && frame_header.occupied && frame_header.group == ME
       && frame_header.frame == FT_CMD && active && frame_header.epoch == model_epoch;
   assign handed_over = (job_valid && job_ready) || (dreq_valid && dreq_ready) || ucode_valid
-      || infield_valid;
+      || infield_valid || (sig_valid && sig_ready) || (sreq_valid && sreq_ready);
+
+  function automatic logic known_kind(logic [KIND_W-1:0] kind);
+    return kind inside {KIND_W'(DN_JOB), KIND_W'(DN_DIAG_REQ), KIND_W'(DN_UCODE),
+                        KIND_W'(DN_INFIELD), KIND_W'(DN_SIGNATURE), KIND_W'(DN_SIG_FETCH)};
+  endfunction
 
   // Track the slot the node is about to send
   lane_t [2:0] in_history;
@@ -235,7 +261,7 @@ module nmb_link_node_chk
       if (head && head_ack) model_ack_due <= 1'b0;
       if (frame_here) begin
         if (frame_header.seq == model_expect) begin
-          if (!model_held) begin
+          if (!model_held && known_kind(frame_header.kind)) begin
             model_held    <= 1'b1;
             model_kind    <= dn_kind_e'(frame_header.kind);
             model_payload <= frame_payload[DN_W-1:0];
@@ -265,7 +291,8 @@ module nmb_link_node_chk
   // Hand over exactly the commands the reference holds
   a_hand_over :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (job_valid || dreq_valid || ucode_valid || infield_valid) == model_held)
+    (job_valid || dreq_valid || ucode_valid || infield_valid || sig_valid || sreq_valid)
+      == model_held)
   else $error("group %0d command offered outside the sequence", GROUP);
 
   a_hand_over_kind :
@@ -347,6 +374,12 @@ bind nmb_link_node nmb_link_node_chk #(
     .dreq          (job.dreq),
     .ucode_valid   (job.ucode_valid),
     .infield_valid (job.infield_valid),
+    .sig_valid     (job.sig_valid),
+    .sig_ready     (job.sig_ready),
+    .sig           (job.sig),
+    .sreq_valid    (job.sreq_valid),
+    .sreq_ready    (job.sreq_ready),
+    .sreq          (job.sreq),
     .evt_valid     (job.evt_valid),
     .evt_ready     (job.evt_ready),
     .evt           (job.evt),

@@ -66,10 +66,10 @@ module nmb_link_central
   logic     [NUM_GROUPS-1:0]              up_expect;
   logic     [NUM_GROUPS-1:0]              up_started;
   logic     [NUM_GROUPS-1:0]              answer_due;
-  logic     [NUM_GROUPS-1:0]              answer_diag;
+  up_kind_e [NUM_GROUPS-1:0]              answer_kind;
   logic     [NUM_GROUPS-1:0]              rx_full;
   logic     [NUM_GROUPS-1:0][ FRAG_W-1:0] rx_frag;
-  logic     [NUM_GROUPS-1:0][        1:0] rx_kind;
+  logic     [NUM_GROUPS-1:0][ KIND_W-1:0] rx_kind;
   logic     [NUM_GROUPS-1:0][  MSG_W-1:0] rx_msg;
 
   // Per-group event register
@@ -128,9 +128,10 @@ module nmb_link_central
     end
   end
 
-  // Sort a message fragment for each group. A result answers a job and a DIAG
-  // entry a DIAG request, and an event can come at any time. A DIAG entry
-  // takes every fragment, and a result or event exactly one.
+  // Sort a message fragment for each group. A result answers a job, a DIAG
+  // entry a DIAG request and a signature answer a signature fetch, and an event
+  // can come at any time. A DIAG entry takes every fragment, and the others
+  // exactly one.
   logic                  rx_event;
   logic                  rx_diag;
   logic                  rx_known;
@@ -142,11 +143,13 @@ module nmb_link_central
   logic [NUM_GROUPS-1:0] cack_again;
 
   always_comb begin
-    rx_event = (rx_header.kind == 2'(UP_EVENT));
-    rx_diag  = (rx_header.kind == 2'(UP_DIAG));
-    rx_known = rx_header.kind inside {2'(UP_RESULT), 2'(UP_DIAG), 2'(UP_EVENT)};
+    rx_event = (rx_header.kind == KIND_W'(UP_EVENT));
+    rx_diag = (rx_header.kind == KIND_W'(UP_DIAG));
+    rx_known = rx_header.kind inside {KIND_W'(UP_RESULT), KIND_W'(UP_DIAG), KIND_W'(UP_EVENT),
+                                      KIND_W'(UP_SIGNATURE)};
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      rx_fits[g] = rx_known && (rx_event || (answer_due[g] && (rx_diag == answer_diag[g])))
+      rx_fits[g] = rx_known && (rx_event || (answer_due[g]
+                   && (rx_header.kind == KIND_W'(answer_kind[g]))))
                    && (rx_diag ? (rx_header.last == (int'(rx_frag[g]) == FRAGMENTS - 1))
                                : (rx_header.last && (rx_frag[g] == '0)));
       res_new[g]    = hit[g] && (rx_header.frame == FT_RES) && (rx_header.seq == up_expect[g])
@@ -165,7 +168,7 @@ module nmb_link_central
   logic                    out_event;
   group_t                  out_group;
   logic                    out_side;
-  logic   [           1:0] out_kind    [2];
+  logic   [    KIND_W-1:0] out_kind    [2];
   logic   [      UP_W-1:0] out_msg     [2];
   group_t                  out_pointer;
   group_t                  evt_pointer;
@@ -236,7 +239,7 @@ module nmb_link_central
     tx_header          = '0;
     tx_header.occupied = tx_send;
     tx_header.frame    = tx_rack ? FT_RACK : FT_CMD;
-    tx_header.kind     = tx_rack ? 2'd0 : 2'(dn_kind[tx_group]);
+    tx_header.kind     = tx_rack ? '0 : KIND_W'(dn_kind[tx_group]);
     tx_header.group    = tx_group;
     tx_header.seq      = tx_rack ? rack_seq[tx_group] : dn_seq[tx_group];
     tx_header.epoch    = epoch[tx_group];
@@ -341,7 +344,7 @@ module nmb_link_central
       up_expect      <= '0;
       up_started     <= '0;
       answer_due     <= '0;
-      answer_diag    <= '0;
+      answer_kind    <= {NUM_GROUPS{UP_RESULT}};
       rx_full        <= '0;
       rx_frag        <= '0;
       out_valid      <= 1'b0;
@@ -374,11 +377,15 @@ module nmb_link_central
         end
       end
 
-      // Expect one answer to a job or DIAG request from its first send
+      // Expect one answer to a job, DIAG request or signature fetch from its first send
       if (tx_send && !tx_rack && (dn_retries[tx_group] == '0)
-          && (dn_kind[tx_group] inside {DN_JOB, DN_DIAG_REQ})) begin
-        answer_due[tx_group]  <= 1'b1;
-        answer_diag[tx_group] <= (dn_kind[tx_group] == DN_DIAG_REQ);
+          && (dn_kind[tx_group] inside {DN_JOB, DN_DIAG_REQ, DN_SIG_FETCH})) begin
+        answer_due[tx_group] <= 1'b1;
+        unique case (dn_kind[tx_group])
+          DN_DIAG_REQ:  answer_kind[tx_group] <= UP_DIAG;
+          DN_SIG_FETCH: answer_kind[tx_group] <= UP_SIGNATURE;
+          default:      answer_kind[tx_group] <= UP_RESULT;
+        endcase
       end
 
       // Time out and retry. The count is cleared while no command is held, so
@@ -499,7 +506,7 @@ module nmb_link_central
     // side over, so that up_ready stays off the enables of the wide registers.
     for (int side = 0; side < 2; side++) begin
       if (out_side != 1'(side)) begin
-        out_kind[side] <= (evt_full != '0) ? 2'(UP_EVENT) : rx_kind[out_next];
+        out_kind[side] <= (evt_full != '0) ? KIND_W'(UP_EVENT) : rx_kind[out_next];
         out_msg[side]  <= (evt_full != '0) ? UP_W'(evt_msg[evt_next]) : rx_msg[out_next][UP_W-1:0];
       end
     end

@@ -125,7 +125,7 @@ module nmb_link_node
     own_header = '0;
     own_header.occupied = 1'b1;
     own_header.frame = send_cack ? FT_CACK : FT_RES;
-    own_header.kind = send_cack ? 2'd0 : 2'(up_kind);
+    own_header.kind = send_cack ? '0 : KIND_W'(up_kind);
     own_header.group = ME;
     own_header.seq = send_cack ? cack_seq : up_seq;
     own_header.epoch = epoch;
@@ -228,6 +228,7 @@ module nmb_link_node
   // verilator lint_on UNUSEDSIGNAL
   logic                    rx_ok;
   logic                    rx_match;
+  logic                    rx_known;
   logic                    cmd_new;
   logic                    cmd_again;
   logic                    rack_new;
@@ -244,8 +245,11 @@ module nmb_link_node
                  && rx_header.occupied && (rx_header.group == ME)
                  && ((rx_header.frame == FT_CMD) || (rx_header.frame == FT_RACK));
     rx_match = rx_ok && !stopped && !stop_rise && !fault && (rx_header.epoch == epoch);
+    rx_known = rx_header.kind inside {KIND_W'(DN_JOB), KIND_W'(DN_DIAG_REQ), KIND_W'(DN_UCODE),
+                                      KIND_W'(DN_INFIELD), KIND_W'(DN_SIGNATURE),
+                                      KIND_W'(DN_SIG_FETCH)};
     up_sent = up_busy && !(up_due && (up_retries == '0));
-    cmd_new = rx_match && (rx_header.frame == FT_CMD) && (rx_header.seq == expect_seq);
+    cmd_new = rx_match && (rx_header.frame == FT_CMD) && (rx_header.seq == expect_seq) && rx_known;
     cmd_again = rx_match && (rx_header.frame == FT_CMD) && (rx_header.seq != expect_seq) && started;
     rack_new = rx_match && (rx_header.frame == FT_RACK) && (rx_header.seq == up_seq) && up_sent;
     rack_again = rx_match && (rx_header.frame == FT_RACK) && (rx_header.seq != up_seq) && up_started;
@@ -263,29 +267,39 @@ module nmb_link_node
     job.ucode = ucode_wr_t'(cmd_payload[$bits(ucode_wr_t)-1:0]);
     job.infield_valid = cmd_full && (cmd_kind == DN_INFIELD);
     job.infield = infield_t'(cmd_payload[$bits(infield_t)-1:0]);
+    job.sig_valid = cmd_full && (cmd_kind == DN_SIGNATURE);
+    job.sig = sig_wr_t'(cmd_payload[$bits(sig_wr_t)-1:0]);
+    job.sreq_valid = cmd_full && (cmd_kind == DN_SIG_FETCH);
+    job.sreq = sig_req_t'(cmd_payload[$bits(sig_req_t)-1:0]);
     cmd_taken       = (job.job_valid && job.job_ready) || (job.dreq_valid && job.dreq_ready)
-                      || job.ucode_valid || job.infield_valid;
+                      || job.ucode_valid || job.infield_valid || (job.sig_valid && job.sig_ready)
+                      || (job.sreq_valid && job.sreq_ready);
   end
 
   // Take messages from the group, and drop them while stopped. An event and a
-  // result or DIAG answer offered together take turns, so that neither side
-  // can hold the other off.
+  // result, DIAG answer or signature answer offered together take turns, so
+  // that neither side can hold the other off.
   logic up_free;
   logic hold_other;
   logic hold_event;
   logic res_take;
   logic drsp_take;
+  logic srsp_take;
   logic evt_take;
+  logic answer_ahead;
 
   always_comb begin
     up_free        = !stopped && !up_busy && !fault;
     hold_other     = job.evt_valid && event_turn;
-    hold_event     = !event_turn && (job.res_valid || job.drsp_valid);
+    hold_event     = !event_turn && (job.res_valid || job.drsp_valid || job.srsp_valid);
+    answer_ahead   = job.res_valid || job.drsp_valid;
     job.res_ready  = stopped || (!up_busy && !fault && !hold_other);
     job.drsp_ready = stopped || (!up_busy && !fault && !hold_other && !job.res_valid);
+    job.srsp_ready = stopped || (!up_busy && !fault && !hold_other && !answer_ahead);
     job.evt_ready  = stopped || (!up_busy && !fault && !hold_event);
     res_take       = up_free && !hold_other && job.res_valid;
     drsp_take      = up_free && !hold_other && !job.res_valid && job.drsp_valid;
+    srsp_take      = up_free && !hold_other && !answer_ahead && job.srsp_valid;
     evt_take       = up_free && !hold_event && job.evt_valid;
   end
 
@@ -346,13 +360,13 @@ module nmb_link_node
         up_last    <= res_take ? '0 : FRAG_W'(FRAGMENTS - 1);
         up_retries <= '0;
         event_turn <= 1'b1;
-      end else if (evt_take) begin
+      end else if (srsp_take || evt_take) begin
         up_busy    <= 1'b1;
         up_due     <= 1'b1;
         up_frag    <= '0;
         up_last    <= '0;
         up_retries <= '0;
-        event_turn <= 1'b0;
+        event_turn <= srsp_take;
       end
 
       // Act on a frame for this group. A repeat of the command held or of an
@@ -417,6 +431,9 @@ module nmb_link_node
     end else if (drsp_take) begin
       up_kind <= UP_DIAG;
       up_msg  <= MSG_W'(job.drsp);
+    end else if (srsp_take) begin
+      up_kind <= UP_SIGNATURE;
+      up_msg  <= MSG_W'(job.srsp);
     end else if (evt_take) begin
       up_kind <= UP_EVENT;
       up_msg  <= MSG_W'(job.evt);

@@ -205,7 +205,7 @@ module nmb_link_fault
         end else if (header.occupied && int'(header.group) < NUM_GROUPS) begin
           frames[header.frame][header.group]++;
           seen_header = header;
-          if (header.frame == FT_RES && header.kind == 2'(UP_EVENT)) begin
+          if (header.frame == FT_RES && header.kind == KIND_W'(UP_EVENT)) begin
             logic [2:0] key;
             key = {1'b0, header.epoch, header.seq};
             event_sends[header.group] = (key == event_key[header.group])

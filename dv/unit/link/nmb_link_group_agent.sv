@@ -32,6 +32,13 @@ module nmb_link_group_agent
   logic        evt_valid;
   event_t      evt;
   int unsigned event_serial;
+  logic        sig_ready;
+  logic        fetch_busy;
+  int unsigned fetch_left;
+  sig_req_t    fetch;
+  logic        sreq_ready;
+  logic        srsp_valid;
+  sig_rsp_t    srsp;
 
   initial begin
     void'($value$plusargs("ready=%d", ready_percent));
@@ -39,15 +46,22 @@ module nmb_link_group_agent
     void'($value$plusargs("events=%d", event_rate));
   end
 
-  assign job.job_ready  = job_ready;
+  assign job.job_ready = job_ready;
   assign job.dreq_ready = dreq_ready;
-  assign job.res_valid  = res_valid;
-  assign job.res        = res;
+  assign job.res_valid = res_valid;
+  assign job.res = res;
   assign job.drsp_valid = drsp_valid;
-  assign job.drsp       = drsp;
-  assign job.evt_valid  = evt_valid;
-  assign job.evt        = evt;
-  assign job.idle       = !running && !res_valid && !diag_busy && !drsp_valid;
+  assign job.drsp = drsp;
+  assign job.evt_valid = evt_valid;
+  assign job.evt = evt;
+  assign job.sig_ready = sig_ready;
+  assign job.sreq_ready = sreq_ready;
+  assign job.srsp_valid = srsp_valid;
+  assign job.srsp = srsp;
+
+  // Show idle while nothing runs and no answer waits
+  assign job.idle = !running && !res_valid && !diag_busy && !drsp_valid && !fetch_busy &&
+      !srsp_valid;
 
   function automatic logic [255:0] random_bits();
     logic [255:0] bits;
@@ -77,6 +91,15 @@ module nmb_link_group_agent
     return response;
   endfunction
 
+  function automatic sig_rsp_t make_signature(sig_req_t source);
+    logic [255:0] bits;
+    sig_rsp_t response;
+    bits           = random_bits();
+    response       = bits[$bits(sig_rsp_t)-1:0];
+    response.chunk = source.chunk;
+    return response;
+  endfunction
+
   // Events carry a serial number in their low bits, so that each is unique
   function automatic event_t make_event();
     logic [255:0] bits;
@@ -98,6 +121,10 @@ module nmb_link_group_agent
       dreq_ready <= 1'b0;
       res_valid  <= 1'b0;
       drsp_valid <= 1'b0;
+      sig_ready  <= 1'b0;
+      fetch_busy <= 1'b0;
+      sreq_ready <= 1'b0;
+      srsp_valid <= 1'b0;
     end else begin
       stopped <= job.stop;
       if (job.stop && !stopped) sb_group_stop(GROUP);
@@ -116,6 +143,13 @@ module nmb_link_group_agent
         diag_left <= 1 + $urandom_range(8);
       end
       if (job.ucode_valid) sb_execute(GROUP, int'(DN_UCODE), data_t'(job.ucode));
+      if (job.sig_valid && job.sig_ready) sb_execute(GROUP, int'(DN_SIGNATURE), data_t'(job.sig));
+      if (job.sreq_valid && job.sreq_ready) begin
+        sb_execute(GROUP, int'(DN_SIG_FETCH), data_t'(job.sreq));
+        fetch      <= job.sreq;
+        fetch_busy <= 1'b1;
+        fetch_left <= 1 + $urandom_range(8);
+      end
       if (job.infield_valid) sb_execute(GROUP, int'(DN_INFIELD), data_t'(job.infield));
       job_ready <= !running && !(job.job_valid && job.job_ready) && ($urandom_range(
           99
@@ -123,10 +157,15 @@ module nmb_link_group_agent
       dreq_ready <= !diag_busy && !(job.dreq_valid && job.dreq_ready) && ($urandom_range(
           99
       ) < ready_percent);
+      sig_ready <= !(job.sig_valid && job.sig_ready) && ($urandom_range(99) < ready_percent);
+      sreq_ready <= !fetch_busy && !(job.sreq_valid && job.sreq_ready) && ($urandom_range(
+          99
+      ) < ready_percent);
 
       // Hand messages over
       if (res_valid && job.res_ready) res_valid <= 1'b0;
       if (drsp_valid && job.drsp_ready) drsp_valid <= 1'b0;
+      if (srsp_valid && job.srsp_ready) srsp_valid <= 1'b0;
 
       // Offer in-field events now and then
       if ((!evt_valid || job.evt_ready) && !job.stop && events_on && $urandom_range(
@@ -167,12 +206,27 @@ module nmb_link_group_agent
         end
       end
 
+      if (fetch_busy && !srsp_valid && !job.stop) begin
+        if (fetch_left > 1) begin
+          fetch_left <= fetch_left - 1;
+        end else begin
+          sig_rsp_t response;
+          response = make_signature(fetch);
+          sb_produce(GROUP, int'(UP_SIGNATURE), data_t'(response));
+          srsp       <= response;
+          srsp_valid <= 1'b1;
+          fetch_busy <= 1'b0;
+        end
+      end
+
       // A stop cancels the job and any message not yet taken
       if (job.stop) begin
         running    <= 1'b0;
         diag_busy  <= 1'b0;
+        fetch_busy <= 1'b0;
         res_valid  <= 1'b0;
         drsp_valid <= 1'b0;
+        srsp_valid <= 1'b0;
         evt_valid  <= 1'b0;
       end
     end

@@ -174,6 +174,7 @@ module nmb_link_tb
   logic            [NUM_GROUPS-1:0] traffic_groups = '1;
   bit                               release_on;
   int unsigned                      infield_on = 0;
+  int unsigned                      signature_on = 0;
   bit                               hold_model;
   int unsigned                      result_wait = 0;
 
@@ -216,15 +217,20 @@ module nmb_link_tb
       request.payload[DN_W-1:$bits(diag_req_t)] = '0;
     end else if (kind == DN_INFIELD) begin
       request.payload = DN_W'(request.payload[$bits(infield_t)-1:0]);
+    end else if (kind == DN_SIGNATURE) begin
+      request.payload = DN_W'(request.payload[$bits(sig_wr_t)-1:0]);
+    end else if (kind == DN_SIG_FETCH) begin
+      request.payload = DN_W'(request.payload[$bits(sig_req_t)-1:0]);
     end else begin
       request.payload[DN_W-1:$bits(ucode_wr_t)] = '0;
     end
     return request;
   endfunction
 
-  // Jobs and DIAG requests are answered, microcode writes and in-field starts are not
+  // Jobs, DIAG requests and signature fetches are answered, microcode writes,
+  // in-field starts and signature writes are not
   function automatic bit answered(dn_kind_e kind);
-    return kind inside {DN_JOB, DN_DIAG_REQ};
+    return kind inside {DN_JOB, DN_DIAG_REQ, DN_SIG_FETCH};
   endfunction
 
   function automatic void send(int unsigned group, dn_kind_e kind);
@@ -330,8 +336,10 @@ module nmb_link_tb
         for (int g = 0; g < NUM_GROUPS; g++) begin
           if (traffic_groups[g] && $urandom_range(999) < traffic_rate && queue.size() < 4) begin
             int unsigned pick;
-            pick = $urandom_range(9);
-            if (waiting[g] == WAIT_NONE && pick < 6) send(g, DN_JOB);
+            pick = $urandom_range(signature_on ? 13 : 9);
+            if (pick >= 12 && waiting[g] == WAIT_NONE) send(g, DN_SIG_FETCH);
+            else if (pick >= 10) send(g, DN_SIGNATURE);
+            else if (waiting[g] == WAIT_NONE && pick < 6) send(g, DN_JOB);
             else if (waiting[g] == WAIT_NONE && pick < 8) send(g, DN_DIAG_REQ);
             else if (pick == 9 && infield_on) send(g, DN_INFIELD);
             else if (pick >= 8) send(g, DN_UCODE);
@@ -374,6 +382,23 @@ module nmb_link_tb
       for (int g = 0; g < NUM_GROUPS; g++) if (node_error[g]) node_errors[g]++;
     end
   end
+
+  // Slot geometry of the link specification: the header and slot of each build,
+  // and one slot for every message except a DIAG entry
+  task automatic check_geometry();
+    int unsigned slot_expected;
+    slot_expected = (NUM_GROUPS == 2) ? 15 : 17;
+    $display("header %0d bits in %0d beats, payload %0d beats, slot %0d beats, %0d fragments",
+             HEADER_W, HEADER_BEATS, PAYLOAD_BEATS, SLOT_BEATS, FRAGMENTS);
+    if (HEADER_BEATS != 2 || SLOT_BEATS != slot_expected || FRAGMENTS != 2) begin
+      fail($sformatf("slot of %0d beats with a %0d-beat header, expected %0d and 2", SLOT_BEATS,
+                     HEADER_BEATS, slot_expected));
+    end
+    if (DN_W > PAYLOAD_W || $bits(jres_t) > PAYLOAD_W || $bits(event_t) > PAYLOAD_W
+        || $bits(sig_rsp_t) > PAYLOAD_W) begin
+      fail("a command, job result, event or signature answer does not fit one slot");
+    end
+  endtask
 
   // Helpers for the directed cases
   task automatic wait_cycles(int unsigned count);
@@ -899,6 +924,163 @@ module nmb_link_tb
     drain();
   endtask
 
+  // Group agents of the directed cases, which use group 0 and the last group
+  task automatic set_agent_ready(int unsigned group, int unsigned percent);
+    if (group == 0) g_group[0].u_agent.ready_percent = percent;
+    else g_group[LAST].u_agent.ready_percent = percent;
+  endtask
+
+  // Lose the next frames of some types of a group, commands and fragment
+  // acknowledgements after the centre, the others before it
+  task automatic lose_frames(int unsigned group, frame_e frame, int count);
+    if (frame inside {FT_CMD, FT_RACK}) begin
+      u_fault_out.filter_group  = group;
+      u_fault_out.filter_frames = 4'b0001 << frame;
+      u_fault_out.filter_left   = count;
+      u_fault_out.filter_on     = 1;
+    end else begin
+      u_fault_in.filter_group  = group;
+      u_fault_in.filter_frames = 4'b0001 << frame;
+      u_fault_in.filter_left   = count;
+      u_fault_in.filter_on     = 1;
+    end
+  endtask
+
+  task automatic lose_none();
+    u_fault_out.filter_on = 0;
+    u_fault_in.filter_on  = 0;
+  endtask
+
+  // Send one command and check that it runs once, and that a fetch is answered once
+  task automatic run_once(int unsigned group, dn_kind_e kind, string label);
+    int unsigned ran_before;
+    int unsigned delivered_before;
+    wait_until_ready(group, 20 * TIMEOUT);
+    ran_before       = executed_by[group];
+    delivered_before = delivered;
+    send(group, kind);
+    wait_cycles(2);
+    wait_until_ready(group, 40 * TIMEOUT);
+    if (executed_by[group] != ran_before + 1 || sb_pending(group) != 0) begin
+      fail($sformatf("%s: %s to group %0d did not run exactly once", label, kind.name(), group));
+    end
+    if (answered(kind) && delivered != delivered_before + 1) begin
+      fail($sformatf("%s: %s to group %0d not answered exactly once", label, kind.name(), group));
+    end
+    lose_none();
+  endtask
+
+  // Wait for a frame of a group and type, and of a message kind for a fragment
+  task automatic wait_frame(int unsigned group, frame_e frame, up_kind_e kind);
+    forever begin
+      @(u_fault_in.frame_seen);
+      if (u_fault_in.seen_header.frame == frame && int'(u_fault_in.seen_header.group) == group
+          && (frame != FT_RES || u_fault_in.seen_header.kind == KIND_W'(kind)))
+        break;
+    end
+  endtask
+
+  // Signature writes and fetches with lost frames, retries, duplicates and stops.
+  // Events wait for the random part, because in the large build events from
+  // every group at the test's rate fill every slot that the centre can
+  // acknowledge in, which holds the directed commands back past their bounds.
+  task automatic test_signature();
+    events_on = 0;
+    for (int round = 0; round < 2; round++) begin
+      int unsigned group;
+      int unsigned ran_before;
+      int unsigned sent_before;
+      group = (round == 0) ? LAST : 0;
+      $display("[%0d] group %0d: signature writes and fetches on a clean ring", cycle, group);
+      run_once(group, DN_SIGNATURE, "clean");
+      run_once(group, DN_SIG_FETCH, "clean");
+      run_once(group, DN_SIGNATURE, "clean, back to back");
+
+      $display("[%0d] group %0d: lost commands and acknowledgements", cycle, group);
+      lose_frames(group, FT_CMD, 2);
+      run_once(group, DN_SIGNATURE, "two commands lost");
+      lose_frames(group, FT_CACK, 3);
+      run_once(group, DN_SIGNATURE, "three acknowledgements lost");
+      lose_frames(group, FT_CMD, 1);
+      run_once(group, DN_SIG_FETCH, "fetch lost once");
+      lose_frames(group, FT_CACK, 2);
+      run_once(group, DN_SIG_FETCH, "fetch acknowledgements lost");
+      lose_frames(group, FT_RES, 2);
+      run_once(group, DN_SIG_FETCH, "two answers lost");
+      lose_frames(group, FT_RACK, 3);
+      run_once(group, DN_SIG_FETCH, "three answer acknowledgements lost");
+
+      // A write that the group holds back is sent again, and the copies are dropped
+      $display("[%0d] group %0d: signature write held by the group", cycle, group);
+      wait_until_ready(group, 20 * TIMEOUT);
+      set_agent_ready(group, 0);
+      sent_before = u_fault_out.frames[FT_CMD][group];
+      ran_before  = executed_by[group];
+      send(group, DN_SIGNATURE);
+      wait_cycles(2 * CENTRE_TIMEOUT + LAP);
+      if (u_fault_out.frames[FT_CMD][group] - sent_before < 2) fail("held write was not sent again");
+      if (executed_by[group] != ran_before) fail("held write ran");
+      set_agent_ready(group, 70);
+      wait_until_ready(group, 20 * TIMEOUT);
+      if (executed_by[group] != ran_before + 1 || sb_pending(group) != 0) begin
+        fail("held write did not run exactly once");
+      end
+
+      // A stop while the write waits at the node drops it. The group stays
+      // unready until the stop line has reached its node.
+      $display("[%0d] group %0d: stop while a signature write waits at the node", cycle, group);
+      set_agent_ready(group, 0);
+      ran_before = executed_by[group];
+      send(group, DN_SIGNATURE);
+      wait_cycles(2 * LAP);
+      abort_all();
+      wait_cycles(NUM_GROUPS + 4);
+      set_agent_ready(group, 70);
+      wait_until_ready(group, 20 * TIMEOUT);
+      if (executed_by[group] != ran_before || sb_pending(group) != 0) begin
+        fail("write stopped at the node ran");
+      end
+      run_once(group, DN_SIGNATURE, "after a stop at the node");
+
+      // A stop while the acknowledgement of a write is on the ring
+      $display("[%0d] group %0d: stop while a signature write is acknowledged", cycle, group);
+      wait_until_ready(group, 20 * TIMEOUT);
+      send(group, DN_SIGNATURE);
+      wait_frame(group, FT_CACK, UP_RESULT);
+      abort_all();
+      run_once(group, DN_SIGNATURE, "after a stop in the acknowledgement");
+
+      // A stop while a fetch answer is on the ring
+      $display("[%0d] group %0d: stop while a signature answer is on the ring", cycle, group);
+      wait_until_ready(group, 20 * TIMEOUT);
+      send(group, DN_SIG_FETCH);
+      wait_frame(group, FT_RES, UP_SIGNATURE);
+      abort_all();
+      run_once(group, DN_SIG_FETCH, "after a stop in the answer");
+
+      // A stop while a fetch waits at the node
+      $display("[%0d] group %0d: stop while a signature fetch waits at the node", cycle, group);
+      set_agent_ready(group, 0);
+      send(group, DN_SIG_FETCH);
+      wait_cycles(2 * LAP);
+      abort_all();
+      wait_cycles(NUM_GROUPS + 4);
+      set_agent_ready(group, 70);
+      run_once(group, DN_SIG_FETCH, "after a stop of a waiting fetch");
+    end
+
+    // Writes and fetches among other traffic with random loss, copies and stops
+    $display("[%0d] signature traffic with faults", cycle);
+    events_on    = 1;
+    signature_on = 1;
+    set_faults(10, 10, 5);
+    stop_rate  = 20;
+    traffic_on = 1;
+    wait_cycles(cycles);
+    drain();
+    $display("[%0d] %0d commands, %0d messages, %0d stops", cycle, commands, messages, stops_seen);
+  endtask
+
   // Write one frame into the next empty slot after the centre (hop 0) or before it
   task automatic forge_start(int unsigned hop, frame_e frame, int unsigned group, int unsigned kind,
                              bit seq, bit epoch, bit last, bit broken);
@@ -907,7 +1089,7 @@ module nmb_link_tb
     header          = '0;
     header.occupied = 1'b1;
     header.frame    = frame;
-    header.kind     = 2'(kind);
+    header.kind     = KIND_W'(kind);
     header.group    = GROUP_W'(group);
     header.seq      = seq;
     header.epoch    = epoch;
@@ -965,11 +1147,14 @@ module nmb_link_tb
     forge("command out of sequence at the start of an epoch", 0, FT_CMD, LAST, DN_JOB, 1, 0, 1, 0,
           0, 1);
     forge("command out of sequence to group 0", 0, FT_CMD, 0, DN_UCODE, 1, 0, 1, 0, 0, 1);
+    forge("command of an unknown kind", 0, FT_CMD, LAST, 7, 0, 0, 1, 0, 0, 1);
     forge("acknowledgement of a command never sent", NUM_GROUPS, FT_CACK, LAST, 0, 0, 0, 1, 0, 1,
           0);
     forge("command acknowledgement with sequence 1 before any", NUM_GROUPS, FT_CACK, LAST, 0, 1, 0,
           1, 0, 1, 0);
     forge("result with no job sent", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 1, 0, 1, 0);
+    forge("signature answer with no fetch sent", NUM_GROUPS, FT_RES, LAST, UP_SIGNATURE, 0, 0, 1,
+          0, 1, 0);
     forge("fragment with sequence 1 before any", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 1, 0, 1, 0, 1,
           0);
     forge("command that reaches the centre", NUM_GROUPS, FT_CMD, LAST, DN_JOB, 0, 0, 1, 0, 1, 0);
@@ -1006,10 +1191,28 @@ module nmb_link_tb
     forge("result with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 1, 0, 0, 0, 1, 0);
     forge("event with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_EVENT, 1, 0, 0, 0, 1, 0);
     forge("DIAG entry where a result is due", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 1, 0, 0, 0, 1, 0);
-    forge("fragment of an unknown kind", NUM_GROUPS, FT_RES, LAST, 3, 1, 0, 1, 0, 1, 0);
+    forge("signature answer where a result is due", NUM_GROUPS, FT_RES, LAST, UP_SIGNATURE, 1,
+          0, 1, 0, 1, 0);
+    forge("fragment of an unknown kind", NUM_GROUPS, FT_RES, LAST, 7, 1, 0, 1, 0, 1, 0);
     g_group[LAST].u_agent.ready_percent = 70;
     wait_until_ready(LAST, 20 * TIMEOUT);
     wait_cycles(3 * LAP);
+
+    // A signature fetch held at the node, so that its answer is due
+    g_group[LAST].u_agent.ready_percent = 0;
+    send(LAST, DN_SIG_FETCH);
+    wait_cycles(2 * LAP);
+    forge("result where a signature answer is due", NUM_GROUPS, FT_RES, LAST, UP_RESULT, 0, 0, 1,
+          0, 1, 0);
+    forge("DIAG entry where a signature answer is due", NUM_GROUPS, FT_RES, LAST, UP_DIAG, 0, 0,
+          0, 0, 1, 0);
+    forge("signature answer with a second fragment", NUM_GROUPS, FT_RES, LAST, UP_SIGNATURE, 0, 0,
+          0, 0, 1, 0);
+    g_group[LAST].u_agent.ready_percent = 70;
+    wait_until_ready(LAST, 20 * TIMEOUT);
+    wait_cycles(3 * LAP);
+    forge("repeat of the last signature answer", NUM_GROUPS, FT_RES, LAST, UP_SIGNATURE, 0, 0, 1,
+          0, 0, 0);
 
     // Frames of the new epoch during the stop, then of the old one after it
     abort_all();
@@ -1042,11 +1245,13 @@ module nmb_link_tb
     void'($value$plusargs("stops=%d", stop_rate));
     void'($value$plusargs("up_ready=%d", ready_percent));
     void'($value$plusargs("infield=%d", infield_on));
+    void'($value$plusargs("signature=%d", signature_on));
     $display("link test %s: %0d groups, slot of %0d beats, lap %0d, quiet %0d, timeout %0d/%0d",
              test_name, NUM_GROUPS, SLOT_BEATS, LAP, QUIET, CENTRE_TIMEOUT, NODE_TIMEOUT);
     traffic_on    = 0;
     release_on    = 1;
     stop_directed = '0;
+    check_geometry();
 
     // Add latency in the middle of the ring, within the margin the quiet period allows
     if (test_name == "random") begin
@@ -1080,6 +1285,7 @@ module nmb_link_tb
       "beats":        test_beats();
       "pairs":        test_pairs();
       "protocol":     test_protocol();
+      "signature":    test_signature();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

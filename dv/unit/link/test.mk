@@ -177,4 +177,18 @@ link_protocol_large_TOP := nmb_link_tb
 link_protocol_large_BUILD := large
 link_protocol_large_ARGS := +test=protocol +cycles=5000 +link_forged_frames
 
+TESTS += link_signature
+link_signature_FILES := dv/unit/link/link.f
+link_signature_TOP := nmb_link_tb
+link_signature_BUILD := small
+link_signature_ARGS := +test=signature +cycles=20000 +events=10 +infield=1
+link_signature_SEEDS := 1 2
+
+TESTS += link_signature_large
+link_signature_large_FILES := dv/unit/link/link.f
+link_signature_large_TOP := nmb_link_tb
+link_signature_large_BUILD := large
+link_signature_large_ARGS := +test=signature +cycles=20000 +events=3 +infield=1
+link_signature_large_SEEDS := 4
+
 $(foreach t,$(filter link_%,$(TESTS)),$(eval $(t)_VL_CFLAGS := $(LINK_VL_CFLAGS)))

@@ -36,6 +36,15 @@ module nmb_link_node_flat
     input  logic      evt_valid,
     input  event_t    evt,
     output logic      evt_ready,
+    output logic      sig_valid,
+    output sig_wr_t   sig,
+    input  logic      sig_ready,
+    output logic      sreq_valid,
+    output sig_req_t  sreq,
+    input  logic      sreq_ready,
+    input  logic      srsp_valid,
+    input  sig_rsp_t  srsp,
+    output logic      srsp_ready,
     output logic      stop,
     input  logic      idle
 );
@@ -61,6 +70,15 @@ module nmb_link_node_flat
   assign job_bus.evt_valid  = evt_valid;
   assign job_bus.evt        = evt;
   assign evt_ready          = job_bus.evt_ready;
+  assign sig_valid          = job_bus.sig_valid;
+  assign sig                = job_bus.sig;
+  assign job_bus.sig_ready  = sig_ready;
+  assign sreq_valid         = job_bus.sreq_valid;
+  assign sreq               = job_bus.sreq;
+  assign job_bus.sreq_ready = sreq_ready;
+  assign job_bus.srsp_valid = srsp_valid;
+  assign job_bus.srsp       = srsp;
+  assign srsp_ready         = job_bus.srsp_ready;
   assign stop               = job_bus.stop;
   assign job_bus.idle       = idle;
 
