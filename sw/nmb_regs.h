@@ -7,7 +7,7 @@
 
 /* Version of the block that this map describes */
 #define NMB_VERSION_MAJOR 1u
-#define NMB_VERSION_MINOR 0u
+#define NMB_VERSION_MINOR 1u
 
 /* Field helpers */
 #define NMB_FIELD_GET(reg, name) (((reg) >> name##_SHIFT) & name##_MASK)
@@ -36,6 +36,7 @@
 #define NMB_REG_WEIGHT(w) (0x100u + 4u * (uint32_t)(w))
 #define NMB_REG_RESULT(m) (0x200u + 4u * (uint32_t)(m))
 #define NMB_REG_UCODE(e) (0x400u + 4u * (uint32_t)(e))
+#define NMB_REG_SIG(m) (0x600u + 4u * (uint32_t)(m))
 
 #define NMB_UCODE_ENTRIES 32u
 #define NMB_CMD_QUEUE_DEPTH 8u
@@ -166,6 +167,16 @@
 #define NMB_UCODE_OPS_SHIFT 0
 #define NMB_UCODE_OPS_MASK 0xFFu
 
+/* SIG[m]: signature-fail flag and the setting of the failing signature job */
+#define NMB_SIG_BG_SHIFT 0
+#define NMB_SIG_BG_MASK 0x1FFu
+#define NMB_SIG_START_SHIFT 9
+#define NMB_SIG_START_MASK 0x1Fu
+#define NMB_SIG_ALG_SHIFT 14
+#define NMB_SIG_ALG_MASK 0x3u
+#define NMB_SIG_FAIL_SHIFT 16
+#define NMB_SIG_FAIL_MASK 0x1u
+
 #define NMB_ORDER_UP 0u
 #define NMB_ORDER_DOWN 1u
 #define NMB_ORDER_EITHER 2u
@@ -191,6 +202,7 @@
 #define NMB_OP_STATUS 0x8u
 #define NMB_OP_ABORT 0x9u
 #define NMB_OP_CONFIG 0xAu
+#define NMB_OP_SIGNATURE 0xBu
 
 #define NMB_ALG_MARCH_C 0u
 #define NMB_ALG_MARCH_9N 1u
@@ -226,6 +238,31 @@
 #define NMB_CMD_REG_MASK 0xFFFu
 #define NMB_CMD_DATA_SHIFT 0
 #define NMB_CMD_DATA_MASK 0xFFFFFFFFu
+#define NMB_CMD_MISR_SHIFT 1
+#define NMB_CMD_MISR_MASK 0x1u
+#define NMB_CMD_SIG_CHUNK_SHIFT 55
+#define NMB_CMD_SIG_CHUNK_MASK 0x3u
+#define NMB_CMD_SIG_MEM_SHIFT 48
+#define NMB_CMD_SIG_MEM_MASK 0x7Fu
+#define NMB_CMD_SIG_DATA_SHIFT 0
+#define NMB_CMD_SIG_DATA_MASK 0xFFFFFFFFFFFFull
+
+/* Expected signatures: chunk c holds signature bits 48c+47..48c, chunk 3 the
+   setting key in the low bits of sig_data */
+#define NMB_SIG_CHUNK_BITS 48u
+#define NMB_SIG_CHUNKS(max_width) \
+  (((uint32_t)(max_width) + NMB_SIG_CHUNK_BITS - 1u) / NMB_SIG_CHUNK_BITS)
+#define NMB_SIG_KEY_CHUNK 3u
+#define NMB_SIG_KEY_BG_SHIFT 0
+#define NMB_SIG_KEY_BG_MASK 0x1FFu
+#define NMB_SIG_KEY_START_SHIFT 9
+#define NMB_SIG_KEY_START_MASK 0x1Fu
+#define NMB_SIG_KEY_ALG_SHIFT 14
+#define NMB_SIG_KEY_ALG_MASK 0x3u
+#define NMB_SIG_KEY(alg, start, bg_mask)                \
+  (NMB_FIELD_PUT64(NMB_SIG_KEY_ALG, alg) |              \
+   NMB_FIELD_PUT64(NMB_SIG_KEY_START, start) |          \
+   NMB_FIELD_PUT64(NMB_SIG_KEY_BG, bg_mask))
 
 #define NMB_GROUPS_ALL 0xFFu
 
@@ -254,6 +291,7 @@
    NMB_FIELD_PUT64(NMB_CMD_BUDGET, budget) |                        \
    NMB_FIELD_PUT64(NMB_CMD_PAUSE, pause))
 #define NMB_CMD_RUN_BG_ALL NMB_FIELD_PUT64(NMB_CMD_BG_ALL, 1u)
+#define NMB_CMD_RUN_MISR NMB_FIELD_PUT64(NMB_CMD_MISR, 1u)
 #define NMB_CMD_USER_START(entry)                 \
   (NMB_FIELD_PUT64(NMB_CMD_ALG, NMB_ALG_USER) |   \
    NMB_FIELD_PUT64(NMB_CMD_START, entry))
@@ -274,6 +312,11 @@
 #define NMB_CMD_CONFIG(reg, data)                                   \
   (NMB_CMD(NMB_OP_CONFIG) | NMB_FIELD_PUT64(NMB_CMD_REG, reg) |     \
    NMB_FIELD_PUT64(NMB_CMD_DATA, data))
+#define NMB_CMD_SIGNATURE(mem, chunk, data)                      \
+  (NMB_CMD(NMB_OP_SIGNATURE) |                                    \
+   NMB_FIELD_PUT64(NMB_CMD_SIG_MEM, mem) |                        \
+   NMB_FIELD_PUT64(NMB_CMD_SIG_CHUNK, chunk) |                    \
+   NMB_FIELD_PUT64(NMB_CMD_SIG_DATA, data))
 
 /* Result codes */
 #define NMB_RC_OK 0x0u
@@ -295,6 +338,7 @@
 #define NMB_REC_VERDICT 0x4u
 #define NMB_REC_EVENT 0x5u
 #define NMB_REC_SPARE 0x6u
+#define NMB_REC_SIGNATURE 0x7u
 
 /* Record fields, on the 64-bit record {RES_HI, RES_LO} */
 #define NMB_REC_KIND_SHIFT 60
@@ -323,6 +367,10 @@
 #define NMB_DIAG_FAILS_MASK 0xFFFFu
 #define NMB_DIAG_OUTCOME_SHIFT 23
 #define NMB_DIAG_OUTCOME_MASK 0xFu
+#define NMB_DIAG_SIG_STREAMED_SHIFT 22
+#define NMB_DIAG_SIG_STREAMED_MASK 0x1u
+#define NMB_DIAG_SIG_MATCHED_SHIFT 21
+#define NMB_DIAG_SIG_MATCHED_MASK 0x1u
 
 #define NMB_ANALYZE_CLEAN_SHIFT 44
 #define NMB_ANALYZE_CLEAN_MASK 0xFFu
@@ -387,6 +435,14 @@
   (((uint32_t)(max_width) + NMB_MAP_CHUNK_BITS - 1u) / NMB_MAP_CHUNK_BITS)
 #define NMB_LOG_ENTRIES 64u
 
+/* SIGNATURE record, one chunk of a last signature */
+#define NMB_SIG_REC_MEM_SHIFT 53
+#define NMB_SIG_REC_MEM_MASK 0x7Fu
+#define NMB_SIG_REC_CHUNK_SHIFT 51
+#define NMB_SIG_REC_CHUNK_MASK 0x3u
+#define NMB_SIG_REC_BITS_SHIFT 0
+#define NMB_SIG_REC_BITS_MASK 0xFFFFFFFFFFFFull
+
 /* VERDICT record */
 #define NMB_VERDICT_MEM_SHIFT 53
 #define NMB_VERDICT_MEM_MASK 0x7Fu
@@ -402,6 +458,8 @@
 #define NMB_VERDICT_ALGS_MASK 0xFu
 #define NMB_VERDICT_BG_SHIFT 35
 #define NMB_VERDICT_BG_MASK 0x1FFu
+#define NMB_VERDICT_SIGNATURE_SHIFT 34
+#define NMB_VERDICT_SIGNATURE_MASK 0x1u
 
 #define NMB_VERDICT_CLEAN 0x0u
 #define NMB_VERDICT_REPAIRABLE 0x1u
