@@ -44,6 +44,7 @@ rtl/central/nmb_sched_pick.sv
 rtl/central/nmb_sched_dispatch.sv
 rtl/central/nmb_sched_ring.sv
 rtl/central/nmb_sched_infield.sv
+rtl/central/nmb_sched_sig.sv
 rtl/central/nmb_sched_event.sv
 rtl/central/nmb_sched_image.sv
 rtl/central/nmb_sched_repair.sv

@@ -65,6 +65,11 @@ module nmb_sched_budget_formal
   logic [     GROUP_W-1:0] clr_group;
   logic [COLLARS_PER_GROUP-1:0] clr_mask;
   outcome_e                clr_outcome;
+  logic                    sig_en;
+  logic [       MEM_W-1:0] sig_mem;
+  logic                    sig_set;
+  logic                    sig_compare;
+  sig_key_t                sig_key;
 
   nmb_sched_dispatch u_dispatch (
       .clk            (clk),
@@ -120,7 +125,12 @@ module nmb_sched_budget_formal
       .clr_en         (clr_en),
       .clr_group      (clr_group),
       .clr_mask       (clr_mask),
-      .clr_outcome    (clr_outcome)
+      .clr_outcome    (clr_outcome),
+      .sig_en         (sig_en),
+      .sig_mem        (sig_mem),
+      .sig_set        (sig_set),
+      .sig_compare    (sig_compare),
+      .sig_key        (sig_key)
   );
 
   // Start in reset

@@ -95,8 +95,8 @@ module nmb_sched_chk
       res
   ));
 
-  // Keep a message until the link takes it. ABORT withdraws a job or DIAG request, and the loss
-  // of its group any message.
+  // Keep a message until the link takes it. ABORT withdraws every message but a microcode copy,
+  // and the loss of its group any message.
   a_message_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       dn_valid && !dn_ready[dn_group] && !abort && !lost_edge[dn_group] |=> dn_valid && $stable(
@@ -122,6 +122,12 @@ module nmb_sched_chk
   a_event_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       events_pending != '0 |-> event_oldest == event_head);
+
+  // Send a SIGNATURE chunk only to a group that holds every microcode copy, so that the copy of
+  // an earlier write never clears a key written after it
+  a_signature_after_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dn_valid && dn_kind == DN_SIGNATURE |-> !ucode_pending[dn_group]);
 
   // Send jobs never and start frames only while the mode runs
   a_no_job_in_field :

@@ -14,13 +14,13 @@ module nmb_sched
     nmb_repair_if.sched repair,
 
     // Safety and repair state
-    input  logic                  fault,
-    input  logic [           3:0] fault_code,
-    output logic                  fault_clear,
-    input  logic                  fault_abort,
-    input  logic                  repair_ready,
-    input  logic                  repair_error,
-    input  logic [          31:0] fuse_status,
+    input  logic        fault,
+    input  logic [ 3:0] fault_code,
+    output logic        fault_clear,
+    input  logic        fault_abort,
+    input  logic        repair_ready,
+    input  logic        repair_error,
+    input  logic [31:0] fuse_status,
 
     // Settings of other units
     output logic [WATCHDOG_W-1:0] watchdog,
@@ -51,6 +51,7 @@ module nmb_sched
   logic [UCODE_AW-1:0] ucode_entry;
   logic [MEM_W-1:0] regs_result_mem;
   result_t regs_result;
+  sig_entry_t regs_result_sig;
 
   // RUN and re-test passes
   logic link_retry;
@@ -138,6 +139,37 @@ module nmb_sched
   outcome_e tc_outcome;
   logic [MEM_W-1:0] diag_mem;
   outcome_e diag_outcome;
+  logic ts_en;
+  logic [MEM_W-1:0] ts_mem;
+  logic ts_set;
+  logic ts_compare;
+  sig_key_t ts_key;
+  logic [NUM_MEMS-1:0] sig_fail;
+
+  // SIGNATURE and signature fetches
+  logic sig_start;
+  logic sig_fetch;
+  logic [GROUP_W-1:0] sig_group;
+  logic [COLLAR_W-1:0] sig_collar;
+  logic [SIG_CHUNK_IDX_W-1:0] sig_chunk;
+  logic [SIG_CHUNK_W-1:0] sig_data;
+  logic sig_unreachable;
+  logic sig_lost;
+  logic sig_done;
+  rcode_e sig_code;
+  logic sig_streamed;
+  logic sig_matched;
+  logic sig_rec_valid;
+  logic [63:0] sig_rec;
+  logic sig_msg_valid;
+  logic [GROUP_W-1:0] sig_msg_group;
+  dn_kind_e sig_msg_kind;
+  logic [DN_W-1:0] sig_msg_payload;
+  logic sig_msg_ready;
+  logic sig_msg_taken;
+  logic srsp_valid;
+  logic [GROUP_W-1:0] srsp_group;
+  sig_rsp_t srsp;
 
   // In-field mode and events
   logic infield_start;
@@ -239,6 +271,21 @@ module nmb_sched
       .lost_edge       (lost_edge),
       .diag_mem        (diag_mem),
       .diag_outcome    (diag_outcome),
+      .unreachable     (unreachable_q),
+      .sig_start       (sig_start),
+      .sig_fetch       (sig_fetch),
+      .sig_group       (sig_group),
+      .sig_collar      (sig_collar),
+      .sig_chunk       (sig_chunk),
+      .sig_data        (sig_data),
+      .sig_unreachable (sig_unreachable),
+      .sig_lost        (sig_lost),
+      .sig_done        (sig_done),
+      .sig_code        (sig_code),
+      .sig_streamed    (sig_streamed),
+      .sig_matched     (sig_matched),
+      .sig_rec_valid   (sig_rec_valid),
+      .sig_rec         (sig_rec),
       .infield_start   (infield_start),
       .infield_window  (infield_window),
       .infield_word_ops(infield_word_ops),
@@ -309,7 +356,8 @@ module nmb_sched
       .fault_code       (fault_code),
       .fault_clear      (fault_clear),
       .result_mem       (regs_result_mem),
-      .result           (regs_result)
+      .result           (regs_result),
+      .result_sig       (regs_result_sig)
   );
 
   // Start a RUN, or a re-test pass of REPAIR SOFT under the default budget
@@ -378,7 +426,12 @@ module nmb_sched
       .clr_en         (tc_en),
       .clr_group      (tc_group),
       .clr_mask       (tc_mask),
-      .clr_outcome    (tc_outcome)
+      .clr_outcome    (tc_outcome),
+      .sig_en         (ts_en),
+      .sig_mem        (ts_mem),
+      .sig_set        (ts_set),
+      .sig_compare    (ts_compare),
+      .sig_key        (ts_key)
   );
 
   nmb_sched_result u_result (
@@ -393,11 +446,21 @@ module nmb_sched
       .clr_group   (tc_group),
       .clr_mask    (tc_mask),
       .clr_outcome (tc_outcome),
+      .sig_en      (ts_en),
+      .sig_mem     (ts_mem),
+      .sig_set     (ts_set),
+      .sig_compare (ts_compare),
+      .sig_key     (ts_key),
       .rd_a_mem    (regs_result_mem),
       .rd_a        (regs_result),
+      .rd_a_sig    (regs_result_sig),
       .rd_b_mem    (diag_mem),
-      .rd_b_outcome(diag_outcome)
+      .rd_b_outcome(diag_outcome),
+      .sig_fail    (sig_fail)
   );
+
+  // Keep a memory whose signature failed out of the REPAIR SOFT shift
+  assign repair.hold = sig_fail;
 
   nmb_sched_image u_image (
       .clk              (clk),
@@ -476,7 +539,8 @@ module nmb_sched
       .tc_en        (tc_en),
       .tc_group     (tc_group),
       .tc_mask      (tc_mask),
-      .tc_outcome   (tc_outcome)
+      .tc_outcome   (tc_outcome),
+      .sig_fail     (sig_fail)
   );
 
   // Try an unreachable group again at the next command that needs the ring. The link keeps such
@@ -511,6 +575,12 @@ module nmb_sched
       .diag_group     (diag_group),
       .diag_req       (diag_req),
       .diag_ready     (diag_ready),
+      .sig_valid      (sig_msg_valid),
+      .sig_group      (sig_msg_group),
+      .sig_kind       (sig_msg_kind),
+      .sig_payload    (sig_msg_payload),
+      .sig_ready      (sig_msg_ready),
+      .sig_taken      (sig_msg_taken),
       .infield_valid  (frame_valid),
       .infield_group  (frame_group),
       .infield        (frame),
@@ -527,9 +597,45 @@ module nmb_sched
       .drsp_valid     (drsp_valid),
       .drsp_group     (drsp_group),
       .drsp           (drsp),
+      .srsp_valid     (srsp_valid),
+      .srsp_group     (srsp_group),
+      .srsp           (srsp),
       .evt_valid      (evt_valid),
       .evt_group      (evt_group),
       .evt            (evt)
+  );
+
+  nmb_sched_sig u_sig (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (sig_start),
+      .fetch        (sig_fetch),
+      .group        (sig_group),
+      .collar       (sig_collar),
+      .chunk        (sig_chunk),
+      .data         (sig_data),
+      .unreachable  (sig_unreachable),
+      .lost         (sig_lost),
+      .abort        (abort_any),
+      .done         (sig_done),
+      .done_code    (sig_code),
+      .streamed     (sig_streamed),
+      .matched      (sig_matched),
+      .rec_valid    (sig_rec_valid),
+      .rec          (sig_rec),
+      .rec_ready    (rec_ready),
+      .msg_valid    (sig_msg_valid),
+      .msg_group    (sig_msg_group),
+      .msg_kind     (sig_msg_kind),
+      .msg_payload  (sig_msg_payload),
+      .msg_ready    (sig_msg_ready),
+      .msg_taken    (sig_msg_taken),
+      .link_ready   (link_ready),
+      .ucode_pending(ucode_pending),
+      .dn_ready     (ring.dn_ready),
+      .srsp_valid   (srsp_valid),
+      .srsp_group   (srsp_group),
+      .srsp         (srsp)
   );
 
   nmb_sched_infield u_infield (

@@ -54,6 +54,23 @@ module nmb_sched_ctrl
     output logic      [     MEM_W-1:0] diag_mem,
     input  outcome_e                   diag_outcome,
 
+    // SIGNATURE and the signature fetch of DIAG
+    input  logic   [     NUM_GROUPS-1:0] unreachable,
+    output logic                         sig_start,
+    output logic                         sig_fetch,
+    output logic   [        GROUP_W-1:0] sig_group,
+    output logic   [       COLLAR_W-1:0] sig_collar,
+    output logic   [SIG_CHUNK_IDX_W-1:0] sig_chunk,
+    output logic   [    SIG_CHUNK_W-1:0] sig_data,
+    output logic                         sig_unreachable,
+    output logic                         sig_lost,
+    input  logic                         sig_done,
+    input  rcode_e                       sig_code,
+    input  logic                         sig_streamed,
+    input  logic                         sig_matched,
+    input  logic                         sig_rec_valid,
+    input  logic   [               63:0] sig_rec,
+
     // INFIELD
     output logic                    infield_start,
     output logic   [  WINDOW_W-1:0] infield_window,
@@ -95,6 +112,8 @@ module nmb_sched_ctrl
     ST_DIAG_MAP,
     ST_REPAIR,
     ST_INFIELD,
+    ST_SIG_START,
+    ST_SIG,
     ST_FINISH,
     ST_ABORT_ACK
   } state_e;
@@ -164,6 +183,7 @@ module nmb_sched_ctrl
     run_job.start = dcmd.start;
     run_job.bg_mask = dcmd.bg_mask;
     run_job.pause = (dcmd.pause != '0) ? dcmd.pause : pause;
+    run_job.signature = dcmd.misr;
   end
 
   assign diag_valid = (state == ST_DIAG_REQ) && !abort_seen && !diag_lost && !lost_edge[group_q];
@@ -172,6 +192,19 @@ module nmb_sched_ctrl
   assign diag_req.from = from_q;
   assign diag_mem = {group_q, collar_q};
   assign diag_last = (index_q == LOG_AW'(LOG_DEPTH - 1));
+
+  // Hand a SIGNATURE word, or the memory of a DIAG, to the signature unit
+  logic fetching;
+
+  assign fetching = (cmd_opcode(word) == OP_DIAG);
+  assign sig_start = (state == ST_SIG_START) && !abort_seen;
+  assign sig_fetch = fetching;
+  assign sig_group = group_q;
+  assign sig_collar = collar_q;
+  assign sig_chunk = word[CF_SIG_CHUNK_LSB+:CF_SIG_CHUNK_W];
+  assign sig_data = word[CF_SIG_DATA_LSB+:CF_SIG_DATA_W];
+  assign sig_unreachable = unreachable[group_q];
+  assign sig_lost = diag_lost || lost_edge[group_q];
 
   // Split the fail map into record chunks
   logic [(1<<CHUNK_W)-1:0][MAP_CHUNK_W-1:0] map_chunks;
@@ -230,6 +263,10 @@ module nmb_sched_ctrl
         rec_valid = rep_rec_valid;
         rec = rep_rec;
       end
+      ST_SIG: begin
+        rec_valid = sig_rec_valid && !abort_seen;
+        rec = sig_rec;
+      end
       ST_FINISH: begin
         rec_valid = 1'b1;
         rec = finish_rec;
@@ -246,7 +283,7 @@ module nmb_sched_ctrl
   rcode_e run_code;
   pay_run_t run_payload;
   pay_diag_t diag_payload;
-  pay_diag_t diag_answer_payload;
+  pay_diag_t sig_payload;
 
   always_comb begin
     if (tally.aborted) run_code = RC_ABORTED;
@@ -263,9 +300,12 @@ module nmb_sched_ctrl
     diag_payload.overflow = overflow_q;
     diag_payload.fails = fails_q;
     diag_payload.outcome = outcome_q;
-    diag_answer_payload = diag_payload;
-    diag_answer_payload.overflow = drsp.overflow;
-    diag_answer_payload.fails = drsp.fails;
+    sig_payload = '0;
+    if (fetching) begin
+      sig_payload = diag_payload;
+      sig_payload.sig_streamed = sig_streamed;
+      sig_payload.sig_matched = sig_matched;
+    end
   end
 
   // Sequence the commands
@@ -337,6 +377,11 @@ module nmb_sched_ctrl
               ACT_CONFIG: finish_code <= RC_OK;
               ACT_REPAIR: state <= ST_REPAIR;
               ACT_INFIELD: state <= ST_INFIELD;
+              ACT_SIGNATURE: begin
+                group_q <= dcmd.mem[MEM_W-1:COLLAR_W];
+                collar_q <= dcmd.mem[COLLAR_W-1:0];
+                state <= ST_SIG_START;
+              end
               default: ;
             endcase
           end
@@ -412,9 +457,7 @@ module nmb_sched_ctrl
               index_q <= drsp.index;
               state <= ST_DIAG_ENTRY;
             end else begin
-              finish_code <= RC_OK;
-              finish_payload <= diag_answer_payload;
-              state <= ST_FINISH;
+              state <= ST_SIG_START;
             end
           end
         end
@@ -440,14 +483,35 @@ module nmb_sched_ctrl
             chunk_q <= chunk_q + 1'b1;
             if (chunk_q == CHUNK_W'(MAP_CHUNKS - 1)) begin
               if (diag_last) begin
-                finish_code <= RC_OK;
-                finish_payload <= diag_payload;
-                state <= ST_FINISH;
+                state <= ST_SIG_START;
               end else begin
                 from_q <= index_q + 1'b1;
                 state  <= ST_DIAG_REQ;
               end
             end
+          end
+        end
+
+        // Fetch the last signature after the log entries, or write one chunk
+        ST_SIG_START: begin
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+            finish_payload <= fetching ? diag_payload : '0;
+            state <= ST_FINISH;
+          end else begin
+            state <= ST_SIG;
+          end
+        end
+
+        ST_SIG: begin
+          if (abort_seen) begin
+            finish_code <= RC_ABORTED;
+            finish_payload <= sig_payload;
+            state <= ST_FINISH;
+          end else if (sig_done) begin
+            finish_code <= sig_code;
+            finish_payload <= sig_payload;
+            state <= ST_FINISH;
           end
         end
 

@@ -33,6 +33,10 @@ module nmb_sched_decode
   logic [WINDOW_W-1:0] window;
   logic [PERIOD_W-1:0] period;
   logic [CF_DATA_W-1:0] data;
+  logic misr;
+  logic [CF_SIG_CHUNK_W-1:0] sig_chunk;
+  logic [CF_SIG_MEM_W-1:0] sig_mem;
+  logic [CF_SIG_DATA_W-1:0] sig_data;
 
   assign opcode = cmd_opcode(word);
   assign by_mem = word[CF_BY_MEM];
@@ -46,6 +50,10 @@ module nmb_sched_decode
   assign window = word[CF_WINDOW_LSB+:CF_WINDOW_W];
   assign period = word[CF_PERIOD_LSB+:CF_PERIOD_W];
   assign data = word[CF_DATA_LSB+:CF_DATA_W];
+  assign misr = word[CF_MISR];
+  assign sig_chunk = word[CF_SIG_CHUNK_LSB+:CF_SIG_CHUNK_W];
+  assign sig_mem = word[CF_SIG_MEM_LSB+:CF_SIG_MEM_W];
+  assign sig_data = word[CF_SIG_DATA_LSB+:CF_SIG_DATA_W];
 
   // Mark the bits each command uses
   cmd_word_t used;
@@ -57,6 +65,7 @@ module nmb_sched_decode
       OP_ANALYZE: used = CF_ANALYZE_USED;
       OP_INFIELD: used = CF_INFIELD_USED;
       OP_CONFIG: used = CF_CONFIG_USED;
+      OP_SIGNATURE: used = CF_SIGNATURE_USED;
       default: used = '0;
     endcase
   end
@@ -82,7 +91,35 @@ module nmb_sched_decode
   assign weight_zero = !weights_nonzero(data);
   assign watchdog_low = !watchdog_allowed(data[WATCHDOG_W-1:0]);
   assign config_bad = (target == CR_NONE) || (target == CR_RESULT) || (target == CR_FUSE_STATUS) ||
-      ((target == CR_WEIGHT) && weight_zero) || ((target == CR_WATCHDOG) && watchdog_low);
+      (target == CR_SIG) || ((target == CR_WEIGHT) && weight_zero) ||
+      ((target == CR_WATCHDOG) && watchdog_low);
+
+  // Check a SIGNATURE: a data chunk of the build with no bit above the widest word, or a key
+  // of algorithm 0, 1 or 3 with a background mask of the build
+  localparam int unsigned CHUNK_SLOTS = 1 << CF_SIG_CHUNK_W;
+
+  logic [CHUNK_SLOTS-1:0][SIG_CHUNK_W-1:0] chunk_over;
+  logic sig_key;
+  alg_e key_alg;
+  logic [CF_KEY_START_W-1:0] key_start;
+  logic [CF_KEY_BG_W-1:0] key_bg;
+  logic key_bad;
+  logic chunk_bad;
+  logic sig_mem_bad;
+
+  for (genvar c = 0; c < CHUNK_SLOTS; c++) begin : g_chunk_over
+    assign chunk_over[c] = sig_chunk_over(c);
+  end
+
+  assign sig_key = (sig_chunk == SIG_KEY_CHUNK);
+  assign key_alg = alg_e'(sig_data[CF_KEY_ALG_LSB+:CF_KEY_ALG_W]);
+  assign key_start = sig_data[CF_KEY_START_LSB+:CF_KEY_START_W];
+  assign key_bg = sig_data[CF_KEY_BG_LSB+:CF_KEY_BG_W];
+  assign key_bad = (key_alg == ALG_TRANSPARENT) || ((key_alg != ALG_USER) && (key_start != '0)) ||
+      (key_bg == '0) || ((key_bg & ~BUILD_BGS) != '0) || (sig_data[SIG_CHUNK_W-1:CF_KEY_W] != '0);
+  assign chunk_bad = ({1'b0, sig_chunk} >= (CF_SIG_CHUNK_W + 1)'(SIG_CHUNKS)) ||
+      ((sig_data & chunk_over[sig_chunk]) != '0);
+  assign sig_mem_bad = {1'b0, sig_mem} >= (CF_SIG_MEM_W + 1)'(NUM_MEMS);
 
   // Check an in-field start: a transparent algorithm, a window of at least one word, and a
   // period slice that holds the longest window
@@ -122,11 +159,12 @@ module nmb_sched_decode
     next.action = ACT_FINISH;
     next.code = RC_INVALID;
     next.by_mem = by_mem;
+    next.misr = misr;
     next.alg = alg;
     next.start = start;
     next.bg_mask = bg_all ? '1 : bg[NUM_BG-1:0];
     next.groups = (groups == ALL_GROUPS) ? '1 : groups[NUM_GROUPS-1:0];
-    next.mem = mem[MEM_W-1:0];
+    next.mem = (opcode == OP_SIGNATURE) ? sig_mem[MEM_W-1:0] : mem[MEM_W-1:0];
     next.budget = word[CF_BUDGET_LSB+:CF_BUDGET_W];
     next.pause = word[CF_PAUSE_LSB+:CF_PAUSE_W];
     next.reg_addr = reg_addr;
@@ -140,7 +178,9 @@ module nmb_sched_decode
     end else if (!stray_bits) begin
       unique case (opcode)
         OP_RUN: begin
-          if ((by_mem ? mem_bad : groups_bad) || bg_bad || alg_bad) next.code = RC_INVALID;
+          if ((by_mem ? mem_bad : groups_bad) || bg_bad || alg_bad ||
+              (misr && (alg == ALG_TRANSPARENT)))
+            next.code = RC_INVALID;
           else next.action = ACT_RUN;
         end
         OP_DIAG: begin
@@ -155,6 +195,9 @@ module nmb_sched_decode
         end
         OP_CONFIG: begin
           if (!config_bad) next.action = ACT_CONFIG;
+        end
+        OP_SIGNATURE: begin
+          if (!sig_mem_bad && (sig_key ? !key_bad : !chunk_bad)) next.action = ACT_SIGNATURE;
         end
         default: next.code = RC_INVALID;
       endcase

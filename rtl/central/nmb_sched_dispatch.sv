@@ -76,7 +76,14 @@ module nmb_sched_dispatch
     output logic                             clr_en,
     output logic     [          GROUP_W-1:0] clr_group,
     output logic     [COLLARS_PER_GROUP-1:0] clr_mask,
-    output outcome_e                         clr_outcome
+    output outcome_e                         clr_outcome,
+
+    // Signature-fail flags in the result table
+    output logic                 sig_en,
+    output logic     [MEM_W-1:0] sig_mem,
+    output logic                 sig_set,
+    output logic                 sig_compare,
+    output sig_key_t             sig_key
 );
 
   localparam int unsigned CPG = COLLARS_PER_GROUP;
@@ -124,6 +131,14 @@ module nmb_sched_dispatch
 
   logic [NUM_GROUPS-1:0][CPG-1:0][WEIGHT_W-1:0] weight_grid;
   assign weight_grid = weight;
+
+  // Keep the memories without compare data out of a transparent RUN. They are retired as not
+  // tested, and every other job of such a memory runs in signature mode.
+  logic skip_run;
+  logic [NUM_GROUPS-1:0][CPG-1:0] skip;
+
+  assign skip_run = !retest && (job_q.alg == ALG_TRANSPARENT);
+  assign skip = skip_run ? NO_COMPARE : '0;
 
   // Invalidate the pick pipeline on any change
   logic [NUM_GROUPS-1:0] ucode_pending_q;
@@ -200,6 +215,7 @@ module nmb_sched_dispatch
       .weight_grid     (weight_grid),
       .pending         (pending),
       .queued          (queued),
+      .skip            (skip),
       .work            (work),
       .fifo_head_collar(fifo_head_collar),
       .fifo_nonempty   (fifo_nonempty),
@@ -224,6 +240,8 @@ module nmb_sched_dispatch
   logic [COLLAR_W-1:0] retire_collar_q;
   logic retire_from_fifo_q;
   logic [WORDS_W-1:0] retire_words_q;
+  logic retire_untested;
+  logic retire_untested_q;
   logic dispatch_q;
   logic [GROUP_W-1:0] dispatch_group_q;
   logic [COLLAR_W-1:0] dispatch_collar_q;
@@ -244,6 +262,7 @@ module nmb_sched_dispatch
     retire_collar_q      <= retire_sel.collar;
     retire_from_fifo_q   <= retire_sel.from_fifo;
     retire_words_q       <= retire_sel.words;
+    retire_untested_q    <= retire_untested;
     dispatch_group_q     <= dispatch_sel.group;
     dispatch_collar_q    <= dispatch_sel.collar;
     dispatch_from_fifo_q <= dispatch_sel.from_fifo;
@@ -263,6 +282,8 @@ module nmb_sched_dispatch
 
   assign pending_now = pending & ~taken_q;
 
+  assign retire_untested = skip_run && NO_COMPARE[{retire_sel.group, retire_sel.collar}];
+
   // Fetch the image entry of the proposed memory while the proposal waits
   assign image_flush = run_start;
   assign want_valid = active && !sweeping && dispatch_sel.valid;
@@ -273,6 +294,7 @@ module nmb_sched_dispatch
     job = job_q;
     job.collar = dispatch_sel.collar;
     job.clear_log = !started[dispatch_sel.group];
+    job.signature = !retest && (job_q.signature || NO_COMPARE[{dispatch_sel.group, dispatch_sel.collar}]);
     for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
       job.kept.rows[i].used = have_entry.rows[i].state.used;
       job.kept.rows[i].defective = have_entry.rows[i].state.defective;
@@ -309,8 +331,9 @@ module nmb_sched_dispatch
   assign res_mem = {res_group, res.collar};
 
   // Write a tested memory's result into the image. A re-test that passes leaves it alone until
-  // the whole REPAIR SOFT round is known.
-  assign upd_valid = res_hit && ((res.code == JR_FAIL) || ((res.code == JR_PASS) && !retest));
+  // the whole REPAIR SOFT round is known, and a signature job leaves it alone for good.
+  assign upd_valid = res_hit && !res.signature &&
+      ((res.code == JR_FAIL) || ((res.code == JR_PASS) && !retest));
   assign upd_mem = res_mem;
   assign upd_failed = (res.code == JR_FAIL);
   assign upd_retest = retest;
@@ -343,6 +366,7 @@ module nmb_sched_dispatch
   logic [NUM_GROUPS-1:0] landing;
   logic [COLLAR_W-1:0] land_collar;
   jres_code_e land_code;
+  logic land_signature;
   logic land_overflow;
   logic [JOB_FAILS_W-1:0] land_fails;
   logic land_requeue;
@@ -358,13 +382,14 @@ module nmb_sched_dispatch
         landing[g] <= res_hit && (res_group == GROUP_W'(g));
       end
     end
-    land_group    <= res_group;
-    land_collar   <= res.collar;
-    land_code     <= res.code;
-    land_overflow <= res.overflow;
-    land_fails    <= res.fails;
-    land_requeue  <= res_requeue;
-    land_words    <= res_words;
+    land_group     <= res_group;
+    land_collar    <= res.collar;
+    land_code      <= res.code;
+    land_signature <= res.signature;
+    land_overflow  <= res.overflow && !res.signature;
+    land_fails     <= res.signature ? '0 : res.fails;
+    land_requeue   <= res_requeue;
+    land_words     <= res_words;
   end
 
   // Drop unreachable groups, and every group on ABORT, one per cycle
@@ -464,9 +489,19 @@ module nmb_sched_dispatch
     end else if (act_retire) begin
       wr_en = 1'b1;
       wr_mem = {retire_sel.group, retire_sel.collar};
-      wr_outcome = MO_OVER_BUDGET;
+      wr_outcome = retire_untested ? MO_NOT_TESTED : MO_OVER_BUDGET;
     end
   end
+
+  // Set the signature-fail flag on a failing signature job, clear it on a passing one, and
+  // let a compare job of a RUN clear it where its setting covers the failing one. A re-test
+  // runs only on a memory whose flag is clear.
+  assign sig_en = land && ((land_code == JR_PASS) || (land_code == JR_FAIL)) &&
+      (land_signature || !retest);
+  assign sig_mem = {land_group, land_collar};
+  assign sig_set = land_signature && (land_code == JR_FAIL);
+  assign sig_compare = !land_signature;
+  assign sig_key = '{alg: job_q.alg, start: job_q.start, bg_mask: job_q.bg_mask};
 
   assign clr_en = drop_fire;
   assign clr_group = drop_group;
@@ -589,8 +624,8 @@ module nmb_sched_dispatch
           fifo_head[retire_group_q]  <= fifo_head[retire_group_q] + 1'b1;
           fifo_count[retire_group_q] <= fifo_count[retire_group_q] - 1'b1;
         end
-        tally.not_tested  <= tally.not_tested + 1'b1;
-        tally.over_budget <= 1'b1;
+        tally.not_tested <= tally.not_tested + 1'b1;
+        if (!retire_untested_q) tally.over_budget <= 1'b1;
       end
 
       // Take the dispatched memory off its group's work

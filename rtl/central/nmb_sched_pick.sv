@@ -22,6 +22,7 @@ module nmb_sched_pick
     input logic [NUM_GROUPS-1:0][COLLARS_PER_GROUP-1:0][WEIGHT_W-1:0] weight_grid,
     input logic [NUM_GROUPS-1:0][COLLARS_PER_GROUP-1:0]               pending,
     input logic [NUM_GROUPS-1:0][COLLARS_PER_GROUP-1:0]               queued,
+    input logic [NUM_GROUPS-1:0][COLLARS_PER_GROUP-1:0]               skip,
     input logic [NUM_GROUPS-1:0][           WORK_W-1:0]               work,
     input logic [NUM_GROUPS-1:0][         COLLAR_W-1:0]               fifo_head_collar,
     input logic [NUM_GROUPS-1:0]                                      fifo_nonempty,
@@ -44,7 +45,8 @@ module nmb_sched_pick
   assign free_cap = free_wide[BUDGET_W] ? '0 :
       (free_wide[BUDGET_W-1:WEIGHT_W] != '0) ? '1 : free_wide[WEIGHT_W-1:0];
 
-  // Stage 0: check each memory against the free budget
+  // Stage 0: check each memory against the free budget. A memory that the RUN must not test
+  // is retired like one over the budget.
   logic [4:0] pass_valid;
   logic [NUM_GROUPS-1:0][CPG-1:0] fits_q;
   logic [NUM_GROUPS-1:0][CPG-1:0] over_q;
@@ -60,7 +62,7 @@ module nmb_sched_pick
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
         for (int unsigned c = 0; c < CPG; c++) begin
           fits_q[g][c] <= weight_grid[g][c] <= free_cap;
-          over_q[g][c] <= !budget_wide && (weight_grid[g][c] > budget[WEIGHT_W-1:0]);
+          over_q[g][c] <= (!budget_wide && (weight_grid[g][c] > budget[WEIGHT_W-1:0])) || skip[g][c];
         end
       end
     end

@@ -101,7 +101,8 @@ package nmb_sched_pkg;
     CR_FUSE_STATUS,
     CR_WEIGHT,
     CR_RESULT,
-    CR_UCODE
+    CR_UCODE,
+    CR_SIG
   } cfg_reg_e;
 
   localparam int unsigned WEIGHT_WORDS = NUM_MEMS / 8;
@@ -127,6 +128,9 @@ package nmb_sched_pkg;
     if (word >= REG_UCODE_BASE[PADDR_W-1:2] &&
         word < REG_UCODE_BASE[PADDR_W-1:2] + (PADDR_W - 2)'(UCODE_DEPTH))
       return CR_UCODE;
+    if (word >= REG_SIG_BASE[PADDR_W-1:2] &&
+        word < REG_SIG_BASE[PADDR_W-1:2] + (PADDR_W - 2)'(NUM_MEMS))
+      return CR_SIG;
     return CR_NONE;
   endfunction
 
@@ -152,13 +156,15 @@ package nmb_sched_pkg;
     ACT_DIAG,
     ACT_CONFIG,
     ACT_REPAIR,
-    ACT_INFIELD
+    ACT_INFIELD,
+    ACT_SIGNATURE
   } action_e;
 
   typedef struct packed {
     action_e               action;
     rcode_e                code;
     logic                  by_mem;
+    logic                  misr;
     alg_e                  alg;
     logic [UCODE_AW-1:0]   start;
     logic [NUM_BG-1:0]     bg_mask;
@@ -172,6 +178,35 @@ package nmb_sched_pkg;
     logic [WORD_OPS_W-1:0] word_ops;
     logic [PERIOD_W-1:0]   period;
   } dcmd_t;
+
+  // Memories without compare data, which always run in signature mode
+  function automatic logic [NUM_MEMS-1:0] no_compare_table();
+    logic [NUM_MEMS-1:0] table_value;
+    for (int unsigned m = 0; m < NUM_MEMS; m++) table_value[m] = !GEOM[m].compare;
+    return table_value;
+  endfunction
+
+  localparam logic [NUM_MEMS-1:0] NO_COMPARE = no_compare_table();
+
+  // Bits of a signature chunk at or above the widest word, which a SIGNATURE must leave clear
+  function automatic logic [SIG_CHUNK_W-1:0] sig_chunk_over(int unsigned chunk);
+    logic [SIG_CHUNK_W-1:0] over;
+    for (int unsigned i = 0; i < SIG_CHUNK_W; i++) over[i] = (chunk * SIG_CHUNK_W + i >= MAX_WIDTH);
+    return over;
+  endfunction
+
+  // One SIG table entry: the signature-fail flag and the setting of the failing job
+  typedef struct packed {
+    logic     fail;
+    sig_key_t key;
+  } sig_entry_t;
+
+  // A compare job's setting covers a failing one with the same algorithm and start and a
+  // background mask that contains the failing mask
+  function automatic logic sig_covered(sig_key_t failing, sig_key_t job);
+    return (failing.alg == job.alg) && (failing.start == job.start) &&
+        ((failing.bg_mask & ~job.bg_mask) == '0);
+  endfunction
 
   // One RESULT table entry
   typedef struct packed {

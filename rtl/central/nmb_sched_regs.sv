@@ -50,9 +50,10 @@ module nmb_sched_regs
     input  logic [3:0] fault_code,
     output logic       fault_clear,
 
-    // RESULT read-back
-    output logic    [MEM_W-1:0] result_mem,
-    input  result_t             result
+    // RESULT and SIG read-back
+    output logic       [MEM_W-1:0] result_mem,
+    input  result_t                result,
+    input  sig_entry_t             result_sig
 );
 
   localparam logic [WATCHDOG_W-1:0] WATCHDOG_RESET = WATCHDOG_W'(65535);
@@ -85,7 +86,7 @@ module nmb_sched_regs
     end else if (setup) begin
       apb_target <= setup_target;
       apb_refused <= (setup_target == CR_NONE) || (setup_target == CR_RESULT) ||
-          (setup_target == CR_FUSE_STATUS) ||
+          (setup_target == CR_FUSE_STATUS) || (setup_target == CR_SIG) ||
           ((setup_target == CR_WEIGHT) && !setup_weight_ok) ||
           ((setup_target == CR_WATCHDOG) && !setup_watchdog_ok);
       apb_to_ucode <= (setup_target == CR_UCODE);
@@ -323,6 +324,7 @@ module nmb_sched_regs
   reg_fault_t  fault_word;
   reg_result_t result_word;
   reg_ucode_t  ucode_word;
+  reg_sig_t    sig_word;
 
   always_comb begin
     fault_word = '0;
@@ -337,6 +339,12 @@ module nmb_sched_regs
     ucode_word = '0;
     ucode_word.written = written[apb_ucode_entry];
     ucode_word.entry = ucode[apb_ucode_entry];
+
+    sig_word = '0;
+    sig_word.fail = result_sig.fail;
+    sig_word.alg = result_sig.key.alg;
+    sig_word.start = result_sig.key.start;
+    sig_word.bg = 9'(result_sig.key.bg_mask);
   end
 
   // Read back
@@ -356,6 +364,7 @@ module nmb_sched_regs
       CR_WEIGHT: rd_value = weight[8*apb_weight_word+:8];
       CR_RESULT: rd_value = result_word;
       CR_UCODE: rd_value = ucode_word;
+      CR_SIG: rd_value = sig_word;
       default: rd_value = '0;
     endcase
   end

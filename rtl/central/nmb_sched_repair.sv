@@ -56,7 +56,10 @@ module nmb_sched_repair
     input logic                             tc_en,
     input logic     [          GROUP_W-1:0] tc_group,
     input logic     [COLLARS_PER_GROUP-1:0] tc_mask,
-    input outcome_e                         tc_outcome
+    input outcome_e                         tc_outcome,
+
+    // Signature-fail flags of the result table
+    input logic [NUM_MEMS-1:0] sig_fail
 );
 
   localparam int unsigned CPG = COLLARS_PER_GROUP;
@@ -130,8 +133,8 @@ module nmb_sched_repair
 
   logic [3:0][COUNT_W-1:0] counts;
   logic [1:0] verdict_slot;
-
-  assign verdict_slot = 2'd3 - (entry.tested ? entry.verdict : VD_CLEAN);
+  logic entry_sig;
+  verdict_e shown_verdict;
 
   logic [MEM_W-1:0] mem;
   logic [GROUP_W-1:0] mem_group;
@@ -141,6 +144,17 @@ module nmb_sched_repair
   assign mem = index[MEM_W-1:0];
   assign mem_group = mem[MEM_W-1:COLLAR_W];
   assign scan_end = index[MEM_W];
+
+  // Look up the memory's signature-fail flag one cycle behind the walk. The memory holds from
+  // before its read request until its record, so the flag is ready with the read data.
+  always_ff @(posedge clk) begin
+    if (!rst_n) entry_sig <= 1'b0;
+    else entry_sig <= sig_fail[mem];
+  end
+
+  // Report a memory with the flag set as unrepairable, whatever its entry holds
+  assign shown_verdict = entry_sig ? VD_UNREPAIRABLE : entry.tested ? entry.verdict : VD_CLEAN;
+  assign verdict_slot  = 2'd3 - shown_verdict;
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_groups
     assign all_groups[m] = groups[m/CPG];
@@ -204,12 +218,13 @@ module nmb_sched_repair
     verdict_rec = '0;
     verdict_rec.kind = REC_VERDICT;
     verdict_rec.mem = REC_MEM_W'(mem);
-    verdict_rec.verdict = entry.tested ? entry.verdict : VD_CLEAN;
+    verdict_rec.verdict = shown_verdict;
     verdict_rec.tested = entry.tested;
     verdict_rec.analysed = entry.analysed;
     verdict_rec.repaired = (scan == SC_FINAL) && passed[mem];
     verdict_rec.algs = entry.failing.algs;
     verdict_rec.bg = 9'(entry.failing.bg_mask);
+    verdict_rec.signature = entry_sig;
 
     spare_rec = '0;
     spare_rec.kind = REC_SPARE;
@@ -562,8 +577,11 @@ module nmb_sched_repair
                 state <= S_VERDICT;
               end
               SC_ROUND: begin
-                if ((rd_data.verdict == VD_REPAIRABLE) && (round != ROUND_W'(1) || rd_data.analysed))
-                begin
+                // An analysed memory whose signature failed takes no part and is not repaired
+                if ((round == ROUND_W'(1)) && rd_data.analysed && entry_sig) begin
+                  took[mem] <= 1'b1;
+                end else if ((rd_data.verdict == VD_REPAIRABLE) &&
+                             (round != ROUND_W'(1) || rd_data.analysed)) begin
                   took[mem] <= 1'b1;
                   if ((rd_data.failing.algs & RETEST_ALGS) != '0) part[mem] <= 1'b1;
                   else not_run[mem] <= 1'b1;

@@ -21,14 +21,25 @@ module nmb_sched_result
     input logic     [COLLARS_PER_GROUP-1:0] clr_mask,
     input outcome_e                         clr_outcome,
 
+    // Signature-fail flag of one memory: set with the job's setting, cleared, or cleared when
+    // a compare job's setting covers the failing one
+    input logic                 sig_en,
+    input logic     [MEM_W-1:0] sig_mem,
+    input logic                 sig_set,
+    input logic                 sig_compare,
+    input sig_key_t             sig_key,
+
     // Reads
-    input  logic     [MEM_W-1:0] rd_a_mem,
-    output result_t              rd_a,
-    input  logic     [MEM_W-1:0] rd_b_mem,
-    output outcome_e             rd_b_outcome
+    input  logic       [   MEM_W-1:0] rd_a_mem,
+    output result_t                   rd_a,
+    output sig_entry_t                rd_a_sig,
+    input  logic       [   MEM_W-1:0] rd_b_mem,
+    output outcome_e                  rd_b_outcome,
+    output logic       [NUM_MEMS-1:0] sig_fail
 );
 
   result_t table_q[NUM_MEMS];
+  sig_entry_t sig_q[NUM_MEMS];
 
   // Take every write through a register, so that a late decision in the dispatcher reaches one
   // port register rather than every entry
@@ -41,14 +52,21 @@ module nmb_sched_result
   logic [GROUP_W-1:0] clr_group_q;
   logic [COLLARS_PER_GROUP-1:0] clr_mask_q;
   outcome_e clr_outcome_q;
+  logic sig_en_q;
+  logic [MEM_W-1:0] sig_mem_q;
+  logic sig_set_q;
+  logic sig_compare_q;
+  sig_key_t sig_key_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_en_q  <= 1'b0;
       clr_en_q <= 1'b0;
+      sig_en_q <= 1'b0;
     end else begin
       wr_en_q  <= wr_en;
       clr_en_q <= clr_en;
+      sig_en_q <= sig_en;
     end
     wr_mem_q      <= wr_mem;
     wr_outcome_q  <= wr_outcome;
@@ -57,6 +75,10 @@ module nmb_sched_result
     clr_group_q   <= clr_group;
     clr_mask_q    <= clr_mask;
     clr_outcome_q <= clr_outcome;
+    sig_mem_q     <= sig_mem;
+    sig_set_q     <= sig_set;
+    sig_compare_q <= sig_compare;
+    sig_key_q     <= sig_key;
   end
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
@@ -65,9 +87,13 @@ module nmb_sched_result
 
     logic single;
     logic cleared;
+    logic flagged;
+    logic covered;
 
     assign single  = wr_en_q && (wr_mem_q == MEM_W'(m));
     assign cleared = clr_en_q && (clr_group_q == GROUP_W'(GROUP)) && clr_mask_q[COLLAR];
+    assign flagged = sig_en_q && (sig_mem_q == MEM_W'(m));
+    assign covered = sig_covered(sig_q[m].key, sig_key_q);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -78,9 +104,22 @@ module nmb_sched_result
         table_q[m] <= '{fails: '0, overflow: 1'b0, outcome: clr_outcome_q};
       end
     end
+
+    // Keep the failing setting when the flag clears, so that the register still shows it
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sig_q[m] <= '0;
+      end else if (flagged) begin
+        if (sig_set_q) sig_q[m] <= '{fail: 1'b1, key: sig_key_q};
+        else if (!sig_compare_q || covered) sig_q[m].fail <= 1'b0;
+      end
+    end
+
+    assign sig_fail[m] = sig_q[m].fail;
   end
 
   assign rd_a = table_q[rd_a_mem];
+  assign rd_a_sig = sig_q[rd_a_mem];
   assign rd_b_outcome = table_q[rd_b_mem].outcome;
 
 endmodule

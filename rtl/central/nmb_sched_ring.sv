@@ -40,6 +40,14 @@ module nmb_sched_ring
     input  diag_req_t               diag_req,
     output logic                    diag_ready,
 
+    // SIGNATURE chunk writes and signature fetches
+    input  logic                   sig_valid,
+    input  logic     [GROUP_W-1:0] sig_group,
+    input  dn_kind_e               sig_kind,
+    input  logic     [   DN_W-1:0] sig_payload,
+    output logic                   sig_ready,
+    output logic                   sig_taken,
+
     // In-field start frames
     input  logic                   infield_valid,
     input  logic     [GROUP_W-1:0] infield_group,
@@ -61,6 +69,9 @@ module nmb_sched_ring
     output logic                    drsp_valid,
     output logic      [GROUP_W-1:0] drsp_group,
     output diag_rsp_t               drsp,
+    output logic                    srsp_valid,
+    output logic      [GROUP_W-1:0] srsp_group,
+    output sig_rsp_t                srsp,
     output logic                    evt_valid,
     output logic      [GROUP_W-1:0] evt_group,
     output event_t                  evt
@@ -115,6 +126,9 @@ module nmb_sched_ring
   assign drsp_valid = up_held && (up_kind_q == UP_DIAG);
   assign drsp_group = up_group_q;
   assign drsp = diag_rsp_t'(up_payload_q[$bits(diag_rsp_t)-1:0]);
+  assign srsp_valid = up_held && (up_kind_q == UP_SIGNATURE);
+  assign srsp_group = up_group_q;
+  assign srsp = sig_rsp_t'(up_payload_q[$bits(sig_rsp_t)-1:0]);
 
   // Track the microcode copies still to send, per group and entry
   logic [NUM_GROUPS-1:0][UCODE_DEPTH-1:0] dirty;
@@ -167,6 +181,7 @@ module nmb_sched_ring
   logic withdraw;
   logic job_load;
   logic diag_load;
+  logic sig_load;
   logic infield_load;
 
   // Load a message only into an empty port, and choose it from registered ready lines, so that
@@ -191,12 +206,16 @@ module nmb_sched_ring
   assign job_load = job_valid && job_ready;
   assign diag_ready = dn_free && !ucode_valid && !job_valid && !abort;
   assign diag_load = diag_valid && diag_ready;
-  assign infield_ready = dn_free && !ucode_valid && !job_valid && !diag_valid && !abort;
+  assign sig_ready = dn_free && !ucode_valid && !job_valid && !diag_valid && !abort;
+  assign sig_load = sig_valid && sig_ready;
+  assign sig_taken = dn_fire && (dn_kind == DN_SIGNATURE);
+  assign infield_ready = dn_free && !ucode_valid && !job_valid && !diag_valid && !sig_valid &&
+      !abort;
   assign infield_load = infield_valid && infield_ready;
   assign infield_taken = dn_fire && (dn_kind == DN_INFIELD);
 
-  // Withdraw a job or DIAG request that has not left at ABORT, so that it never runs after the
-  // stop. Withdraw any message to a group just lost, as the link takes nothing for it until
+  // Withdraw a job, DIAG request or signature message that has not left at ABORT, so that it
+  // never runs after the stop. Withdraw any message to a group just lost, as the link takes nothing for it until
   // the next command tries it again, and a message held here would block every other group.
   assign withdraw = dn_valid && !dn_fire &&
       ((abort && (dn_kind != DN_UCODE)) || lost_edge[dn_group]);
@@ -223,6 +242,10 @@ module nmb_sched_ring
       next_group   = diag_group;
       next_kind    = DN_DIAG_REQ;
       next_payload = DN_W'(diag_req);
+    end else if (sig_valid) begin
+      next_group   = sig_group;
+      next_kind    = sig_kind;
+      next_payload = sig_payload;
     end else begin
       next_group   = infield_group;
       next_kind    = DN_INFIELD;
@@ -236,7 +259,7 @@ module nmb_sched_ring
     end else if (withdraw || dn_fire) begin
       dn_valid <= 1'b0;
     end else if (dn_free) begin
-      dn_valid <= ucode_load || job_load || diag_load || infield_load;
+      dn_valid <= ucode_load || job_load || diag_load || sig_load || infield_load;
     end
   end
 

@@ -295,18 +295,21 @@ interface nmb_repair_if;
   logic             ready;
   logic             error;
 
+  // Memories whose signature failed, which keep their own repair in a shift of selected memories
+  logic [NUM_MEMS-1:0] hold;
+
   modport sched(
-      output rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort,
+      output rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort, hold,
       input rd_ready, rd_data_valid, rd_data, wr_ready, op_ready, done, done_code, done_info, ready,
       error
   );
   modport repair(
-      input rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort,
+      input rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort, hold,
       output rd_ready, rd_data_valid, rd_data, wr_ready, op_ready, done, done_code, done_info, ready,
       error
   );
   modport monitor(
-      input rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort, rd_ready,
+      input rd_valid, rd_mem, wr_valid, wr_mem, wr_data, op_valid, op, abort, hold, rd_ready,
       rd_data_valid, rd_data, wr_ready, op_ready, done, done_code, done_info, ready, error
   );
 endinterface

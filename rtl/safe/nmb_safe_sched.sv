@@ -39,9 +39,13 @@ module nmb_safe_sched
     output logic   fault_abort
 );
 
-  localparam int unsigned SCHED_LOCK_W = 2 + 64 + $bits(sched_status_t) + 34 + 3 + GROUP_W +
-      $bits(dn_kind_e) + DN_W + NUM_GROUPS + 24 + 16 + 16 + 8 + 2 + 2 * MEM_W + IMAGE_W + 1 +
-      $bits(repair_op_e) + 1;
+  localparam int unsigned SCHED_LOCK_W = 2 + 64 + $bits(
+      sched_status_t
+  ) + 34 + 3 + GROUP_W + $bits(
+      dn_kind_e
+  ) + DN_W + NUM_GROUPS + 24 + 16 + 16 + 8 + 2 + 2 * MEM_W + IMAGE_W + 1 + $bits(
+      repair_op_e
+  ) + 1 + NUM_MEMS;
 
   logic [SCHED_LOCK_W-1:0] sched_primary;
   logic [SCHED_LOCK_W-1:0] sched_shadow;
@@ -72,7 +76,8 @@ module nmb_safe_sched
     primary_repair.wr_valid ? {primary_repair.wr_mem, primary_repair.wr_data} : '0,
     primary_repair.op_valid,
     primary_repair.op_valid ? primary_repair.op : RO_SHIFT,
-    primary_repair.abort
+    primary_repair.abort,
+    primary_repair.hold
   };
 
   assign sched_shadow = {
@@ -100,7 +105,8 @@ module nmb_safe_sched
     shadow_repair.wr_valid ? {shadow_repair.wr_mem, shadow_repair.wr_data} : '0,
     shadow_repair.op_valid,
     shadow_repair.op_valid ? shadow_repair.op : RO_SHIFT,
-    shadow_repair.abort
+    shadow_repair.abort,
+    shadow_repair.hold
   };
 
   // Compare them and collect the faults
