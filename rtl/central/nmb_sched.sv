@@ -51,7 +51,8 @@ module nmb_sched
   logic [UCODE_AW-1:0] ucode_entry;
   logic [MEM_W-1:0] regs_result_mem;
   result_t regs_result;
-  sig_entry_t regs_result_sig;
+  logic [MEM_W-1:0] regs_sig_mem;
+  sig_entry_t regs_sig;
 
   // RUN and re-test passes
   logic link_retry;
@@ -357,7 +358,8 @@ module nmb_sched
       .fault_clear      (fault_clear),
       .result_mem       (regs_result_mem),
       .result           (regs_result),
-      .result_sig       (regs_result_sig)
+      .sig_mem          (regs_sig_mem),
+      .sig_entry        (regs_sig)
   );
 
   // Start a RUN, or a re-test pass of REPAIR SOFT under the default budget
@@ -453,7 +455,8 @@ module nmb_sched
       .sig_key     (ts_key),
       .rd_a_mem    (regs_result_mem),
       .rd_a        (regs_result),
-      .rd_a_sig    (regs_result_sig),
+      .rd_sig_mem  (regs_sig_mem),
+      .rd_sig      (regs_sig),
       .rd_b_mem    (diag_mem),
       .rd_b_outcome(diag_outcome),
       .sig_fail    (sig_fail)

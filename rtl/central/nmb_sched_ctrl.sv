@@ -197,7 +197,9 @@ module nmb_sched_ctrl
   logic fetching;
 
   assign fetching = (cmd_opcode(word) == OP_DIAG);
-  assign sig_start = (state == ST_SIG_START) && !abort_seen;
+  // Let the unit see ABORT and a safety fault on its own input, which wins over the start, so
+  // that abort_seen drives no more loads
+  assign sig_start = (state == ST_SIG_START);
   assign sig_fetch = fetching;
   assign sig_group = group_q;
   assign sig_collar = collar_q;
@@ -264,7 +266,7 @@ module nmb_sched_ctrl
         rec = rep_rec;
       end
       ST_SIG: begin
-        rec_valid = sig_rec_valid && !abort_seen;
+        rec_valid = sig_rec_valid;
         rec = sig_rec;
       end
       ST_FINISH: begin

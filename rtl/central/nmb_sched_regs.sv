@@ -53,7 +53,8 @@ module nmb_sched_regs
     // RESULT and SIG read-back
     output logic       [MEM_W-1:0] result_mem,
     input  result_t                result,
-    input  sig_entry_t             result_sig
+    output logic       [MEM_W-1:0] sig_mem,
+    input  sig_entry_t             sig_entry
 );
 
   localparam logic [WATCHDOG_W-1:0] WATCHDOG_RESET = WATCHDOG_W'(65535);
@@ -99,6 +100,7 @@ module nmb_sched_regs
       apb_weight_word <= setup_addr[2+:WEIGHT_INDEX_W];
       apb_ucode_entry <= setup_addr[2+:UCODE_AW];
       result_mem      <= setup_addr[2+:MEM_W];
+      sig_mem         <= setup_addr[2+:MEM_W];
       apb_data        <= setup_data;
     end
   end
@@ -341,10 +343,10 @@ module nmb_sched_regs
     ucode_word.entry = ucode[apb_ucode_entry];
 
     sig_word = '0;
-    sig_word.fail = result_sig.fail;
-    sig_word.alg = result_sig.key.alg;
-    sig_word.start = result_sig.key.start;
-    sig_word.bg = 9'(result_sig.key.bg_mask);
+    sig_word.fail = sig_entry.fail;
+    sig_word.alg = sig_entry.key.alg;
+    sig_word.start = sig_entry.key.start;
+    sig_word.bg = 9'(sig_entry.key.bg_mask);
   end
 
   // Read back

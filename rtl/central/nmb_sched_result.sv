@@ -32,7 +32,8 @@ module nmb_sched_result
     // Reads
     input  logic       [   MEM_W-1:0] rd_a_mem,
     output result_t                   rd_a,
-    output sig_entry_t                rd_a_sig,
+    input  logic       [   MEM_W-1:0] rd_sig_mem,
+    output sig_entry_t                rd_sig,
     input  logic       [   MEM_W-1:0] rd_b_mem,
     output outcome_e                  rd_b_outcome,
     output logic       [NUM_MEMS-1:0] sig_fail
@@ -119,7 +120,7 @@ module nmb_sched_result
   end
 
   assign rd_a = table_q[rd_a_mem];
-  assign rd_a_sig = sig_q[rd_a_mem];
+  assign rd_sig = sig_q[rd_sig_mem];
   assign rd_b_outcome = table_q[rd_b_mem].outcome;
 
 endmodule
