@@ -371,6 +371,7 @@ module nmb_repair
       .clk          (clk),
       .rst_n        (rst_n),
       .mode         (chain_mode),
+      .hold         (repair.hold),
       .start        (chain_start),
       .abort        (abort_q || abort_now),
       .done         (chain_done),

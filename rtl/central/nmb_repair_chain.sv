@@ -11,12 +11,13 @@ module nmb_repair_chain
     input logic rst_n,
 
     // Sequence control
-    input  logic [1:0] mode,
-    input  logic       start,
-    input  logic       abort,
-    output logic       done,
-    output logic       chain_error,
-    output logic       aborted,
+    input  logic [         1:0] mode,
+    input  logic [NUM_MEMS-1:0] hold,
+    input  logic                start,
+    input  logic                abort,
+    output logic                done,
+    output logic                chain_error,
+    output logic                aborted,
 
     // Image RAM, read data one cycle after the read
     output logic               rd_en,
@@ -96,8 +97,9 @@ module nmb_repair_chain
     return seg;
   endfunction
 
-  function automatic logic takes(image_t entry, logic [1:0] how);
-    return (how == MODE_ALL) || (entry.analysed && entry.verdict == VD_REPAIRABLE);
+  // A held memory keeps its own repair in a shift of selected memories
+  function automatic logic takes(image_t entry, logic [1:0] how, logic held);
+    return (how == MODE_ALL) || (entry.analysed && entry.verdict == VD_REPAIRABLE && !held);
   endfunction
 
   // Entry with its chain flags set from the allocation
@@ -156,6 +158,8 @@ module nmb_repair_chain
   logic buffer_valid_q;
   image_t buffer_q;
   logic [MEM_W-1:0] buffer_mem_q;
+  logic fetch_hold_q;
+  logic buffer_hold_q;
 
   // Stream, on the collars' shift timing
   logic [CTRL_STAGES-1:0] shift_delay_q;
@@ -181,6 +185,7 @@ module nmb_repair_chain
   logic [MEM_W-1:0] flag_mem_q;
   logic flag_pending_q;
   logic [MEM_W-1:0] flag_wr_mem_q;
+  logic flag_hold_q;
 
   logic fetch_issue;
   logic flag_issue;
@@ -323,10 +328,13 @@ module nmb_repair_chain
     end
   end
 
+  // Look up each fetched memory's hold bit with its read, so that it arrives with the entry
   always_ff @(posedge clk) begin
+    if (fetch_issue) fetch_hold_q <= hold[fetch_mem_q];
     if (fetch_pending_q) begin
-      buffer_q     <= rd_data;
-      buffer_mem_q <= fetch_mem_q + MEM_W'(1);
+      buffer_q      <= rd_data;
+      buffer_mem_q  <= fetch_mem_q + MEM_W'(1);
+      buffer_hold_q <= fetch_hold_q;
     end
   end
 
@@ -381,7 +389,8 @@ module nmb_repair_chain
         segment_q <= repair_t'({(REPAIR_W - 1)'(0), chain_in});
       end
     end else if (load_first || (item_end && !next_is_pad)) begin
-      segment_q <= takes(buffer_q, mode_q) ? alloc_seg(buffer_q) : chain_seg(buffer_q);
+      segment_q <= takes(buffer_q, mode_q, buffer_hold_q) ? alloc_seg(buffer_q) :
+          chain_seg(buffer_q);
     end else if (item_end) begin
       segment_q <= '0;
     end else if (shift_now) begin
@@ -415,6 +424,7 @@ module nmb_repair_chain
       flag_mem_q     <= '0;
       flag_pending_q <= 1'b0;
       flag_wr_mem_q  <= '0;
+      flag_hold_q    <= 1'b0;
     end else if (state_q == ST_UPDATE) begin
       flag_left_q    <= (MEM_W + 1)'(NUM_MEMS);
       flag_mem_q     <= '0;
@@ -422,6 +432,7 @@ module nmb_repair_chain
     end else begin
       flag_pending_q <= flag_issue;
       flag_wr_mem_q  <= flag_mem_q;
+      flag_hold_q    <= hold[flag_mem_q];
       if (flag_issue) begin
         flag_left_q <= flag_left_q - (MEM_W + 1)'(1);
         flag_mem_q  <= flag_mem_q + MEM_W'(1);
@@ -438,7 +449,7 @@ module nmb_repair_chain
     wr_data = rebuilt(hand_q, returned_q);
     if (hand_valid_q && mode_q == MODE_REBUILD) begin
       wr_en = 1'b1;
-    end else if (flag_pending_q && takes(rd_data, mode_q)) begin
+    end else if (flag_pending_q && takes(rd_data, mode_q, flag_hold_q)) begin
       wr_en   = 1'b1;
       wr_mem  = flag_wr_mem_q;
       wr_data = applied(rd_data);

@@ -405,6 +405,7 @@ module tb_repair;
     bus.op_valid = 1'b0;
     bus.op       = RO_SHIFT;
     bus.abort    = 1'b0;
+    bus.hold     = '0;
   end
 
   task automatic wait_port();
@@ -527,7 +528,7 @@ module tb_repair;
     expect_code(step, code, RC_OK);
     if (info != '0) fail($sformatf("%s: done_info %h after a shift", step, info));
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-      if (model[m].analysed && model[m].verdict == VD_REPAIRABLE) begin
+      if (model[m].analysed && model[m].verdict == VD_REPAIRABLE && !bus.hold[m]) begin
         model[m] = with_chain_from_alloc(model[m]);
         collar_model[m] = segment_of(model[m], 1'b0);
       end
@@ -659,6 +660,7 @@ module tb_repair;
     int unsigned count;
     int unsigned base;
     int unsigned victim;
+    int unsigned held;
     int unsigned bit_index;
     int unsigned pulses_before;
     int unsigned senses_before;
@@ -726,6 +728,22 @@ module tb_repair;
     shift_and_check("first shift");
     $display("repair: a shift took %0d cycles from its acceptance to done", op_cycles);
     shift_and_check("second shift");
+
+    // A held memory keeps its own repair, and takes its allocation once released
+    $display("repair: held memories left out of a shift");
+    allocate(4);
+    held = 0;
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      if (model[m].analysed && model[m].verdict == VD_REPAIRABLE && held < 2 &&
+          segment_of(model[m], 1'b0) != collar_model[m]) begin
+        bus.hold[m] = 1'b1;
+        held++;
+      end
+    end
+    if (held == 0) fail("test set-up: no new allocation to hold");
+    shift_and_check("shift with held memories");
+    bus.hold = '0;
+    shift_and_check("shift after the release");
 
     // A corrupted collar gives CHAIN_ERROR and no update
     $display("repair: chain error on a corrupted collar");
