@@ -312,6 +312,24 @@ module nmb_sched_tb;
   bit log_overflow[NUM_MEMS];
   int pause_reg = DEFAULT_PAUSE;
 
+  // Signature store of the groups: each memory's setting key and the last signature of its
+  // last signature job, with its valid and matched flags
+  typedef struct {
+    int group;
+    sig_wr_t wr;
+    int at;
+  } sig_write_t;
+
+  sig_write_t sig_writes[$];
+  logic [CF_KEY_W-1:0] key_value[NUM_MEMS];
+  bit key_written[NUM_MEMS];
+  bit last_valid[NUM_MEMS];
+  bit last_matched[NUM_MEMS];
+  logic [SIG_CHUNKS*SIG_CHUNK_W-1:0] last_sig[NUM_MEMS];
+  int sig_fetches = 0;
+  // While set, the groups leave every signature fetch unanswered
+  bit fetch_silent = 0;
+
   assign ring.dn_ready = dn_ready_drive;
   assign ring.idle = idle_drive;
   assign ring.unreachable = unreachable_drive;
@@ -332,6 +350,13 @@ module nmb_sched_tb;
       give_up_at[g] = -1;
       ack_at[g] = 0;
       for (int e = 0; e < 32; e++) ucode_seen_valid[g][e] = 0;
+    end
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      key_value[m] = '0;
+      key_written[m] = 0;
+      last_valid[m] = 0;
+      last_matched[m] = 0;
+      last_sig[m] = '0;
     end
   end
 
@@ -379,8 +404,11 @@ module nmb_sched_tb;
     if (!in_repair) begin
       if (allocation(img[m]) != job.kept)
         error($sformatf("memory %0d kept %h, image holds %h", m, job.kept, allocation(img[m])));
+      if (job.signature !== (expect_job.signature || !GEOM[m].compare))
+        error($sformatf("memory %0d job with signature bit %0b", m, job.signature));
     end else begin
       retest_t t;
+      if (job.signature) error($sformatf("re-test of memory %0d in signature mode", m));
       retest_jobs++;
       if (retests[m].size() == 0) begin
         error($sformatf("re-test of memory %0d that the model does not run", m));
@@ -476,6 +504,7 @@ module nmb_sched_tb;
     if (ucode_wait[g]) copy_taken(g, int'(ucode_held[g].entry), 0);
     ucode_wait[g] = 0;
     if (job_mem[g] != -1) begin
+      if (job_mem[g] >= 0 && job_sent[g].signature) last_valid[job_mem[g]] = 0;
       stopped[g] = 1;
       stop_at[g] = now;
       job_mem[g] = -1;
@@ -487,6 +516,52 @@ module nmb_sched_tb;
     end
     for (int i = up_queue.size() - 1; i >= 0; i--) begin
       if (up_queue[i].group == g) up_queue.delete(i);
+    end
+  endfunction
+
+  // Take a SIGNATURE chunk write. Every microcode copy written so far must have reached the
+  // group, and the link holds the group's ready line low until the acknowledgement.
+  function automatic void take_sig_write(int g, sig_wr_t wr);
+    int m = g * CPG + int'(wr.collar);
+    if (verbose) $display("%0d: SIGNATURE to group %0d, %h", now, g, wr);
+    sig_writes.push_back('{group: g, wr: wr, at: now});
+    for (int e = 0; e < 32; e++) begin
+      if (ucode.written[e] && (!ucode_seen_valid[g][e] || ucode_seen[g][e] != ucode.entry[e]))
+        error($sformatf("SIGNATURE for group %0d ahead of microcode entry %0d", g, e));
+    end
+    if (wr.chunk == SIG_KEY_CHUNK && !broken[g]) begin
+      key_value[m] = wr.data[CF_KEY_W-1:0];
+      key_written[m] = 1;
+    end
+    ack_at[g] = broken[g] ? now + TIMEOUT : now + $urandom_range(ack_max, ack_min);
+  endfunction
+
+  // Answer a signature fetch from the memory's last signature
+  function automatic void take_sig_fetch(int g, sig_req_t req);
+    up_msg_t msg;
+    sig_rsp_t rsp = '0;
+    int m = g * CPG + int'(req.collar);
+    sig_fetches++;
+    if (verbose) $display("%0d: signature fetch to group %0d, %h", now, g, req);
+    if (broken[g] || fetch_silent) return;
+    rsp.valid = last_valid[m];
+    rsp.matched = last_valid[m] && last_matched[m];
+    rsp.chunk = req.chunk;
+    if (last_valid[m]) rsp.data = last_sig[m][SIG_CHUNK_W*int'(req.chunk)+:SIG_CHUNK_W];
+    msg.group = g;
+    msg.kind = UP_SIGNATURE;
+    msg.payload = UP_W'(rsp);
+    msg.ready_at = now + $urandom_range(30, 4);
+    msg.is_result = 0;
+    up_queue.push_back(msg);
+  endfunction
+
+  // A microcode copy clears the keys of algorithm 3 of its group
+  function automatic void copy_arrived(int g, ucode_wr_t u);
+    ucode_seen[g][u.entry] = u.instr;
+    ucode_seen_valid[g][u.entry] = 1;
+    for (int c = 0; c < CPG; c++) begin
+      if (key_value[g*CPG+c][CF_KEY_ALG_LSB+:CF_KEY_ALG_W] == ALG_USER) key_written[g*CPG+c] = 0;
     end
   endfunction
 
@@ -530,8 +605,7 @@ module nmb_sched_tb;
               ucode_held[g] = u;
               ack_at[g] = now + ucode_ack_delay;
             end else begin
-              ucode_seen[g][u.entry] = u.instr;
-              ucode_seen_valid[g][u.entry] = 1;
+              copy_arrived(g, u);
             end
           end
           DN_INFIELD: begin
@@ -540,6 +614,8 @@ module nmb_sched_tb;
             infield_frames.push_back('{group: g, frame: f, at: now});
             ack_at[g] = broken[g] ? now + TIMEOUT : now + $urandom_range(ack_max, ack_min);
           end
+          DN_SIGNATURE: take_sig_write(g, sig_wr_t'(ring.dn_payload[$bits(sig_wr_t)-1:0]));
+          DN_SIG_FETCH: take_sig_fetch(g, sig_req_t'(ring.dn_payload[$bits(sig_req_t)-1:0]));
           default: error("unknown message kind");
         endcase
       end
@@ -556,8 +632,8 @@ module nmb_sched_tb;
         end
         if (msg.is_result) begin
           automatic jres_t r = jres_t'(msg.payload[$bits(jres_t)-1:0]);
-          model.result(msg.group, r.code, int'(r.fails), r.overflow);
-          if (!in_repair && (r.code == JR_PASS || r.code == JR_FAIL))
+          model.result(msg.group, r.code, int'(r.fails), r.overflow, r.signature, msg.job);
+          if (!in_repair && !r.signature && (r.code == JR_PASS || r.code == JR_FAIL))
             img[msg.mem] = run_result(
               img[msg.mem], r.code == JR_FAIL, r.verdict, r.repair, msg.job
             );
@@ -596,8 +672,7 @@ module nmb_sched_tb;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (ucode_wait[g] && now >= ack_at[g]) begin
           ucode_wait[g] = 0;
-          ucode_seen[g][ucode_held[g].entry] = ucode_held[g].instr;
-          ucode_seen_valid[g][ucode_held[g].entry] = 1;
+          copy_arrived(g, ucode_held[g]);
         end
       end
 
@@ -613,7 +688,24 @@ module nmb_sched_tb;
           r.overflow = a.overflow;
           r.verdict = (a.code == JR_PASS) ? VD_CLEAN : a.verdict;
           r.repair = a.has_repair ? a.repair : job_kept[g];
-          if (a.code == JR_PASS || a.code == JR_FAIL) begin
+          r.signature = job_sent[g].signature;
+          // A signature job keeps its signature and logs nothing. Its scripted fail count and
+          // overflow go out as they are, and the scheduler must ignore them.
+          if (r.signature) begin
+            automatic int m = job_mem[g];
+            unique case (a.code)
+              JR_PASS, JR_FAIL, JR_NO_SIGNATURE: begin
+                last_valid[m] = 1;
+                last_matched[m] = (a.code == JR_PASS);
+                for (int c = 0; c < SIG_CHUNKS; c++) begin
+                  last_sig[m][SIG_CHUNK_W*c+:SIG_CHUNK_W] = {$urandom, $urandom};
+                end
+                last_sig[m] &= (SIG_CHUNKS * SIG_CHUNK_W)'({MISR_W{1'b1}});
+              end
+              JR_ABORTED, JR_CHECK_ERROR: last_valid[m] = 0;
+              default: ;
+            endcase
+          end else if (a.code == JR_PASS || a.code == JR_FAIL) begin
             log_fails[job_mem[g]] = a.fails;
             log_overflow[job_mem[g]] = a.overflow;
           end
@@ -714,8 +806,8 @@ module nmb_sched_tb;
       RO_SHIFT: begin
         if (op_code_next == RC_OK) begin
           for (int m = 0; m < NUM_MEMS; m++) begin
-            ram[m] = shifted(ram[m]);
-            if (!in_repair) img[m] = shifted(img[m]);
+            ram[m] = shifted(ram[m], repair.hold[m]);
+            if (!in_repair) img[m] = shifted(img[m], model.sig_fail[m]);
           end
         end
       end
@@ -892,8 +984,9 @@ module nmb_sched_tb;
     logic [NUM_GROUPS-1:0] groups;
     groups = (w[41:34] == 8'hFF) ? '1 : w[34+:NUM_GROUPS];
     run_budget = (w[33:26] != 0) ? int'(w[33:26]) : budget_reg;
-    model.start(w[59], int'(w[40:34]), groups, run_budget);
+    model.start(w[59], int'(w[40:34]), groups, run_budget, alg_e'(w[58:57]));
     expect_job = '0;
+    expect_job.signature = w[1];
     expect_job.alg = alg_e'(w[58:57]);
     expect_job.start = w[56:52];
     expect_job.bg_mask = w[51] ? '1 : w[42+:NUM_BG];
@@ -935,7 +1028,29 @@ module nmb_sched_tb;
     end
   endtask
 
+  // Checks of the SIG registers
+  task automatic check_sig(string what);
+    logic [31:0] data;
+    bit err;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      reg_read('h600 + 4 * m, data, err);
+      if (err || data[16] != model.sig_fail[m] || data[31:17] != 0 ||
+          (model.sig_fail[m] && (data[15:14] != model.sig_key[m].alg ||
+                                 data[13:9] != model.sig_key[m].start ||
+                                 data[8:0] != 9'(model.sig_key[m].bg_mask))))
+        error($sformatf(
+              "%s: SIG[%0d] %h, expected flag %0b setting %p",
+              what,
+              m,
+              data,
+              model.sig_fail[m],
+              model.sig_key[m]
+              ));
+    end
+  endtask
+
   `include "nmb_sched_tb_tests.svh"
+  `include "nmb_sched_tb_sig.svh"
 
   // Main sequence
 
@@ -970,6 +1085,11 @@ module nmb_sched_tb;
     if (only == "" || only == "events") test_events();
     if (only == "" || only == "diag_lost") test_diag_lost();
     if (only == "" || only == "ucode_pending") test_ucode_pending();
+    if (only == "" || only == "signature") test_signature();
+    if (only == "" || only == "sig_results") test_sig_results();
+    if (only == "" || only == "sig_repair") test_sig_repair();
+    if (only == "" || only == "sig_diag") test_sig_diag();
+    if (only == "" || only == "sig_ucode") test_sig_ucode();
 
     if (records.size() != 0) error($sformatf("%0d records left over", records.size()));
     if (event_records.size() != 0)

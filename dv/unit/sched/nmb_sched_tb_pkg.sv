@@ -28,7 +28,8 @@ package nmb_sched_tb_pkg;
     EXP_ANALYZE,
     EXP_REPAIR,
     EXP_FUSE,
-    EXP_INFIELD
+    EXP_INFIELD,
+    EXP_SIGNATURE
   } expect_e;
 
   class ucode_model;
@@ -124,6 +125,28 @@ package nmb_sched_tb_pkg;
     return 1;
   endfunction
 
+  // The SIGNATURE rules of the specification: a memory of the build, a data chunk of the build
+  // with no bit at or above MAX_WIDTH, or a key of algorithm 0, 1 or 3 whose start is zero
+  // unless the algorithm is 3, with a background mask of the build and bits 47:16 clear
+  function automatic bit signature_valid(logic [63:0] w);
+    int chunk = int'(w[56:55]);
+    logic [47:0] d = w[47:0];
+    int alg = int'(d[15:14]);
+    if (w[59:57] != 0) return 0;
+    if (int'(w[54:48]) >= NUM_MEMS) return 0;
+    if (chunk == 3) begin
+      if (alg == 2) return 0;
+      if (alg != 3 && d[13:9] != 0) return 0;
+      if (d[8:0] == 0) return 0;
+      for (int b = NUM_BG; b < 9; b++) if (d[b]) return 0;
+      if (d[47:16] != 0) return 0;
+      return 1;
+    end
+    if (chunk >= SIG_CHUNKS) return 0;
+    for (int i = 0; i < 48; i++) if (48 * chunk + i >= MAX_WIDTH && d[i]) return 0;
+    return 1;
+  endfunction
+
   // Classify a command word as the specification's validation rules read
   function automatic expect_e classify(logic [63:0] w, ucode_model ucode, output rcode_e code);
     logic [3:0] op;
@@ -136,13 +159,13 @@ package nmb_sched_tb_pkg;
     code = RC_INVALID;
     case (op)
       4'h1: begin
-        spare = w[59:0] & 60'h3;
+        spare = w[59:0] & 60'h1;
         if (w[59]) spare[41] = w[41];
         if (spare != 0) return EXP_CODE;
         if (w[59] && int'(w[40:34]) >= NUM_MEMS) return EXP_CODE;
         if (!w[59] && !groups_ok(w[41:34])) return EXP_CODE;
         if (alg == 2) begin
-          if (!w[51]) return EXP_CODE;
+          if (!w[51] || w[1]) return EXP_CODE;
         end else begin
           if (!w[51] && w[50:42] == 0) return EXP_CODE;
           for (int b = NUM_BG; b < 9; b++) if (w[42+b]) return EXP_CODE;
@@ -184,6 +207,11 @@ package nmb_sched_tb_pkg;
         code = RC_OK;
         return EXP_CONFIG;
       end
+      4'hB: begin
+        if (!signature_valid(w)) return EXP_CODE;
+        code = RC_OK;
+        return EXP_SIGNATURE;
+      end
       default: return EXP_CODE;
     endcase
   endfunction
@@ -213,6 +241,9 @@ package nmb_sched_tb_pkg;
     outcome_e outcome[NUM_MEMS];
     int fails[NUM_MEMS];
     bit overflow[NUM_MEMS];
+    // Signature-fail flag and the setting of the failing job, as the SIG registers show them
+    bit sig_fail[NUM_MEMS];
+    sig_key_t sig_key[NUM_MEMS];
 
     function new();
       for (int m = 0; m < NUM_MEMS; m++) begin
@@ -231,7 +262,8 @@ package nmb_sched_tb_pkg;
       overflow[m] = ovf;
     endfunction
 
-    function void start(bit by_mem, int mem, logic [NUM_GROUPS-1:0] groups, int run_budget);
+    function void start(bit by_mem, int mem, logic [NUM_GROUPS-1:0] groups, int run_budget,
+                        alg_e alg = ALG_MARCH_C);
       budget = run_budget;
       tested = 0;
       failed = 0;
@@ -248,6 +280,12 @@ package nmb_sched_tb_pkg;
         pending[m]  = by_mem ? (m == mem) : groups[m/CPG];
         queued[m]   = 0;
         refusals[m] = 0;
+        // A memory without compare data never runs transparently
+        if (pending[m] && alg == ALG_TRANSPARENT && !GEOM[m].compare) begin
+          pending[m] = 0;
+          not_tested++;
+          set_outcome(m, MO_NOT_TESTED);
+        end
         if (pending[m] && weight[m] > budget) begin
           pending[m] = 0;
           not_tested++;
@@ -323,11 +361,30 @@ package nmb_sched_tb_pkg;
       return first;
     endfunction
 
-    // A result of a job already given up is dropped
-    function void result(int g, jres_code_e code, int f, bit ovf);
+    // A signature job sets the flag when it fails and clears it when it passes. A compare job
+    // that passes or fails clears it when its setting covers the failing one.
+    function void signature_result(int m, bit signature, jres_code_e code, job_t job);
+      if (code != JR_PASS && code != JR_FAIL) return;
+      if (signature) begin
+        sig_fail[m] = (code == JR_FAIL);
+        if (code == JR_FAIL) sig_key[m] = '{alg: job.alg, start: job.start, bg_mask: job.bg_mask};
+      end else if (sig_key[m].alg == job.alg && sig_key[m].start == job.start &&
+                   (sig_key[m].bg_mask & ~job.bg_mask) == 0) begin
+        sig_fail[m] = 0;
+      end
+    endfunction
+
+    // A result of a job already given up is dropped. A signature job reports no fails.
+    function void result(int g, jres_code_e code, int f, bit ovf, bit signature = 0,
+                         job_t job = '0);
       int m = busy_mem[g];
       if (m < 0) return;
       busy_mem[g] = -1;
+      signature_result(m, signature, code, job);
+      if (signature) begin
+        f   = 0;
+        ovf = 0;
+      end
       case (code)
         JR_PASS: begin
           tested++;
@@ -472,9 +529,10 @@ package nmb_sched_tb_pkg;
     return e;
   endfunction
 
-  // The repair unit's shift: analysed repairable memories take their allocation into the chain
-  function automatic image_t shifted(image_t e);
-    if (!(e.analysed && e.verdict == VD_REPAIRABLE)) return e;
+  // The repair unit's shift: analysed repairable memories take their allocation into the chain,
+  // except those whose signature failed
+  function automatic image_t shifted(image_t e, bit held = 0);
+    if (!(e.analysed && e.verdict == VD_REPAIRABLE) || held) return e;
     for (int i = 0; i < SPARE_ROWS; i++) begin
       e.rows[i].state.chain_used = e.rows[i].state.used;
       e.rows[i].state.chain_defective = e.rows[i].state.defective;
@@ -486,11 +544,13 @@ package nmb_sched_tb_pkg;
     return e;
   endfunction
 
-  function automatic logic [63:0] verdict_record(int m, image_t e, bit repaired);
+  // A memory whose signature failed reads unrepairable, with the signature bit
+  function automatic logic [63:0] verdict_record(int m, image_t e, bit repaired, bit sig = 0);
     logic [63:0] r = '0;
     r[63:60] = REC_VERDICT;
     r[59:53] = 7'(m);
-    r[52:51] = e.tested ? e.verdict : VD_CLEAN;
+    r[52:51] = sig ? VD_UNREPAIRABLE : e.tested ? e.verdict : VD_CLEAN;
+    r[34] = sig;
     r[50] = e.tested;
     r[49] = e.analysed;
     r[48] = repaired;

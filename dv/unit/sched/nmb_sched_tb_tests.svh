@@ -142,6 +142,7 @@ task automatic test_registers();
   for (int w = 0; w < NUM_MEMS / 8; w++) read_expect('h100 + 4 * w, weight_word(w));
   for (int e = 0; e < 32; e++) read_expect('h400 + 4 * e, 0);
   check_results("reset");
+  check_sig("reset");
   if (watchdog != 65535 || fuse_prog != 2665 || fuse_sense != 54 || fuse_retry != 8'h33)
     error("settings outputs after reset");
 
@@ -171,8 +172,10 @@ task automatic test_registers();
     error("settings outputs after writes");
 
   // Refused accesses
-  bad_addr = '{'h044, 'h0FC, 'h026, 'h101, 'h100 + 4 * (NUM_MEMS / 8), 'h480, 'h7FC, 'hFFC};
+  bad_addr = '{'h044, 'h0FC, 'h026, 'h101, 'h100 + 4 * (NUM_MEMS / 8), 'h480, 'h5FC, 'h602, 'h800,
+              'hFFC};
   if (NUM_MEMS < 128) bad_addr.push_back('h200 + 4 * NUM_MEMS);
+  if (NUM_MEMS < 128) bad_addr.push_back('h600 + 4 * NUM_MEMS);
   foreach (bad_addr[i]) begin
     reg_write(bad_addr[i], 32'h1111_1111, err);
     if (!err) error($sformatf("write to %03h accepted", bad_addr[i]));
@@ -180,6 +183,9 @@ task automatic test_registers();
   end
   reg_write('h200, 32'h1, err);
   if (!err) error("write to RESULT accepted");
+  reg_write('h600 + 4 * (NUM_MEMS - 1), 32'h1_0000, err);
+  if (!err) error("write to SIG accepted");
+  read_expect('h600 + 4 * (NUM_MEMS - 1), 0);
   reg_write('h100, 32'h1111_1101, err);
   if (!err) error("zero weight accepted");
   read_expect('h100, weight_word(0));
@@ -246,10 +252,11 @@ task automatic expect_analyze(logic [7:0] group_field, string what);
   logic [51:0] payload = '0;
   for (int m = 0; m < NUM_MEMS; m++) begin
     image_t e = img[m];
+    bit sig = model.sig_fail[m];
     if (!groups[m/CPG]) continue;
     next_record(rec);
-    if (rec != verdict_record(m, e, 0))
-      error($sformatf("%s: VERDICT %h, expected %h", what, rec, verdict_record(m, e, 0)));
+    if (rec != verdict_record(m, e, 0, sig))
+      error($sformatf("%s: VERDICT %h, expected %h", what, rec, verdict_record(m, e, 0, sig)));
     for (int i = 0; i < SPARE_ROWS; i++) begin
       if (!(e.rows[i].state.used || e.rows[i].state.defective)) continue;
       next_record(rec);
@@ -262,7 +269,8 @@ task automatic expect_analyze(logic [7:0] group_field, string what);
       if (rec != spare_record(m, 1, i, e.cols[i].state, int'(e.cols[i].bit_index)))
         error($sformatf("%s: SPARE %h for column %0d of memory %0d", what, rec, i, m));
     end
-    if (e.tested) counts[int'(e.verdict)]++;
+    if (sig) counts[VD_UNREPAIRABLE]++;
+    else if (e.tested) counts[int'(e.verdict)]++;
     else counts[0]++;
     img[m].analysed = 1;
   end
@@ -294,10 +302,11 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
   for (int m = 0; m < NUM_MEMS; m++) begin
     plan[m] = script[m];
     retests[m].delete();
-    took[m] = img[m].analysed && img[m].verdict == VD_REPAIRABLE;
-    part[m] = took[m] && (img[m].failing.algs & 4'b1011) != 0;
+    // An analysed memory whose signature failed takes part in nothing and is not repaired
+    took[m] = img[m].analysed && (img[m].verdict == VD_REPAIRABLE || model.sig_fail[m]);
+    part[m] = took[m] && !model.sig_fail[m] && (img[m].failing.algs & 4'b1011) != 0;
     failed[m] = 0;
-    not_run[m] = took[m] && !part[m];
+    not_run[m] = took[m] && !part[m] && !model.sig_fail[m];
     passed[m] = 0;
   end
   forever begin
@@ -309,7 +318,7 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
       foreach (part[m]) if (part[m]) not_run[m] = 1;
       break;
     end
-    foreach (img[m]) img[m] = shifted(img[m]);
+    foreach (img[m]) img[m] = shifted(img[m], model.sig_fail[m]);
     foreach (algs[k]) begin
       for (int m = 0; m < NUM_MEMS; m++) begin
         int refusals = 0;
@@ -378,7 +387,7 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
     end else begin
       not_repaired++;
     end
-    recs.push_back(verdict_record(m, img[m], passed[m]));
+    recs.push_back(verdict_record(m, img[m], passed[m], model.sig_fail[m]));
   end
   payload = '0;
   payload[51:44] = 8'(repaired);
@@ -433,6 +442,7 @@ function automatic logic [63:0] random_word();
   if (shape < 4) w[63:60] = OP_RUN;
   if (shape == 4) w[63:60] = OP_CONFIG;
   if (shape == 5) w[63:60] = OP_DIAG;
+  if (shape == 6) w[63:60] = OP_SIGNATURE;
   // Clear most spare fields so that many words pass
   if ($urandom_range(3) != 0) begin
     unique case (w[63:60])
@@ -472,6 +482,16 @@ function automatic logic [63:0] random_word();
         endcase
       end
       OP_REPAIR_SOFT, OP_FUSE_PROGRAM, OP_FUSE_LOAD: w[59:0] = 0;
+      OP_SIGNATURE: begin
+        w[59:57] = 0;
+        if (NUM_MEMS < 128) w[54:48] = 7'($urandom_range(NUM_MEMS - 1));
+        if (w[56:55] == 3) begin
+          w[47:16] = 0;
+          if (w[15:14] != 3 && $urandom_range(1)) w[13:9] = 0;
+        end else if ($urandom_range(1)) begin
+          for (int i = 0; i < 48; i++) if (48 * int'(w[56:55]) + i >= MAX_WIDTH) w[i] = 0;
+        end
+      end
       OP_INFIELD: begin
         w[59] = 0;
         w[33:26] = 0;
@@ -497,7 +517,13 @@ task automatic check_word(logic [63:0] w, string what);
     EXP_DIAG: begin
       int m = int'(w[40:34]);
       push(w);
-      expect_completion(OP_DIAG, RC_OK, diag_payload(m, 1), what);
+      expect_diag(m, RC_OK, what);
+    end
+    EXP_SIGNATURE: begin
+      int writes = sig_writes.size();
+      push(w);
+      expect_completion(OP_SIGNATURE, RC_OK, '0, what);
+      check_sig_write(w, writes, what);
     end
     EXP_CONFIG: begin
       int addr = int'(w[59:48]);
@@ -923,6 +949,7 @@ task automatic expect_diag(int m, rcode_e code, string what);
   end
   payload = diag_payload(m, 1);
   payload[51:44] = 8'(entries);
+  if (code == RC_OK) expect_signature_records(m, payload, what);
   expect_completion(OP_DIAG, code, payload, what);
 endtask
 
@@ -1631,7 +1658,7 @@ task automatic test_repair();
   model.set_outcome(m0, MO_ABORTED);
   model.set_outcome(m1, MO_ABORTED);
   for (int m = 0; m < NUM_MEMS; m++) begin
-    img[m] = shifted(img[m]);
+    img[m] = shifted(img[m], model.sig_fail[m]);
     model.held[m/CPG] = 0;
   end
   check_image("after ABORT in a re-test");
@@ -1648,7 +1675,7 @@ task automatic test_repair();
   wait_idle();
   op_min = 5;
   op_max = 40;
-  for (int m = 0; m < NUM_MEMS; m++) img[m] = shifted(img[m]);
+  for (int m = 0; m < NUM_MEMS; m++) img[m] = shifted(img[m], model.sig_fail[m]);
   check_image("after ABORT in the shift");
 
   // ABORT while the VERDICT records wait for room: only the memory whose record was written
@@ -1681,7 +1708,8 @@ task automatic test_repair();
     expect_completion(OP_ABORT, RC_OK, '0, "ABORT in the records");
     wait_idle();
     in_repair = 0;
-    for (int m = 0; m < NUM_MEMS; m++) if (m != first) img[m] = shifted(image_before[m]);
+    for (int m = 0; m < NUM_MEMS; m++)
+      if (m != first) img[m] = shifted(image_before[m], model.sig_fail[m]);
     check_image("after ABORT in the records");
     check_results("after ABORT in the records");
   end
@@ -2171,7 +2199,7 @@ task automatic test_events();
     logic [63:0] rec;
     next_record(rec);
     if (rec[63:60] != REC_COMPLETION && rec[63:60] != REC_DIAG_ENTRY &&
-        rec[63:60] != REC_DIAG_MAP)
+        rec[63:60] != REC_DIAG_MAP && rec[63:60] != REC_SIGNATURE)
       error($sformatf("unexpected record %h", rec));
   end
   check_event_traffic("under traffic");
