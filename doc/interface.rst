@@ -1996,3 +1996,23 @@ value that the entry holds when the copy leaves. A group gets no job until it
 holds every copy. A microcode write holds back the next command for two
 cycles, so that the checks of a user algorithm always see the entries as
 written.
+A SIGNATURE chunk is sent to a group only once the group holds every copy,
+so a key that follows a microcode write always reaches the group after that
+write's copy.
+
+Signature mode
+~~~~~~~~~~~~~~
+
+- A memory without compare data in a RUN with alg 2 counts as not tested and
+  never as over budget, whatever its weight.
+- Bits 15:0 of ``SIG`` keep the setting of the last failing signature job
+  after the flag is cleared.
+- REPAIR SOFT writes a VERDICT record for every analysed memory whose
+  signature-fail flag is set, whatever the verdict of its image entry, and
+  counts it as not repaired.
+- Bit 22 of the DIAG payload is set once the first SIGNATURE record is
+  written, also when DIAG then completes with ``NOT_TESTED`` or ``ABORTED``.
+  Bit 21 is the matched flag of the answer to chunk 0 and is set only with
+  bit 22.
+- SIGNATURE does not stop an unreachable group, so it does not make the link
+  try the group again.

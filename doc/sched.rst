@@ -3,23 +3,24 @@ Scheduler
 
 The scheduler, ``nmb_sched``, runs the commands. It takes them one at a time
 from the host's command queue, checks each word, carries out RUN, DIAG,
-ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD, INFIELD and CONFIG, and writes
-exactly one completion record per command into the host's result FIFO. For
-RUN it sends one job at a time to each group over the link, under the power
-budget, keeps the per-memory result table and writes every job result into
-the repair image. It also holds the configuration registers from ``0x024`` up
-and a shadow of the user microcode, which it copies to every group. STATUS
-reaches it as a pulse beside the queue, and ABORT in its push cycle. In-field
-events from the groups are kept per memory and written as EVENT records
-whenever the FIFO has room.
+ANALYZE, REPAIR SOFT, FUSE PROGRAM, FUSE LOAD, INFIELD, CONFIG and SIGNATURE,
+and writes exactly one completion record per command into the host's result
+FIFO. For RUN it sends one job at a time to each group over the link, under
+the power budget, keeps the per-memory result table and writes every job
+result into the repair image. It also holds the configuration registers from
+``0x024`` up and a shadow of the user microcode, which it copies to every
+group. STATUS reaches it as a pulse beside the queue, and ABORT in its push
+cycle. In-field events from the groups are kept per memory and written as
+EVENT records whenever the FIFO has room.
 
 The unit is split into a sequencer (``nmb_sched_ctrl``), the command decoder
 (``nmb_sched_decode``), the RUN dispatcher (``nmb_sched_dispatch``) with its
 pick pipeline (``nmb_sched_pick``), the result table (``nmb_sched_result``),
 the registers (``nmb_sched_regs``), the ring side (``nmb_sched_ring``), the
 repair image port (``nmb_sched_image``), the repair command sequencer
-(``nmb_sched_repair``), the in-field mode (``nmb_sched_infield``), the pending
-events (``nmb_sched_event``) and the record writer (``nmb_sched_records``).
+(``nmb_sched_repair``), the in-field mode (``nmb_sched_infield``), the
+signature messages (``nmb_sched_sig``), the pending events
+(``nmb_sched_event``) and the record writer (``nmb_sched_records``).
 ``nmb_sched_pkg`` holds their shared types and the constant tables computed
 from the build configuration. Every output of ``nmb_sched`` is a function of
 its inputs and its own registers, so the second copy in ``nmb_top`` runs in
@@ -39,7 +40,8 @@ Port              Type                     Description
 ``ring``          ``nmb_ring_if.sched``    Messages to and from the groups, stop,
                                            idle and unreachable lines
 ``repair``        ``nmb_repair_if.sched``  Image reads and writes, repair unit
-                                           operations, ready
+                                           operations, ready, and ``hold``, the
+                                           signature-fail flags
 ``fault``         in                       Latched fault, for ``FAULT`` and the
                                            status word
 ``fault_code``    in                       Its code
@@ -68,9 +70,10 @@ command. A word that is invalid, refused with ``BUSY`` or killed by ABORT goes
 straight to its completion record. CONFIG writes its register in the action
 cycle. RUN starts the dispatcher and waits for it to finish. DIAG reads the
 log of one memory entry by entry, and its payload takes the overflow flag and
-fail count of the log's last answer. ANALYZE, REPAIR SOFT and the fuse
-commands are handed to the repair command sequencer, whose records pass
-through the sequencer.
+fail count of the log's last answer, then fetches the memory's last signature
+(see `Signature mode`_). ANALYZE, REPAIR SOFT and the fuse commands are handed
+to the repair command sequencer, and SIGNATURE to ``nmb_sched_sig``. The
+records of both pass through the sequencer.
 
 The decoder also checks a user algorithm from the ``start`` entry. The register
 block keeps, for every microcode entry, whether a complete algorithm starts
@@ -107,8 +110,10 @@ configuration read.
 The value checks of a write (no zero weight, no ``WATCHDOG`` value below
 ``WATCHDOG_MIN``) are functions of ``nmb_sched_pkg`` that the decoder also
 applies to a CONFIG word, so both paths refuse the same values. The words read
-back from ``FAULT``, ``FUSE_STATUS``, ``RESULT`` and ``UCODE`` are packed
-structs of ``nmb_pkg`` (``reg_fault_t`` and the like).
+back from ``FAULT``, ``FUSE_STATUS``, ``RESULT``, ``UCODE`` and ``SIG`` are
+packed structs of ``nmb_pkg`` (``reg_fault_t`` and the like). ``SIG`` is
+read-only, like ``RESULT``, so an APB write is refused and a CONFIG of it is
+``INVALID``.
 
 RUN dispatch
 ------------
@@ -143,11 +148,13 @@ change invalidates the stages, so each dispatch follows exactly the rule of the
 specification for the state in which it is made. A dispatch therefore comes at
 the earliest seven cycles after the last change, and jobs leave at most one
 every seven cycles. Retiring a memory whose weight exceeds the RUN budget also
-takes one pass, and writes ``OVER_BUDGET`` in the result table. Retirements
-go before dispatches, from the lowest group and collar up, so at the start of a
-RUN the ``RESULT`` entries of over-budget memories change in that order. The
-result table registers every write at its input and changes one cycle after
-the dispatcher writes it.
+takes one pass, and writes ``OVER_BUDGET`` in the result table. In a RUN with
+alg 2 a memory without compare data is retired the same way, with
+``NOT_TESTED`` and without ``OVER_BUDGET``, also when its weight exceeds the
+budget. Retirements go before dispatches, from the lowest group and collar up,
+so at the start of a RUN the ``RESULT`` entries of over-budget memories change
+in that order. The result table registers every write at its input and changes
+one cycle after the dispatcher writes it.
 
 A dispatch sets its group's job and reserved weight in its own cycle, and a
 retirement decides its result table write there too. Both update the memory
@@ -263,7 +270,8 @@ one result at a time. The dispatcher takes no further job result until the
 write is done, and a RUN completes only once its last result is in the image.
 The merge follows the specification (allocation, worse verdict, tested set,
 analysed cleared, failing settings added). In a re-test pass only a failing job
-is written, and it replaces the verdict and the allocation.
+is written, and it replaces the verdict and the allocation. A result with the
+signature bit is never written into the image.
 
 Repair commands
 ---------------
@@ -274,7 +282,9 @@ that is not in the set of the step in one cycle.
 
 ANALYZE reads each memory of the selected groups, writes its VERDICT record and
 a SPARE record for each used or defective spare, and writes the entry back with
-``analysed`` set. The records show the entry as it was read.
+``analysed`` set. The records show the entry as it was read, except that a
+memory whose signature-fail flag is set reads unrepairable with the signature
+bit, and counts as unrepairable.
 
 REPAIR SOFT keeps five flags per memory: took part, in the current round,
 failed in the round, a re-test not run, and repaired. A round reads every
@@ -288,6 +298,12 @@ backgrounds, ``start`` and pause from its entry. The repair sequencer learns the
 outcome of each re-test from the result table writes. After the last round, a
 final walk writes one VERDICT record for every memory that took part, and clears
 the verdict, ``tested``, ``analysed`` and failing settings of the repaired ones.
+
+Every analysed memory whose signature-fail flag is set, whatever its verdict,
+is marked as taking part in the first round, but it is never shifted or
+re-tested and it counts as not repaired. Its VERDICT record then reads
+unrepairable with the signature bit. The repair unit leaves it out of the
+shift because ``hold`` carries the flags, so its collar keeps its own repair.
 
 FUSE PROGRAM and FUSE LOAD start their operation, wait for ``done`` and
 complete with its code and with ``done_info`` in bits 51:20.
@@ -372,6 +388,52 @@ ring side therefore follows, for every group, the copy that the link took
 until the group's ready line is high again, which the link holds low until the
 acknowledgement. A stop of the group, or its loss, before that marks the entry
 again, and the copy is sent once the group is ready.
+
+Signature mode
+--------------
+
+Each job carries the signature bit when the RUN has the ``misr`` bit or its
+memory has no compare data (``NO_COMPARE`` of ``nmb_sched_pkg``, from the
+build table). A re-test of REPAIR SOFT is always a compare job. A job result
+with the signature bit counts as a RUN counts its code (pass tested, fail
+tested and failed, ``JR_NO_SIGNATURE`` not tested), writes fail count and
+overflow zero, and leaves the image alone.
+
+The result table keeps, per memory, the signature-fail flag and the setting
+(algorithm, ``start``, background mask) of the job that set it. A result
+landing from a signature job sets the flag with the RUN's setting when it
+fails and clears it when it passes. A compare job of a RUN that passes or
+fails clears it when its setting covers the stored one. The landing write is
+registered at the table's input, and each entry compares its own setting with
+the registered job setting, so no entry is selected by a long path. A re-test
+never meets a set flag, so its result leaves the flags alone. The setting
+stays in ``SIG`` after the flag clears. The flags also reach ANALYZE, REPAIR
+SOFT and, as ``hold``, the repair unit.
+
+``nmb_sched_sig`` sends a SIGNATURE chunk as a ``DN_SIGNATURE`` message and
+the fetches of DIAG as ``DN_SIG_FETCH`` messages. Like a job, a message is
+offered only while the group's registered ready line is high and the group has
+no microcode copy left to send, and the ring side gives copies the port first.
+A copy that waits for its group's link therefore always leaves ahead of a
+chunk write. The link takes one command per group until the group
+acknowledges it, so a key written by a SIGNATURE that follows a microcode
+write reaches the group after that write's copy and is kept. A DIAG request or
+an in-field frame, by contrast, is loaded without these checks and could pass
+a copy that waits.
+
+SIGNATURE completes with ``NOT_TESTED`` at once when the memory's group is
+unreachable. Otherwise its chunk counts as acknowledged when the group's
+``dn_ready`` is high again after the transfer, as for an in-field frame, and
+the command then completes with ``OK``. A loss of the group before that gives
+``NOT_TESTED``, and ABORT or a safety fault gives ``ABORTED`` and withdraws a
+message that has not left.
+
+After the log entries DIAG fetches chunk 0 of the last signature, and while
+the answers (``UP_SIGNATURE``) are valid it writes each chunk's SIGNATURE
+record before it fetches the next, so the result FIFO paces the fetches as it
+paces the log entries. Bits above ``MAX_WIDTH`` are cleared in the records.
+Bit 22 of the payload is set once the first SIGNATURE record is written, and
+bit 21 is the matched flag of the answer to chunk 0.
 
 Timing
 ------
@@ -487,6 +549,27 @@ Scenario            Checks
 ``ucode_pending``   A microcode copy held back by one group's link, written by
                     APB and by CONFIG: that group gets no job until the copy
                     leaves, and the first job of the RUN goes to the other group
+``signature``       SIGNATURE and RUN words against the model's reading of the
+                    rules (memory, chunk, width, key, unused bits, ``misr`` with
+                    alg 2), the frame of each, completion after the
+                    acknowledgement, during INFIELD, to an unreachable group,
+                    a group lost before its answer, ABORT before the answer and
+                    at the port
+``sig_results``     RUNs with the ``misr`` bit and random outcomes, compare RUNs
+                    that cover the failing settings or not, a memory without
+                    compare data, transparent RUNs, counts, ``RESULT``, ``SIG``
+                    and the image, then ``rst_n``
+``sig_repair``      ANALYZE and REPAIR SOFT with failed signatures of a
+                    repairable memory and of one without compare data, the
+                    shift left out for them, a covering compare RUN that clears
+                    the flag
+``sig_diag``        SIGNATURE records after the entries for each outcome, no
+                    record without a signature or after an aborted job,
+                    backpressure, the group lost during a fetch, ABORT while the
+                    records wait
+``sig_ucode``       A key written right after a microcode write (APB, CONFIG)
+                    while the group's link holds the copy back: the copy
+                    arrives first and the key is kept
 =================== ==============================================================
 
 The repair unit's stand-in holds the image in a RAM with reads two cycles
@@ -499,8 +582,12 @@ reports event frames through the up port. It can also hold one group's ready
 line low, or raise the ready lines in one cycle out of N only, so that a
 message waits at the port. For the microcode writes that a scenario marks, it
 tracks the copies that each group has still to send, and the model leaves such
-a group out of its pick. The testbench keeps its own time base and its own
-model of the pending events.
+a group out of its pick. For signature mode it takes each SIGNATURE chunk as
+an in-field frame, with a random acknowledgement time, and checks there that
+the group holds every microcode copy. It keeps each memory's key, which a copy
+clears when its algorithm is 3, and the last signature of each signature job
+with random contents, which it returns to the fetches. The testbench keeps its
+own time base and its own model of the pending events.
 
 The checker ``dv/sva/nmb_sched_chk.sv`` is bound to every ``nmb_sched``. It
 checks that records and messages are held until taken, that every dispatch
@@ -512,4 +599,5 @@ unit is not ready, and that the image port is left alone while a repair
 operation runs. For the in-field mode it checks that every
 event frame is taken in its cycle, that the order of pending memories holds
 each of them once, that no job leaves while INFIELD runs and that no in-field
-frame leaves outside the mode.
+frame leaves outside the mode. It also checks that a SIGNATURE chunk never
+leaves for a group with a microcode copy still to send.
