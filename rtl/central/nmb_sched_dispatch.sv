@@ -624,8 +624,8 @@ module nmb_sched_dispatch
           fifo_head[retire_group_q]  <= fifo_head[retire_group_q] + 1'b1;
           fifo_count[retire_group_q] <= fifo_count[retire_group_q] - 1'b1;
         end
-        tally.not_tested <= tally.not_tested + 1'b1;
-        if (!retire_untested_q) tally.over_budget <= 1'b1;
+        tally.not_tested  <= tally.not_tested + 1'b1;
+        tally.over_budget <= tally.over_budget || !retire_untested_q;
       end
 
       // Take the dispatched memory off its group's work
