@@ -34,7 +34,8 @@ state outputs: ``lockstep`` (the job step, the epoch and the count of reads
 in flight) and ``window_lockstep`` (the in-field window state,
 ``window_state_t``). The scheduler vector holds every output of ``nmb_sched`` (command handshake,
 records, status, register read data, ring commands and stop lines, repair
-image accesses and operations, and the settings it passes to other units).
+image accesses and operations, the signature-fail flags that it holds out of
+a repair shift (``hold``), and the settings it passes to other units).
 ``nmb_safe_sched`` builds both scheduler vectors, so ``nmb_top`` only wires
 the copies' buses and settings to it. Its comparator is therefore as wide as
 the vector (``SCHED_LOCK_W``), not the default ``LOCK_W`` of 64 bits of
