@@ -934,14 +934,8 @@ The testbench takes these readings, and a test that depends on them says so.
   defective. The repair port lines of disabled spares are not compared.
 - In a VERDICT record of REPAIR SOFT, the tested flag is not compared, and
   neither is the analysed flag of a memory that was not repaired.
-- REPAIR SOFT writes a VERDICT record for every analysed memory whose
-  signature-fail flag is set, in memory order among the members, and counts
-  it as not repaired, whatever its own verdict.
-- While the signature-fail flag is clear, the setting bits of ``SIG[m]`` are
-  compared only until the flag is first cleared, where the specification
-  leaves them open.
-- A memory without compare data that a RUN with alg 2 selects counts as not
-  tested, never as over budget.
+- REPAIR SOFT writes the VERDICT records of the analysed memories whose
+  signature-fail flag is set in memory order among those of its members.
 - The first free word in ``FUSE_STATUS`` is that of the last load or program.
   After a failed load it is not compared, and the last-program-failed bit is
   not compared after an aborted FUSE PROGRAM until the next one ends.

@@ -491,6 +491,7 @@ package tb_top_env_pkg;
     bit          diag_matched;
     word64_t     diag_sig_optional[$];
     int unsigned diag_sig_got;
+    int unsigned diag_sig_records;
 
     function new(word64_t word);
       this.word    = word;
@@ -518,6 +519,7 @@ package tb_top_env_pkg;
       diag_streamed  = 0;
       diag_matched   = 0;
       diag_sig_got   = 0;
+      diag_sig_records = 0;
     endfunction
   endclass
 
@@ -1887,9 +1889,8 @@ package tb_top_env_pkg;
         sig_fail[m]          = 1;
         sig_setting[m]       = run.setting;
         sig_setting_known[m] = 1;
-      end else if (sig_fail[m]) begin
-        sig_fail[m]          = 0;
-        sig_setting_known[m] = 0;
+      end else begin
+        sig_fail[m] = 0;
       end
     endfunction
 
@@ -1906,8 +1907,7 @@ package tb_top_env_pkg;
       end
       tb_note($sformatf("mem %0d: compare job of %s clears the signature-fail flag of %s", m,
                         setting_text(run.setting), setting_text(sig_setting[m])));
-      sig_fail[m]          = 0;
-      sig_setting_known[m] = 0;
+      sig_fail[m] = 0;
     endfunction
 
     function void add_fail(mem_agent agent, int unsigned addr, word_t map, int unsigned element,
@@ -2388,7 +2388,14 @@ package tb_top_env_pkg;
       if (result_known[mem] && rec[26:23] != 4'(result_outcome[mem]))
         tb_error($sformatf("DIAG of mem %0d aborted with outcome %0d, expected %0d", mem, rec[26:23],
                            result_outcome[mem]));
-      tb_note($sformatf("DIAG of mem %0d aborted after %0d entries", mem, cmd.diag_got_entries));
+
+      // Bit 22 follows the first SIGNATURE record written, and bit 21 comes with it
+      if (rec[22] != (cmd.diag_sig_records != 0) ||
+          rec[21] != (cmd.diag_sig_records != 0 && sig_last_matched[mem]))
+        tb_error($sformatf("DIAG of mem %0d aborted after %0d SIGNATURE records with payload bits 22 and 21 of %b%b",
+                           mem, cmd.diag_sig_records, rec[22], rec[21]));
+      tb_note($sformatf("DIAG of mem %0d aborted after %0d entries and %0d SIGNATURE records", mem,
+                        cmd.diag_got_entries, cmd.diag_sig_records));
     endfunction
 
     function void check_run(run_rec run, word64_t rec);
@@ -2465,7 +2472,8 @@ package tb_top_env_pkg;
       check_signature_registers();
     endtask
 
-    // SIG[m]: the flag, and the failing setting while it is known
+    // SIG[m]: the flag and the setting of the last failing signature job,
+    // which the register keeps after the flag is cleared
     task automatic check_signature_registers();
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         logic [31:0] expected;
@@ -2538,6 +2546,7 @@ package tb_top_env_pkg;
       end
       prepare_diag(cmd);
       if (rec_kind(rec) == REC_DIAG_ENTRY) cmd.diag_got_entries++;
+      if (rec_kind(rec) == REC_SIGNATURE) cmd.diag_sig_records++;
       if (cmd.diag_expected.size() == 0 && rec_kind(rec) == REC_SIGNATURE &&
           cmd.diag_sig_got < cmd.diag_sig_optional.size()) begin
         if (rec != cmd.diag_sig_optional[cmd.diag_sig_got])
