@@ -55,9 +55,11 @@ JTAG push crossing,      Full size                      BMC, 80 steps           
 covers
 Link node, acceptance    Small build, group 0           Induction, 20 steps     Proved, unbounded
 Link node, order         Small build, group 0           Induction, 20 steps     Proved, unbounded
-Link node, covers        Small build, group 0           BMC, 40 steps           Gap refused at step 20,
-                                                                                repeat acknowledged at
-                                                                                step 34, second command
+Link node, covers        Small build, group 0           BMC, 40 steps           Gap refused, signature
+                                                                                write and fetch handed
+                                                                                over at step 20, repeat
+                                                                                acknowledged at step 34,
+                                                                                second command
                                                                                 acknowledged at step 36
 Link node, order covers  Small build, group 0           BMC, 36 steps           Repeat acknowledged at
                                                                                 step 34
@@ -89,9 +91,12 @@ Collar ownership         Small build, memory 14 (80     PDR                     
 Collar, covers           Small build, memory 9          BMC, 24 steps           Request served after
                                                                                 waiting at step 4,
                                                                                 write-back at exit and
-                                                                                in reset at step 6, grant
-                                                                                in the last enter cycle
-                                                                                and refusal at step 17
+                                                                                in reset at step 6,
+                                                                                signature read of a
+                                                                                nonzero word at step 8,
+                                                                                grant in the last enter
+                                                                                cycle and refusal at
+                                                                                step 17
 Engine watchdog          Small build, group 0, any      Induction, 4 steps      Proved, unbounded
                          ``WATCHDOG`` from 64
 Engine watchdog, covers  ``WATCHDOG`` 8                 BMC, 32 steps           Give-up after a read or
@@ -205,8 +210,12 @@ current epoch, outside a stop, as follows:
 ========================================= ===================================
 Frame                                     Outcome
 ========================================= ===================================
-Expected ``seq``, no command held         Held and offered to the group
-Expected ``seq``, command held            Dropped
+Expected ``seq`` and a known kind, no     Held and offered to the group
+command held
+Expected ``seq`` and a known kind,        Dropped
+command held
+Expected ``seq`` and a kind that no       Refused, ``protocol_error`` for one
+command has                               cycle
 Other ``seq``, a command already handed   Acknowledged again with its own
 over in this epoch                        ``seq``, not run
 Other ``seq``, nothing handed over yet    Refused, ``protocol_error`` for one
@@ -218,8 +227,9 @@ sent
 A command that the group takes is acknowledged with its ``seq``, and the
 other ``seq`` is expected next. The proof shows at every cycle:
 
-- ``job``, ``dreq``, ``ucode`` and ``infield`` are offered exactly while the
-  reference holds a command of that kind, with its payload.
+- ``job``, ``dreq``, ``ucode``, ``infield``, ``sig`` and ``sreq`` are
+  offered exactly while the reference holds a command of that kind, with its
+  payload.
 - ``protocol_error`` is high exactly in the cycle after a refused frame.
 - ``stop_out`` and ``stop`` follow the stop line one cycle late, and the
   fault line stays low.
@@ -232,7 +242,8 @@ other ``seq`` is expected next. The proof shows at every cycle:
 
 The order task adds the centre's side. The harness keeps a stop-and-wait
 sender with the current and the previous command of each epoch. The solver
-picks the payload and kind of each command. The sender moves to a new command
+picks the payload and kind of each command, among the six kinds that the
+link defines. The sender moves to a new command
 only after the node has sent a ``CACK`` of the current ``seq`` in the current
 epoch, and then whenever the solver chooses. These assumptions are added:
 
@@ -426,6 +437,10 @@ Assertion                      Property
                                stage, and every enter 3 + L cycles after its
                                decision, in order, with its kind and tag, and
                                nothing else appears on the return bus
+``a_signature_read``           A read in signature mode answers with
+                               ``fail`` low and the memory's read data of
+                               its compare stage, masked to the width, as
+                               its map, or a zero map outside test mode
 ============================== ==============================================
 
 A functional request is lost when the memory never performs it. The master
@@ -435,8 +450,9 @@ after a cycle without a request. So every request is performed in the first
 cycle in which ``func_busy`` is low, and a grant never cuts one off. Both
 proofs are unbounded, so they hold in every reachable state, for any
 sequence of operations, resets and functional traffic within the
-assumptions. The fail flags and fail maps of the answers are not part of
-this proof.
+assumptions. Apart from signature reads, the fail flags and fail maps of the
+answers are not part of this proof. A cover reaches a signature read that
+returns a nonzero word.
 
 Engine watchdog
 ---------------
