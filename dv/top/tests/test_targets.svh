@@ -101,9 +101,8 @@ task automatic test_keyon();
     expected.push_back(env.predict_signature(m, march_all, 1));
     tb_note($sformatf("keyon: mem %0d, %0d words of %0d bits, no compare data, signature 0x%0h", m,
                       mem_words(m), mem_width(m), expected[$]));
-    env.write_signature(m, march_all, expected[$], 0);
+    env.write_signature(m, march_all, expected[$]);
   end
-  env.drain(50_000, "SIGNATURE");
   tb_note($sformatf("keyon: expected signatures of %0d memories written in %0d cycles", none.size(),
                     cycle - start));
   env.collector_on = 0;
@@ -241,9 +240,8 @@ task automatic test_sig_campaign();
   clear_faults();
   for (int unsigned m = 0; m < NUM_MEMS; m++) begin
     good[m] = env.predict_signature(m, march_all, 1);
-    env.write_signature(m, march_all, good[m], 0);
+    env.write_signature(m, march_all, good[m]);
   end
-  env.drain(100_000, "SIGNATURE");
 
   for (int unsigned r = first_run; r < first_run + runs; r++) begin
     clear_faults();
