@@ -8,14 +8,14 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 146 tests, 92 at the top level and 54 unit tests, on 224
-seeds in all, which gives 224 runs in the simulator and 215 in Verilator. Every
-test runs in the simulator and in Verilator, except nine top-level tests that
+``make test`` runs 150 tests, 96 at the top level and 54 unit tests, on 228
+seeds in all, which gives 228 runs in the simulator and 215 in Verilator. Every
+test runs in the simulator and in Verilator, except 13 top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,
 ``top_infield_large_run`` and ``top_sig_groups_large`` on the large build, and
-the four campaign parts
-``top_campaign_0``, ``_32``, ``_63`` and ``_94``. No test runs in Verilator
+the eight campaign parts ``top_campaign_0``, ``_32``, ``_63`` and ``_94`` and
+``top_sig_campaign_0``, ``_32``, ``_63`` and ``_94``. No test runs in Verilator
 alone. The unit tests of the large build run in both. The seeds of every test
 are listed in its ``test.mk``.
 
@@ -121,30 +121,35 @@ Whole CMD scans back to back by the shortest TAP   top_jtag_back_to_back
 path at 50 MHz, all accepted and run, and 4-bit
 scans at the minimum spacing at 50 and 62.5 MHz
 APB and JTAG as two independent random hosts:      top_random_hosts
-pushes of RUN, STATUS, DIAG, ABORT and invalid
-words accepted or refused by the queue level, with
-the JTAG outcome read from the push flags, every
-record read exactly once by one of the two readers
-in FIFO order, also when both read together,
-jtag_overflow and irq against the enables, TCK
-from 5 to 50 MHz on random TAP paths, and trst_n
-while idle and in mid-traffic with an access right
-after it (a known issue: seed 1 in the simulator
-finds no RUN for its mid-traffic trst_n)
+pushes of RUN (some with the misr bit, some behind
+their expected signatures), SIGNATURE, STATUS,
+DIAG, ABORT and invalid words accepted or refused
+by the queue level, with the JTAG outcome read
+from the push flags, every record read exactly
+once by one of the two readers in FIFO order, also
+when both read together, jtag_overflow and irq
+against the enables, TCK from 5 to 50 MHz on
+random TAP paths, and trst_n while idle and in
+mid-traffic with an access right after it (a known
+issue: seed 1 in the simulator finds no RUN for
+its mid-traffic trst_n)
 A random stream of RUN (by group and by memory,    top_random_commands
 alg 0, 1 with short pauses and user programs
-loaded by CONFIG), DIAG, STATUS, ANALYZE, CONFIG
-of weights, budget, pause and ``WATCHDOG`` from 64
+loaded by CONFIG, one in four with the misr bit,
+most of those behind expected signatures that
+pass, fail or are incomplete), SIGNATURE of random
+chunks and keys, DIAG, STATUS, ANALYZE, CONFIG of
+weights, budget, pause and ``WATCHDOG`` from 64
 up, INVALID words of every rule, and ABORT in a
 RUN, in a DIAG stream, between commands and twice
-close together. The result reader pauses at
-random so that the FIFO fills, the queue is filled
-until a push is refused, the STATUS register is
-read at random, and single faults sit in a few
-memories. Commands queued behind a CONFIG are
-predicted with its value, and a RUN's jobs change
-the repair image only when their results reach the
-scheduler before the abort cycle
+close together. The result reader pauses at random
+so that the FIFO fills, the queue is filled until
+a push is refused, the STATUS register is read at
+random, and single faults sit in a few memories.
+Commands queued behind a CONFIG are predicted with
+its value, and a RUN's jobs change the repair
+image only when their results reach the scheduler
+before the abort cycle
 ================================================== ============================
 
 Running tests
@@ -518,9 +523,9 @@ Targets
 -------
 
 Each target test prints one line that begins with ``TARGET`` and fails when
-its value misses the limit. The element cost and fault location lines take the
-form ``TARGET <name>: <value> (limit <limit>) PASS`` (or ``FAIL``), and the
-other two give the value and the limit in words.
+its value misses the limit. The element cost, fault location and signature
+detection lines take the form ``TARGET <name>: <value> (limit <limit>) PASS``
+(or ``FAIL``), and the other two give the value and the limit in words.
 
 ========================================== ======================= ===================
 Target                                     Line                    Test
@@ -534,7 +539,13 @@ class                                      run numbers             top_campaign_
 Key-on schedule on the large build, 85% of ``keyon_budget_use``    top_keyon
 budget 24 in use and never exceeded, in
 light mode (test mode and drawn power
-only)
+only), after SIGNATURE of memories 13, 37
+and 90
+The same 2,000 faults in RUNs with the     ``signature_detection`` top_sig_campaign_0,
+misr bit, the share that changes the       one per part, with its  top_sig_campaign_32,
+signature and misses printed by class.     run numbers             top_sig_campaign_63,
+Fails when a fault that fails by compare                           top_sig_campaign_94
+keeps the fault-free signature
 5,000 random fail maps, at least 98% of    ``bira_verdicts``       bira_target
 verdicts equal to the exhaustive search,
 misses printed by expected and seen
@@ -547,7 +558,9 @@ has the RTL and field widths of the small build, with 2 groups of 8 memories of
 one fault drawn at random into every memory, runs March C with every background
 and reads each log back with DIAG. The 125 RUNs are split over four processes by
 run number, and each process checks its own share against the 98% limit, so the
-whole campaign meets it when all four pass.
+whole campaign meets it when all four pass. The signature campaign runs the
+same faults of the same runs with the misr bit, split the same way, against
+the fault-free signatures written by SIGNATURE before the first run.
 
 Design review findings
 ----------------------

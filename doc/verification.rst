@@ -308,6 +308,22 @@ Address decoder                 An entry at address A or B has a nonzero map
 ``report`` prints the count per class, the total rate and every miss grouped
 by class.
 
+The signature campaign (``sig_campaign`` in ``test_targets.svh``) places the
+same faults, run by run, in RUNs with the misr bit (RUN groups=0xFF alg=0
+bg=ALL misr), so every fault of the fault-location campaign is also run in
+signature mode. The fault-free signature of every memory is written once by
+SIGNATURE, because March C writes every word before its first read. Before
+each RUN, ``sig_campaign_walk`` runs March C on a copy of each memory's
+reference memory with its fault, folds every read into the model's signature
+and compares it with its expected word as a compare job would. A fault counts
+as detected when the design's RESULT outcome is a fail. The test also checks
+that the outcome is a fail exactly when the walked signature differs from the
+fault-free one, that the walk equals the signature folded by the memory agent
+during the job, and that DIAG streams that signature. Every fault whose walk
+fails by compare but keeps the fault-free signature is printed and fails the
+test. Functional traffic is off, so that the walk starts from the contents
+that the job finds.
+
 Self-test
 ~~~~~~~~~
 
@@ -803,8 +819,9 @@ stops after 20 errors.
 
 The five tests of the large build (``top_keyon``, ``top_fuse_retire``,
 ``top_infield_large``, ``top_infield_large_run`` and ``top_sig_groups_large``)
-and the four campaign
-parts (``top_campaign_0``, ``_32``, ``_63`` and ``_94``) run in the simulator
+and the eight campaign
+parts (``top_campaign_0``, ``_32``, ``_63`` and ``_94``, and
+``top_sig_campaign_0``, ``_32``, ``_63`` and ``_94``) run in the simulator
 alone, because Verilator takes over 20 minutes to compile the large build and
 the campaign build, far longer than the simulator takes to run them. Every
 other top-level test runs in both, and its Verilator run writes the coverage
@@ -818,6 +835,14 @@ operations, which the small-build tests cover. The run takes about 1.6 million
 cycles (``make test-top_keyon``), because memory 0 (16K words) alone needs
 10 x 16,384 x 9 = 1.47 million. It is the longest run of ``make test`` (see
 Build and run time).
+
+Memories 13, 37 and 90 of the large build have no compare data, so the key-on
+test first writes their expected signatures of March C with every background,
+each computed by ``predict_signature`` on the fault-free reference memory. The
+measurement starts at the RUN, as before. Light mode folds no read, so the
+model's signature of those three jobs is the one ``predict_signature`` gave:
+the RUN must count them as passed, and DIAG of each must stream exactly that
+signature.
 
 ============================ ==================================================
 Plusarg                      Meaning
@@ -908,6 +933,22 @@ the stops and resets, an unreachable group and INFIELD. ``sig_check_stuck``
 forces the group's signature compare by the hierarchical name in the define
 ``NMB_SIG_COMPARE_PATH`` at the top of the file, and without it the test
 fails.
+
+The random tests draw signature work too. ``top_random_commands`` pushes
+SIGNATURE words of random chunks and keys, words that break each SIGNATURE
+rule, and gives one RUN in four the misr bit. Ahead of most RUNs that put a
+memory in signature mode it writes, for each such memory, the model's signature
+of the memory as it stands, the fault-free one, one with a bit flipped, all
+chunks but the last, or the key of another setting. A chunk or key that a stop
+left open is written again with its last value before the next RUN of that
+memory. Before ANALYZE, with no command outstanding, the test reads the SIG
+register of every memory whose flag a stop left open and takes its value,
+because whether the centre took that job's result is free. ``top_random_hosts``
+draws SIGNATURE words and RUNs by memory with the misr bit from both hosts, and
+puts two signature RUNs in three behind their expected signature. A JTAG
+SIGNATURE push that the full queue refuses is undone in the model, and the APB
+host pushes no ABORT while the JTAG host shifts in a signature RUN, because
+that RUN was drawn on the expected signatures as they stood.
 
 Where the specification leaves a choice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
