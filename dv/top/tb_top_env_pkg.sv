@@ -2752,9 +2752,8 @@ package tb_top_env_pkg;
       setting_t setting = run_setting(args);
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         if (!runs_in_signature(args, m)) continue;
-        write_signature(m, setting, predict_signature(m, setting, fault_free), 0);
+        write_signature(m, setting, predict_signature(m, setting, fault_free));
       end
-      drain(50_000, "SIGNATURE");
     endtask
 
     // Sign, then issue the RUN and check it
