@@ -453,7 +453,6 @@ task automatic test_sig_abort();
   run_args_t   second = run_mem(14, 0, 0, 'b10);
   env.collector_on = 1;
   traffic(10);
-  env.sign_run(first);
   env.sign_run(second);
   env.sign_run(run_mem(near, 0, 0, 'b1));
 
@@ -470,12 +469,16 @@ task automatic test_sig_abort();
     env.diag_and_check(mem);
   end
 
+  // Each case first leaves the signature of another setting as the last one,
+  // so that DIAG tells the stopped job's signature from the one before it
   tb_note("sig_abort: ABORT around the end of a signature job, from its last reads to its store");
   for (int offset = -6; offset <= 30; offset += 2) begin
     longint unsigned total;
-    env.run_and_check(first);
+    env.signed_run_and_check(first);
+    env.sign_run(second);
     env.issue_run(second, cmd);
     wait_busy(mem);
+    while (env.agents[mem].iter == null) @(posedge clk);
     total = env.agents[mem].iter.total_ops();
     if (offset < 0) begin
       while (env.agents[mem].iter != null && env.agents[mem].iter.issued < total - longint'(-offset))
@@ -738,11 +741,16 @@ task automatic test_sig_infield();
                          env.infield.windows[m]));
   end
 
+  // March C leaves its own data, so the functional contents are taken again after it
   tb_note("sig_infield: the signatures written during the mode let RUN pass");
   traffic(10);
+  env.infield.tracking = 0;
   foreach (none[i]) begin
     signature_run(run_mem(none[i], 0, 0, 'b11), RC_OK, "RUN with the signature written in the mode");
     env.diag_and_check(none[i]);
   end
+  @(posedge clk);
+  #0.1;
+  env.infield.track_contents();
   infield_end("sig_infield");
 endtask
