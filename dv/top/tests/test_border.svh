@@ -671,7 +671,6 @@ task automatic test_unreachable_dispatch();
 
   tb_note("unreachable_dispatch: budget 3, memories 5, 14 and 9 of weight 1, every other over budget");
   env.sign_run(run_groups(8'h03, 1, 0, 'b1));
-  env.sign_run(run_mem(5, 0, 0, 'b1));
   for (int unsigned m = 0; m < NUM_MEMS; m++) env.set_weight(m, 4);
   foreach (eligible[i]) env.set_weight(eligible[i], 1);
 
@@ -777,8 +776,9 @@ task automatic test_unreachable_dispatch();
     env.check_results();
     if (env.drawn_peak > 3) tb_error($sformatf("%s: drawn power reached %0d of 3", why, env.drawn_peak));
 
-    // The next RUN tries group 0 again and passes
-    env.run_and_check(run_mem(5, 0, 0, 'b1));
+    // The next RUN tries group 0 again and passes, with the key of the
+    // signature written for the 9N March
+    env.run_and_check(run_mem(5, 1, 0, 'b1, 0, 50));
     env.allow_unreachable = 0;
     env.abort_grace = 64;
 

@@ -131,6 +131,7 @@ task automatic test_infield_late_frame();
     if (env.infield.fails[g*COLLARS_PER_GROUP+1].size() == 0)
       tb_error($sformatf("infield_late_frame: mem %0d never failed", g * COLLARS_PER_GROUP + 1));
   clear_faults();
+  env.forget_all();
   env.apb.write_ok(REG_FAULT, 32'h1);
   wait_cycles(2);
   env.infield.fault_cleared();
