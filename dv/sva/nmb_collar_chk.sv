@@ -186,6 +186,10 @@ module nmb_collar_chk
   assign restore_write = func_busy && !test_q && mem_ce && mem_we && (mem_addr == save_addr_past);
   assign exit_op = in_hit && (in_op == TOP_EXIT);
 
+  // Set by a test that holds this collar's comparator off, and cleared when
+  // the fault is over
+  bit excuse_check_all_ones = 1'b0;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -290,7 +294,8 @@ module nmb_collar_chk
   else $error("collar %0d: fail set on a result kind that has none", MEM);
 
   a_check_all_ones :
-  assert property (disable iff (!ctrl_rst_n) check_result |-> ret_fail && (ret_map == WIDTH_MASK))
+  assert property (disable iff (!ctrl_rst_n || excuse_check_all_ones)
+      check_result |-> ret_fail && (ret_map == WIDTH_MASK))
   else $error("collar %0d: check result not all ones", MEM);
 
   // Save state and restore

@@ -70,6 +70,16 @@ module nmb_march_chk
   // Failures, read by testbenches for their final verdict
   int unsigned failures = 0;
 
+  // Passes of a_plan_issue, one a cycle out of reset, which a test reads to
+  // see that this checker runs while one of its assertions is excused
+  int unsigned plan_checks = 0;
+
+  // Set by a test that forces a fault which the named assertion would flag in
+  // this instance, and cleared when the fault is over. Every other assertion
+  // stays on, which $assertoff does not give in Verilator.
+  bit excuse_op_each_cycle = 1'b0;
+  bit excuse_inflight = 1'b0;
+
   logic bus_rw;
   logic in_test;
   logic enter_open;
@@ -181,7 +191,8 @@ module nmb_march_chk
 
   // One operation every cycle while an element runs
   a_op_each_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) running && element_op && !stop |=> bus_rw)
+  assert property (@(posedge clk) disable iff (!rst_n || excuse_op_each_cycle)
+    running && element_op && !stop |=> bus_rw)
   else begin
     failures++;
     $error("%m: a_op_each_cycle");
@@ -213,14 +224,16 @@ module nmb_march_chk
 
   // Reads in flight never wrap
   a_inflight_high :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight == '1 |-> !issue_read || read_back)
+  assert property (@(posedge clk) disable iff (!rst_n || excuse_inflight)
+    inflight == '1 |-> !issue_read || read_back)
   else begin
     failures++;
     $error("%m: a_inflight_high");
   end
 
   a_inflight_low :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight == '0 |-> !read_back || issue_read)
+  assert property (@(posedge clk) disable iff (!rst_n || excuse_inflight)
+    inflight == '0 |-> !read_back || issue_read)
   else begin
     failures++;
     $error("%m: a_inflight_low");
@@ -363,7 +376,7 @@ module nmb_march_chk
 
   // Decisions taken a cycle ahead match the current state
   a_plan_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) issue == issue_now)
+  assert property (@(posedge clk) disable iff (!rst_n) issue == issue_now) plan_checks++;
   else begin
     failures++;
     $error("%m: a_plan_issue");
