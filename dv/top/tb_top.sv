@@ -294,6 +294,7 @@ module tb_top;
     if (model_errors != 0) tb_error($sformatf("memory models flagged %0d errors", model_errors));
     if (env.cmd_q.size() != 0 || env.status_pending != 0)
       tb_error($sformatf("%0d commands still outstanding at the end", env.cmd_q.size()));
+    check_excuses_cleared();
     begin
       longint unsigned ops = 0;
       longint unsigned reads = 0;

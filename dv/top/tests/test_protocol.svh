@@ -155,11 +155,6 @@ task automatic test_protocol_error();
   cmd_rec cmd;
   nmb_link_pkg::header_t header;
 
-  // The test writes unexpected frames on purpose, so the checkers' rule that
-  // the link never sees one is off
-  $assertoff(0, dut.u_link.u_link_chk.a_protocol);
-  $assertoff(0, dut.g_group[0].u_node.u_link_node_chk.a_protocol);
-  $assertoff(0, dut.g_group[1].u_node.u_link_node_chk.a_protocol);
   env.collector_on = 1;
   env.link_view = 1;
   traffic(0);

@@ -8,8 +8,8 @@ logic [5:0] forced_count;
 logic [NUM_GROUPS-1:0] forced_lines;
 
 // Forced off by a test: the comparator of a collar that must miss its check.
-// The collar's own checker would flag the forced result, so its check
-// assertion is off for that time.
+// The collar's own checker would flag the forced result, so that collar
+// excuses its check assertion for that time.
 bit check_off[NUM_MEMS];
 
 initial foreach (check_off[m]) check_off[m] = 0;
@@ -18,15 +18,37 @@ for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_check_off
   for (genvar c = 0; c < COLLARS_PER_GROUP; c++) begin : g_collar
     always @(check_off[g*COLLARS_PER_GROUP+c]) begin
       if (check_off[g*COLLARS_PER_GROUP+c]) begin
-        $assertoff(0, dut.g_group[g].g_collar[c].u_collar.u_collar_chk.a_check_all_ones);
+        dut.g_group[g].g_collar[c].u_collar.u_collar_chk.excuse_check_all_ones = 1'b1;
         force dut.g_group[g].g_collar[c].u_collar.map_q = '0;
       end else begin
         release dut.g_group[g].g_collar[c].u_collar.map_q;
-        $asserton(0, dut.g_group[g].g_collar[c].u_collar.u_collar_chk.a_check_all_ones);
+        dut.g_group[g].g_collar[c].u_collar.u_collar_chk.excuse_check_all_ones = 1'b0;
       end
     end
   end
 end
+
+// Excuses set in the bound checkers
+logic [NUM_MEMS-1:0] check_excused;
+logic [NUM_GROUPS-1:0] engine_excused;
+
+for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_excused
+  assign engine_excused[g] = dut.g_group[g].u_group.u_march.u_march_chk.excuse_op_each_cycle ||
+      dut.g_group[g].u_group.u_march.u_march_chk.excuse_inflight ||
+      dut.g_group[g].u_group.u_march_shadow.u_march_chk.excuse_op_each_cycle ||
+      dut.g_group[g].u_group.u_march_shadow.u_march_chk.excuse_inflight;
+  for (genvar c = 0; c < COLLARS_PER_GROUP; c++) begin : g_collar
+    assign check_excused[g*COLLARS_PER_GROUP+c] =
+        dut.g_group[g].g_collar[c].u_collar.u_collar_chk.excuse_check_all_ones;
+  end
+end
+
+// Flag an excuse that a test left set at its end
+function automatic void check_excuses_cleared();
+  if (check_excused != '0 || engine_excused != '0)
+    tb_error($sformatf("checker excuses left set: collars 0x%0h, engines of groups 0x%0h",
+                       check_excused, engine_excused));
+endfunction
 
 // Every open command and RUN must end as aborted by the coming fault
 function automatic void expect_fault_abort();
@@ -190,12 +212,16 @@ task automatic test_safety_check_missed();
 endtask
 
 // The element sequencer of both engines of group 0 stalls, so the watchdog
-// fires. The engine checkers would flag the stall itself, so their
-// one-operation-per-cycle assertion is off for that time.
+// fires. The engine checkers would flag the stall itself, so both excuse
+// their one-operation-per-cycle assertion for that time. Their other
+// assertions must pass in every cycle meanwhile.
 task automatic test_safety_watchdog();
   cmd_rec cmd;
   longint unsigned seen;
   longint unsigned last_progress;
+  longint unsigned excused_at;
+  int unsigned checks_before[2];
+  int unsigned checks_seen[2];
   env.collector_on = 1;
   traffic(15);
 
@@ -207,8 +233,11 @@ task automatic test_safety_watchdog();
 
   tb_note("safety_watchdog: stall both engines of group 0");
   expect_fault_abort();
-  $assertoff(0, dut.g_group[0].u_group.u_march.u_march_chk.a_op_each_cycle);
-  $assertoff(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_op_each_cycle);
+  dut.g_group[0].u_group.u_march.u_march_chk.excuse_op_each_cycle = 1'b1;
+  dut.g_group[0].u_group.u_march_shadow.u_march_chk.excuse_op_each_cycle = 1'b1;
+  checks_before[0] = dut.g_group[0].u_group.u_march.u_march_chk.plan_checks;
+  checks_before[1] = dut.g_group[0].u_group.u_march_shadow.u_march_chk.plan_checks;
+  excused_at = cycle;
   force dut.g_group[0].u_group.u_march.run = 1'b0;
   force dut.g_group[0].u_group.u_march_shadow.run = 1'b0;
   last_progress = cycle;
@@ -224,8 +253,20 @@ task automatic test_safety_watchdog();
   wait_fault(FAULT_WATCHDOG, FAULT_BOUND, "safety_watchdog", seen);
   release dut.g_group[0].u_group.u_march.run;
   release dut.g_group[0].u_group.u_march_shadow.run;
-  $asserton(0, dut.g_group[0].u_group.u_march.u_march_chk.a_op_each_cycle);
-  $asserton(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_op_each_cycle);
+  dut.g_group[0].u_group.u_march.u_march_chk.excuse_op_each_cycle = 1'b0;
+  dut.g_group[0].u_group.u_march_shadow.u_march_chk.excuse_op_each_cycle = 1'b0;
+
+  // Count the passes of the plan check of both engines over the excuse. The
+  // pass of the last edge may come after this read, so one may be missing.
+  checks_seen[0] = dut.g_group[0].u_group.u_march.u_march_chk.plan_checks - checks_before[0];
+  checks_seen[1] = dut.g_group[0].u_group.u_march_shadow.u_march_chk.plan_checks - checks_before[1];
+  foreach (checks_seen[i]) begin
+    string line;
+    line = $sformatf("safety_watchdog: engine %0d checker passed %0d plan checks in %0d cycles",
+                     i, checks_seen[i], cycle - excused_at);
+    if (checks_seen[i] + 1 < cycle - excused_at) tb_error(line);
+    else tb_note(line);
+  end
   if (seen != 0 && (seen - last_progress < SMALL_WATCHDOG ||
                     seen - last_progress > SMALL_WATCHDOG + FAULT_BOUND))
     tb_error($sformatf("safety_watchdog: fault %0d cycles after the last progress, limit %0d",

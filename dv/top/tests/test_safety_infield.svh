@@ -64,52 +64,34 @@ task automatic infield_fault_clear(string why, int unsigned mem);
 endtask
 
 // Stall or release the element sequencers of both engines of a group. The
-// engine checkers would flag the stall itself, so their one-operation-per-cycle
-// assertion is off meanwhile.
+// engine checkers' one-operation-per-cycle assertion stays on, because it
+// leaves out the transparent elements of a window.
 task automatic stall_engines(int unsigned group, bit stall);
   if (group == 0) begin
     if (stall) begin
-      $assertoff(0, dut.g_group[0].u_group.u_march.u_march_chk.a_op_each_cycle);
-      $assertoff(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_op_each_cycle);
       force dut.g_group[0].u_group.u_march.run = 1'b0;
       force dut.g_group[0].u_group.u_march_shadow.run = 1'b0;
     end else begin
       release dut.g_group[0].u_group.u_march.run;
       release dut.g_group[0].u_group.u_march_shadow.run;
-      $asserton(0, dut.g_group[0].u_group.u_march.u_march_chk.a_op_each_cycle);
-      $asserton(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_op_each_cycle);
     end
   end else begin
     if (stall) begin
-      $assertoff(0, dut.g_group[1].u_group.u_march.u_march_chk.a_op_each_cycle);
-      $assertoff(0, dut.g_group[1].u_group.u_march_shadow.u_march_chk.a_op_each_cycle);
       force dut.g_group[1].u_group.u_march.run = 1'b0;
       force dut.g_group[1].u_group.u_march_shadow.run = 1'b0;
     end else begin
       release dut.g_group[1].u_group.u_march.run;
       release dut.g_group[1].u_group.u_march_shadow.run;
-      $asserton(0, dut.g_group[1].u_group.u_march.u_march_chk.a_op_each_cycle);
-      $asserton(0, dut.g_group[1].u_group.u_march_shadow.u_march_chk.a_op_each_cycle);
     end
   end
 endtask
 
-// Turn the reads-in-flight checks of a second engine off or on. The flipped
-// count of that copy trips them, and the copy drives nothing.
-task automatic shadow_checks(int unsigned group, bit on);
-  if (group == 0 && on) begin
-    $asserton(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_inflight_low);
-    $asserton(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_inflight_high);
-  end else if (group == 0) begin
-    $assertoff(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_inflight_low);
-    $assertoff(0, dut.g_group[0].u_group.u_march_shadow.u_march_chk.a_inflight_high);
-  end else if (on) begin
-    $asserton(0, dut.g_group[1].u_group.u_march_shadow.u_march_chk.a_inflight_low);
-    $asserton(0, dut.g_group[1].u_group.u_march_shadow.u_march_chk.a_inflight_high);
-  end else begin
-    $assertoff(0, dut.g_group[1].u_group.u_march_shadow.u_march_chk.a_inflight_low);
-    $assertoff(0, dut.g_group[1].u_group.u_march_shadow.u_march_chk.a_inflight_high);
-  end
+// Excuse the reads-in-flight checks of the second engine of a group, or end
+// the excuse. The flipped count of that copy trips them, and the copy drives
+// nothing.
+task automatic excuse_shadow_inflight(int unsigned group, bit excused);
+  if (group == 0) dut.g_group[0].u_group.u_march_shadow.u_march_chk.excuse_inflight = excused;
+  else dut.g_group[1].u_group.u_march_shadow.u_march_chk.excuse_inflight = excused;
 endtask
 
 // One fault in mid-window on every group's mode
@@ -150,7 +132,7 @@ task automatic safety_infield(infield_upset_e upset, string name);
                         group_of(mem), mem));
       expect_infield_fault(code);
       env.infield.abort();
-      shadow_checks(group_of(mem), 0);
+      excuse_shadow_inflight(group_of(mem), 1);
       upset_engine(group_of(mem));
       wait_fault(code, FAULT_BOUND, name, seen);
     end
@@ -187,7 +169,7 @@ task automatic safety_infield(infield_upset_e upset, string name);
 
   tb_note($sformatf("%s: INFIELD ended, every collar functional", name));
   infield_fault_end(code, name);
-  if (upset == INFIELD_UPSET_ENGINE) shadow_checks(group_of(mem), 1);
+  if (upset == INFIELD_UPSET_ENGINE) excuse_shadow_inflight(group_of(mem), 0);
   infield_fault_clear(name, upset == INFIELD_CHECK_MISSED ? victim : mem);
   infield_end(name);
 endtask
@@ -251,7 +233,7 @@ task automatic test_safety_infield_memory();
   do wait_mid_window(other); while (other == mem);
   expect_infield_fault(FAULT_LOCKSTEP_ENG);
   env.infield.abort();
-  shadow_checks(group_of(other), 0);
+  excuse_shadow_inflight(group_of(other), 1);
   upset_engine(group_of(other));
   start = cycle;
   while (fault_code !== 4'(FAULT_LOCKSTEP_ENG) && cycle - start <= FAULT_BOUND) @(posedge clk);
@@ -259,7 +241,7 @@ task automatic test_safety_infield_memory();
     tb_error($sformatf("%s: fault %b code %0d %0d cycles after the upset, expected LOCKSTEP_ENG",
                        name, fault, fault_code, cycle - start));
   infield_fault_end(FAULT_LOCKSTEP_ENG, name);
-  shadow_checks(group_of(other), 1);
+  excuse_shadow_inflight(group_of(other), 0);
   infield_events_settle();
 
   tb_note($sformatf("%s: remove the stuck bit", name));
