@@ -565,8 +565,9 @@ before the ABORT's push cycle must complete as ABORTED after the ABORT
 completion, and every later one must run. Link frames for
 ``top_protocol_error`` are copies of frames seen on the ring with a field
 changed and new check beats, written into an empty slot by forcing the ring
-hop, and the link checkers' assertion that no protocol error occurs is off in
-that test alone.
+hop. The link checkers' ``a_protocol`` stays on in that test, because it
+requires only that a protocol error follows a frame that passed its check in
+its group's current epoch, and every forged frame is such a frame.
 
 ``top_result_border`` aims ABORT at the scheduler's take of a failing job's
 result, from 3 cycles before to 3 cycles after it, in each group. The ring's
@@ -774,6 +775,46 @@ test that sets ``env.infield_built``, as ``infield_setup`` does. With either
 flag clear the model expects NOT_AVAILABLE for those commands, a code that the
 specification reserves and the design never gives, so a test that pushes
 ANALYZE, REPAIR SOFT, a fuse command or INFIELD must set the flag.
+
+Checkers under injected faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound checkers of ``dv/sva`` run in every top-level test, also while a
+safety test forces a fault. A forced fault can break an assertion that exists
+to catch exactly that fault, so the checker instance has a bit that excuses
+that assertion alone. The bit is read in the assertion's ``disable iff``, and
+the test sets it by hierarchical reference when it injects the fault and
+clears it when the fault has been handled. Every other assertion of that
+instance, and every assertion of the other instances, stays on. The tests do
+not use ``$assertoff``, because Verilator turns every assertion off with it,
+not just the one named.
+
+=========================== ================================= ===========================
+Bit                         Assertions excused                Set by
+=========================== ================================= ===========================
+``excuse_check_all_ones``   ``a_check_all_ones`` of one       ``top_safety_check_missed``,
+(``nmb_collar_chk``)        collar, while its comparator is   ``top_safety_infield_check``
+                            held at zero
+``excuse_op_each_cycle``    ``a_op_each_cycle`` of both       ``top_safety_watchdog``
+(``nmb_march_chk``)         engines of group 0, while their
+                            element sequencers are stalled
+``excuse_inflight``         ``a_inflight_low`` and            ``top_safety_infield_engine``,
+(``nmb_march_chk``)         ``a_inflight_high`` of the second ``top_safety_infield_memory``
+                            engine of one group, from the
+                            flip of its reads in flight until
+                            the mode has ended
+=========================== ================================= ===========================
+
+``top_safety_infield_watchdog`` stalls both engines of a group too, but it
+excuses nothing, because ``a_op_each_cycle`` leaves out transparent elements.
+The other safety tests and ``top_protocol_error`` excuse nothing.
+
+``top_safety_watchdog`` shows that the excuse leaves the rest of the checker
+on. Each engine checker counts the passes of ``a_plan_issue`` (``plan_checks``),
+which holds in every cycle out of reset, and the test requires one pass for
+every excused cycle but the last, whose pass can come after the test reads the
+count. At the end of every test, ``finish`` fails the test when any excuse bit
+is still set.
 
 Running a test
 ~~~~~~~~~~~~~~
