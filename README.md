@@ -320,13 +320,6 @@ names (`nmb_host_fifo.sv` belongs to host):
   45 cycles before the hand-over and 285 cycles after it
   (`make sim-top_unreachable_dispatch/1`). Other offsets are set by the
   link's slot beats and are not swept.
-- Verilator compiles `$assertoff` and `$asserton` into a switch of every
-  assertion, not of the one they name. The safety tests turn off one checker
-  assertion while they inject a fault (`a_op_each_cycle`, `a_check_all_ones`,
-  `a_inflight_low` and `a_inflight_high` of one engine or collar), and so does
-  `top_protocol_error` (`a_protocol` of the link checkers), so in their
-  Verilator runs no assertion is checked until the `$asserton` or the end of
-  the test. This is a limit of Verilator, not of the tests.
 
 ## Testing
 
