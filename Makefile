@@ -90,7 +90,9 @@ SIM_CACHE = $(BUILD_DIR)/sim_cache/$(call VL_KEY,$(1))
 
 # Test rule template: $(1) is the test name. Each seed in each simulator is a
 # target of its own, so that make -j runs them side by side. NAME_DEPS lists
-# files that every run of a test needs first.
+# files that every run of a test needs first. A known issue is marked per run,
+# by NAME_KNOWN_ISSUE_sim_SEED or NAME_KNOWN_ISSUE_vl_SEED set to its reason,
+# and a failure of that run alone is reported but not counted.
 define TEST_RULE
 $(1)_SEED_LIST := $$(or $$($(1)_SEEDS),$(SEED))
 $(1)_SIM_RUNS := $$(if $$($(1)_VL_ONLY),,$$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)))
@@ -118,7 +120,7 @@ $$(addprefix sim-$(1)/,$$($(1)_SEED_LIST)): sim-$(1)/%: $$($(1)_DEPS)
 	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/sim_$$*.log; then \
 	  echo "test $(1): FAILED in the simulator, seed $$* (log $(BUILD_DIR)/$(1)/sim_$$*.log)"; \
 	  touch $(BUILD_DIR)/$(1)/sim_$$*.failed; \
-	  $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi
+	  $$(if $$($(1)_KNOWN_ISSUE_sim_$$*),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE_sim_$$*)",exit 1); fi
 
 $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1)) $$($(1)_DEPS)
 	@mkdir -p $(BUILD_DIR)/$(1)
@@ -135,7 +137,7 @@ $$(addprefix vl-$(1)/,$$($(1)_SEED_LIST)): vl-$(1)/%: $$(call VL_BIN,$(1)) $$($(
 	if [ $$$$status -ne 0 ] || ! grep -q 'PASS' $(BUILD_DIR)/$(1)/vl_$$*.log; then \
 	  echo "test $(1): FAILED in Verilator, seed $$* (log $(BUILD_DIR)/$(1)/vl_$$*.log)"; \
 	  touch $(BUILD_DIR)/$(1)/vl_$$*.failed; \
-	  $$(if $$($(1)_KNOWN_ISSUE),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE)",exit 1); fi
+	  $$(if $$($(1)_KNOWN_ISSUE_vl_$$*),echo "test $(1): known issue (not counted): $$($(1)_KNOWN_ISSUE_vl_$$*)",exit 1); fi
 endef
 
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
@@ -201,19 +203,20 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # Merge the coverage files of the Verilator runs of make test and check them.
-# A known issue may stop before it writes its file, so its file is used when
-# present and not required.
+# A run marked as a known issue may stop before it writes its file, so its
+# file is used when present and not required.
 COVERAGE_TESTS ?= $(foreach t,$(RUN_TESTS),$(if $($(t)_SIM_ONLY),,$(t)))
-COVERAGE_FILES = $(foreach t,$(1),$(foreach s,$(or $($(t)_SEEDS),$(SEED)),$(BUILD_DIR)/$(t)/coverage_$(s).dat))
 COVERAGE_RUNS := $(foreach t,$(COVERAGE_TESTS),$(addprefix vl-$(t)/,$(or $($(t)_SEEDS),$(SEED))))
+COVERAGE_FILES = $(foreach r,$(1),$(BUILD_DIR)/$(subst /,/coverage_,$(patsubst vl-%,%,$(r))).dat)
+COVERAGE_KNOWN = $($(subst /,_KNOWN_ISSUE_vl_,$(patsubst vl-%,%,$(1))))
 
 coverage: $(COVERAGE_RUNS)
 	@echo "coverage: merging the runs of $(words $(COVERAGE_TESTS)) tests in Verilator"
 	@mkdir -p $(BUILD_DIR)/coverage
 	python3 scripts/coverage.py --exclusions dv/coverage/exclusions.tsv \
 	  --out $(BUILD_DIR)/coverage/merged.dat --uncovered $(BUILD_DIR)/coverage/uncovered.txt \
-	  $(call COVERAGE_FILES,$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_KNOWN_ISSUE),,$(t)))) \
-	  --optional $(call COVERAGE_FILES,$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_KNOWN_ISSUE),$(t))))
+	  $(call COVERAGE_FILES,$(foreach r,$(COVERAGE_RUNS),$(if $(call COVERAGE_KNOWN,$(r)),,$(r)))) \
+	  --optional $(call COVERAGE_FILES,$(foreach r,$(COVERAGE_RUNS),$(if $(call COVERAGE_KNOWN,$(r)),$(r))))
 
 # SymbiYosys proofs, one harness per unit
 FORMAL_UNITS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))

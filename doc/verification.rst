@@ -785,6 +785,15 @@ one seed in one simulator. Every test prints its steps as it goes and ends
 with ``PASS: <scenario>`` or with ``FAIL`` and a nonzero exit status. A test
 stops after 20 errors.
 
+A known issue is marked per run, by test, simulator and seed, with its reason
+as the value: ``top_random_infield_KNOWN_ISSUE_sim_2`` marks seed 2 in the
+simulator, and ``NAME_KNOWN_ISSUE_vl_SEED`` marks a Verilator run. Make
+reports a failure of a marked run with its reason and does not count it, while
+every other run of the test fails ``make test`` as usual. ``make coverage``
+requires the coverage file of every Verilator run that is not marked, and
+uses the file of a marked run only when it exists. Each marking is also listed
+with its reason under Known issues in the README.
+
 The four tests of the large build (``top_keyon``, ``top_fuse_retire``,
 ``top_infield_large`` and ``top_infield_large_run``) and the four campaign
 parts (``top_campaign_0``, ``_32``, ``_63`` and ``_94``) run in the simulator

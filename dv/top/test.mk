@@ -159,13 +159,13 @@ TOP_RANDOM_INFIELD_TESTS := random_infield
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1 2 3))
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=1500000))
-top_random_infield_KNOWN_ISSUE := a transparent user algorithm of one operation per word ends every in-field window after its first word (simulator, seed 2)
+top_random_infield_KNOWN_ISSUE_sim_2 := a transparent user algorithm of one operation per word ends every in-field window after its first word
 
 # APB and JTAG as two independent random hosts, with trst_n while idle and in
 # mid-traffic, small build
 $(eval $(call TOP_SMALL_TEST,random_hosts))
 top_random_hosts_SEEDS := 1 2 3
-top_random_hosts_KNOWN_ISSUE := the test finds no RUN in test mode at the head of the queue for its trst_n in mid-traffic (simulator, seed 1)
+top_random_hosts_KNOWN_ISSUE_sim_1 := the test finds no RUN in test mode at the head of the queue for its trst_n in mid-traffic
 
 # Random command mix through APB: RUN, DIAG, STATUS, ANALYZE, CONFIG, INVALID
 # and ABORT, with the result reader paused at random and faults in a few

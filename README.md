@@ -281,8 +281,8 @@ names (`nmb_host_fifo.sv` belongs to host):
 - In-field: a transparent user algorithm of one operation per word (a lone
   read element) ends every in-field window after its first word, although the
   window holds more words and its time allows them. `top_random_infield`
-  shows it in the simulator on seed 2, which is kept as a known issue of that
-  test. The word that each window tests is tested in full, every word keeps
+  shows it in the simulator on seed 2, and that run alone is marked as a known
+  issue. The word that each window tests is tested in full, every word keeps
   its data, and the memory's progress moves on by one word a window, so the
   mode still covers the whole memory, only more slowly than the specification
   gives. It is neither corruption nor a hang. Algorithm 2 and the algorithms
@@ -290,8 +290,8 @@ names (`nmb_host_fifo.sv` belongs to host):
 - `top_random_hosts` fails in the simulator on seed 1, because the test finds
   no RUN in test mode at the head of the queue when it wants to pulse `trst_n`
   in mid-traffic, and it reports that as an error. This is a limit of the
-  test's set-up, not a fault of the design. The test is kept as a known issue,
-  and its other seeds and its Verilator runs pass.
+  test's set-up, not a fault of the design. That run alone is marked as a
+  known issue, and the other seeds and the Verilator runs count as usual.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. This is a limit of the
@@ -343,15 +343,17 @@ Verilator, except the tests marked for one simulator in
 `doc/verification.rst`. Every Verilator binary counts line, branch and cover
 points, and every Verilator run writes them into its run folder
 (`build/NAME/coverage_SEED.dat`). `make coverage` waits for those runs, merges
-their files and fails when a file of a test that is not a known issue is
-missing, when a unit has less than 90% of its lines or branches reached, or
+their files and fails when the file of a Verilator run that is not marked
+as a known issue is missing, when a unit has less than 90% of its lines or
+branches reached, or
 when a cover property of the checkers in `dv/sva/` is never reached. Lines and
 cover properties left out are listed with their reasons in
 `dv/coverage/exclusions.tsv`, and the points never reached in
 `build/coverage/uncovered.txt`. `make formal` runs the SymbiYosys proofs
 described in [doc/formal.rst](doc/formal.rst). `make mutants` waits for the catching
 test of every row of `dv/mutants/table.tsv`, then runs every row against its
-test (a row whose test is a known issue is reported as not run), and proves
+test (a row whose test has a failing run, even one marked as a known issue,
+is reported as not run), and proves
 the waived rows equivalent with eqy (see
 [dv/mutants/README.rst](dv/mutants/README.rst)). `make lint` runs Verilator
 `-Wall` and slang on both builds, with the waivers in `lint/waivers.vlt`, with
