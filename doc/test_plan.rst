@@ -120,8 +120,9 @@ in FIFO order, also when both read together,
 jtag_overflow and irq against the enables, TCK
 from 5 to 50 MHz on random TAP paths, and trst_n
 while idle and in mid-traffic with an access right
-after it (a known issue: seed 1 in the simulator
-finds no RUN for its mid-traffic trst_n)
+after it, the mid-traffic pulse during a RUN in
+test mode at the head of the queue, pushed again
+until one runs there
 A random stream of RUN (by group and by memory,    top_random_commands
 alg 0, 1 with short pauses and user programs
 loaded by CONFIG), DIAG, STATUS, ANALYZE, CONFIG

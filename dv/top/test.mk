@@ -165,7 +165,6 @@ top_random_infield_KNOWN_ISSUE_sim_2 := a transparent user algorithm of one oper
 # mid-traffic, small build
 $(eval $(call TOP_SMALL_TEST,random_hosts))
 top_random_hosts_SEEDS := 1 2 3
-top_random_hosts_KNOWN_ISSUE_sim_1 := the test finds no RUN in test mode at the head of the queue for its trst_n in mid-traffic
 
 # Random command mix through APB: RUN, DIAG, STATUS, ANALYZE, CONFIG, INVALID
 # and ABORT, with the result reader paused at random and faults in a few

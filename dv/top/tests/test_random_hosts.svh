@@ -678,17 +678,38 @@ function automatic bit hosts_slot_clear();
   return env.agents[run.args.mem].busy && env.agents[run.args.mem].run == run;
 endfunction
 
+// The given RUN word is still to be pushed, or queued and not yet ended on its memory
+function automatic bit hosts_run_pending(word64_t word);
+  if (hosts_push_due != 0 && hosts_push_word == word) return 1;
+  foreach (env.cmd_q[i]) begin
+    run_rec run = env.cmd_q[i].run;
+    if (env.cmd_q[i].word != word || run == null || run.aborted || env.cmd_q[i].killed) continue;
+    if (!run.finished[run.args.mem]) return 1;
+  end
+  return 0;
+endfunction
+
 // trst_n while traffic runs and a STATUS push is still crossing
 task automatic hosts_mid_trst();
   longint unsigned start = cycle;
   logic tdo;
   int unsigned delay = $urandom_range(5);
+  word64_t run = run_word(run_mem(8, 0, 0, 1));
   hosts_mid_phase = 1;
   hosts_set_tck();
-  hosts_jtag_command(run_word(run_mem(8, 0, 0, 1)), 2);
+  hosts_jtag_command(run, 2);
+
+  // Push the RUN again when the full queue refused it or it ended before the
+  // readers caught up, because the pulse needs a RUN in test mode
   while (!hosts_slot_clear() && cycle - start < 400_000) begin
-    if (hosts_unresolved) hosts_jtag_command(op_word(OP_STATUS), 2);
-    else hosts_jtag_result();
+    if (hosts_unresolved) begin
+      hosts_jtag_command(op_word(OP_STATUS), 2);
+    end else if (!hosts_run_pending(run)) begin
+      tb_note("random_hosts: the RUN for trst_n was refused or has ended, pushing it again");
+      hosts_jtag_command(run, 2);
+    end else begin
+      hosts_jtag_result();
+    end
   end
   if (!hosts_slot_clear()) begin
     tb_error("testbench found no RUN in test mode at the head of the queue for trst_n");

@@ -287,11 +287,6 @@ names (`nmb_host_fifo.sv` belongs to host):
   mode still covers the whole memory, only more slowly than the specification
   gives. It is neither corruption nor a hang. Algorithm 2 and the algorithms
   of more than one operation a word in the in-field tests fill their windows.
-- `top_random_hosts` fails in the simulator on seed 1, because the test finds
-  no RUN in test mode at the head of the queue when it wants to pulse `trst_n`
-  in mid-traffic, and it reports that as an error. This is a limit of the
-  test's set-up, not a fault of the design. That run alone is marked as a
-  known issue, and the other seeds and the Verilator runs count as usual.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. This is a limit of the
