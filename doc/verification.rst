@@ -700,10 +700,10 @@ decode time of an INFIELD is not visible at the ports, so the model bounds it
 by the push and the completion and narrows the bound with every window it
 sees. It checks each group's window times against that range, the memory of
 every window (round robin, a refusal only after a functional request held for
-the enter wait), the whole words of every window with the progress of each
-memory, the operations of each word (a save read, then the algorithm on the
-saved word XOR the polarity), that no two groups are in test mode in one
-cycle, and that every window ends within its bound. EVENT records are compared
+the enter wait), the words of every window with the progress of each memory,
+the operations of each word (a save read, then the algorithm on the saved word
+XOR the polarity), that no two groups are in test mode in one cycle, and that
+every window ends within its bound. EVENT records are compared
 with merged counts and the fields of the first fail, and the MEMORY fault must
 come within 64 cycles of the failing read. A fail whose read data return after
 a stop may raise the fault and may give an EVENT record. Once the mode
@@ -715,6 +715,16 @@ After every window, ABORT and
 wrote. Commands pushed while the mode runs, also those queued right behind
 INFIELD, must complete with BUSY, INVALID or their usual result as the
 specification lists them.
+
+The words of a window are counted at the memory port, one for each address
+that the window's operations reach, and a window that was not stopped must end
+after whole words. The model predicts their number as the window's operation
+count W divided by the operations of one word, rounded down, with no word past
+the memory's last word (``window_words`` in ``tb_top_model_pkg``). A window of
+algorithm 2 must hold exactly that number. A window of a user algorithm may
+hold fewer, but at least one, only where the time rule of the specification
+could have ended it (see Where the specification leaves a choice). Each test
+prints how many windows were counted and how many of them ended on their time.
 
 A test can tell the model in which cycles a group took its in-field frame.
 ``infield_late_frame`` reads them at the ring hop into the group's node, where
@@ -840,6 +850,14 @@ The testbench takes these readings, and a test that depends on them says so.
 - A job of an unreachable group that ended less than 2 x ``TIMEOUT`` cycles
   before its ``unreachable`` bit rose can count as tested or not tested,
   because its result may still be on the ring.
+- The time rule of an in-field window counts cycles from the window time to
+  the last operation of a word in the engine, and neither is visible at the
+  ports. The model takes the earliest window time that the decode range
+  allows and the memory port cycle of the last operation, which can only
+  overstate the time. A window of a user algorithm that holds fewer words than
+  W gives is accepted when that time is above ``B - 2 x word_ops - 40``
+  cycles, so the model predicts the words of such a window exactly only where
+  its time cannot run out.
 - Functional requests may or may not reach the memory while ``rst_n`` is low.
   The agent follows whichever happens.
 - The flags of the JTAG ``CMD`` register are read while the next command is

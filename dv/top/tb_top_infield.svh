@@ -88,6 +88,10 @@
     longint unsigned window_rise[NUM_MEMS];
     int unsigned     window_first[NUM_MEMS];
     int unsigned     window_end[NUM_MEMS];
+    int unsigned     window_ops[NUM_MEMS];
+    int unsigned     window_started_words[NUM_MEMS];
+    int unsigned     window_addr[NUM_MEMS];
+    longint unsigned window_last_op[NUM_MEMS];
     longint unsigned last_length[NUM_MEMS];
     longint unsigned last_fall[NUM_MEMS];
     int unsigned     progress[NUM_MEMS];
@@ -97,6 +101,8 @@
     longint unsigned words_tested[NUM_MEMS];
     longint unsigned wraps[NUM_MEMS];
     longint unsigned stopped_windows;
+    longint unsigned counted_windows;
+    longint unsigned timed_windows;
     longint unsigned mode_windows;
     int unsigned     stop_position;
     bit              stop_inverted;
@@ -157,6 +163,8 @@
       overlap_flagged  = 0;
       last_cycle_requests = 0;
       stopped_windows  = 0;
+      counted_windows  = 0;
+      timed_windows    = 0;
       stops_inverted   = 0;
       longest_window   = 0;
       change_cycle     = 0;
@@ -405,7 +413,10 @@
       window_index[m]   = index;
       window_rise[m]    = cycle;
       window_first[m]   = progress[m];
-      window_end[m]     = plan_end(m, progress[m]);
+      window_end[m]     = progress[m] + window_words(window, word_ops, progress[m], mem_words(m));
+      window_ops[m]     = 0;
+      window_started_words[m] = 0;
+      window_last_op[m] = cycle;
       bgs.push_back(0);
       agent.run          = null;
       agent.iter         = new(m, prog, bgs);
@@ -418,11 +429,6 @@
       agent.test_ops     = 0;
       agent.weight_held  = 0;
       agent.have_element = 0;
-    endfunction
-
-    function int unsigned plan_end(int unsigned mem, int unsigned first);
-      int unsigned last = first + words_per_window;
-      return (last > mem_words(mem)) ? mem_words(mem) : last;
     endfunction
 
     // A window time with no window must have met a refusal
@@ -445,7 +451,14 @@
     // Called for every operation of a window before it is compared
     function void operation(mem_agent agent, bit write, int unsigned addr);
       int unsigned m = agent.mem;
-      if (!in_window[m] || agent.iter == null) return;
+      if (!in_window[m]) return;
+
+      // Count the words at the port, each one at an address of its own
+      if (window_ops[m] == 0 || addr != window_addr[m]) window_started_words[m]++;
+      window_addr[m]    = addr;
+      window_last_op[m] = cycle;
+      window_ops[m]++;
+      if (agent.iter == null) return;
 
       // After a stop only the write-back may follow
       if (window_stopped[m] && !engaged && cycle > end_cycle + env.abort_grace &&
@@ -460,6 +473,8 @@
       longint      offset = group_offset(g, window_index[m]);
       longint      limit;
       longint      length = longint'(cycle - window_rise[m]);
+      int unsigned whole;
+      int unsigned expected;
       in_window[m] = 0;
       windows[m]++;
       if (fault_seen) windows_after_fault[m]++;
@@ -491,26 +506,33 @@
       if (length > longint'(longest_window)) longest_window = length;
       if (longint'(cycle) - 1 - offset > latest_end) latest_end = longint'(cycle) - 1 - offset;
 
-      // Whole words, from where the memory stopped. A word also needs the
-      // window's time to allow it, which can end a window early.
-      if (agent.iter == null) return;
-      if (agent.iter.visit < window_end[m] && agent.iter.visit > window_first[m] &&
-          agent.iter.pc == 0 && agent.iter.op_pos == 0 &&
-          longint'(agent.last_op_cycle) - (decode_lo + offset) >
-          longint'(bound) - 2 * longint'(word_ops) - 40) begin
-        tb_note($sformatf("infield: window of mem %0d ended after %0d words, on its time", m,
-                          agent.iter.visit - window_first[m]));
-        window_end[m] = agent.iter.visit;
+      // Whole words from where the memory stopped, counted at the port. A
+      // word also needs the window's time to allow it, which can end a window
+      // of a user algorithm early but never one of algorithm 2.
+      counted_windows++;
+      whole    = window_ops[m] / word_ops;
+      expected = window_end[m] - window_first[m];
+      if (window_ops[m] % word_ops != 0 || window_started_words[m] != whole) begin
+        tb_error($sformatf("window of mem %0d ended inside a word: %0d operations at %0d addresses, %0d operations a word",
+                           m, window_ops[m], window_started_words[m], word_ops));
+      end else if (whole != expected) begin
+        if (whole > 0 && whole < expected && alg != ALG_TRANSPARENT &&
+            longint'(window_last_op[m]) - (decode_lo + offset) > window_time_limit(bound, word_ops)) begin
+          tb_note($sformatf("infield: window of mem %0d ended after %0d words, on its time", m, whole));
+          timed_windows++;
+        end else begin
+          tb_error($sformatf("window of mem %0d from word %0d: words tested %0d, expected %0d (window %0d, operations a word %0d)",
+                             m, window_first[m], whole, expected, window, word_ops));
+        end
       end
-      if (agent.iter.visit != window_end[m] || agent.iter.pc != 0 || agent.iter.op_pos != 0)
-        tb_error($sformatf("window of mem %0d stopped at word %0d operation %0d, expected words %0d to %0d",
-                           m, agent.iter.visit, agent.iter.op_pos, window_first[m], window_end[m] - 1));
-      words_tested[m] += window_end[m] - window_first[m];
-      if (window_end[m] >= mem_words(m)) begin
+
+      // The next window starts where this one stopped
+      words_tested[m] += whole;
+      if (window_first[m] + whole >= mem_words(m)) begin
         progress[m] = 0;
         wraps[m]++;
       end else begin
-        progress[m] = window_end[m];
+        progress[m] = window_first[m] + whole;
       end
       agent.iter = null;
     endfunction
@@ -530,6 +552,8 @@
       $display("test %s: %0d windows (%0d stopped), %0d refusals, %0d words, %0d wraps, longest window %0d cycles from entry",
                name, total_windows, stopped_windows, total_refusals, total_words, total_wraps,
                longest_window);
+      $display("test %s: %0d windows with their words counted, %0d of them ended on their time",
+               name, counted_windows, timed_windows);
       $display("test %s: %0d in-field fails, %0d EVENT records, %0d content checks, %0d requests in a window's last cycle",
                name, total_fails(), event_records, content_checks, last_cycle_requests);
     endfunction

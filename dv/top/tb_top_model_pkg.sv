@@ -701,4 +701,22 @@ package tb_top_model_pkg;
     return rec;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // In-field windows
+  // ---------------------------------------------------------------------------
+
+  // Whole words of a window that starts at word first: as many as its
+  // operation count holds, and none past the memory's last word
+  function automatic int unsigned window_words(int unsigned window, int unsigned word_ops,
+                                               int unsigned first, int unsigned words);
+    int unsigned count = window / word_ops;
+    return (first + count > words) ? words - first : count;
+  endfunction
+
+  // Cycles from the window time to the last operation of a word, above which
+  // the next word is not started
+  function automatic longint window_time_limit(int unsigned bound, int unsigned word_ops);
+    return longint'(bound) - 2 * longint'(word_ops) - 40;
+  endfunction
+
 endpackage

@@ -493,5 +493,6 @@ task automatic test_random_infield();
                     random_infield_first_accesses));
   if (random_infield_first_accesses == 0) tb_error("no functional access in the first cycle after rst_n");
   if (env.infield.total_windows() == 0) tb_error("no window opened");
+  if (env.infield.counted_windows == 0) tb_error("no window ran to its end with its words counted");
   infield_end("random_infield");
 endtask
