@@ -120,8 +120,9 @@ in FIFO order, also when both read together,
 jtag_overflow and irq against the enables, TCK
 from 5 to 50 MHz on random TAP paths, and trst_n
 while idle and in mid-traffic with an access right
-after it (a known issue: seed 1 in the simulator
-finds no RUN for its mid-traffic trst_n)
+after it, the mid-traffic pulse during a RUN in
+test mode at the head of the queue, pushed again
+until one runs there
 A random stream of RUN (by group and by memory,    top_random_commands
 alg 0, 1 with short pauses and user programs
 loaded by CONFIG), DIAG, STATUS, ANALYZE, CONFIG
@@ -422,8 +423,9 @@ their EVENT records, STATUS and BUSY commands and
 the result reader paused, ended by ABORT at a
 random point or by rst_n inside a window with a
 functional access in the first cycle after it,
-then a RUN or the next INFIELD (a known issue:
-seed 2 in the simulator shows windows of a
+then a RUN or the next INFIELD, and the words of
+every window counted against the model (a known
+issue: seed 2 in the simulator shows windows of a
 one-operation word ending after one word)
 In-field frames lost 1 to 8 times and held behind  top_infield_late_frame
 a lost microcode copy: the late-frame rule for the

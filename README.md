@@ -281,17 +281,15 @@ names (`nmb_host_fifo.sv` belongs to host):
 - In-field: a transparent user algorithm of one operation per word (a lone
   read element) ends every in-field window after its first word, although the
   window holds more words and its time allows them. `top_random_infield`
-  shows it in the simulator on seed 2, which is kept as a known issue of that
-  test. The word that each window tests is tested in full, every word keeps
-  its data, and the memory's progress moves on by one word a window, so the
-  mode still covers the whole memory, only more slowly than the specification
-  gives. It is neither corruption nor a hang. Algorithm 2 and the algorithms
-  of more than one operation a word in the in-field tests fill their windows.
-- `top_random_hosts` fails in the simulator on seed 1, because the test finds
-  no RUN in test mode at the head of the queue when it wants to pulse `trst_n`
-  in mid-traffic, and it reports that as an error. This is a limit of the
-  test's set-up, not a fault of the design. The test is kept as a known issue,
-  and its other seeds and its Verilator runs pass.
+  shows it in the simulator on seed 2, and that run alone is marked as a known
+  issue. There the model's count of the words of each window finds one word
+  in the windows of 1,023 operations on memories 0, 2 and 3, which should hold
+  1,023, 512 and 256 words. The word that each window tests is tested in
+  full, every word keeps its data, and the memory's progress moves on by one
+  word a window, so the mode still covers the whole memory, only more slowly
+  than the specification gives. It is neither corruption nor a hang.
+  Algorithm 2 and the algorithms of more than one operation a word in the
+  in-field tests fill their windows.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. This is a limit of the
@@ -336,15 +334,17 @@ Verilator, except the tests marked for one simulator in
 `doc/verification.rst`. Every Verilator binary counts line, branch and cover
 points, and every Verilator run writes them into its run folder
 (`build/NAME/coverage_SEED.dat`). `make coverage` waits for those runs, merges
-their files and fails when a file of a test that is not a known issue is
-missing, when a unit has less than 90% of its lines or branches reached, or
+their files and fails when the file of a Verilator run that is not marked
+as a known issue is missing, when a unit has less than 90% of its lines or
+branches reached, or
 when a cover property of the checkers in `dv/sva/` is never reached. Lines and
 cover properties left out are listed with their reasons in
 `dv/coverage/exclusions.tsv`, and the points never reached in
 `build/coverage/uncovered.txt`. `make formal` runs the SymbiYosys proofs
 described in [doc/formal.rst](doc/formal.rst). `make mutants` waits for the catching
 test of every row of `dv/mutants/table.tsv`, then runs every row against its
-test (a row whose test is a known issue is reported as not run), and proves
+test (a row whose test has a failing run, even one marked as a known issue,
+is reported as not run), and proves
 the waived rows equivalent with eqy (see
 [dv/mutants/README.rst](dv/mutants/README.rst)). `make lint` runs Verilator
 `-Wall` and slang on both builds, with the waivers in `lint/waivers.vlt`, with
