@@ -51,6 +51,9 @@ module nmb_march_window
   // Low half of the times, added and compared a stage ahead of the high half
   localparam int unsigned LOW_W = TIME_W / 2;
 
+  // Operation counts and up to four words of operations
+  localparam int unsigned OPS_W = (WINDOW_W > WORD_OPS_W + 2) ? WINDOW_W : WORD_OPS_W + 2;
+
   logic                           mode;
   infield_t                       cfg;
   logic     [         TIME_W-1:0] now;
@@ -78,10 +81,15 @@ module nmb_march_window
 
   logic     [       COLLAR_W-1:0] pointer;
   maddr_t                         resume_q;
-  maddr_t                         progress     [COLLARS_PER_GROUP];
+  maddr_t                         progress      [COLLARS_PER_GROUP];
   logic     [       WINDOW_W-1:0] ops_left;
-  logic     [       WORD_OPS_W:0] two_words;
+  logic     [          OPS_W-1:0] two_words;
+  logic     [          OPS_W-1:0] three_words;
+  logic     [          OPS_W-1:0] four_words;
+  logic                           fits_two;
+  logic                           fits_three;
   logic                           another;
+  logic                           another_later;
   logic     [WINDOW_CYCLES_W-1:0] elapsed;
   logic     [        BOUND_W-1:0] bound;
   logic     [        BOUND_W-1:0] word_cost;
@@ -262,13 +270,29 @@ module nmb_march_window
       bound     <= '0;
       word_cost <= '0;
       limit     <= '0;
-      two_words <= '0;
     end else begin
       bound <= BOUND_W'(cfg.window) + (BOUND_W'(cfg.window >> 1) << SAVE_WAIT_LOG2) +
           BOUND_W'(WINDOW_OVERHEAD);
       word_cost <= (BOUND_W'(cfg.word_ops) << 1) + BOUND_W'(WORD_TAIL);
       limit <= (bound > word_cost) ? bound - word_cost : '0;
-      two_words <= {cfg.word_ops, 1'b0};
+    end
+  end
+
+  // Precompute two, three and four words of operations, and whether the
+  // window covers two and three words
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      two_words   <= '0;
+      three_words <= '0;
+      four_words  <= '0;
+      fits_two    <= 1'b0;
+      fits_three  <= 1'b0;
+    end else begin
+      two_words   <= OPS_W'(cfg.word_ops) << 1;
+      three_words <= OPS_W'(cfg.word_ops) + (OPS_W'(cfg.word_ops) << 1);
+      four_words  <= OPS_W'(cfg.word_ops) << 2;
+      fits_two    <= OPS_W'(cfg.window) >= two_words;
+      fits_three  <= OPS_W'(cfg.window) >= three_words;
     end
   end
 
@@ -286,31 +310,39 @@ module nmb_march_window
     end
   end
 
-  // Operations left in the window, charged a whole word at its save read
+  // Operations left in the window, charged a whole word at its last
+  // operation. Another word fits while the count covers two words, and the
+  // word after it while the count covers three. Both are flags that the
+  // charge shifts along, because the next-word test of a word of one
+  // operation is taken in the cycle before its only operation and cannot wait
+  // for a compare on the new count.
   always_comb begin
     another_next = another;
-    if (open) another_next = 1'b0;
-    else if (word_begin) another_next = ({1'b0, ops_left} >= (WINDOW_W + 1)'(two_words));
+    if (open) another_next = fits_two;
+    else if (word_end) another_next = another_later;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ops_left <= '0;
-      another  <= 1'b0;
-      walked   <= 1'b0;
-      wrapped  <= 1'b0;
+      ops_left      <= '0;
+      another       <= 1'b0;
+      another_later <= 1'b0;
+      walked        <= 1'b0;
+      wrapped       <= 1'b0;
     end else if (open) begin
-      ops_left <= cfg.window;
-      another  <= another_next;
-      walked   <= 1'b0;
-      wrapped  <= 1'b0;
+      ops_left      <= cfg.window;
+      another       <= another_next;
+      another_later <= fits_three;
+      walked        <= 1'b0;
+      wrapped       <= 1'b0;
     end else begin
       another <= another_next;
-      if (word_begin) begin
-        ops_left <= ops_left - WINDOW_W'(cfg.word_ops);
-        walked   <= 1'b1;
+      if (word_begin) walked <= 1'b1;
+      if (word_end) begin
+        ops_left      <= ops_left - WINDOW_W'(cfg.word_ops);
+        another_later <= OPS_W'(ops_left) >= four_words;
+        wrapped       <= word_last;
       end
-      if (word_end) wrapped <= word_last;
     end
   end
 
@@ -332,7 +364,7 @@ module nmb_march_window
     lockstep.resume    = resume_q;
     lockstep.ops_left  = ops_left;
     lockstep.elapsed   = elapsed;
-    lockstep.word      = {another, walked, wrapped};
+    lockstep.word      = {another, another_later, walked, wrapped};
     for (int i = 0; i < COLLARS_PER_GROUP; i++) lockstep.progress[i] = progress[i];
   end
 

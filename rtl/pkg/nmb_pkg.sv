@@ -471,7 +471,7 @@ package nmb_pkg;
     maddr_t                         resume;
     logic [WINDOW_W-1:0]            ops_left;
     logic [WINDOW_CYCLES_W-1:0]     elapsed;
-    logic [2:0]                     word;
+    logic [3:0]                     word;
     maddr_t [COLLARS_PER_GROUP-1:0] progress;
   } window_state_t;
 
