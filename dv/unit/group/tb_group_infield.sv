@@ -57,6 +57,7 @@ module tb_group_infield;
   ref_fail_t fails[COLLARS][$];
   int unsigned progress[COLLARS];
   access_t accesses[COLLARS][$];
+  longint issue_times[COLLARS][$];
   event_t events[COLLARS][$];
   longint busy_rise[COLLARS][$];
   longint busy_fall[COLLARS][$];
@@ -68,19 +69,17 @@ module tb_group_infield;
   int unsigned memory_faults;
   int unsigned fail_total;
   int worst_margin;
-  longint worst_length[int unsigned];
+  longint worst_length[string];
   int unsigned ready_percent;
   bit in_field;
 
-  // Operations of one word of the running algorithm, and whether the cycle
-  // rule may end a window before the operation count does
+  // Operations of one word of the running algorithm
   alg_e word_alg;
   int unsigned word_start;
   bit word_write[$];
   bit word_polarity[$];
   int unsigned word_element[$];
-  bit loose_words;
-  int unsigned loose_windows;
+  int unsigned timed_windows;
 
   initial begin
     clk = 1'b0;
@@ -187,6 +186,14 @@ module tb_group_infield;
     end
   end
 
+  // Stamp every memory operation with the cycle in which the engine issued
+  // it, which is the cycle before it is on the forward bus
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && tbus.valid && (tbus.op inside {TOP_READ, TOP_WRITE, TOP_SAVE}) &&
+        int'(tbus.target) < COLLARS)
+      issue_times[tbus.target].push_back(now - 1);
+  end
+
   initial begin
     repeat (2_000_000) @(posedge clk);
     $fatal(1, "FAIL tb_group_infield: time-out");
@@ -199,6 +206,13 @@ module tb_group_infield;
 
   function automatic mem_geom_t geom_of(int unsigned collar);
     return cfg_geom(FIRST_MEM + collar);
+  endfunction
+
+  function automatic void forget(int unsigned collar);
+    busy_rise[collar].delete();
+    busy_fall[collar].delete();
+    accesses[collar].delete();
+    issue_times[collar].delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -373,13 +387,39 @@ module tb_group_infield;
     return 1;
   endfunction
 
-  // Check one window on the port and advance the model
-  function automatic void check_window(int unsigned collar, longint window_time,
-                                       int unsigned window, bit refused, string label);
+  // Words that a granted window tests by the rule of the specification. The
+  // first word always starts. Each later one needs the operations left after
+  // the words before to cover it, a word left in the memory, and at most
+  // B - 2 x word_ops - 40 cycles since the window time when the word before
+  // issued its last operation. That cycle is taken from the forward bus, so a
+  // word that the engine left out still finds the stamp of the word before.
+  function automatic int unsigned window_words(int unsigned collar, longint window_time,
+                                               int unsigned window, output bit timed);
+    int unsigned ops = word_write.size();
+    int unsigned left = word_count(geom_of(collar)) - progress[collar];
+    longint limit = longint'(bound_of(window)) - 2 * ops - 40;
+    int unsigned words = 1;
+    timed = 0;
+    while (words < left && window - words * ops >= ops) begin
+      int unsigned last = words * ops - 1;
+      if (last >= issue_times[collar].size()) break;
+      if (issue_times[collar][last] - window_time > limit) begin
+        timed = 1;
+        break;
+      end
+      words++;
+    end
+    return words;
+  endfunction
+
+  // Check one window on the port and advance the model. Returns the words tested.
+  function automatic int unsigned check_window(int unsigned collar, longint window_time,
+                                               int unsigned window, bit refused, string label);
     mem_geom_t geom = geom_of(collar);
     int unsigned bound = bound_of(window);
     int unsigned words;
     int unsigned position;
+    bit timed;
 
     // Only this memory may have left functional mode
     for (int c = 0; c < COLLARS; c++) begin
@@ -387,19 +427,15 @@ module tb_group_infield;
       if (busy_rise[c].size() != 0 || accesses[c].size() != 0)
         error($sformatf("%s: memory %0d entered test mode in the window of memory %0d", label,
                         FIRST_MEM + c, FIRST_MEM + collar));
-      busy_rise[c].delete();
-      busy_fall[c].delete();
-      accesses[c].delete();
+      forget(c);
     end
     if (refused) begin
       refusals++;
       if (busy_rise[collar].size() != 0 || accesses[collar].size() != 0)
         error($sformatf("%s: memory %0d entered test mode although refused", label,
                         FIRST_MEM + collar));
-      busy_rise[collar].delete();
-      busy_fall[collar].delete();
-      accesses[collar].delete();
-      return;
+      forget(collar);
+      return 0;
     end
 
     // One stay in test mode, inside the bound
@@ -408,39 +444,35 @@ module tb_group_infield;
                       FIRST_MEM + collar, busy_rise[collar].size(), busy_fall[collar].size()));
     end else begin
       longint length = busy_fall[collar][0] - window_time;
+      string key = $sformatf("W %0d, %0d-operation words, bound %0d", window, word_write.size(),
+                             bound);
       if (busy_rise[collar][0] <= window_time)
         error($sformatf("%s: func_busy rose at %0d, window time %0d", label, busy_rise[collar][0],
                         window_time));
       if (length > bound)
         error($sformatf("%s: window of %0d cycles, bound %0d", label, length, bound));
       if (int'(bound - length) < worst_margin) worst_margin = int'(bound - length);
-      if (!worst_length.exists(window) || length > worst_length[window])
-        worst_length[window] = length;
+      if (!worst_length.exists(key) || length > worst_length[key]) worst_length[key] = length;
     end
 
-    // Whole words from the progress, as many as the operations cover
-    words = window / word_write.size();
-    if (progress[collar] + words > word_count(geom)) words = word_count(geom) - progress[collar];
-
-    // Where the cycle rule can end the window first, take the words seen, but never none
-    if (loose_words && accesses[collar].size() < words * word_write.size()) begin
-      words = accesses[collar].size() / word_write.size();
-      if (words == 0) error($sformatf("%s: no word tested", label));
-      loose_windows++;
-    end
+    // Whole words from the progress, as many as the rule allows
+    words = window_words(collar, window_time, window, timed);
+    if (timed) timed_windows++;
     position = 0;
     for (int w = 0; w < words; w++) begin
       if (!check_word(collar, progress[collar] + w, position, label)) break;
     end
     if (position != accesses[collar].size())
-      error($sformatf("%s: memory %0d saw %0d accesses, expected %0d", label, FIRST_MEM + collar,
-                      accesses[collar].size(), position));
+      error($sformatf("%s: memory %0d saw %0d operations, expected %0d words of %0d", label,
+                      FIRST_MEM + collar, accesses[collar].size(), words, word_write.size()));
+    if (issue_times[collar].size() != accesses[collar].size())
+      error($sformatf("%s: memory %0d issued %0d operations and saw %0d", label,
+                      FIRST_MEM + collar, issue_times[collar].size(), accesses[collar].size()));
     progress[collar] += words;
     if (progress[collar] == word_count(geom)) progress[collar] = 0;
     windows_checked++;
-    busy_rise[collar].delete();
-    busy_fall[collar].delete();
-    accesses[collar].delete();
+    forget(collar);
+    return words;
   endfunction
 
   // Every event must start at the next unreported fail and cover its count
@@ -552,6 +584,7 @@ module tb_group_infield;
     longint window_time;
     int unsigned pointer = 0;
     int unsigned bound = bound_of(window);
+    string counts = "";
     foreach (progress[c]) progress[c] = 0;
     send_infield(window, period, first_offset, arrival, first);
     window_time = first_window(first, period, arrival);
@@ -578,20 +611,20 @@ module tb_group_infield;
         default: ;
       endcase
       wait_time(window_time + bound + 4);
-      check_window(pointer, window_time, window, traffic == TRAFFIC_REFUSE,
-                   $sformatf("%s, window %0d", label, k));
+      counts = {counts, $sformatf(" %0d", check_window(pointer, window_time, window,
+                                                       traffic == TRAFFIC_REFUSE,
+                                                       $sformatf("%s, window %0d", label, k)))};
       pointer = (pointer + 1) % COLLARS;
       window_time += period;
     end
+    $display("[%0d] %s: words per window%s", cycle, label, counts);
 
     // End the mode between two windows and check that none follows
     pulse_stop();
     wait_time(window_time + bound + 4);
     for (int c = 0; c < COLLARS; c++) begin
       if (busy_rise[c].size() != 0) error($sformatf("%s: window after the stop", label));
-      busy_rise[c].delete();
-      busy_fall[c].delete();
-      accesses[c].delete();
+      forget(c);
     end
   endtask
 
@@ -654,9 +687,7 @@ module tb_group_infield;
       wait_time(window_time + 3000 + bound_of(260) + 4);
       for (int c = 0; c < COLLARS; c++) begin
         if (c != 0 && busy_rise[c].size() != 0) error($sformatf("stop %0d: window after the stop", i));
-        busy_rise[c].delete();
-        busy_fall[c].delete();
-        accesses[c].delete();
+        forget(c);
       end
       foreach (snapshot[a]) begin
         if (address_valid(geom, a) && sram_registry[FIRST_MEM].peek(a) != snapshot[a]) begin
@@ -697,16 +728,12 @@ module tb_group_infield;
       repeat (4) @(posedge clk);
       if (func_busy != '0) error($sformatf("reset %0d: still in test mode after the reset", i));
       for (int c = 0; c < COLLARS; c++) begin
-        busy_rise[c].delete();
-        busy_fall[c].delete();
-        accesses[c].delete();
+        forget(c);
       end
       repeat (3000 + bound_of(260)) @(posedge clk);
       for (int c = 0; c < COLLARS; c++) begin
         if (busy_rise[c].size() != 0) error($sformatf("reset %0d: window after the reset", i));
-        busy_rise[c].delete();
-        busy_fall[c].delete();
-        accesses[c].delete();
+        forget(c);
       end
       foreach (snapshot[a]) begin
         if (address_valid(geom, a) && sram_registry[FIRST_MEM+3].peek(a) != snapshot[a]) begin
@@ -772,19 +799,82 @@ module tb_group_infield;
     use_algorithm(ALG_USER, 4, three);
     run_windows("user algorithm", 50, 700, 300, 12, plan);
     use_algorithm(ALG_USER, 12, short_word);
-    loose_words = 1;
     run_windows("short words", 200, 1200, 300, 10, plan);
-    loose_words = 0;
     use_algorithm(ALG_TRANSPARENT, 0, rom_algorithm(ALG_TRANSPARENT));
     ready_percent = 100;
     repeat (20) @(posedge clk);
     check_events("user algorithms");
   endtask
 
+  // Transparent words of one to four operations, with and without writes and
+  // with elements of one operation
+  localparam int unsigned WORD_SHAPES = 7;
+
+  function automatic void word_shape(int unsigned shape, ref string elements[$]);
+    case (shape)
+      0: elements = '{"r0"};
+      1: elements = '{"r0w0"};
+      2: elements = '{"r0", "r0"};
+      3: elements = '{"r0w1w0"};
+      4: elements = '{"r0w1", "w0"};
+      5: elements = '{"r0w1", "r1w0"};
+      default: elements = '{"r0", "w1r1", "w0"};
+    endcase
+  endfunction
+
+  // Write a user algorithm from an entry on, one entry a cycle, and take its
+  // words. The write enable falls once after the last entry, because with
+  // back-to-back single writes the second entry was lost in Verilator.
+  task automatic load_user(int unsigned entry, string elements[$]);
+    algorithm_t algorithm;
+    instr_t element;
+    foreach (elements[e]) begin
+      element = march_element((e % 2) ? ORD_DOWN : ORD_UP, elements[e]);
+      element.last = (e + 1 == elements.size());
+      algorithm.push_back(element);
+      job_if.ucode_valid <= 1'b1;
+      job_if.ucode.entry <= UCODE_AW'(entry + e);
+      job_if.ucode.instr <= element;
+      @(posedge clk);
+    end
+    job_if.ucode_valid <= 1'b0;
+    use_algorithm(ALG_USER, entry, algorithm);
+  endtask
+
+  // Every word shape in windows of one word, of several words and of the
+  // largest W, with periods just long enough for the bound
+  task automatic scenario_word_sizes();
+    int unsigned largest = (1 << WINDOW_W) - 1;
+    for (int unsigned shape = 0; shape < WORD_SHAPES; shape++) begin
+      string elements[$];
+      traffic_e plan[$];
+      int unsigned ops;
+      int unsigned several;
+      string name;
+      word_shape(shape, elements);
+      load_user(16 + shape, elements);
+      ops = word_write.size();
+      name = $sformatf("%0d-operation words", ops);
+      foreach (elements[e]) name = {name, " ", elements[e]};
+      several = ops * (3 + $urandom_range(5)) + $urandom_range(ops - 1);
+      for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 500 + 8 * shape + c);
+      inject(0, stuck_at(word_address(geom_of(0), 2), 6, 1'b1));
+      inject(1, stuck_at(word_address(geom_of(1), 9), 0, 1'b0));
+      for (int k = 0; k < 6; k++) plan.push_back(($urandom_range(2) == 0) ? TRAFFIC_BURST : TRAFFIC_NONE);
+      ready_percent = 70;
+      run_windows({name, ", one word"}, ops, 2 * bound_of(ops) + 64, 300, 4, plan);
+      run_windows({name, ", several words"}, several, 2 * bound_of(several) + 64, 300, 6, plan);
+      run_windows({name, ", largest window"}, largest, 2 * bound_of(largest) + 64, 300, 5, plan);
+      ready_percent = 100;
+      repeat (20) @(posedge clk);
+      check_events(name);
+    end
+    use_algorithm(ALG_TRANSPARENT, 0, rom_algorithm(ALG_TRANSPARENT));
+  endtask
+
   initial begin
     errors = 0;
-    loose_words = 0;
-    loose_windows = 0;
+    timed_windows = 0;
     windows_checked = 0;
     words_checked = 0;
     refusals = 0;
@@ -832,17 +922,17 @@ module tb_group_infield;
     scenario_reset();
     scenario_saturate();
     scenario_user();
+    scenario_word_sizes();
     for (int c = 0; c < COLLARS; c++) check_log(c);
 
     foreach (sram_registry[m]) begin
       if (sram_registry[m].errors != 0) error($sformatf("memory model %0d flagged errors", m));
     end
     $display("[%0d] %0d windows, %0d refused, %0d ended by the cycle rule, %0d words checked",
-             cycle, windows_checked, refusals, loose_windows, words_checked);
+             cycle, windows_checked, refusals, timed_windows, words_checked);
     $display("window bound: smallest margin %0d cycles", worst_margin);
-    foreach (worst_length[w])
-      $display("window bound: W %0d, longest window %0d cycles, bound %0d", w, worst_length[w],
-               bound_of(w));
+    foreach (worst_length[key])
+      $display("window bound: %s, longest window %0d cycles", key, worst_length[key]);
     if (errors != 0) $fatal(1, "FAIL tb_group_infield: %0d errors", errors);
     $display("PASS tb_group_infield");
     $finish;
