@@ -100,6 +100,8 @@ Watchdog, silent collar  ``WATCHDOG`` 64, one March C   BMC, 140 steps          
                          job, no answer                                         give-ups at step 135
 In-field window bound    Small build, group 0, 64-word  BMC (ABC), 120 steps    No failure in 120 steps
                          memories, window 9
+In-field window bound,   Same, user algorithm of one    BMC (ABC), 120 steps    No failure in 120 steps
+one-operation words      read element
 In-field window, covers  Same, one start, latency 3,    BMC, 45 and 95 steps    Refusal in the last
                          enter decided in cycle 16                              enter cycle, window end
                                                                                 29 cycles after the
@@ -483,7 +485,11 @@ In-field window bound
 small build with every memory of the group at the smallest geometry the
 architecture allows (16 rows, column mux 4, one bank, 64 words), in in-field
 mode with algorithm 2 and a window of 9 operations, the smallest that the
-command accepts. The window bound is then 9 + (4 << 3) + 64 = 105 cycles.
+command accepts. The window bound is then 9 + (4 << 3) + 64 = 105 cycles. A
+second bounded task (``bounded_one``) runs a user algorithm of one read
+element, written into entry 0 in every cycle so that it is back one cycle
+after any reset, with the same W and bound. Its windows hold up to 9 words of
+one operation, whose next-word test is taken before the word's save read.
 The period is any value that the command accepts, and the first window time
 and ``stop`` are free. The collars are a model of the answer timing of the
 collar specification:
@@ -503,16 +509,16 @@ engine's window end, after the exit answer, which comes at least 6 + L
 cycles after ``func_busy`` of the collar falls, so the check is stricter than
 the specification's measure.
 
-The proof is bounded. With ABC's BMC it finds no failure in the first 120
-cycles, so every window whose window time lies in the first 13 cycles is
+The proof is bounded. With ABC's BMC each task finds no failure in the first
+120 cycles, so every window whose window time lies in the first 13 cycles is
 checked to the end of its bound, with every enter delay, latency, check
 answer and stop. Two cover tasks follow one start with read latency 3, a good
 check and the enter decided in its last cycle. The window with a refusal ends
 29 cycles after its window time, and the window that tests its word ends 82
 cycles after it, at step 91, so the depth reaches the end of the slowest
 window. Their inputs are fixed for the same reason as above. The
-proof leaves out longer windows with several words and the cycle rule, user
-algorithms, later windows of the mode (other memories and resumed
+proof leaves out longer windows, the cycle rule, user algorithms other than
+the one read element, later windows of the mode (other memories and resumed
 progress), and windows that the watchdog ends. It takes the collars' answer
 timing from a model rather than from ``nmb_collar``. The model answers
 exactly as the collar proof shows ``nmb_collar`` to answer at read latencies

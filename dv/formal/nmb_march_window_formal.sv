@@ -7,6 +7,7 @@ module nmb_march_window_formal
 #(
     parameter int unsigned WINDOW   = 9,
     parameter int unsigned WORD_OPS = 9,
+    parameter int unsigned USER_OPS = 0,
     parameter int unsigned GUIDED   = 0
 ) (
     input logic clk,
@@ -38,13 +39,26 @@ module nmb_march_window_formal
   assign bira.verdict = VD_CLEAN;
   assign bira.alloc   = '0;
 
-  infield_t setup;
+  infield_t  setup;
+  ucode_wr_t user;
+
+  // Run algorithm 2, or with USER_OPS set a user algorithm of one element, a
+  // read followed by writes of polarity 0. Entry 0 is written in every cycle,
+  // so that it holds again one cycle after any reset.
+  always_comb begin
+    user                    = '0;
+    user.instr.last         = 1'b1;
+    user.instr.op_count     = 2'(USER_OPS - 1);
+    user.instr.ops[1].write = 1'b1;
+    user.instr.ops[2].write = 1'b1;
+    user.instr.ops[3].write = 1'b1;
+  end
 
   always_comb begin
     setup          = '0;
-    setup.alg      = ALG_TRANSPARENT;
+    setup.alg      = (USER_OPS != 0) ? ALG_USER : ALG_TRANSPARENT;
     setup.window   = WINDOW_W'(WINDOW);
-    setup.word_ops = WORD_OPS_W'(WORD_OPS);
+    setup.word_ops = WORD_OPS_W'((USER_OPS != 0) ? USER_OPS : WORD_OPS);
     setup.period   = period;
     setup.first    = first;
   end
@@ -74,8 +88,8 @@ module nmb_march_window_formal
       .res_ready      (1'b1),
       .stop           (stop),
       .idle           (idle),
-      .ucode_valid    (1'b0),
-      .ucode          ('0),
+      .ucode_valid    (USER_OPS != 0),
+      .ucode          (user),
       .infield_valid  (infield_valid),
       .infield        (setup),
       .window_start   (window_start),
