@@ -297,14 +297,26 @@ goes to the fail stream with ``fail_infield`` set, which the group uses for
 the event store and the MEMORY fault and to keep the fail from the redundancy
 analysis.
 
-At its save read each word takes its operations (the frame's word operations)
-from the window's count W. At the last operation of a word the engine starts
-another only if the remaining count covers one more word and the cycles since
-the window time are at most ``B - 2 x word_ops - 40`` (B the window bound). The
-count test is a registered compare made at the save read, and the cycle test a
-registered compare against a limit precomputed from the settings. The progress
-saved is the address generator's next word, or word 0 when the last word of the
-memory was tested.
+Every word takes its operations (the frame's word operations) from the
+window's count W. At the last operation of a word the engine starts another
+only if the remaining count covers one more word and the cycles since the
+window time are at most ``B - 2 x word_ops - 40`` (B the window bound). The
+cycles are counted in the cycle in which the engine issues that last
+operation, which is the cycle before it is on the forward bus. Without the
+cycle test and the end of the memory, a window therefore holds W / word_ops
+words, rounded down, whatever the length of the word.
+
+The element sequencer takes the decision a cycle ahead (see Issue timing),
+which for a word of one operation is the cycle before its save read. The timer
+therefore charges a word's operations at its last operation, not at its save
+read. Beside the count it keeps two flags, which tell that the count covers the
+current word and one more, and the current word and two more. A charge shifts
+the second flag into the first and loads the second from a compare of the count
+with four words, so no decision waits for a compare on the new count. The
+window start loads both flags from compares precomputed from the settings. The
+cycle test is a registered compare against a limit precomputed from the
+settings too. The progress saved is the address generator's next word, or word
+0 when the last word of the memory was tested.
 
 The longest windows of ``make test-group_infield`` (small build, group 0,
 latencies 1 to 3, seeds 1 and 2, both simulators), from the window time to
@@ -314,15 +326,21 @@ latencies 1 to 3, seeds 1 and 2, both simulators), from the window time to
 Algorithm                       W        Longest window   Window bound
 =============================== ======== ================ ==============
 2, one word per window          9        70 cycles        105 cycles
-2, 28 words per window          260      608 cycles       1364 cycles
+2, 28 words per window          260      603 cycles       1364 cycles
 2, 66 words per window          600      1359 cycles      3064 cycles
 User, 5 operations a word       50       200 cycles       314 cycles
 User, r0 w0 (cycle rule binds)  200      1030 cycles      1064 cycles
+User, r0 w1 w0, one word        3        54 cycles        75 cycles
+User, r0, 1023 words            1023     2072 cycles      5175 cycles
+User, r0 w0 (cycle rule binds)  1023     5147 cycles      5175 cycles
+User, r0 w1 w0, 341 words       1023     4806 cycles      5175 cycles
+User, r0 w1 r1 w0, 255 words    1023     3864 cycles      5175 cycles
 =============================== ======== ================ ==============
 
-``make formal`` also checks the bound for a window of 9 operations on
-64-word memories with every enter delay and read latency, bounded to the
-first 120 cycles (see In-field window bound under Formal proofs).
+``make formal`` also checks the bound for a window of 9 operations, of
+algorithm 2 and of words of one read, on 64-word memories with every enter
+delay and read latency, bounded to the first 120 cycles (see In-field window
+bound under Formal proofs).
 
 Address orders
 --------------
@@ -435,10 +453,15 @@ functional requests around the window time, a frame late by several periods
 and frames just in and just out of time, windows of one word, a stop at points
 across a window (contents kept, no window after it), an event count that
 saturates while the link takes no event, and two user algorithms, one with
-words so short that the cycle rule ends its windows. Each window is compared
-operation by operation at the memory port, events against the fails they
-merge, the MEMORY fault cycles against the fails, and the log through DIAG
-reads.
+words so short that the cycle rule ends its windows. It then runs user
+algorithms of one to four operations a word (r0, r0 w0, r0 r0, r0 w1 w0,
+r0 w1 then w0, r0 w1 then r1 w0, and r0 then w1 r1 then w0) in windows of one
+word, of several words and of the largest W (1023). The model predicts the
+words of every window from the rule. It takes the cycle of each word's last
+operation from the forward bus for the cycle test, so a window that ends early
+or late by one word is an error. Each window is compared operation by
+operation at the memory port, events against the fails they merge, the MEMORY
+fault cycles against the fails, and the log through DIAG reads.
 
 On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both
