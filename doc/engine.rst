@@ -467,10 +467,11 @@ On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both
 simulators), so the margin of 8 cycles of the specification is unused here. By
 synthesis at the slow corner (``make synth-unit UNIT=nmb_march``, large
-build), the engine with its window timer meets 533 MHz with 321 ps to spare by
-the layout estimate and 290 ps at the ideal clock. Its worst path is the
-window timer's 32-bit time base, and the address generator's worst endpoint
-has 576 ps at the ideal clock. In the whole large build
+build), the engine with its window timer meets 533 MHz with 361 ps to spare by
+the layout estimate and 317 ps at the ideal clock. Its worst path is the
+window timer's 32-bit time base. The element sequencer's decisions, which take
+the window's next-word test, have 613 ps at the ideal clock, and the address
+generator's worst endpoint has 672 ps. In the whole large build
 (``make synth-large``) a run before the current RTL had one engine copy's
 address generator 11.1 ps short of the ideal clock at ``u_agen.mirror``, on
 the path from ``on_mirror`` through the engine's address select into the
