@@ -424,9 +424,7 @@ the result reader paused, ended by ABORT at a
 random point or by rst_n inside a window with a
 functional access in the first cycle after it,
 then a RUN or the next INFIELD, and the words of
-every window counted against the model (a known
-issue: seed 2 in the simulator shows windows of a
-one-operation word ending after one word)
+every window counted against the model
 In-field frames lost 1 to 8 times and held behind  top_infield_late_frame
 a lost microcode copy: the late-frame rule for the
 first window time, every window within its bound,

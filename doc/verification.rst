@@ -837,8 +837,8 @@ with ``PASS: <scenario>`` or with ``FAIL`` and a nonzero exit status. A test
 stops after 20 errors.
 
 A known issue is marked per run, by test, simulator and seed, with its reason
-as the value: ``top_random_infield_KNOWN_ISSUE_sim_2`` marks seed 2 in the
-simulator, and ``NAME_KNOWN_ISSUE_vl_SEED`` marks a Verilator run. Make
+as the value: ``NAME_KNOWN_ISSUE_sim_2`` marks seed 2 in the simulator, and
+``NAME_KNOWN_ISSUE_vl_SEED`` marks a Verilator run. No run is marked today. Make
 reports a failure of a marked run with its reason and does not count it, while
 every other run of the test fails ``make test`` as usual. ``make coverage``
 requires the coverage file of every Verilator run that is not marked, and

@@ -159,7 +159,6 @@ TOP_RANDOM_INFIELD_TESTS := random_infield
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_SEEDS := 1 2 3))
 $(foreach t,$(TOP_RANDOM_INFIELD_TESTS),$(eval top_$(t)_ARGS += +timeout=1500000))
-top_random_infield_KNOWN_ISSUE_sim_2 := a transparent user algorithm of one operation per word ends every in-field window after its first word
 
 # APB and JTAG as two independent random hosts, with trst_n while idle and in
 # mid-traffic, small build

@@ -278,18 +278,6 @@ names (`nmb_host_fifo.sv` belongs to host):
   pending CAM write is caught by `bira_target` (19 of 5,000 maps disagree and
   a checker assertion fires) but not by the random `bira_large` seed. This is
   a weakness of the random test, not of the design.
-- In-field: a transparent user algorithm of one operation per word (a lone
-  read element) ends every in-field window after its first word, although the
-  window holds more words and its time allows them. `top_random_infield`
-  shows it in the simulator on seed 2, and that run alone is marked as a known
-  issue. There the model's count of the words of each window finds one word
-  in the windows of 1,023 operations on memories 0, 2 and 3, which should hold
-  1,023, 512 and 256 words. The word that each window tests is tested in
-  full, every word keeps its data, and the memory's progress moves on by one
-  word a window, so the mode still covers the whole memory, only more slowly
-  than the specification gives. It is neither corruption nor a hang.
-  Algorithm 2 and the algorithms of more than one operation a word in the
-  in-field tests fill their windows.
 - In-field: `top_infield_abort` places ABORT at 7 of the 9 positions of a word
   that the memory port can tell apart, because a stop just before a restoring
   write and one just after it look alike there. This is a limit of the
