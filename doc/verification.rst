@@ -565,8 +565,9 @@ before the ABORT's push cycle must complete as ABORTED after the ABORT
 completion, and every later one must run. Link frames for
 ``top_protocol_error`` are copies of frames seen on the ring with a field
 changed and new check beats, written into an empty slot by forcing the ring
-hop, and the link checkers' assertion that no protocol error occurs is off in
-that test alone.
+hop. The link checkers' ``a_protocol`` stays on in that test, because it
+requires only that a protocol error follows a frame that passed its check in
+its group's current epoch, and every forged frame is such a frame.
 
 ``top_result_border`` aims ABORT at the scheduler's take of a failing job's
 result, from 3 cycles before to 3 cycles after it, in each group. The ring's
@@ -700,10 +701,10 @@ decode time of an INFIELD is not visible at the ports, so the model bounds it
 by the push and the completion and narrows the bound with every window it
 sees. It checks each group's window times against that range, the memory of
 every window (round robin, a refusal only after a functional request held for
-the enter wait), the whole words of every window with the progress of each
-memory, the operations of each word (a save read, then the algorithm on the
-saved word XOR the polarity), that no two groups are in test mode in one
-cycle, and that every window ends within its bound. EVENT records are compared
+the enter wait), the words of every window with the progress of each memory,
+the operations of each word (a save read, then the algorithm on the saved word
+XOR the polarity), that no two groups are in test mode in one cycle, and that
+every window ends within its bound. EVENT records are compared
 with merged counts and the fields of the first fail, and the MEMORY fault must
 come within 64 cycles of the failing read. A fail whose read data return after
 a stop may raise the fault and may give an EVENT record. Once the mode
@@ -715,6 +716,16 @@ After every window, ABORT and
 wrote. Commands pushed while the mode runs, also those queued right behind
 INFIELD, must complete with BUSY, INVALID or their usual result as the
 specification lists them.
+
+The words of a window are counted at the memory port, one for each address
+that the window's operations reach, and a window that was not stopped must end
+after whole words. The model predicts their number as the window's operation
+count W divided by the operations of one word, rounded down, with no word past
+the memory's last word (``window_words`` in ``tb_top_model_pkg``). A window of
+algorithm 2 must hold exactly that number. A window of a user algorithm may
+hold fewer, but at least one, only where the time rule of the specification
+could have ended it (see Where the specification leaves a choice). Each test
+prints how many windows were counted and how many of them ended on their time.
 
 A test can tell the model in which cycles a group took its in-field frame.
 ``infield_late_frame`` reads them at the ring hop into the group's node, where
@@ -775,6 +786,46 @@ flag clear the model expects NOT_AVAILABLE for those commands, a code that the
 specification reserves and the design never gives, so a test that pushes
 ANALYZE, REPAIR SOFT, a fuse command or INFIELD must set the flag.
 
+Checkers under injected faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound checkers of ``dv/sva`` run in every top-level test, also while a
+safety test forces a fault. A forced fault can break an assertion that exists
+to catch exactly that fault, so the checker instance has a bit that excuses
+that assertion alone. The bit is read in the assertion's ``disable iff``, and
+the test sets it by hierarchical reference when it injects the fault and
+clears it when the fault has been handled. Every other assertion of that
+instance, and every assertion of the other instances, stays on. The tests do
+not use ``$assertoff``, because Verilator turns every assertion off with it,
+not just the one named.
+
+=========================== ================================= ===========================
+Bit                         Assertions excused                Set by
+=========================== ================================= ===========================
+``excuse_check_all_ones``   ``a_check_all_ones`` of one       ``top_safety_check_missed``,
+(``nmb_collar_chk``)        collar, while its comparator is   ``top_safety_infield_check``
+                            held at zero
+``excuse_op_each_cycle``    ``a_op_each_cycle`` of both       ``top_safety_watchdog``
+(``nmb_march_chk``)         engines of group 0, while their
+                            element sequencers are stalled
+``excuse_inflight``         ``a_inflight_low`` and            ``top_safety_infield_engine``,
+(``nmb_march_chk``)         ``a_inflight_high`` of the second ``top_safety_infield_memory``
+                            engine of one group, from the
+                            flip of its reads in flight until
+                            the mode has ended
+=========================== ================================= ===========================
+
+``top_safety_infield_watchdog`` stalls both engines of a group too, but it
+excuses nothing, because ``a_op_each_cycle`` leaves out transparent elements.
+The other safety tests and ``top_protocol_error`` excuse nothing.
+
+``top_safety_watchdog`` shows that the excuse leaves the rest of the checker
+on. Each engine checker counts the passes of ``a_plan_issue`` (``plan_checks``),
+which holds in every cycle out of reset, and the test requires one pass for
+every excused cycle but the last, whose pass can come after the test reads the
+count. At the end of every test, ``finish`` fails the test when any excuse bit
+is still set.
+
 Running a test
 ~~~~~~~~~~~~~~
 
@@ -784,6 +835,15 @@ the simulator and in Verilator on the seeds listed in ``dv/top/test.mk``.
 one seed in one simulator. Every test prints its steps as it goes and ends
 with ``PASS: <scenario>`` or with ``FAIL`` and a nonzero exit status. A test
 stops after 20 errors.
+
+A known issue is marked per run, by test, simulator and seed, with its reason
+as the value: ``NAME_KNOWN_ISSUE_sim_2`` marks seed 2 in the simulator, and
+``NAME_KNOWN_ISSUE_vl_SEED`` marks a Verilator run. No run is marked today. Make
+reports a failure of a marked run with its reason and does not count it, while
+every other run of the test fails ``make test`` as usual. ``make coverage``
+requires the coverage file of every Verilator run that is not marked, and
+uses the file of a marked run only when it exists. Each marking is also listed
+with its reason under Known issues in the README.
 
 The four tests of the large build (``top_keyon``, ``top_fuse_retire``,
 ``top_infield_large`` and ``top_infield_large_run``) and the four campaign
@@ -831,6 +891,14 @@ The testbench takes these readings, and a test that depends on them says so.
 - A job of an unreachable group that ended less than 2 x ``TIMEOUT`` cycles
   before its ``unreachable`` bit rose can count as tested or not tested,
   because its result may still be on the ring.
+- The time rule of an in-field window counts cycles from the window time to
+  the last operation of a word in the engine, and neither is visible at the
+  ports. The model takes the earliest window time that the decode range
+  allows and the memory port cycle of the last operation, which can only
+  overstate the time. A window of a user algorithm that holds fewer words than
+  W gives is accepted when that time is above ``B - 2 x word_ops - 40``
+  cycles, so the model predicts the words of such a window exactly only where
+  its time cannot run out.
 - Functional requests may or may not reach the memory while ``rst_n`` is low.
   The agent follows whichever happens.
 - The flags of the JTAG ``CMD`` register are read while the next command is
