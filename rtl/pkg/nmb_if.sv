@@ -86,7 +86,8 @@ endinterface
 
 // Engine to signature unit, and the unit's compare check to the group safety unit.
 // The engine forwards every read answer of a signature job in return order, and
-// waits for done before its job result.
+// waits for done before its job result. The safety unit also sees done, so that a
+// result without every chunk check is a missed check too.
 interface nmb_sig_if;
   import nmb_cfg::*;
   import nmb_pkg::*;
@@ -110,7 +111,7 @@ interface nmb_sig_if;
                  input done, outcome, check_error);
   modport misr(input start, collar, key, fold, answer, finish, abort,
                output done, outcome, check_valid, check_diff, check_mask);
-  modport safe(input start, finish, abort, check_valid, check_diff, check_mask,
+  modport safe(input start, finish, abort, done, check_valid, check_diff, check_mask,
                output check_error);
 endinterface
 
