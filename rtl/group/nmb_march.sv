@@ -47,6 +47,17 @@ module nmb_march
 
   localparam int unsigned INFLIGHT_W = 6;
 
+  // Memories of the group that in-field windows may enter
+  function automatic logic [COLLARS_PER_GROUP-1:0] compare_flags();
+    logic [COLLARS_PER_GROUP-1:0] flags;
+    for (int i = 0; i < COLLARS_PER_GROUP; i++) begin
+      flags[i] = GEOM_TABLE[GROUP*COLLARS_PER_GROUP+i].compare;
+    end
+    return flags;
+  endfunction
+
+  localparam logic [COLLARS_PER_GROUP-1:0] COMPARE = compare_flags();
+
   typedef enum logic [3:0] {
     S_IDLE        = 4'd0,
     S_SETUP       = 4'd1,
@@ -188,7 +199,9 @@ module nmb_march
   assign window_close = (state == S_DONE) && window_q;
   assign window_start = take_window;
 
-  nmb_march_window u_window (
+  nmb_march_window #(
+      .COMPARE(COMPARE)
+  ) u_window (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (infield_valid),

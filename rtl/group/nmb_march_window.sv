@@ -3,7 +3,9 @@
 module nmb_march_window
   import nmb_cfg::*;
   import nmb_pkg::*;
-(
+#(
+    parameter logic [COLLARS_PER_GROUP-1:0] COMPARE = '1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -36,7 +38,6 @@ module nmb_march_window
 );
 
   localparam int unsigned BOUND_W = WINDOW_CYCLES_W;
-  localparam logic [COLLAR_W-1:0] LAST_COLLAR = COLLAR_W'(COLLARS_PER_GROUP - 1);
 
   // Cycles after the last operation of a word that the next word and the
   // window end may still need, besides the next word's own operations
@@ -229,18 +230,38 @@ module nmb_march_window
     end
   end
 
-  assign due = mode && settled && !catching && hit;
+  assign due = mode && settled && !catching && hit && (COMPARE != '0);
+
+  // Memory with compare data that follows each collar, round robin. Windows
+  // never enter a memory without compare data.
+  typedef logic [COLLARS_PER_GROUP-1:0][COLLAR_W-1:0] collar_table_t;
+
+  function automatic collar_table_t next_table();
+    collar_table_t table_q;
+    for (int c = 0; c < COLLARS_PER_GROUP; c++) begin
+      table_q[c] = COLLAR_W'(c);
+      for (int distance = COLLARS_PER_GROUP; distance >= 1; distance--) begin
+        if (COMPARE[(c+distance)%COLLARS_PER_GROUP]) begin
+          table_q[c] = COLLAR_W'((c + distance) % COLLARS_PER_GROUP);
+        end
+      end
+    end
+    return table_q;
+  endfunction
+
+  localparam collar_table_t NEXT_COLLAR = next_table();
+  localparam logic [COLLAR_W-1:0] FIRST_COLLAR = NEXT_COLLAR[COLLARS_PER_GROUP-1];
 
   // Take the next memory round robin and resume it where it stopped
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pointer <= '0;
+      pointer <= FIRST_COLLAR;
       for (int i = 0; i < COLLARS_PER_GROUP; i++) progress[i] <= '0;
     end else if (start && !stop) begin
-      pointer <= '0;
+      pointer <= FIRST_COLLAR;
       for (int i = 0; i < COLLARS_PER_GROUP; i++) progress[i] <= '0;
     end else if (close) begin
-      pointer <= (pointer == LAST_COLLAR) ? '0 : pointer + 1'b1;
+      pointer <= NEXT_COLLAR[pointer];
       if (walked) progress[pointer] <= wrapped ? '0 : next_word;
     end
   end

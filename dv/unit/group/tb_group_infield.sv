@@ -228,6 +228,21 @@ module tb_group_infield;
     job_if.evt_ready <= ($urandom_range(99) < ready_percent);
   end
 
+  // Windows never enter a memory without compare data
+  function automatic bit compare_of(int unsigned collar);
+    return GEOM[FIRST_MEM+collar].compare;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && tbus.valid === 1'b1 && tbus.op == TOP_ENTER && int'(tbus.target) < COLLARS)
+    begin
+      if (!compare_of(tbus.target)) begin
+        error($sformatf("window entered memory %0d, which has no compare data",
+                        FIRST_MEM + tbus.target));
+      end
+    end
+  end
+
   // No analysis and no job result during in-field mode
   always @(posedge clk) begin
     if (rst_n === 1'b1 && in_field) begin
@@ -559,6 +574,7 @@ module tb_group_infield;
              label, arrival, first, window_time, window, period);
     for (int unsigned k = 0; k < count; k++) begin
       traffic_e traffic = (k < plan.size()) ? plan[k] : TRAFFIC_NONE;
+      while (!compare_of(pointer)) pointer = (pointer + 1) % COLLARS;
       case (traffic)
         TRAFFIC_BURST: begin
           automatic int unsigned collar = pointer;
@@ -601,16 +617,16 @@ module tb_group_infield;
     for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + c);
     inject(1, stuck_at(word_address(geom_of(1), 3), 5, 1'b1));
     inject(1, stuck_at(word_address(geom_of(1), 40), 0, 1'b0));
-    inject(5, stuck_at(word_address(geom_of(5), 0), 2, 1'b0));
-    inject(5, stuck_at(word_address(geom_of(5), 63), 7, 1'b1));
-    inject(5, stuck_at(word_address(geom_of(5), 30), 1, 1'b1));
+    inject(3, stuck_at(word_address(geom_of(3), 0), 2, 1'b0));
+    inject(3, stuck_at(word_address(geom_of(3), 255), 7, 1'b1));
+    inject(3, stuck_at(word_address(geom_of(3), 30), 1, 1'b1));
     for (int k = 0; k < 30; k++) begin
       if (k == 3 || k == 17) plan.push_back(TRAFFIC_REFUSE);
       else if (k == 9 || k == 12 || $urandom_range(4) == 0) plan.push_back(TRAFFIC_BURST);
       else plan.push_back(TRAFFIC_NONE);
     end
     ready_percent = 50;
-    run_windows("rounds", 260, 3000, INFIELD_START_DELAY, 30, plan);
+    run_windows("rounds", 260, 3000, INFIELD_START_DELAY, 72, plan);
     ready_percent = 100;
     repeat (20) @(posedge clk);
     check_events("rounds");
