@@ -25,6 +25,7 @@ rtl/safe/nmb_safe_compare.sv
 rtl/safe/nmb_safe_group.sv
 rtl/safe/nmb_safe_central.sv
 rtl/safe/nmb_safe_sched.sv
+rtl/group/nmb_misr.sv
 rtl/group/nmb_group.sv
 rtl/link/nmb_link_pkg.sv
 rtl/link/nmb_link_central.sv
