@@ -1,0 +1,2 @@
+-f rtl/asap7_models.f
+-f dv/unit/misr/misr.f
