@@ -40,6 +40,14 @@ module nmb_march_watchdog_formal
   nmb_rbus_if rbus ();
   nmb_fail_if fail ();
   nmb_bira_if bira ();
+  nmb_sig_if sig ();
+
+  // No signature unit: no outcome and no compare check
+  assign sig.done        = 1'b0;
+  assign sig.outcome     = JR_PASS;
+  assign sig.check_valid = 1'b0;
+  assign sig.check_diff  = '0;
+  assign sig.check_mask  = '0;
 
   assign rbus.valid   = rbus_valid;
   assign rbus.source  = rbus_source;
@@ -88,6 +96,7 @@ module nmb_march_watchdog_formal
       .rbus           (rbus.group),
       .fail           (fail.engine),
       .bira           (bira.engine),
+      .sig            (sig.engine),
       .give_up        (give_up),
       .progress       (progress),
       .check_error    (check_error),
@@ -115,6 +124,7 @@ module nmb_march_watchdog_formal
       .memory_fail(fail.valid && fail_infield),
       .watchdog   (watchdog),
       .give_up    (give_up),
+      .sig        (sig.safe),
       .fault_in   ('0),
       .fault_out  (fault_out)
   );

@@ -38,6 +38,13 @@ module nmb_march_window_formal
   assign bira.verdict = VD_CLEAN;
   assign bira.alloc   = '0;
 
+  // Windows never start the signature unit
+  nmb_sig_if sig ();
+
+  assign sig.done        = 1'b0;
+  assign sig.outcome     = JR_PASS;
+  assign sig.check_error = 1'b0;
+
   infield_t setup;
 
   always_comb begin
@@ -85,6 +92,7 @@ module nmb_march_window_formal
       .rbus           (rbus.group),
       .fail           (fail.engine),
       .bira           (bira.engine),
+      .sig            (sig.engine),
       .give_up        (1'b0),
       .progress       (progress),
       .check_error    (check_error),

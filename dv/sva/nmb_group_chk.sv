@@ -40,7 +40,17 @@ module nmb_group_chk
     input logic   fail_valid,
     input logic   fail_infield,
     input logic   analysis_valid,
-    input logic   memory_fail
+    input logic   memory_fail,
+
+    input logic     sig_valid,
+    input sig_wr_t  sig,
+    input logic     sig_ready,
+    input logic     sreq_valid,
+    input sig_req_t sreq,
+    input logic     sreq_ready,
+    input logic     srsp_valid,
+    input sig_rsp_t srsp,
+    input logic     srsp_ready
 );
 
   logic diag_open;
@@ -171,6 +181,33 @@ module nmb_group_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     memory_fail == (fail_valid && fail_infield));
 
+  // Signature ports: closed in reset, requests held by the node, answers by
+  // the group, and a signature result without fails
+  a_sig_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !sig_ready && !sreq_ready);
+
+  a_sig_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_valid && !sig_ready && !stop |=> sig_valid && $stable(
+      sig
+  ));
+
+  a_sreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sreq_valid && !sreq_ready && !stop |=> sreq_valid && $stable(
+      sreq
+  ));
+
+  a_srsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    srsp_valid && !srsp_ready && !stop |=> srsp_valid && $stable(
+      srsp
+  ));
+
+  a_sig_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.signature |-> res.fails == '0 && !res.overflow);
+
 endmodule
 
 bind nmb_group nmb_group_chk u_group_chk (
@@ -205,5 +242,14 @@ bind nmb_group nmb_group_chk u_group_chk (
     .fail_valid (fail_bus.valid),
     .fail_infield(engine_fail_infield),
     .analysis_valid(analysis_bus.valid),
-    .memory_fail(u_safe.memory_fail)
+    .memory_fail(u_safe.memory_fail),
+    .sig_valid  (job.sig_valid),
+    .sig        (job.sig),
+    .sig_ready  (job.sig_ready),
+    .sreq_valid (job.sreq_valid),
+    .sreq       (job.sreq),
+    .sreq_ready (job.sreq_ready),
+    .srsp_valid (job.srsp_valid),
+    .srsp       (job.srsp),
+    .srsp_ready (job.srsp_ready)
 );

@@ -54,6 +54,15 @@ module nmb_march_chk
     input logic                        bira_start,
     input logic                        bira_finish,
 
+    // Signature unit
+    input logic signature,
+    input logic sig_start,
+    input logic sig_fold,
+    input logic sig_finish,
+    input logic sig_abort,
+    input logic sig_done,
+    input logic sig_settled,
+
     // Element decisions, registered and from the current state
     input logic issue,
     input logic issue_now,
@@ -397,6 +406,98 @@ module nmb_march_chk
     $error("%m: a_plan_advance");
   end
 
+  // Signature jobs: one start, folds and one finish or one abort, the
+  // result only after the outcome, and no fail stream
+  logic sig_running;
+  logic sig_finished;
+  logic res_offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) res_offered <= 1'b0;
+    else res_offered <= res_valid && !res_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_running  <= 1'b0;
+      sig_finished <= 1'b0;
+    end else if (sig_start) begin
+      sig_running  <= 1'b1;
+      sig_finished <= 1'b0;
+    end else if (sig_abort || (res_valid && res_ready)) begin
+      sig_running  <= 1'b0;
+      sig_finished <= 1'b0;
+    end else if (sig_finish) begin
+      sig_finished <= 1'b1;
+    end
+  end
+
+  a_sig_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_start |-> signature && !window_q && !sig_running)
+  else begin
+    failures++;
+    $error("%m: a_sig_start");
+  end
+
+  a_sig_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_fold |-> sig_running && !sig_finished && !sig_abort)
+  else begin
+    failures++;
+    $error("%m: a_sig_fold");
+  end
+
+  a_sig_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_finish |-> sig_running && !sig_finished && !sig_abort && inflight == '0)
+  else begin
+    failures++;
+    $error("%m: a_sig_finish");
+  end
+
+  a_sig_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) sig_abort |-> sig_running)
+  else begin
+    failures++;
+    $error("%m: a_sig_abort");
+  end
+
+  a_sig_no_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> !signature)
+  else begin
+    failures++;
+    $error("%m: a_sig_no_fail");
+  end
+
+  a_sig_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !res_offered && res.signature &&
+        res.code inside {JR_PASS, JR_FAIL, JR_NO_SIGNATURE} |->
+        sig_finished && sig_settled && res.fails == '0)
+  else begin
+    failures++;
+    $error("%m: a_sig_result");
+  end
+
+  c_sig_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.signature && res.code == JR_PASS);
+
+  c_sig_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.signature && res.code == JR_FAIL);
+
+  c_sig_none :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.signature && res.code == JR_NO_SIGNATURE);
+
+  c_sig_abort_finished :
+  cover property (@(posedge clk) disable iff (!rst_n) sig_abort && sig_finished);
+
+  c_sig_done_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) sig_done && !sig_settled);
+
   c_window :
   cover property (@(posedge clk) disable iff (!rst_n) take_window);
 
@@ -448,6 +549,13 @@ bind nmb_march nmb_march_chk #(
     .fail_infield(fail_infield),
     .bira_start(bira.start),
     .bira_finish(bira.finish),
+    .signature(job_q.signature),
+    .sig_start(sig.start),
+    .sig_fold(sig.fold),
+    .sig_finish(sig.finish),
+    .sig_abort(sig.abort),
+    .sig_done(sig_done),
+    .sig_settled(sig_settled),
     .issue(op_valid),
     .issue_now(u_elem.go && u_elem.active && !u_elem.current.pause && !u_elem.finished),
     .hold(u_elem.held),

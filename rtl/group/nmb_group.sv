@@ -26,6 +26,7 @@ module nmb_group
   nmb_fail_if analysis_bus ();
   nmb_diag_if diag_bus ();
   nmb_bira_if bira_bus ();
+  nmb_sig_if sig_bus ();
 
   logic engine_res_valid;
   logic engine_res_ready;
@@ -85,6 +86,7 @@ module nmb_group
       .rbus           (merged_bus.group),
       .fail           (fail_bus.engine),
       .bira           (bira_bus.engine),
+      .sig            (sig_bus.engine),
       .give_up        (engine_give_up),
       .progress       (engine_progress),
       .check_error    (engine_check_error),
@@ -95,10 +97,15 @@ module nmb_group
   nmb_tbus_if tbus_shadow ();
   nmb_fail_if fail_shadow ();
   nmb_bira_if bira_shadow ();
+  nmb_sig_if sig_shadow ();
 
   assign bira_shadow.done    = bira_bus.done;
   assign bira_shadow.verdict = bira_bus.verdict;
   assign bira_shadow.alloc   = bira_bus.alloc;
+
+  assign sig_shadow.done        = sig_bus.done;
+  assign sig_shadow.outcome     = sig_bus.outcome;
+  assign sig_shadow.check_error = sig_bus.check_error;
 
   logic shadow_job_ready;
   logic shadow_res_valid;
@@ -135,6 +142,7 @@ module nmb_group
       .rbus           (merged_bus.group),
       .fail           (fail_shadow.engine),
       .bira           (bira_shadow.engine),
+      .sig            (sig_shadow.engine),
       .give_up        (engine_give_up),
       .progress       (shadow_progress),
       .check_error    (shadow_check_error),
@@ -145,7 +153,8 @@ module nmb_group
   // the copies agree again once an upset job has ended.
   localparam int unsigned LOCK_W = 5 + $bits(jres_t) + $bits(engine_state_t) + 1 + COLLAR_W +
       $bits(top_e) + $bits(maddr_t) + $bits(desc_t) + $bits(tag_t) + 2 + $bits(fail_t) + 2 +
-      COLLAR_W + 2 * $bits(repair_t) + 2 + $bits(window_state_t);
+      COLLAR_W + 2 * $bits(repair_t) + 2 + $bits(window_state_t) + 4 + COLLAR_W +
+      $bits(sig_key_t) + MISR_W;
 
   logic [LOCK_W-1:0] lock_primary;
   logic [LOCK_W-1:0] lock_shadow;
@@ -172,7 +181,13 @@ module nmb_group
     bira_bus.start ? {bira_bus.collar, bira_bus.loaded, bira_bus.kept} : '0,
     engine_window_start,
     engine_fail_infield,
-    engine_window
+    engine_window,
+    sig_bus.start,
+    sig_bus.fold,
+    sig_bus.finish,
+    sig_bus.abort,
+    sig_bus.start ? {sig_bus.collar, sig_bus.key} : '0,
+    sig_bus.fold ? sig_bus.answer : '0
   };
 
   assign lock_shadow = {
@@ -197,7 +212,13 @@ module nmb_group
     bira_shadow.start ? {bira_shadow.collar, bira_shadow.loaded, bira_shadow.kept} : '0,
     shadow_window_start,
     shadow_fail_infield,
-    shadow_window
+    shadow_window,
+    sig_shadow.start,
+    sig_shadow.fold,
+    sig_shadow.finish,
+    sig_shadow.abort,
+    sig_shadow.start ? {sig_shadow.collar, sig_shadow.key} : '0,
+    sig_shadow.fold ? sig_shadow.answer : '0
   };
 
   nmb_safe_group #(
@@ -216,6 +237,7 @@ module nmb_group
       .link_error (link_error),
       .watchdog   (watchdog),
       .give_up    (engine_give_up),
+      .sig        (sig_bus.safe),
       .fault_in   (fault_in),
       .fault_out  (fault_out)
   );
@@ -251,8 +273,32 @@ module nmb_group
 
   always_comb begin
     job.res = engine_res;
-    job.res.overflow = diag_bus.overflow[engine_res.collar];
+    job.res.overflow = diag_bus.overflow[engine_res.collar] && !engine_res.signature;
   end
+
+  // Signature register and store, its ports closed in reset like the job port
+  logic misr_sig_ready;
+  logic misr_sreq_ready;
+
+  assign job.sig_ready  = misr_sig_ready && rst_n;
+  assign job.sreq_ready = misr_sreq_ready && rst_n;
+
+  nmb_misr u_misr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl        (sig_bus.misr),
+      .sig_valid  (job.sig_valid),
+      .sig        (job.sig),
+      .sig_ready  (misr_sig_ready),
+      .ucode_valid(job.ucode_valid),
+      .sreq_valid (job.sreq_valid),
+      .sreq       (job.sreq),
+      .sreq_ready (misr_sreq_ready),
+      .srsp_valid (job.srsp_valid),
+      .srsp       (job.srsp),
+      .srsp_ready (job.srsp_ready),
+      .stop       (job.stop)
+  );
 
   // One log read-out at a time, its answer held until the node takes it
   assign diag_bus.req_valid = job.dreq_valid && !job.stop && !diag_open && !diag_discard;

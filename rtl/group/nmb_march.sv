@@ -37,6 +37,7 @@ module nmb_march
     nmb_rbus_if.group  rbus,
     nmb_fail_if.engine fail,
     nmb_bira_if.engine bira,
+    nmb_sig_if.engine  sig,
 
     // Safety
     input  logic          give_up,
@@ -237,7 +238,7 @@ module nmb_march
   // Results are matched by epoch and kind only, so the operation index is not needed
   assign unused_op_index = rbus.tag.op_index;
   assign answer = rbus.valid && (rbus.tag.epoch == epoch) && (rbus.source == job_q.collar);
-  assign job_bad = ((job_q.bg_mask == '0) && !transparent) ||
+  assign job_bad = ((job_q.bg_mask == '0) && !transparent) || (transparent && job_q.signature) ||
       (32'(job_q.collar) >= COLLARS_PER_GROUP) || !alg_ok;
   assign check_ok = rbus.fail && (rbus.map == width_mask);
   assign testing = (state == S_RUN) || (state == S_DRAIN);
@@ -305,6 +306,14 @@ module nmb_march
   assign take_job    = (state == S_IDLE) && job_valid && !stop && !window_mode;
   assign take_window = (state == S_IDLE) && window_due && !stop;
 
+  // Signature job
+  logic       sig_open;
+  logic       sig_done;
+  logic       sig_settled;
+  jres_code_e sig_outcome;
+  logic       sig_start_now;
+  logic       sig_abort_now;
+
   // Job, epoch and outcome
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -343,18 +352,20 @@ module nmb_march
         job_q.bg_mask   <= '0;
         job_q.pause     <= '0;
         job_q.clear_log <= 1'b0;
+        job_q.signature <= 1'b0;
         job_q.kept      <= '0;
         window_q        <= 1'b1;
         transparent     <= 1'b1;
       end
 
       if ((stop || give_up) && state != S_IDLE && state != S_DONE) stopped <= 1'b1;
+      if (stop && state == S_DONE && sig_open && !sig_settled) stopped <= 1'b1;
       if (state == S_SETUP && job_bad) invalid <= 1'b1;
       if (state == S_ENTER_WAIT && answer && rbus.kind == RK_REFUSE) refused <= 1'b1;
       if (state == S_STATUS_WAIT && !abort && answer && rbus.kind == RK_STATUS) begin
         repair <= rbus.map[REPAIR_W-1:0];
       end
-      if (check_miss) check_bad <= 1'b1;
+      if (check_miss || (sig_open && !sig_settled && sig.check_error)) check_bad <= 1'b1;
 
       // An exit answered with fail set found the collar already out of test mode
       if (state == S_EXIT_WAIT && answer && rbus.kind == RK_EXITED && rbus.fail) begin
@@ -377,7 +388,7 @@ module nmb_march
       inflight <= abort ? '0 : inflight + INFLIGHT_W'(issue_read) - INFLIGHT_W'(read_back);
 
       // A read answered in the stop cycle still counts, as it reaches the fail stream
-      if (read_back && rbus.fail && fails != '1) fails <= fails + 1'b1;
+      if (read_back && rbus.fail && !job_q.signature && fails != '1) fails <= fails + 1'b1;
     end
   end
 
@@ -437,19 +448,21 @@ module nmb_march
       bus_desc.bg          <= op_bg;
       bus_desc.polarity    <= op_polarity;
       bus_desc.transparent <= transparent;
+      bus_desc.signature   <= job_q.signature;
       bus_tag.epoch        <= epoch;
       bus_tag.element      <= op_element;
       bus_tag.bg           <= op_bg;
       bus_tag.op_index     <= op_index;
       bus_tag.addr         <= agen_addr;
     end else if (seq_issue) begin
-      bus_valid     <= 1'b1;
-      bus_target    <= job_q.collar;
-      bus_op        <= seq_op;
-      bus_addr      <= '0;
-      bus_desc      <= '0;
-      bus_tag       <= '0;
-      bus_tag.epoch <= epoch;
+      bus_valid          <= 1'b1;
+      bus_target         <= job_q.collar;
+      bus_op             <= seq_op;
+      bus_addr           <= '0;
+      bus_desc           <= '0;
+      bus_desc.signature <= job_q.signature;
+      bus_tag            <= '0;
+      bus_tag.epoch      <= epoch;
     end else begin
       bus_valid  <= 1'b0;
       bus_target <= '0;
@@ -480,7 +493,7 @@ module nmb_march
       progress     <= 1'b0;
       check_error  <= 1'b0;
     end else begin
-      fail_valid   <= read_back && rbus.fail;
+      fail_valid   <= read_back && rbus.fail && !job_q.signature;
       fail_infield <= read_back && rbus.fail && window_q;
       fail_clear   <= (state == S_SETUP) && !stop && !job_bad && job_q.clear_log;
       progress     <= issue || pausing;
@@ -491,7 +504,7 @@ module nmb_march
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fail_word <= '0;
-    end else if (read_back && rbus.fail) begin
+    end else if (read_back && rbus.fail && !job_q.signature) begin
       fail_word.collar  <= job_q.collar;
       fail_word.addr    <= rbus.tag.addr;
       fail_word.map     <= rbus.map;
@@ -506,6 +519,92 @@ module nmb_march
 
   // State for the lockstep comparator
   assign lockstep   = '{step: state, epoch: epoch, inflight: inflight};
+
+  // Keep the signature job open from its start to its result or abort
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_open <= 1'b0;
+    end else if (sig_start_now) begin
+      sig_open <= 1'b1;
+    end else if (sig_abort_now || (state == S_DONE && res_valid && res_ready)) begin
+      sig_open <= 1'b0;
+    end
+  end
+
+  // Start the signature unit with the job and abort it at every end other
+  // than its result. A stop that arrives while the result waits still aborts
+  // it, so that the memory keeps no signature of a job that the centre counts
+  // as aborted.
+  assign sig_start_now = (state == S_SETUP) && !stop && !job_bad && job_q.signature;
+  assign sig_abort_now = sig_open && (((stop || give_up) && state != S_IDLE) ||
+      (state == S_ENTER_WAIT && answer && rbus.kind == RK_REFUSE) || check_miss ||
+      (state == S_EXIT_WAIT && answer && rbus.kind == RK_EXITED && rbus.fail) || sig.check_error);
+
+  // Take the outcome, and offer the result a cycle later, once a compare
+  // check error from the safety unit has had time to arrive
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_done    <= 1'b0;
+      sig_settled <= 1'b0;
+      sig_outcome <= JR_PASS;
+    end else if (state == S_SETUP) begin
+      sig_done    <= 1'b0;
+      sig_settled <= 1'b0;
+    end else begin
+      if (sig_open && sig.done && !sig_done) begin
+        sig_done    <= 1'b1;
+        sig_outcome <= sig.outcome;
+      end
+      sig_settled <= sig_done;
+    end
+  end
+
+  // Fold the job's read answers in return order, none in the cycle of an abort
+  logic  sig_start;
+  logic  sig_fold;
+  logic  sig_finish;
+  logic  sig_abort;
+  word_t sig_answer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_start  <= 1'b0;
+      sig_fold   <= 1'b0;
+      sig_finish <= 1'b0;
+      sig_abort  <= 1'b0;
+    end else begin
+      sig_start  <= sig_start_now;
+      sig_fold   <= read_back && job_q.signature && !sig_abort_now;
+      sig_finish <= sig_open && (state == S_DRAIN) && !abort && (inflight == '0) && !sig_abort_now;
+      sig_abort  <= sig_abort_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_answer <= '0;
+    end else if (read_back && job_q.signature) begin
+      sig_answer <= rbus.map;
+    end
+  end
+
+  // Setting key of the job, its start entry zero outside user algorithms
+  sig_key_t sig_key;
+
+  always_comb begin
+    sig_key         = '0;
+    sig_key.alg     = job_q.alg;
+    sig_key.bg_mask = job_q.bg_mask;
+    if (job_q.alg == ALG_USER) sig_key.start = job_q.start;
+  end
+
+  assign sig.start  = sig_start;
+  assign sig.collar = job_q.collar;
+  assign sig.key    = sig_key;
+  assign sig.fold   = sig_fold;
+  assign sig.answer = sig_answer[MISR_W-1:0];
+  assign sig.finish = sig_finish;
+  assign sig.abort  = sig_abort;
 
   // Start the analysis with the status read and finish it after the last fail
   logic bira_start;
@@ -527,28 +626,32 @@ module nmb_march
   assign bira.kept   = job_q.kept;
   assign bira.finish = bira_finish;
 
-  // Job handshake, a tested job's result waiting for its analysis
+  // Job handshake, a tested job's result waiting for its analysis and a
+  // signature job's result for its outcome
   logic analysed;
 
-  assign analysed  = (res.code == JR_PASS) || (res.code == JR_FAIL);
+  assign analysed = (res.code == JR_PASS) || (res.code == JR_FAIL) || (res.code == JR_NO_SIGNATURE);
   assign job_ready = (state == S_IDLE) && !stop && !window_mode;
-  assign res_valid = (state == S_DONE) && !window_q && (!analysed || bira.done);
-  assign idle      = (state == S_IDLE) || (state == S_DONE);
+  assign res_valid = (state == S_DONE) && !window_q && (!analysed || bira.done) &&
+      (!sig_open || sig_settled);
+  assign idle = (state == S_IDLE) || (state == S_DONE);
 
   always_comb begin
-    res          = '0;
-    res.collar   = job_q.collar;
-    res.fails    = fails;
-    res.overflow = 1'b0;
-    res.verdict  = VD_CLEAN;
-    res.repair   = repair;
+    res           = '0;
+    res.collar    = job_q.collar;
+    res.signature = job_q.signature;
+    res.fails     = fails;
+    res.overflow  = 1'b0;
+    res.verdict   = VD_CLEAN;
+    res.repair    = repair;
     if (stopped || test_lost) res.code = JR_ABORTED;
     else if (invalid) res.code = JR_INVALID;
     else if (refused) res.code = JR_REFUSED;
     else if (check_bad) res.code = JR_CHECK_ERROR;
+    else if (job_q.signature) res.code = sig_outcome;
     else if (fails != '0) res.code = JR_FAIL;
     else res.code = JR_PASS;
-    if (res.code == JR_PASS || res.code == JR_FAIL) begin
+    if (res.code == JR_PASS || res.code == JR_FAIL || res.code == JR_NO_SIGNATURE) begin
       res.verdict = bira.verdict;
       res.repair  = bira.alloc;
     end

@@ -22,12 +22,16 @@ module nmb_safe_group
     input  logic [WATCHDOG_W-1:0] watchdog,
     output logic              give_up,
 
+    // Signature compare check
+    nmb_sig_if.safe sig,
+
     // Fault lines, one code per group, registered at every group
     input  logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in,
     output logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out
 );
 
   localparam int unsigned CHECK_DELAY = 3;
+  localparam int unsigned CHUNK_COUNT_W = $clog2(SIG_CHUNKS + 2);
 
   logic                     mismatch;
   logic   [CHECK_DELAY-1:0] expected;
@@ -78,11 +82,44 @@ module nmb_safe_group
 
   assign give_up = expire;
 
+  // Check the signature compare chunk by chunk: a signature against its own
+  // inverse must differ in every bit below MISR_W. The chunk checks are
+  // counted from the job's finish, and a result without all of them is a
+  // missed check too.
+  logic [CHUNK_COUNT_W-1:0] chunks_seen;
+  logic [CHUNK_COUNT_W-1:0] chunks_next;
+  logic                     chunk_bad;
+  logic                     sig_check_error;
+
+  assign chunks_next = chunks_seen + CHUNK_COUNT_W'(sig.check_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunks_seen <= '0;
+    end else if (sig.start || sig.finish) begin
+      chunks_seen <= '0;
+    end else if (chunks_seen != CHUNK_COUNT_W'(SIG_CHUNKS)) begin
+      chunks_seen <= chunks_next;
+    end
+  end
+
+  assign chunk_bad = sig.check_valid && !(&(sig.check_diff | ~sig.check_mask));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_check_error <= 1'b0;
+    end else begin
+      sig_check_error <= chunk_bad || (sig.done && chunks_next < CHUNK_COUNT_W'(SIG_CHUNKS));
+    end
+  end
+
+  assign sig.check_error = sig_check_error;
+
   // Report the lowest code found in this cycle
   always_comb begin
     if (mismatch && !expected[CHECK_DELAY-1]) begin
       fault_now = FAULT_LOCKSTEP_ENG;
-    end else if ((expected[CHECK_DELAY-1] && !mismatch) || check_error) begin
+    end else if ((expected[CHECK_DELAY-1] && !mismatch) || check_error || sig_check_error) begin
       fault_now = FAULT_CHECK_MISSED;
     end else if (expire) begin
       fault_now = FAULT_WATCHDOG;

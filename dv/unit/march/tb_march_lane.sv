@@ -33,6 +33,7 @@ module tb_march_lane
   nmb_rbus_if rbus ();
   nmb_fail_if fail_bus ();
   nmb_bira_if bira_bus ();
+  nmb_sig_if sig_bus ();
 
   logic      lane_reset;
   logic      dut_rst_n;
@@ -77,6 +78,7 @@ module tb_march_lane
       .rbus       (rbus),
       .fail       (fail_bus),
       .bira       (bira_bus),
+      .sig        (sig_bus),
       .give_up    (1'b0),
       .progress   (progress),
       .check_error(check_error),
@@ -203,6 +205,20 @@ module tb_march_lane
   // User microcode as loaded
   logic        [INSTR_W-1:0] image            [      UCODE_DEPTH];
 
+  // Signature unit emulator
+  job_plan                   sig_plan;
+  int                        sig_starts;
+  int                        sig_finishes;
+  int                        sig_aborts;
+  int                        sig_folds;
+  int                        sig_reads;
+  int                        sig_finish_cycle;
+  int                        sig_done_at;
+  int                        sig_check_at;
+  int                        sig_jobs;
+  int                        sig_outcomes     [                8];
+  jres_code_e                result_code;
+
   // ---------------------------------------------------------------------------
   // Collar emulator: answers in order, one per cycle, after a delay
   // ---------------------------------------------------------------------------
@@ -226,6 +242,7 @@ module tb_march_lane
   answer_t    answers[$];
   answer_t    stale[$];
   delivered_t delivered[$];
+  delivered_t folds[$];
 
   function automatic void push_answer(int delay, rkind_e kind, logic fail, word_t map, tag_t tag);
     answer_t a;
@@ -274,7 +291,13 @@ module tb_march_lane
         push_answer(cfg_read_delay, RK_SAVED, 1'b0, '0, tag);
       end
       TOP_READ: begin
-        if (int'($urandom_range(999)) < cfg_fail_rate) begin
+
+        // A signature read returns the read word. A fail flag that a collar
+        // never sets in signature mode must not reach the fail stream.
+        if (cur.signature) begin
+          map = word_t'({$urandom, $urandom, $urandom, $urandom, $urandom}) & mask;
+          push_answer(cfg_read_delay, RK_READ, int'($urandom_range(999)) < cfg_fail_rate, map, tag);
+        end else if (int'($urandom_range(999)) < cfg_fail_rate) begin
           map = word_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
           map = map & mask;
           bit_index = $urandom_range(lane_width[cur.collar] - 1);
@@ -354,6 +377,7 @@ module tb_march_lane
       return;
     end
 
+    if (op == TOP_READ) sig_reads++;
     if (op != e.op || addr != e.addr || desc.pattern != e.pattern || desc.bg != e.bg ||
         desc.polarity != e.polarity || desc.transparent != e.transparent || tag.epoch != job_epoch ||
         tag.element != e.element || tag.bg != e.bg || tag.op_index != e.op_index ||
@@ -451,6 +475,9 @@ module tb_march_lane
       return;
     end
     if (tbus.target != cur.collar) fail_check("operation to another collar");
+    if (tbus.desc.signature != cur.signature) begin
+      fail_check($sformatf("%s with signature flag %0b", op.name(), tbus.desc.signature));
+    end
 
     // After a stop only the exit may follow, and only once granted
     if (stop_posedge >= 0 && c >= stop_posedge) begin
@@ -551,16 +578,76 @@ module tb_march_lane
         save_posedge = c + 1;
       end
       RK_READ: begin
-        if (a.fail) begin
-          d.posedge_at = 32'(c + 1);
-          d.map        = a.map;
-          d.tag        = a.tag;
-          d.source     = a.source;
-          delivered.push_back(d);
-        end
+        d.posedge_at = 32'(c + 1);
+        d.map        = a.map;
+        d.tag        = a.tag;
+        d.source     = a.source;
+        if (cur.signature) folds.push_back(d);
+        else if (a.fail) delivered.push_back(d);
       end
       default:   ;
     endcase
+  endfunction
+
+  // Signature unit emulator: checks start, folds, finish and abort, and
+  // answers the finish with done and the planned outcome. A read answered at
+  // the stop edge is not folded.
+  function automatic void monitor_signature(int c);
+    delivered_t d;
+    bit         expect_fold;
+    sig_bus.done        = 1'b0;
+    sig_bus.outcome     = JR_PASS;
+    sig_bus.check_error = 1'b0;
+
+    expect_fold = 0;
+    while (folds.size() > 0 && int'(folds[0].posedge_at) < c) void'(folds.pop_front());
+    if (folds.size() > 0 && int'(folds[0].posedge_at) == c) begin
+      d = folds.pop_front();
+      expect_fold = have_epoch && (d.source == cur.collar) && (d.tag.epoch == job_epoch) &&
+                    (stop_posedge < 0 || c < stop_posedge);
+    end
+    if (sig_bus.fold != expect_fold) begin
+      fail_check($sformatf("fold %0b, expected %0b", sig_bus.fold, expect_fold));
+    end else if (expect_fold) begin
+      sig_folds++;
+      if (sig_bus.answer != d.map[MISR_W-1:0]) fail_check("folded answer differs from the read");
+    end
+
+    if (sig_bus.start) begin
+      sig_starts++;
+      if (!cur.signature || sig_starts > 1) fail_check("signature start outside a signature job");
+      if (sig_bus.collar != cur.collar || sig_bus.key.alg != cur.alg ||
+          sig_bus.key.bg_mask != cur.bg_mask ||
+          sig_bus.key.start != ((cur.alg == ALG_USER) ? cur.start : '0)) begin
+        fail_check("signature start with another collar or key");
+      end
+    end
+
+    if (sig_bus.finish) begin
+      sig_finishes++;
+      sig_finish_cycle = c;
+      if (sig_starts != 1 || sig_finishes > 1 || sig_aborts != 0) fail_check("finish out of turn");
+      if (folds.size() != 0 || sig_folds != sig_reads || stream.ops_left()) begin
+        fail_check($sformatf("finish after %0d folds of %0d reads", sig_folds, sig_reads));
+      end
+      sig_done_at = c + sig_plan.done_delay;
+      if (sig_plan.sig_check_error) sig_check_at = c + 1 + $urandom_range(sig_plan.done_delay - 1);
+    end
+
+    if (sig_bus.abort) begin
+      sig_aborts++;
+      sig_done_at  = -1;
+      sig_check_at = -1;
+      if (sig_starts != 1 || sig_aborts > 1) fail_check("abort out of turn");
+      if (sig_bus.fold || sig_bus.finish) fail_check("abort with a fold or the finish");
+    end
+
+    if (c == sig_check_at) sig_bus.check_error = 1'b1;
+    if (c == sig_done_at) begin
+      sig_bus.done    = 1'b1;
+      sig_bus.outcome = sig_plan.sig_outcome;
+      sig_done_at     = -1;
+    end
   endfunction
 
   // Fail stream: a failing read of this job appears in the cycle after its answer
@@ -595,10 +682,17 @@ module tb_march_lane
       answers.delete();
       stale.delete();
       delivered.delete();
+      folds.delete();
+      sig_done_at  = -1;
+      sig_check_at = -1;
+      sig_bus.done        = 1'b0;
+      sig_bus.outcome     = JR_PASS;
+      sig_bus.check_error = 1'b0;
       drive_answer(cycle);
     end else begin
       if (tbus.valid) monitor_op(cycle);
       monitor_fail(cycle);
+      monitor_signature(cycle);
       if (check_error) check_pulses++;
 
       // Progress pulses with every operation and pause cycle
@@ -638,6 +732,8 @@ module tb_march_lane
     else if (expect_invalid) code = JR_INVALID;
     else if (cfg_refuse) code = JR_REFUSED;
     else if (cfg_check_bad != 0) code = JR_CHECK_ERROR;
+    else if (cur.signature && sig_plan.sig_check_error) code = JR_CHECK_ERROR;
+    else if (cur.signature) code = sig_plan.sig_outcome;
     else if (fails_taken != 0) code = JR_FAIL;
     else code = JR_PASS;
 
@@ -647,16 +743,18 @@ module tb_march_lane
     end
     fails = (fails_taken > 65535) ? 65535 : fails_taken;
 
+    result_code = res.code;
     if (res.code != code) begin
       fail_check($sformatf("result %s, expected %s", res.code.name(), code.name()));
     end
     if (res.collar != cur.collar) fail_check("result for another collar");
+    if (res.signature != cur.signature) fail_check("signature flag of the result differs");
     if (int'(res.fails) != fails)
       fail_check($sformatf("%0d fails, expected %0d", res.fails, fails));
     if (res.overflow) fail_check("overflow set by the engine");
     if (res.repair != repair) fail_check("repair state differs from the status read");
     if (granted && !exit_seen) fail_check("collar left in test mode");
-    if (!stopped && code inside {JR_PASS, JR_FAIL} && !stream_done) begin
+    if (!stopped && code inside {JR_PASS, JR_FAIL, JR_NO_SIGNATURE} && !stream_done) begin
       fail_check("algorithm ended early");
     end
     if (!idle) fail_check("idle low with the result out");
@@ -664,6 +762,26 @@ module tb_march_lane
       fail_check($sformatf("%0d check error pulses", check_pulses));
     end
     if (clear_expected && !stopped) fail_check("log clear missing");
+  endfunction
+
+  // Signature unit traffic of a job whose result has been taken. A job that
+  // started ends with its finish, or with one abort when its result is not
+  // an outcome or a stop met the result.
+  function automatic void check_signature_job();
+    bit outcome;
+    outcome = result_code inside {JR_PASS, JR_FAIL, JR_NO_SIGNATURE};
+    if (!cur.signature) begin
+      if (sig_starts + sig_finishes + sig_aborts != 0) fail_check("signature unit used by a compare job");
+      return;
+    end
+    sig_jobs++;
+    sig_outcomes[result_code]++;
+    if (expect_invalid && sig_starts != 0) fail_check("signature start of an invalid job");
+    if (outcome && (sig_starts != 1 || sig_finishes != 1)) fail_check("outcome without start and finish");
+    if (sig_aborts != ((sig_starts == 1 && (!outcome || sig_plan.sig_stop_held)) ? 1 : 0)) begin
+      fail_check($sformatf("%0d aborts after %0d starts, result %s", sig_aborts, sig_starts,
+                           result_code.name()));
+    end
   endfunction
 
   // Run one job: optional stop after a number of cycles, optional reset
@@ -684,7 +802,8 @@ module tb_march_lane
     stream_done        = 0;
     save_open          = 0;
     save_posedge       = -1;
-    expect_invalid     = (j.bg_mask == '0) && (j.alg != ALG_TRANSPARENT);
+    expect_invalid     = ((j.bg_mask == '0) && (j.alg != ALG_TRANSPARENT)) ||
+                         (j.signature && j.alg == ALG_TRANSPARENT);
 
     stream.transparent = (j.alg == ALG_TRANSPARENT);
     if (j.alg == ALG_USER) begin
@@ -711,6 +830,16 @@ module tb_march_lane
     progress_gap   = 0;
     phase          = expect_invalid ? PH_CLOSED : PH_ENTER;
     clear_expected = j.clear_log && !expect_invalid;
+    sig_plan         = p;
+    sig_starts       = 0;
+    sig_finishes     = 0;
+    sig_aborts       = 0;
+    sig_folds        = 0;
+    sig_reads        = 0;
+    sig_finish_cycle = -1;
+    sig_done_at      = -1;
+    sig_check_at     = -1;
+    folds.delete();
 
     $display("%s: job %s collar %0d alg %0d bg %b pause %0d, %0d operations", NAME, p.label,
              j.collar, j.alg, j.bg_mask, j.pause, expect_invalid ? 0 : stream.total_ops());
@@ -738,7 +867,8 @@ module tb_march_lane
         ucode_valid = 1'b0;
       end
 
-      if (n == p.stop_after) begin
+      if (n == p.stop_after ||
+          (p.sig_stop_wait && sig_finish_cycle >= 0 && cycle == sig_finish_cycle + 3)) begin
         stop         = 1'b1;
         stop_posedge = cycle + 1;
         stop_left    = 1 + $urandom_range(2);
@@ -765,7 +895,16 @@ module tb_march_lane
         r    = cycle;
         check_result(r);
         codes[res.code]++;
-        if (p.plain() && !expect_invalid && !(res.code inside {JR_PASS, JR_FAIL})) begin
+
+        // The result is out, so a stop now leaves it as it is
+        if (p.sig_stop_held) begin
+          stop         = 1'b1;
+          stop_posedge = cycle + 1;
+          stop_left    = 1;
+        end
+        if (p.plain() && !expect_invalid &&
+            !(res.code inside {JR_PASS, JR_FAIL} || (j.signature && res.code == JR_NO_SIGNATURE)))
+        begin
           fail_check($sformatf("job %s ended as %s", p.label, res.code.name()));
         end
       end
@@ -790,6 +929,7 @@ module tb_march_lane
 
     if (p.prep == PREP_LAST_ENTRY) image[UCODE_DEPTH-1][17] = 1'b0;
     if (res_valid) fail_check("result held after it was taken");
+    check_signature_job();
     if (have_epoch) begin
       last_epoch       = job_epoch;
       last_epoch_valid = 1;
@@ -893,6 +1033,10 @@ module tb_march_lane
     clear_expected   = 0;
     stop_posedge     = -1;
     last_epoch_valid = 0;
+    sig_jobs         = 0;
+    sig_done_at      = -1;
+    sig_check_at     = -1;
+    foreach (sig_outcomes[i]) sig_outcomes[i] = 0;
     for (int i = 0; i < UCODE_DEPTH; i++) image[i] = '0;
     foreach (worst_over[i]) begin
       worst_over[i] = -1000000;
@@ -944,6 +1088,9 @@ module tb_march_lane
         codes[JR_CHECK_ERROR], codes[JR_INVALID]);
     $display("%s: %0d elements after pauses, %0d failing reads discarded after a stop", NAME,
              pause_jobs, stale_reads);
+    $display("%s: %0d signature jobs, %0d pass, %0d fail, %0d no signature, %0d check error, %0d aborted",
+             NAME, sig_jobs, sig_outcomes[JR_PASS], sig_outcomes[JR_FAIL],
+             sig_outcomes[JR_NO_SIGNATURE], sig_outcomes[JR_CHECK_ERROR], sig_outcomes[JR_ABORTED]);
     $display(
         "%s: %0d transparent words, worst %0d cycles from the save answer, %0d between operations",
         NAME, words_saved, worst_save_gap, worst_word_gap);

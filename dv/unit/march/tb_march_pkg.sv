@@ -349,6 +349,15 @@ package tb_march_pkg;
     int    stop_reads;
     int    grant_delay;
 
+    // Signature unit behaviour: outcome, cycles from the finish to done, a
+    // compare check error, a stop while the outcome is awaited and a stop
+    // while the result waits
+    jres_code_e sig_outcome;
+    int         done_delay;
+    bit         sig_check_error;
+    bit         sig_stop_wait;
+    bit         sig_stop_held;
+
     function new(string name, int collar, alg_e alg);
       job           = '0;
       job.collar    = COLLAR_W'(collar);
@@ -367,11 +376,17 @@ package tb_march_pkg;
       check_bad     = 0;
       fail_rate     = ($urandom_range(2) == 0) ? 0 : $urandom_range(20);
       grant_delay   = -1;
+      sig_outcome   = JR_PASS;
+      done_delay    = 1 + $urandom_range(12);
+      sig_check_error = 0;
+      sig_stop_wait = 0;
+      sig_stop_held = 0;
     endfunction
 
     // Nothing in the plan keeps the job from running to its end
     function bit plain();
-      return stop_after < 0 && stop_reads < 0 && reset_after < 0 && !refuse && check_bad == 0;
+      return stop_after < 0 && stop_reads < 0 && reset_after < 0 && !refuse && check_bad == 0 &&
+          !sig_check_error && !sig_stop_wait;
     endfunction
   endclass
 
@@ -410,6 +425,19 @@ package tb_march_pkg;
       job_plan p;
       p = new(label, (collar < 0) ? small_collar() : collar, alg);
       plan.push_back(p);
+      return p;
+    endfunction
+
+    // Signature job with a random outcome
+    function job_plan add_signature(string label, alg_e alg);
+      job_plan p;
+      p = add(label, -1, alg);
+      p.job.signature = 1'b1;
+      case ($urandom_range(2))
+        0: p.sig_outcome = JR_PASS;
+        1: p.sig_outcome = JR_FAIL;
+        default: p.sig_outcome = JR_NO_SIGNATURE;
+      endcase
       return p;
     endfunction
 
@@ -513,6 +541,38 @@ package tb_march_pkg;
       p = add("reset", -1, ALG_MARCH_C);
       p.reset_after = 20 + $urandom_range(words[p.job.collar] * 5);
       void'(add("after reset", -1, ALG_MARCH_C));
+
+      // Signature jobs: every outcome, stops, a refusal, check errors of the
+      // collar and of the signature compare, and stops around the outcome
+      for (int i = 0; i < 6; i++) begin
+        p = add_signature("signature", (i < 3) ? alg_e'(i % 2) : ALG_USER);
+        case (i % 3)
+          0: p.sig_outcome = JR_PASS;
+          1: p.sig_outcome = JR_FAIL;
+          default: p.sig_outcome = JR_NO_SIGNATURE;
+        endcase
+      end
+      for (int i = 0; i < 3; i++) begin
+        p = add_signature("signature stop", alg_e'($urandom_range(1)));
+        p.stop_after = (i == 0) ? 4 + $urandom_range(8) : $urandom_range(words[p.job.collar] * 8 + 60);
+        p.fail_rate = 300;
+      end
+      p = add_signature("signature stop after a read", ALG_MARCH_C);
+      p.stop_reads = $urandom_range(words[p.job.collar] * 3);
+      p = add_signature("signature refused", ALG_MARCH_C);
+      p.refuse = 1;
+      p = add_signature("signature collar check error", ALG_MARCH_C);
+      p.check_bad = 1;
+      p = add_signature("signature compare check error", ALG_MARCH_9N);
+      p.sig_check_error = 1;
+      p = add_signature("signature stop before the outcome", ALG_MARCH_C);
+      p.sig_stop_wait = 1;
+      p.done_delay = 30;
+      p = add_signature("signature stop with the result waiting", ALG_MARCH_C);
+      p.sig_stop_held = 1;
+      p = add_signature("signature, empty background mask", ALG_MARCH_C);
+      p.job.bg_mask = '0;
+      void'(add_signature("signature, algorithm 2", ALG_TRANSPARENT));
 
       // Random user algorithms
       for (int i = 0; i < random_jobs; i++) begin

@@ -117,6 +117,13 @@ module tb_review_group;
     assign job_if.infield_valid = 1'b0;
     assign job_if.infield       = '0;
     assign job_if.evt_ready     = 1'b1;
+
+    // No signature traffic here
+    assign job_if.sig_valid  = 1'b0;
+    assign job_if.sig        = '0;
+    assign job_if.sreq_valid = 1'b0;
+    assign job_if.sreq       = '0;
+    assign job_if.srsp_ready = 1'b0;
     assign job_ready[g]       = job_if.job_ready;
     assign res_valid[g]       = job_if.res_valid;
     assign res[g]             = job_if.res;

@@ -33,6 +33,8 @@ module tb_safe_group;
   logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_in;
   logic [NUM_GROUPS-1:0][FAULT_W-1:0] fault_out;
 
+  nmb_sig_if sig ();
+
   nmb_safe_group #(
       .GROUP (GROUP),
       .LOCK_W(LOCK_W)
@@ -49,6 +51,7 @@ module tb_safe_group;
       .link_error (link_error),
       .watchdog   (watchdog),
       .give_up    (give_up),
+      .sig        (sig.safe),
       .fault_in   (fault_in),
       .fault_out  (fault_out)
   );
@@ -73,6 +76,18 @@ module tb_safe_group;
   bit out_of_reset = 1'b0;
   int unsigned faults_seen[fault_e];
 
+  // Signature compare check: chunk checks counted from the finish, and the
+  // check error one cycle after a bad chunk or a done without every chunk
+  int unsigned chunks_seen = 0;
+  bit sig_error_expected = 1'b0;
+  int unsigned sig_errors = 0;
+  int unsigned sig_results = 0;
+
+  function automatic bit chunk_good(logic [SIG_CHUNK_W-1:0] diff, logic [SIG_CHUNK_W-1:0] mask);
+    for (int i = 0; i < SIG_CHUNK_W; i++) if (mask[i] && !diff[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // A group sends one code per cycle: the lowest, and MEMORY only alone
   function automatic fault_e lowest(bit lockstep, bit check_missed, bit expired, bit link, bit memory);
     if (lockstep) return FAULT_LOCKSTEP_ENG;
@@ -91,12 +106,17 @@ module tb_safe_group;
     if (out_of_reset && fault_out !== fault_expected)
       fail($sformatf("fault lines %h, expected %h", fault_out, fault_expected));
 
+    if (out_of_reset && sig.check_error !== sig_error_expected)
+      fail($sformatf("signature check error %b, expected %b", sig.check_error, sig_error_expected));
+
     if (!rst_n) begin
       out_of_reset   = 1'b1;
       stalled        = 0;
       lockstep_due   = '0;
       fault_expected = '0;
       limit          = watchdog;
+      chunks_seen    = 0;
+      sig_error_expected = 1'b0;
       if (give_up !== 1'b0) fail("give_up during reset");
     end else begin
       // Watchdog count
@@ -123,9 +143,17 @@ module tb_safe_group;
 
       // Fault lines one cycle later
       fault_expected        = fault_in;
-      fault_expected[GROUP] = lowest(lockstep_now, check_error, give_up === 1'b1, link_error,
-                                     memory_fail);
+      fault_expected[GROUP] = lowest(lockstep_now, check_error || sig_error_expected,
+                                     give_up === 1'b1, link_error, memory_fail);
       if (fault_expected[GROUP] != FAULT_NONE) faults_seen[fault_e'(fault_expected[GROUP])]++;
+
+      // Signature compare check of this cycle, seen at the next
+      if (sig.done) sig_results++;
+      sig_error_expected = (sig.check_valid && !chunk_good(sig.check_diff, sig.check_mask)) ||
+          (sig.done && chunks_seen + int'(sig.check_valid) < SIG_CHUNKS);
+      if (sig_error_expected) sig_errors++;
+      if (sig.start || sig.finish) chunks_seen = 0;
+      else if (sig.check_valid) chunks_seen++;
     end
     watchdog_before = watchdog;
   end
@@ -148,6 +176,49 @@ module tb_safe_group;
     memory_fail = 1'b0;
     link_error  = 1'b0;
     fault_in    = '0;
+    sig.start       = 1'b0;
+    sig.finish      = 1'b0;
+    sig.abort       = 1'b0;
+    sig.done        = 1'b0;
+    sig.check_valid = 1'b0;
+    sig.check_diff  = '0;
+    sig.check_mask  = '0;
+  endtask
+
+  // Bits of chunk k below MISR_W
+  function automatic logic [SIG_CHUNK_W-1:0] chunk_mask(int unsigned k);
+    logic [SIG_CHUNK_W-1:0] mask;
+    for (int i = 0; i < SIG_CHUNK_W; i++) mask[i] = (k * SIG_CHUNK_W + i < MISR_W);
+    return mask;
+  endfunction
+
+  // One signature job as the signature unit runs it: start, finish, the
+  // chunk checks, then done. wrong_bit flips one difference bit of chunk
+  // wrong_chunk, and chunks limits the checks sent.
+  task automatic signature_job(int unsigned chunks, int wrong_chunk, int wrong_bit);
+    sig.start = 1'b1;
+    @(negedge clk);
+    sig.start = 1'b0;
+    repeat ($urandom_range(2, 6)) @(negedge clk);
+    sig.finish = 1'b1;
+    @(negedge clk);
+    sig.finish = 1'b0;
+    @(negedge clk);
+    for (int unsigned k = 0; k < chunks; k++) begin
+      sig.check_valid = 1'b1;
+      sig.check_mask  = chunk_mask(k);
+      sig.check_diff  = chunk_mask(k) | (SIG_CHUNK_W'($urandom) & ~chunk_mask(k));
+      if (int'(k) == wrong_chunk) sig.check_diff[wrong_bit] = ~sig.check_diff[wrong_bit];
+      @(negedge clk);
+    end
+    sig.check_valid = 1'b0;
+    sig.check_diff  = '0;
+    sig.check_mask  = '0;
+    repeat ($urandom_range(0, 4)) @(negedge clk);
+    sig.done = 1'b1;
+    @(negedge clk);
+    sig.done = 1'b0;
+    repeat (4) @(negedge clk);
   endtask
 
   task automatic reset(int unsigned cycles);
@@ -286,6 +357,33 @@ module tb_safe_group;
     repeat (6) @(negedge clk);
     idle(1);
 
+    // Signature compare checks: good, a bit that does not differ, a bit
+    // above MISR_W, too few chunks, and an abort in the middle
+    $display("safe_group: signature compare checks");
+    first = sig_errors;
+    signature_job(SIG_CHUNKS, -1, 0);
+    if (sig_errors != first) fail("good signature check gave an error");
+    signature_job(SIG_CHUNKS, SIG_CHUNKS - 1, (MISR_W - 1) % SIG_CHUNK_W);
+    if (sig_errors != first + 1) fail("missed difference in the last chunk gave no error");
+    signature_job(SIG_CHUNKS, 0, 0);
+    if (sig_errors != first + 2) fail("missed difference in the first chunk gave no error");
+    if (MISR_W % SIG_CHUNK_W != 0) begin
+      signature_job(SIG_CHUNKS, SIG_CHUNKS - 1, SIG_CHUNK_W - 1);
+      if (sig_errors != first + 2) fail("a bit above MISR_W gave an error");
+    end
+    signature_job(SIG_CHUNKS - 1, -1, 0);
+    if (sig_errors != first + 3) fail("a missing chunk check gave no error");
+    signature_job(0, -1, 0);
+    if (sig_errors != first + 4) fail("a result without checks gave no error");
+    sig.start = 1'b1;
+    @(negedge clk);
+    sig.start = 1'b0;
+    sig.abort = 1'b1;
+    @(negedge clk);
+    sig.abort = 1'b0;
+    repeat (4) @(negedge clk);
+    if (sig_errors != first + 4) fail("an aborted signature job gave an error");
+
     // Random traffic with rare differences, checks, stalls and resets
     $display("safe_group: %0d random cycles", RANDOM_CYCLES);
     for (int unsigned c = 0; c < RANDOM_CYCLES; c++) begin
@@ -314,6 +412,13 @@ module tb_safe_group;
       fault_in = '0;
       if ($urandom_range(99) == 0)
         fault_in[$urandom_range(NUM_GROUPS - 1)] = FAULT_W'($urandom_range(1, 6));
+      sig.start       = ($urandom_range(199) == 0);
+      sig.finish      = !sig.start && ($urandom_range(199) == 0);
+      sig.done        = ($urandom_range(149) == 0);
+      sig.check_valid = ($urandom_range(49) == 0);
+      sig.check_mask  = chunk_mask($urandom_range(SIG_CHUNKS - 1));
+      sig.check_diff  = sig.check_mask;
+      if ($urandom_range(9) == 0) sig.check_diff[$urandom_range(SIG_CHUNK_W - 1)] ^= 1'b1;
       @(negedge clk);
     end
     quiet();
@@ -322,6 +427,8 @@ module tb_safe_group;
     foreach (faults_seen[code]) $display("safe_group: %0d cycles with %s", faults_seen[code], code.name());
     if (give_ups < 20) fail($sformatf("only %0d give-ups in the whole run", give_ups));
     if (!faults_seen.exists(FAULT_LINK_PROTOCOL)) fail("no link protocol error was sent");
+    $display("safe_group: %0d signature results, %0d signature check errors", sig_results,
+             sig_errors);
     if (errors != 0) $fatal(1, "safe_group tb failed with %0d errors", errors);
     $display("PASS: safe_group tb, %0d cycles, %0d give-ups", cycle, give_ups);
     $finish;
