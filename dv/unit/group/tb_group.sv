@@ -57,6 +57,14 @@ module tb_group;
   int worst_over;
   string worst_text;
 
+  // Signature jobs
+  bit signature_cost;
+  int signature_over;
+  string signature_text;
+  int unsigned signature_jobs;
+  bit fault_allowed;
+  int unsigned check_faults;
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -153,9 +161,13 @@ module tb_group;
     $fatal(1, "FAIL tb_group: time-out");
   end
 
-  // A working group never reports a safety fault
+  // A working group never reports a safety fault, except the comparator
+  // check fault of the forced signature compare
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && fault_out !== '0) error($sformatf("group reports fault lines %h", fault_out));
+    if (rst_n === 1'b1 && fault_out !== '0) begin
+      if (fault_allowed && fault_out[GROUP] == FAULT_W'(FAULT_CHECK_MISSED)) check_faults++;
+      else error($sformatf("group reports fault lines %h", fault_out));
+    end
   end
 
   function automatic void error(string text);
@@ -172,7 +184,7 @@ module tb_group;
   // ---------------------------------------------------------------------------
 
   task automatic send_job(int unsigned collar, alg_e alg, int unsigned start,
-                          logic [NUM_BG-1:0] bg_mask, bit clear_log);
+                          logic [NUM_BG-1:0] bg_mask, bit clear_log, bit signature = 1'b0);
     job_if.job_valid <= 1'b1;
     job_if.job.collar <= COLLAR_W'(collar);
     job_if.job.alg <= alg;
@@ -180,6 +192,7 @@ module tb_group;
     job_if.job.bg_mask <= bg_mask;
     job_if.job.pause <= PAUSE_W'(16);
     job_if.job.clear_log <= clear_log;
+    job_if.job.signature <= signature;
     job_if.job.kept <= '0;
     do @(posedge clk); while (!job_if.job_ready);
     job_if.job_valid <= 1'b0;
@@ -213,6 +226,34 @@ module tb_group;
     job_if.ucode_valid <= 1'b0;
     ucode[entry] = instr;
     ucode_written[entry] = 1'b1;
+  endtask
+
+  // One SIGNATURE chunk, held until the group takes it
+  task automatic write_signature(int unsigned collar, int unsigned chunk, logic [47:0] data);
+    job_if.sig_valid      <= 1'b1;
+    job_if.sig.collar     <= COLLAR_W'(collar);
+    job_if.sig.chunk      <= SIG_CHUNK_IDX_W'(chunk);
+    job_if.sig.data       <= data;
+    do @(posedge clk); while (!job_if.sig_ready);
+
+    // Leave a cycle between writes, so that the valid of the next one never
+    // meets this clear in one time step
+    job_if.sig_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // One chunk of a memory's last signature
+  task automatic fetch_signature(int unsigned collar, int unsigned chunk, output sig_rsp_t rsp);
+    job_if.sreq_valid  <= 1'b1;
+    job_if.sreq.collar <= COLLAR_W'(collar);
+    job_if.sreq.chunk  <= SIG_CHUNK_IDX_W'(chunk);
+    do @(posedge clk); while (!job_if.sreq_ready);
+    job_if.sreq_valid <= 1'b0;
+    repeat ($urandom_range(2)) @(posedge clk);
+    job_if.srsp_ready <= 1'b1;
+    do @(posedge clk); while (!job_if.srsp_valid);
+    rsp = job_if.srsp;
+    job_if.srsp_ready <= 1'b0;
   endtask
 
   task automatic pulse_stop();
@@ -296,13 +337,19 @@ module tb_group;
     int unsigned element_bg = 0;
     int unsigned ops_of_element = 0;
     longint last_cycle = 0;
+    longint paused = 0;
     bit started = 0;
     stream.restart();
     while (stream.next(
         op
     )) begin
       access_t access;
-      if (op.kind == REF_PAUSE) continue;
+
+      // A pause element runs between the two elements around it
+      if (op.kind == REF_PAUSE) begin
+        paused += op.cycles;
+        continue;
+      end
       if (position >= accesses[collar].size()) begin
         error($sformatf("%s: memory port saw %0d accesses, reference has more", label, position));
         return;
@@ -331,7 +378,9 @@ module tb_group;
       // Close the previous element at the first access of the next one
       if (!started || op.element != element_index || op.bg != element_bg) begin
         if (started)
-          measure(collar, element_index, element_bg, ops_of_element, access.cycle - element_start);
+          measure(collar, element_index, element_bg, ops_of_element,
+                  access.cycle - element_start - paused);
+        paused = 0;
         started = 1;
         element_start = access.cycle;
         element_index = op.element;
@@ -361,6 +410,17 @@ module tb_group;
   function automatic void measure(int unsigned collar, int unsigned element, int unsigned bg,
                                   int unsigned ops, longint cycles);
     longint ideal = longint'(word_count(geom_of(collar))) * ops;
+    if (signature_cost && cycles - ideal > signature_over) begin
+      signature_over = int'(cycles - ideal);
+      signature_text = $sformatf(
+          "memory %0d, background %0d, element %0d: %0d cycles for N x k = %0d",
+          FIRST_MEM + collar,
+          bg,
+          element,
+          cycles,
+          ideal
+      );
+    end
     if (cycles - ideal > worst_over) begin
       worst_over = int'(cycles - ideal);
       worst_text = $sformatf(
@@ -639,6 +699,303 @@ module tb_group;
     join
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Signature mode
+  // ---------------------------------------------------------------------------
+
+  typedef logic [MISR_W-1:0] signature_t;
+
+  // Fold the read words of a job as the memory returns them, applying its
+  // writes, so that a fault-free copy gives the expected signature
+  function automatic signature_t fold_job(ref_memory memory, job_stream stream);
+    signature_t signature = '0;
+    ref_op_t op;
+    stream.restart();
+    while (stream.next(
+        op
+    )) begin
+      if (op.kind == REF_WRITE) memory.write(op.address, op.data);
+      else if (op.kind == REF_READ) signature = misr_fold(signature, memory.read(op.address));
+    end
+    return signature;
+  endfunction
+
+  function automatic job_stream stream_of(int unsigned collar, alg_e alg, int unsigned start,
+                                          logic [NUM_BG-1:0] bg_mask);
+    algorithm_t algorithm;
+    job_stream stream;
+    algorithm = (alg == ALG_USER) ? user_algorithm(ucode, ucode_written, start) :
+        rom_algorithm(alg);
+    stream = new(geom_of(collar), algorithm, int'(bg_mask), 16);
+    return stream;
+  endfunction
+
+  // Signature of a job on a fault-free memory filled from a seed
+  function automatic signature_t clean_signature(int unsigned collar, longint unsigned seed,
+                                                 alg_e alg, int unsigned start,
+                                                 logic [NUM_BG-1:0] bg_mask);
+    ref_memory clean = new(geom_of(collar));
+    clean.fill(seed);
+    return fold_job(clean, stream_of(collar, alg, start, bg_mask));
+  endfunction
+
+  function automatic logic [47:0] key_chunk(alg_e alg, int unsigned start,
+                                            logic [NUM_BG-1:0] bg_mask);
+    logic [47:0] data = '0;
+    data[CF_KEY_ALG_LSB+:CF_KEY_ALG_W] = CF_KEY_ALG_W'(alg);
+    data[CF_KEY_START_LSB+:CF_KEY_START_W] = CF_KEY_START_W'(start);
+    data[CF_KEY_BG_LSB+:NUM_BG] = bg_mask;
+    return data;
+  endfunction
+
+  // Write an expected signature chunk by chunk, then its key, leaving out
+  // one chunk when skip_chunk names it
+  task automatic write_expected(int unsigned collar, signature_t signature, alg_e alg,
+                                int unsigned start, logic [NUM_BG-1:0] bg_mask,
+                                int skip_chunk = -1);
+    logic [SIG_CHUNKS*SIG_CHUNK_W-1:0] padded;
+    padded = (SIG_CHUNKS * SIG_CHUNK_W)'(signature);
+    for (int c = 0; c < SIG_CHUNKS; c++) begin
+      if (c != skip_chunk) write_signature(collar, c, padded[c*SIG_CHUNK_W+:SIG_CHUNK_W]);
+    end
+    write_signature(collar, SIG_KEY_CHUNK, key_chunk(alg, (alg == ALG_USER) ? start : 0, bg_mask));
+  endtask
+
+  // Fetch every chunk of the last signature and compare it
+  task automatic check_last_signature(int unsigned collar, bit valid, bit matched,
+                                      signature_t signature, string label);
+    logic [SIG_CHUNKS*SIG_CHUNK_W-1:0] padded;
+    sig_rsp_t rsp;
+    padded = (SIG_CHUNKS * SIG_CHUNK_W)'(signature);
+    for (int c = 0; c < SIG_CHUNKS; c++) begin
+      fetch_signature(collar, c, rsp);
+      if (rsp.valid != valid || int'(rsp.chunk) != c || (valid && rsp.matched != matched) ||
+          rsp.data != (valid ? padded[c*SIG_CHUNK_W+:SIG_CHUNK_W] : '0)) begin
+        error($sformatf(
+              "%s: last signature chunk %0d gave valid %0d matched %0d chunk %0d data %h, expected valid %0d matched %0d data %h",
+              label,
+              c,
+              rsp.valid,
+              rsp.matched,
+              rsp.chunk,
+              rsp.data,
+              valid,
+              matched,
+              valid ? padded[c*SIG_CHUNK_W+:SIG_CHUNK_W] : '0
+              ));
+        return;
+      end
+    end
+  endtask
+
+  // Run one signature job and check its outcome, its memory accesses, the
+  // log and the memory's last signature. The signature that the memory
+  // gives comes from the reference memory with its faults.
+  task automatic run_signature(int unsigned collar, alg_e alg, int unsigned start,
+                               logic [NUM_BG-1:0] bg_mask, jres_code_e code, string label);
+    job_stream stream;
+    signature_t signature;
+    jres_t res;
+    mem_geom_t geom = geom_of(collar);
+    stream = stream_of(collar, alg, start, bg_mask);
+    signature = fold_job(memories[collar], stream);
+    expected_log.clear();
+    accesses[collar].delete();
+    $display("[%0d] %s: signature job on memory %0d, %0d words, %0d bits, latency %0d", cycle,
+             label, FIRST_MEM + collar, word_count(geom), geom.width, geom.latency);
+    send_job(collar, alg, start, bg_mask, 1'b1, 1'b1);
+    signature_cost = 1'b1;
+    take_result(res);
+    jobs_run++;
+    signature_jobs++;
+    if (res.code != code || int'(res.collar) != collar || !res.signature || res.fails != 0 ||
+        res.overflow || res.verdict != VD_CLEAN) begin
+      error($sformatf(
+            "%s: result code %s signature %0d fails %0d overflow %0d verdict %s, expected %s",
+            label,
+            res.code.name(),
+            res.signature,
+            res.fails,
+            res.overflow,
+            res.verdict.name(),
+            code.name()
+            ));
+    end
+    check_accesses(collar, stream, label);
+    signature_cost = 1'b0;
+    check_log(collar, label);
+    check_last_signature(collar, 1'b1, code == JR_PASS, signature, label);
+  endtask
+
+  // Pass at read latencies 1, 2 and 3, on the memory without compare data
+  // and with every background
+  task automatic scenario_signature_pass();
+    int unsigned collars[4] = '{3, 4, 6, 5};
+    foreach (collars[i]) begin
+      int unsigned c = collars[i];
+      logic [NUM_BG-1:0] mask = (c == 5) ? '1 : NUM_BG'(8'b1000_0011);
+      reset_memory(c, SEED + 300 + c);
+      write_expected(c, clean_signature(c, SEED + 300 + c, ALG_MARCH_C, 0, mask), ALG_MARCH_C, 0,
+                     mask);
+      run_signature(c, ALG_MARCH_C, 0, mask, JR_PASS, "signature pass");
+    end
+
+    // The 9N March, whose signature is another
+    reset_memory(2, SEED + 310);
+    write_expected(2, clean_signature(2, SEED + 310, ALG_MARCH_9N, 0, NUM_BG'(2)), ALG_MARCH_9N, 0,
+                   NUM_BG'(2));
+    run_signature(2, ALG_MARCH_9N, 0, NUM_BG'(2), JR_PASS, "signature pass, 9N March");
+  endtask
+
+  // One stuck bit in every latency, the log and the fail count stay empty
+  task automatic scenario_signature_fail();
+    int unsigned collars[3] = '{3, 1, 6};
+    foreach (collars[i]) begin
+      int unsigned c = collars[i];
+      mem_geom_t geom = geom_of(c);
+      reset_memory(c, SEED + 320 + c);
+      inject(c, stuck_at(word_count(geom) / 3, geom.width - 1 - i, i % 2));
+      write_expected(c, clean_signature(c, SEED + 320 + c, ALG_MARCH_C, 0, NUM_BG'(1)),
+                     ALG_MARCH_C, 0, NUM_BG'(1));
+      run_signature(c, ALG_MARCH_C, 0, NUM_BG'(1), JR_FAIL, "signature fail, one stuck bit");
+    end
+  endtask
+
+  // No expected signature: a chunk missing, a key of another setting, and an
+  // algorithm 3 key cleared by a microcode write. A key written after the
+  // microcode write is kept, and a key of another algorithm survives it.
+  task automatic scenario_signature_missing();
+    instr_t last;
+    signature_t clean;
+    reset_memory(7, SEED + 330);
+    clean = clean_signature(7, SEED + 330, ALG_MARCH_C, 0, NUM_BG'(4));
+    write_expected(7, clean, ALG_MARCH_C, 0, NUM_BG'(4), SIG_CHUNKS - 1);
+    run_signature(7, ALG_MARCH_C, 0, NUM_BG'(4), JR_NO_SIGNATURE, "no signature, chunk missing");
+
+    reset_memory(4, SEED + 331);
+    write_expected(4, clean_signature(4, SEED + 331, ALG_MARCH_C, 0, NUM_BG'(1)), ALG_MARCH_C, 0,
+                   NUM_BG'(1));
+    run_signature(4, ALG_MARCH_9N, 0, NUM_BG'(1), JR_NO_SIGNATURE,
+                  "no signature, key of another algorithm");
+    reset_memory(4, SEED + 331);
+    run_signature(4, ALG_MARCH_C, 0, NUM_BG'(3), JR_NO_SIGNATURE,
+                  "no signature, key of another background mask");
+
+    write_ucode(12, march_element(ORD_UP, "w0", PAT_CHECKER));
+    last = march_element(ORD_DOWN, "r0w1r1", PAT_ROW);
+    last.last = 1'b1;
+    write_ucode(13, last);
+    reset_memory(3, SEED + 332);
+    write_expected(3, clean_signature(3, SEED + 332, ALG_USER, 12, NUM_BG'(2)), ALG_USER, 12,
+                   NUM_BG'(2));
+    reset_memory(0, SEED + 333);
+    write_expected(0, clean_signature(0, SEED + 333, ALG_MARCH_C, 0, NUM_BG'(1)), ALG_MARCH_C, 0,
+                   NUM_BG'(1));
+    write_ucode(20, march_element(ORD_UP, "r0", PAT_SOLID));
+    run_signature(3, ALG_USER, 12, NUM_BG'(2), JR_NO_SIGNATURE,
+                  "no signature, algorithm 3 key cleared by a microcode write");
+    reset_memory(3, SEED + 332);
+    write_signature(3, SIG_KEY_CHUNK, key_chunk(ALG_USER, 12, NUM_BG'(2)));
+    run_signature(3, ALG_USER, 12, NUM_BG'(2), JR_PASS, "signature pass, key written again");
+    run_signature(0, ALG_MARCH_C, 0, NUM_BG'(1), JR_PASS,
+                  "signature pass, algorithm 0 key kept over a microcode write");
+  endtask
+
+  // Stops while the job folds, in every cycle of the check, compare and
+  // store, and while the result waits: the memory keeps no last signature.
+  // A stop before the result is offered ends the job as aborted.
+  task automatic scenario_signature_abort();
+    int unsigned collar = 3;
+    signature_t clean;
+    clean = clean_signature(collar, SEED + 340, ALG_MARCH_C, 0, NUM_BG'(1));
+    reset_memory(collar, SEED + 340);
+    write_expected(collar, clean, ALG_MARCH_C, 0, NUM_BG'(1));
+    for (int offset = -2; offset <= 14; offset++) begin
+      jres_t res;
+      bit offered;
+      reset_memory(collar, SEED + 340);
+      accesses[collar].delete();
+      send_job(collar, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1, 1'b1);
+      if (offset == -2) begin
+        repeat (5) @(posedge clk);
+      end else if (offset == -1) begin
+        repeat (300 + $urandom_range(700)) @(posedge clk);
+      end else begin
+        do @(posedge clk); while (u_group.sig_bus.finish !== 1'b1);
+        repeat (offset) @(posedge clk);
+      end
+      // The result is offered or not in the cycle of the stop
+      job_if.stop <= 1'b1;
+      @(posedge clk);
+      offered = job_if.res_valid;
+      job_if.stop <= 1'b0;
+      take_result(res);
+      if (res.code != (offered ? JR_PASS : JR_ABORTED) || !res.signature) begin
+        error($sformatf("signature stop at %0d: result %s", offset, res.code.name()));
+      end
+      repeat (4) @(posedge clk);
+      if (func_busy != '0) error("signature stop: a collar is still in test mode");
+      check_last_signature(collar, 1'b0, 1'b0, '0, $sformatf("signature stop at %0d", offset));
+      $display("[%0d] signature stop %0d cycles %s: result %s, no last signature", cycle, offset,
+               (offset < 0) ? "into the job" : "after the finish", res.code.name());
+    end
+
+    // The stopped jobs leave the expected signature and the next job passes
+    reset_memory(collar, SEED + 340);
+    run_signature(collar, ALG_MARCH_C, 0, NUM_BG'(1), JR_PASS, "signature pass after stops");
+  endtask
+
+  // A signature compare whose difference is stuck at zero misses the forced
+  // mismatch: CHECK_MISSED, the job ends as a check error and the memory
+  // keeps no last signature
+  task automatic scenario_signature_check();
+    jres_t res;
+    int unsigned collar = 5;
+    reset_memory(collar, SEED + 350);
+    write_expected(collar, clean_signature(collar, SEED + 350, ALG_MARCH_C, 0, NUM_BG'(1)),
+                   ALG_MARCH_C, 0, NUM_BG'(1));
+    fault_allowed = 1'b1;
+    check_faults = 0;
+    $assertoff(0, u_group.u_misr.u_misr_chk.a_check_diff);
+    force u_group.sig_bus.check_diff = '0;
+    send_job(collar, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1, 1'b1);
+    take_result(res);
+    release u_group.sig_bus.check_diff;
+    repeat (8) @(posedge clk);
+    $asserton(0, u_group.u_misr.u_misr_chk.a_check_diff);
+    fault_allowed = 1'b0;
+    if (res.code != JR_CHECK_ERROR || !res.signature) begin
+      error($sformatf("signature compare check: result %s", res.code.name()));
+    end
+    if (check_faults == 0) error("signature compare check: no CHECK_MISSED fault");
+    check_last_signature(collar, 1'b0, 1'b0, '0, "signature compare check");
+    $display("[%0d] signature compare check: result %s, %0d cycles of CHECK_MISSED", cycle,
+             res.code.name(), check_faults);
+    reset_memory(collar, SEED + 350);
+    run_signature(collar, ALG_MARCH_C, 0, NUM_BG'(1), JR_PASS, "signature pass after the check");
+  endtask
+
+  // A chunk write to another memory while a signature job runs is taken at
+  // once, and a compare job after it is not disturbed
+  task automatic scenario_signature_beside();
+    signature_t clean;
+    clean = clean_signature(6, SEED + 360, ALG_MARCH_C, 0, NUM_BG'(1));
+    reset_memory(6, SEED + 360);
+    reset_memory(7, SEED + 361);
+    fork
+      run_signature(6, ALG_MARCH_C, 0, NUM_BG'(16), JR_NO_SIGNATURE, "signature job beside writes");
+      begin
+        repeat (200) @(posedge clk);
+        write_expected(7, clean_signature(7, SEED + 361, ALG_MARCH_C, 0, NUM_BG'(2)), ALG_MARCH_C,
+                       0, NUM_BG'(2));
+      end
+    join
+    run_signature(7, ALG_MARCH_C, 0, NUM_BG'(2), JR_PASS, "signature pass, written during a job");
+    reset_memory(6, SEED + 362);
+    inject(6, stuck_at(5, 3, 1'b1));
+    run_and_check(6, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1, "compare job after signature jobs");
+  endtask
+
   initial begin
     errors = 0;
     job_finished = 1'b0;
@@ -676,6 +1033,12 @@ module tb_group;
     job_if.sreq = '0;
     job_if.srsp_ready = 1'b0;
     job_if.stop = 1'b0;
+    signature_cost = 1'b0;
+    signature_over = -1000;
+    signature_text = "none";
+    signature_jobs = 0;
+    fault_allowed = 1'b0;
+    check_faults = 0;
     repeat (4) @(posedge clk);
     por_n <= 1'b1;
     rst_n <= 1'b1;
@@ -694,6 +1057,17 @@ module tb_group;
     scenario_stop();
     scenario_stop_readout();
     scenario_readout_during_job();
+    begin
+      sig_rsp_t rsp;
+      fetch_signature(1, 0, rsp);
+      if (rsp.valid) error("a memory without a signature job has a last signature");
+    end
+    scenario_signature_pass();
+    scenario_signature_fail();
+    scenario_signature_missing();
+    scenario_signature_abort();
+    scenario_signature_check();
+    scenario_signature_beside();
     scenario_reset();
 
     foreach (sram_registry[m]) begin
@@ -701,6 +1075,10 @@ module tb_group;
     end
     $display("[%0d] %0d jobs, %0d log entries compared", cycle, jobs_run, entries_checked);
     $display("element cost worst case: %0d cycles over N x k (%s)", worst_over, worst_text);
+    $display("%0d signature jobs, worst element %s", signature_jobs, signature_text);
+    $display("TARGET element_cost_signature: N x k + %0d (limit N x k + 8) %s", signature_over,
+             (signature_over <= 8 && signature_jobs != 0) ? "PASS" : "FAIL");
+    if (signature_over > 8 || signature_jobs == 0) error("element cost in signature mode");
     if (errors != 0) $fatal(1, "FAIL tb_group: %0d errors", errors);
     $display("PASS tb_group");
     $finish;
