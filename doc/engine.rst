@@ -8,6 +8,10 @@ bus. It follows the answers on the return bus, forwards every failing read to
 the fail log and reports the job result when the collar is back in functional
 mode.
 
+A job in signature mode runs the same operations and sends every read answer
+to the group's signature unit ``nmb_misr`` in place of the fail log (see
+Signature jobs).
+
 The engine has four parts. The job sequencer in ``nmb_march`` talks to the
 collar and owns the forward bus register. The element sequencer
 ``nmb_march_elem`` walks the algorithm and its background loop, reads the
@@ -57,6 +61,9 @@ Port                Type                    Description
 ``fail``            ``nmb_fail_if.engine``  Fail stream and log clear, registered
 ``bira``            ``nmb_bira_if.engine``  Start, finish and result of the job's
                                             redundancy analysis
+``sig``             ``nmb_sig_if.engine``   Start, folds, finish and abort of a
+                                            signature job, its outcome and the
+                                            compare check error
 ``give_up``         in                      One-cycle pulse from the watchdog:
                                             leave the current wait
 ``progress``        out                     An operation was issued or a pause
@@ -107,10 +114,10 @@ and it accepts an answer only when its tag carries the job's epoch and its
 source is the job's collar.
 
 #. The job is checked. It is invalid when its background mask is empty (except
-   with algorithm 2, which ignores the mask), its collar is not in the group,
-   or it is a user algorithm with no entry at or after ``start`` that has the
-   last flag. An invalid job ends at once as ``JR_INVALID`` without a bus
-   operation.
+   with algorithm 2, which ignores the mask), it is a signature job with
+   algorithm 2, its collar is not in the group, or it is a user algorithm with
+   no entry at or after ``start`` that has the last flag. An invalid job ends
+   at once as ``JR_INVALID`` without a bus operation.
 #. A valid job with ``clear_log`` pulses ``fail.clear`` once.
 #. ``TOP_ENTER`` goes to the collar. ``RK_REFUSE`` ends the job as
    ``JR_REFUSED``, and the collar is not touched again.
@@ -163,6 +170,51 @@ wait at once. In every other step after the setup it takes the engine to the
 exit step, which sends ``TOP_EXIT`` also while an enter answer is still open,
 and the engine then waits for the exit answer. The job ends as
 ``JR_ABORTED``.
+
+Signature jobs
+--------------
+
+A job with ``signature`` set runs the steps above with the same operations,
+pauses and timing, so the element cost is unchanged. Every operation of the
+job carries ``desc.signature``, and the collar answers each read with the read
+word, masked to the memory's width, in place of the fail map. The engine
+drives ``sig`` as follows, every output from a register:
+
+================ =============================================================
+Signal           Driven
+================ =============================================================
+``start``        One cycle after the setup step of a valid job, with
+                 ``collar`` and ``key`` (the job's algorithm, its ``start``
+                 for algorithm 3 and zero otherwise, and its background mask)
+``fold``         In the cycle after each ``RK_READ`` answer of the job, in
+                 return order, with the answer in ``answer``
+``finish``       Once, in the cycle after the last fold at the earliest, when
+                 the drain step has seen every read answered
+``abort``        Once, when the job ends in any other way than its result:
+                 a stop or a give-up at any step up to the result being taken,
+                 a refusal, a collar check error, an exit answer with ``fail``
+                 set, or ``check_error``
+================ =============================================================
+
+No fold is sent in the cycle of an abort, and ``finish`` and ``abort`` never
+share a cycle. Read answers of a signature job never reach the fail stream
+and are not counted in ``fails``, so the log and the analysis see nothing.
+The analysis still runs from the status read and gives the verdict of a clean
+job.
+
+The engine takes ``outcome`` at the ``done`` pulse and offers the result two
+cycles later, so that a ``check_error`` from the safety unit, which comes at
+most one cycle after ``done``, reaches the result first. The result carries
+``signature`` set, ``fails`` zero and the code by this order: ``JR_ABORTED``,
+``JR_INVALID``, ``JR_REFUSED``, ``JR_CHECK_ERROR`` (the collar's check or
+``check_error``), then the outcome (``JR_PASS``, ``JR_FAIL`` or
+``JR_NO_SIGNATURE``). ``JR_NO_SIGNATURE`` waits for the analysis like pass
+and fail, and the scheduler ignores the verdict and repair of a signature job.
+
+A stop while the engine waits for ``done`` makes the result ``JR_ABORTED``. A
+stop while the result is already offered leaves the result as it is, and the
+abort still clears the memory's last signature, because the link drops a
+result during a stop.
 
 Instructions
 ------------
@@ -279,8 +331,11 @@ every three cycles, by the rule of Window times in the specification, so a
 late frame never races the count.
 
 If the engine is idle at T+1, it opens a window on the memory under the
-pointer, round robin from collar 0. A window runs the job steps without the
-log clear, the status read and the redundancy analysis:
+pointer. The pointer goes round robin over the memories of the group with
+compare data (``compare`` set in the geometry table), starting from the first
+of them at the start of the mode, so a window never enters a memory without
+compare data. A window runs the job steps without the log clear, the status
+read and the redundancy analysis:
 
 #. ``TOP_ENTER``. A refusal ends the window.
 #. ``TOP_CHECK``, judged as at a job start.
@@ -409,6 +464,12 @@ hold the handshakes, the issue pipeline and the write after a save read, and
 check in every cycle that the registered decisions and step enables equal
 those of the current state.
 
+Signature jobs of the lanes go to an emulated signature unit that answers
+the finish with a planned outcome after 1 to 30 cycles. The testbench checks
+``desc.signature`` on every operation, each fold against the read answer it
+follows, the key, a single finish after the last fold or a single abort, and
+that nothing reaches the fail stream.
+
 ====================== =========================================================
 Test                   Contents
 ====================== =========================================================
@@ -417,6 +478,9 @@ Test                   Contents
 ``march_pause``        Small build, the 9N March with pauses of 2,000,000 cycles
 ``group_infield``      Small build, group 0 with its collars and memory models,
                        in-field windows, seeds 1 and 2
+``group``              Small build, group 0 with its collars, memory models and
+                       signature unit, compare and signature jobs, seeds 1
+                       and 2
 ====================== =========================================================
 
 Each lane runs a job on every memory of its table with a random algorithm and
@@ -426,7 +490,24 @@ check answers, the last-flag removal at entry 31, stops at random points,
 between a read and its write and during the enter wait, transparent passes
 (also stopped at random and between a save read and its write), a reset in
 mid-job followed by a job in the first cycle after it, and random user
-algorithms of one to six elements.
+algorithms of one to six elements. Its signature jobs cover every outcome,
+stops while folding, between a read and its write, before the outcome and
+while the result waits, a refusal, a collar check error, a compare check
+error and an invalid job.
+
+``group`` runs signature jobs at read latencies 1 to 3 and on memory 5, which
+has no compare data. The expected signature is the testbench's own fold
+(``misr_fold``) of the reads of a fault-free copy of the memory model, written
+by chunk writes with its key. It checks pass, fail with one stuck bit, no
+expected signature (a chunk missing, a key of another algorithm or background
+mask, an algorithm 3 key cleared by a microcode write, and a key written again
+after it), stops early in the job, while it folds and in every cycle from the
+finish to the taken result, a signature compare whose difference is held at
+zero (CHECK_MISSED and ``JR_CHECK_ERROR``), and a chunk write for another
+memory during a job. After every job it fetches each chunk of the last
+signature and compares it with the fold of the memory with its faults. Its
+element cost line is ``TARGET element_cost_signature``, N x k + 0 on seeds 1
+and 2.
 
 ``group_infield`` runs four frames and checks every window against a model of
 the specification: rounds over all memories with stuck bits, progress across
@@ -438,7 +519,8 @@ saturates while the link takes no event, and two user algorithms, one with
 words so short that the cycle rule ends its windows. Each window is compared
 operation by operation at the memory port, events against the fails they
 merge, the MEMORY fault cycles against the fails, and the log through DIAG
-reads.
+reads. Every window sequence passes over memory 5, which has no compare data,
+and a window that enters it fails the test.
 
 On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both

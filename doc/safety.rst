@@ -28,8 +28,9 @@ holds the OR of all lanes. A difference in cycle N is reported as
 whatever the width of the vectors.
 
 The engine vector holds every output of ``nmb_march`` (job handshake, idle,
-forward bus, fail stream, analysis start and finish, ``progress``,
-``check_error``, the window start and the in-field fail flag) and its two
+forward bus, fail stream, analysis start and finish, the start, fold, finish
+and abort of a signature job, ``progress``, ``check_error``, the window start
+and the in-field fail flag) and its two
 state outputs: ``lockstep`` (the job step, the epoch and the count of reads
 in flight) and ``window_lockstep`` (the in-field window state,
 ``window_state_t``). The scheduler vector holds every output of ``nmb_sched`` (command handshake,
@@ -41,8 +42,9 @@ the vector (``SCHED_LOCK_W``), not the default ``LOCK_W`` of 64 bits of
 ``nmb_safe_central`` alone.
 
 Some words hold their last value when they are not valid, so they count only
-while they are valid: the job result, the fail word and the analysis start
-fields of an engine, and the record, the ring payload, the register write
+while they are valid: the job result, the fail word, the analysis start
+fields, the signature start fields (collar and key) and the folded answer of
+an engine, and the record, the ring payload, the register write
 error, the image accesses and the repair operation of the scheduler. A copy
 that was upset in a job that has since been aborted would otherwise keep a
 stale difference and fault again after you clear it.
@@ -63,6 +65,26 @@ mismatch is hidden for that cycle only.
 The collar comparator is checked by the engine, with the check operation
 after the grant of every job and window. The engine's ``check_error`` pulse raises CHECK_MISSED in the
 group unit.
+
+Signature compare check
+-----------------------
+
+A signature job bypasses the collar comparator, so the compare of the
+signature unit is checked in every signature job as well. After the job's
+finish, ``nmb_misr`` drives its compare with the signature against its own
+inverse, one 48-bit chunk per cycle, and shows the group unit the registered
+difference (``check_diff``) with the chunk's bits below ``MISR_W``
+(``check_mask``) while ``check_valid`` is high. The group unit requires
+``check_diff | ~check_mask`` to be all ones. It also counts the chunk checks
+from the finish, and a ``done`` before ``SIG_CHUNKS`` of them have been seen is
+a missed check as well, so a compare that is never checked cannot pass.
+
+Either error raises CHECK_MISSED and pulses ``check_error`` to both engine
+copies in the cycle after the chunk or the ``done``. The engine ends the job as
+``JR_CHECK_ERROR`` and aborts the signature unit, so the memory keeps no last
+signature. ``nmb_misr`` must therefore send ``done`` no earlier than the cycle
+of its last chunk check, and the engine offers the result two cycles after
+``done``.
 
 Watchdog
 --------
@@ -164,6 +186,8 @@ Engine copies of group g differ                  5 + (NUM_GROUPS - 1 - g)
                                                  cycles
 Wrong collar check answer at the engine of       3 + (NUM_GROUPS - 1 - g)
 group g                                          cycles
+Signature compare chunk that fails its check, or 3 + (NUM_GROUPS - 1 - g)
+``done`` without every chunk check, in group g   cycles
 Watchdog count reaches ``WATCHDOG``              2 + (NUM_GROUPS - 1 - g)
                                                  cycles
 Last check beat of an unexpected frame on the    4 + (NUM_GROUPS - 1 - g)
@@ -197,6 +221,8 @@ Port             Dir   Description
 ``link_error``   in    ``protocol_error`` of the group's link node
 ``watchdog``     in    Limit from the ``WATCHDOG`` register
 ``give_up``      out   One-cycle pulse to both engine copies
+``sig``          in    ``nmb_sig_if.safe``: start, finish, done and the chunk
+                       checks, and ``check_error`` out to both engine copies
 ``fault_in``     in    Fault lines from the previous group, zero at group 0
 ``fault_out``    out   Fault lines, registered, with this group's own code
 ================ ===== =========================================================
@@ -312,7 +338,12 @@ and checks that the watchdog ends it as aborted with a WATCHDOG fault.
 ``safe_group`` runs the group unit alone against a model of the watchdog and
 the fault lines, and checks the exact give-up cycle of every stalled job, also
 of jobs open in the first and second cycle after a reset, with random stalls,
-differences, link errors, in-field fails and resets. ``safe_central``
+differences, link errors, in-field fails and resets. It also checks the
+signature compare check: good chunks, a chunk with one bit that does not
+differ, a bit above ``MISR_W`` that is ignored, a ``done`` after too few chunk
+checks or none, an aborted job, and random chunk checks. ``group`` holds the
+group's signature difference at zero in a signature job and checks
+CHECK_MISSED, ``JR_CHECK_ERROR`` and the missing last signature. ``safe_central``
 (``dv/unit/sched``) runs the central unit alone and checks ``fault``,
 ``fault_code`` and ``fault_abort`` in every cycle against a model of the
 latch: a MEMORY code latched without an abort and replaced by any other code,
