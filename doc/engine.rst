@@ -507,7 +507,8 @@ zero (CHECK_MISSED and ``JR_CHECK_ERROR``), and a chunk write for another
 memory during a job. After every job it fetches each chunk of the last
 signature and compares it with the fold of the memory with its faults. Its
 element cost line is ``TARGET element_cost_signature``, N x k + 0 on seeds 1
-and 2.
+and 2. In ``group_infield`` every window sequence passes over memory 5, and a
+window that enters it fails the test.
 
 ``group_infield`` runs four frames and checks every window against a model of
 the specification: rounds over all memories with stuck bits, progress across
@@ -519,8 +520,7 @@ saturates while the link takes no event, and two user algorithms, one with
 words so short that the cycle rule ends its windows. Each window is compared
 operation by operation at the memory port, events against the fails they
 merge, the MEMORY fault cycles against the fails, and the log through DIAG
-reads. Every window sequence passes over memory 5, which has no compare data,
-and a window that enters it fails the test.
+reads.
 
 On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both

@@ -33,17 +33,16 @@ module nmb_march_window_formal
   nmb_rbus_if rbus ();
   nmb_fail_if fail ();
   nmb_bira_if bira ();
+  nmb_sig_if sig ();
+
+  // Windows never start the signature unit
+  assign sig.done        = 1'b0;
+  assign sig.outcome     = JR_PASS;
+  assign sig.check_error = 1'b0;
 
   assign bira.done    = 1'b0;
   assign bira.verdict = VD_CLEAN;
   assign bira.alloc   = '0;
-
-  // Windows never start the signature unit
-  nmb_sig_if sig ();
-
-  assign sig.done        = 1'b0;
-  assign sig.outcome     = JR_PASS;
-  assign sig.check_error = 1'b0;
 
   infield_t setup;
 
