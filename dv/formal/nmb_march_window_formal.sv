@@ -34,6 +34,12 @@ module nmb_march_window_formal
   nmb_rbus_if rbus ();
   nmb_fail_if fail ();
   nmb_bira_if bira ();
+  nmb_sig_if sig ();
+
+  // Windows never start the signature unit
+  assign sig.done        = 1'b0;
+  assign sig.outcome     = JR_PASS;
+  assign sig.check_error = 1'b0;
 
   assign bira.done    = 1'b0;
   assign bira.verdict = VD_CLEAN;
@@ -99,6 +105,7 @@ module nmb_march_window_formal
       .rbus           (rbus.group),
       .fail           (fail.engine),
       .bira           (bira.engine),
+      .sig            (sig.engine),
       .give_up        (1'b0),
       .progress       (progress),
       .check_error    (check_error),
