@@ -7,6 +7,7 @@ module nmb_march_window_formal
 #(
     parameter int unsigned WINDOW   = 9,
     parameter int unsigned WORD_OPS = 9,
+    parameter int unsigned USER_OPS = 0,
     parameter int unsigned GUIDED   = 0
 ) (
     input logic clk,
@@ -33,18 +34,37 @@ module nmb_march_window_formal
   nmb_rbus_if rbus ();
   nmb_fail_if fail ();
   nmb_bira_if bira ();
+  nmb_sig_if sig ();
+
+  // Windows never start the signature unit
+  assign sig.done        = 1'b0;
+  assign sig.outcome     = JR_PASS;
+  assign sig.check_error = 1'b0;
 
   assign bira.done    = 1'b0;
   assign bira.verdict = VD_CLEAN;
   assign bira.alloc   = '0;
 
-  infield_t setup;
+  infield_t  setup;
+  ucode_wr_t user;
+
+  // Run algorithm 2, or with USER_OPS set a user algorithm of one element, a
+  // read followed by writes of polarity 0. Entry 0 is written in every cycle,
+  // so that it holds again one cycle after any reset.
+  always_comb begin
+    user                    = '0;
+    user.instr.last         = 1'b1;
+    user.instr.op_count     = 2'(USER_OPS - 1);
+    user.instr.ops[1].write = 1'b1;
+    user.instr.ops[2].write = 1'b1;
+    user.instr.ops[3].write = 1'b1;
+  end
 
   always_comb begin
     setup          = '0;
-    setup.alg      = ALG_TRANSPARENT;
+    setup.alg      = (USER_OPS != 0) ? ALG_USER : ALG_TRANSPARENT;
     setup.window   = WINDOW_W'(WINDOW);
-    setup.word_ops = WORD_OPS_W'(WORD_OPS);
+    setup.word_ops = WORD_OPS_W'((USER_OPS != 0) ? USER_OPS : WORD_OPS);
     setup.period   = period;
     setup.first    = first;
   end
@@ -74,8 +94,8 @@ module nmb_march_window_formal
       .res_ready      (1'b1),
       .stop           (stop),
       .idle           (idle),
-      .ucode_valid    (1'b0),
-      .ucode          ('0),
+      .ucode_valid    (USER_OPS != 0),
+      .ucode          (user),
       .infield_valid  (infield_valid),
       .infield        (setup),
       .window_start   (window_start),
@@ -85,6 +105,7 @@ module nmb_march_window_formal
       .rbus           (rbus.group),
       .fail           (fail.engine),
       .bira           (bira.engine),
+      .sig            (sig.engine),
       .give_up        (1'b0),
       .progress       (progress),
       .check_error    (check_error),

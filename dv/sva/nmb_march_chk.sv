@@ -54,6 +54,15 @@ module nmb_march_chk
     input logic                        bira_start,
     input logic                        bira_finish,
 
+    // Signature unit
+    input logic signature,
+    input logic sig_start,
+    input logic sig_fold,
+    input logic sig_finish,
+    input logic sig_abort,
+    input logic sig_done,
+    input logic sig_settled,
+
     // Element decisions, registered and from the current state
     input logic issue,
     input logic issue_now,
@@ -69,6 +78,16 @@ module nmb_march_chk
 
   // Failures, read by testbenches for their final verdict
   int unsigned failures = 0;
+
+  // Passes of a_plan_issue, one a cycle out of reset, which a test reads to
+  // see that this checker runs while one of its assertions is excused
+  int unsigned plan_checks = 0;
+
+  // Set by a test that forces a fault which the named assertion would flag in
+  // this instance, and cleared when the fault is over. Every other assertion
+  // stays on, which $assertoff does not give in Verilator.
+  bit excuse_op_each_cycle = 1'b0;
+  bit excuse_inflight = 1'b0;
 
   logic bus_rw;
   logic in_test;
@@ -181,7 +200,8 @@ module nmb_march_chk
 
   // One operation every cycle while an element runs
   a_op_each_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) running && element_op && !stop |=> bus_rw)
+  assert property (@(posedge clk) disable iff (!rst_n || excuse_op_each_cycle)
+    running && element_op && !stop |=> bus_rw)
   else begin
     failures++;
     $error("%m: a_op_each_cycle");
@@ -213,14 +233,16 @@ module nmb_march_chk
 
   // Reads in flight never wrap
   a_inflight_high :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight == '1 |-> !issue_read || read_back)
+  assert property (@(posedge clk) disable iff (!rst_n || excuse_inflight)
+    inflight == '1 |-> !issue_read || read_back)
   else begin
     failures++;
     $error("%m: a_inflight_high");
   end
 
   a_inflight_low :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight == '0 |-> !read_back || issue_read)
+  assert property (@(posedge clk) disable iff (!rst_n || excuse_inflight)
+    inflight == '0 |-> !read_back || issue_read)
   else begin
     failures++;
     $error("%m: a_inflight_low");
@@ -363,7 +385,7 @@ module nmb_march_chk
 
   // Decisions taken a cycle ahead match the current state
   a_plan_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) issue == issue_now)
+  assert property (@(posedge clk) disable iff (!rst_n) issue == issue_now) plan_checks++;
   else begin
     failures++;
     $error("%m: a_plan_issue");
@@ -396,6 +418,98 @@ module nmb_march_chk
     failures++;
     $error("%m: a_plan_advance");
   end
+
+  // Signature jobs: one start, folds and one finish or one abort, the
+  // result only after the outcome, and no fail stream
+  logic sig_running;
+  logic sig_finished;
+  logic res_offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) res_offered <= 1'b0;
+    else res_offered <= res_valid && !res_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sig_running  <= 1'b0;
+      sig_finished <= 1'b0;
+    end else if (sig_start) begin
+      sig_running  <= 1'b1;
+      sig_finished <= 1'b0;
+    end else if (sig_abort || (res_valid && res_ready)) begin
+      sig_running  <= 1'b0;
+      sig_finished <= 1'b0;
+    end else if (sig_finish) begin
+      sig_finished <= 1'b1;
+    end
+  end
+
+  a_sig_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_start |-> signature && !window_q && !sig_running)
+  else begin
+    failures++;
+    $error("%m: a_sig_start");
+  end
+
+  a_sig_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_fold |-> sig_running && !sig_finished && !sig_abort)
+  else begin
+    failures++;
+    $error("%m: a_sig_fold");
+  end
+
+  a_sig_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sig_finish |-> sig_running && !sig_finished && !sig_abort && inflight == '0)
+  else begin
+    failures++;
+    $error("%m: a_sig_finish");
+  end
+
+  a_sig_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) sig_abort |-> sig_running)
+  else begin
+    failures++;
+    $error("%m: a_sig_abort");
+  end
+
+  a_sig_no_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> !signature)
+  else begin
+    failures++;
+    $error("%m: a_sig_no_fail");
+  end
+
+  a_sig_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !res_offered && res.signature &&
+        res.code inside {JR_PASS, JR_FAIL, JR_NO_SIGNATURE} |->
+        sig_finished && sig_settled && res.fails == '0)
+  else begin
+    failures++;
+    $error("%m: a_sig_result");
+  end
+
+  c_sig_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.signature && res.code == JR_PASS);
+
+  c_sig_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.signature && res.code == JR_FAIL);
+
+  c_sig_none :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res.signature && res.code == JR_NO_SIGNATURE);
+
+  c_sig_abort_finished :
+  cover property (@(posedge clk) disable iff (!rst_n) sig_abort && sig_finished);
+
+  c_sig_done_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) sig_done && !sig_settled);
 
   c_window :
   cover property (@(posedge clk) disable iff (!rst_n) take_window);
@@ -448,6 +562,13 @@ bind nmb_march nmb_march_chk #(
     .fail_infield(fail_infield),
     .bira_start(bira.start),
     .bira_finish(bira.finish),
+    .signature(job_q.signature),
+    .sig_start(sig.start),
+    .sig_fold(sig.fold),
+    .sig_finish(sig.finish),
+    .sig_abort(sig.abort),
+    .sig_done(sig_done),
+    .sig_settled(sig_settled),
     .issue(op_valid),
     .issue_now(u_elem.go && u_elem.active && !u_elem.current.pause && !u_elem.finished),
     .hold(u_elem.held),
