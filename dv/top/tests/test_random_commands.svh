@@ -233,6 +233,9 @@ endfunction
 // Write again every chunk and key of a memory that a stop left open, with
 // the value last pushed. A signature job may only start on a known store.
 task automatic mix_sign_again(int unsigned mem);
+  if (env.sig_pushed.uncertain[mem] != 0)
+    tb_note($sformatf("random: SIGNATURE of mem %0d written again after a stop, open chunks 0x%0h", mem,
+                      env.sig_pushed.uncertain[mem]));
   for (int unsigned c = 0; c < SIGNATURE_CHUNKS; c++) begin
     if (!env.sig_pushed.uncertain[mem][c]) continue;
     mix_push(signature_word(mem, c, env.sig_pushed.chunk[mem][c]));
