@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 150 tests, 96 at the top level and 54 unit tests, on 228
-seeds in all, which gives 228 runs in the simulator and 215 in Verilator. Every
+``make test`` runs 154 tests, 96 at the top level and 58 unit tests, on 235
+seeds in all, which gives 235 runs in the simulator and 222 in Verilator. Every
 test runs in the simulator and in Verilator, except 13 top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,

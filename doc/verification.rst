@@ -1164,12 +1164,43 @@ In the CI run of version 1.0, on an otherwise idle machine, ``top_keyon``
 took 594 s of wall time and 805 CPU seconds, and the whole ``.ci/run`` took
 1,296 s.
 
+In version 1.1 the key-on test writes the expected signatures of memories 13,
+37 and 90 first. The three walks of ``predict_signature`` took well under a
+second of the simulator's time, and their SIGNATURE commands 1,071 cycles
+before the RUN. ``make sim-top_keyon/1`` then took 496 s of wall time and 684
+CPU seconds, at a load of about 5, for a RUN of 1,621,524 cycles.
+
+Campaign runs
+~~~~~~~~~~~~~
+
+Each campaign part runs about 3.8 million cycles, and the signature parts also
+walk every job in the model and read every signature back with DIAG. These
+are the times of ``make sim-top_campaign_N/1`` and
+``make sim-top_sig_campaign_N/1`` in version 1.1 on the shared machine, at a
+load of 4 to 7 with up to three runs side by side:
+
+======================= ======= ======= =======
+Part                    Faults  Wall, s CPU, s
+======================= ======= ======= =======
+``top_campaign_0``      512     108     123
+``top_campaign_32``     496     109     111
+``top_campaign_63``     496     98      110
+``top_campaign_94``     496     98      110
+``top_sig_campaign_0``  512     117     120
+``top_sig_campaign_32`` 496     114     115
+``top_sig_campaign_63`` 496     98      106
+``top_sig_campaign_94`` 496     98      113
+======================= ======= ======= =======
+
+The eight parts take about 15 CPU minutes in all and start with the key-on
+run, so on eight cores they end well before it.
+
 Order of the jobs
 ~~~~~~~~~~~~~~~~~
 
 Make starts prerequisites in their order, so ``make test`` lists the longest
 runs first (``FIRST_TESTS`` in the ``Makefile``: ``top_keyon``,
-``top_fuse_retire`` and the four campaign parts), then every Verilator build,
+``top_fuse_retire`` and the eight campaign parts), then every Verilator build,
 then the review and group tests (``EARLY_TESTS``), and then the rest. The
 review and group tests go ahead of the other unit tests because their
 Verilator builds and runs are the longest of the unit tests. In the earlier
