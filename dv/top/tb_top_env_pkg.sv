@@ -1860,6 +1860,13 @@ package tb_top_env_pkg;
       int unsigned m = agent.mem;
       jres_code_e  outcome;
       string       text;
+
+      // Light mode follows no operation, so the model's own run of the job
+      // gives its signature
+      if (light && !run.aborted) begin
+        run.complete[m]     = 1;
+        agent.job_signature = predict_signature(m, run.setting);
+      end
       if (!run.complete[m]) begin
         sig_last_valid[m] = 0;
         sig_last_known[m] = 1;

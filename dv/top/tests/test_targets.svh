@@ -88,6 +88,11 @@ task automatic test_keyon();
     tb_note("keyon: light mode, memory operations are not checked");
     env.light = 1;
   end
+  tb_note("keyon: expected signatures of the memories without compare data");
+  env.collector_on = 1;
+  env.sign_run(run_groups(8'hFF, 0, 1, 0, 24));
+  env.collector_on = 0;
+  env.apb.write_ok(REG_IRQ_STATUS, 32'h2);
   env.apb.write_ok(REG_IRQ_ENABLE, 32'h2);
   tb_note("keyon: RUN groups=0xFF alg=0 bg=ALL budget=24");
   env.measure_sum    = 0;
