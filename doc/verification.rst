@@ -954,7 +954,9 @@ from a copy of the memory's reference memory (``ref_memory.copy``), with or
 without its faults. ``sign_run`` writes it by SIGNATURE for every memory that a
 RUN will run in signature mode, and ``signed_run_and_check`` then runs the RUN.
 The copy's clock does not advance, so a retention fault is not predicted by
-it.
+it. In light mode the agents follow no operation, so the model takes the
+signature of each job from ``predict_signature``, and ``top_keyon`` writes the
+expected signatures before its RUN.
 
 The signature tests (``test_signature.svh``) each end with a RUN that passes.
 ``sig_latency`` runs memories with compare data of every read latency and
