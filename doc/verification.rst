@@ -900,9 +900,9 @@ Memories 13, 37 and 90 of the large build have no compare data, so the key-on
 test first writes their expected signatures of March C with every background,
 each computed by ``predict_signature`` on the fault-free reference memory. The
 measurement starts at the RUN, as before. Light mode folds no read, so the
-model's signature of those three jobs is the one ``predict_signature`` gave:
-the RUN must count them as passed, and DIAG of each must stream exactly that
-signature.
+model takes the signature of those three jobs from ``predict_signature`` too
+(Signature mode model, below). The RUN must count them as passed, and DIAG of
+each must stream exactly that signature.
 
 ============================ ==================================================
 Plusarg                      Meaning
@@ -979,7 +979,9 @@ from a copy of the memory's reference memory (``ref_memory.copy``), with or
 without its faults. ``sign_run`` writes it by SIGNATURE for every memory that a
 RUN will run in signature mode, and ``signed_run_and_check`` then runs the RUN.
 The copy's clock does not advance, so a retention fault is not predicted by
-it.
+it. In light mode the agents follow no operation, so the model takes the
+signature of each job from ``predict_signature``, and ``top_keyon`` writes the
+expected signatures before its RUN.
 
 The signature tests (``test_signature.svh``) each end with a RUN that passes.
 ``sig_latency`` runs memories with compare data of every read latency and

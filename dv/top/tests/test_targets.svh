@@ -132,17 +132,8 @@ task automatic test_keyon();
   env.collector_on = 1;
   env.drain(10_000, "key-on RUN");
 
-  // Light mode folds no read, so the walked signature stands for the job's
-  // own. DIAG then streams the design's signature against it.
-  foreach (none[i]) begin
-    if (env.light) begin
-      env.sig_last[none[i]]         = expected[i];
-      env.sig_last_valid[none[i]]   = 1;
-      env.sig_last_matched[none[i]] = 1;
-      env.sig_last_known[none[i]]   = 1;
-    end
-    env.diag_and_check(none[i]);
-  end
+  // Read back the signatures of the memories without compare data
+  foreach (none[i]) env.diag_and_check(none[i]);
   env.check_results();
   permille = (env.measure_cycles == 0) ? 0 : int'((env.measure_sum * 1000) / (env.measure_cycles * 24));
   tb_note($sformatf("keyon: %0d cycles from command to result, average draw %0d.%03d units",
