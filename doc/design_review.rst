@@ -5,8 +5,9 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported each fault
 with the case that shows it. A second review of the plan added the cases R2-1
 to R2-6, and a review of the change that registers the scheduler's stop inputs
-and adds the link protocol fault added R3-1 to R3-4. The cases from L-1 on
-were found later, during unit testing. Every fix is part of the specification.
+and adds the link protocol fault added R3-1 to R3-4, and a review of signature
+mode added S-1 to S-5. The cases from L-1 on were found later, during unit
+testing. Every fix is part of the specification.
 
 Each row names the tests and runs that cover its case. You run a test with
 ``make test-<name>``, and each of them also runs in ``make test``. ``make
@@ -336,6 +337,63 @@ outside it.
        it, while another RUN runs),
        ``make test-sched`` (its ``abort_queue`` case, words popped, queued and
        pushed around ABORT and a safety fault)
+   * - S-1
+     - Memory 37 holds the expected signature of March C with every
+       background, and RUN mem=37 alg=1 compared the 9N March's signature
+       with it, so a good memory failed and ANALYZE called it unrepairable.
+     - Wrong verdict
+     - The expected signature carries a setting key (algorithm, start,
+       background mask). A job whose setting differs, or whose chunks or key
+       are not all written, finds no expected signature and its memory is not
+       tested. A microcode write clears every key of algorithm 3.
+     - ``make test-top_sig_not_tested`` (a missing chunk, a key of another
+       setting, a microcode write before an alg 3 signature RUN, each not
+       tested), ``make test-misr`` (key compare and the key clear)
+   * - S-2
+     - A 144-bit signature and its outcome in the job result no longer fit
+       the one slot that a job result takes, which stop-and-wait, duplicate
+       detection and the stop flush rely on.
+     - Slot budget
+     - The signature stays in the group's store, the job result carries only
+       the outcome, and DIAG fetches the signature chunk by chunk.
+     - ``make test-link_signature`` and ``make test-link_signature_large``
+       (slot lengths of both builds checked at start, SIGNATURE frames and
+       fetches with retries and stops), ``make test-top_sig_latency`` (DIAG
+       streams every chunk equal to the model's signature),
+       ``make test-top_sig_element_cost`` and ``make test-group`` (element
+       cost N x k + 0 in signature mode)
+   * - S-3
+     - The signature compare's equality output stuck at equal let a memory
+       with a stuck cell pass its signature job, because the job-start check
+       exercised only the collar's comparator.
+     - False pass, no fault
+     - Every signature job drives the signature compare with the signature
+       against its inverse. The difference must be all ones over the MISR
+       width, and a missing mismatch is a comparator-check fault.
+     - ``make test-top_sig_check_stuck`` (the compare forced stuck in the
+       testbench raises ``CHECK_MISSED``), ``make test-safe_group`` and
+       ``make test-group``
+   * - S-4
+     - Memory 52 failed a RUN with the misr bit, then a compare RUN found a
+       repairable fault, but the signature-fail flag still made ANALYZE say
+       unrepairable and REPAIR SOFT skip it, and nothing cleared the flag.
+     - Wrong verdict
+     - A later compare job whose setting covers the failing one clears the
+       flag and its fails reach the analysis. A matching signature job also
+       clears it.
+     - ``make test-top_sig_fail_repair`` (signature fail, compare RUN of the
+       same setting, ANALYZE repairable, REPAIR SOFT repaired after its
+       re-test), ``make test-sched`` (its signature cases)
+   * - S-5
+     - Memories without compare data in the build tables capped the
+       fault-location figure, so the 98% target was missed by construction.
+     - Target missed
+     - The location target counts memories with compare data only, and the
+       campaign build has none without. A separate campaign counts the faults
+       that change a signature, by class.
+     - ``make test-top_campaign_0`` and its three other parts (location),
+       ``make test-top_sig_campaign_0`` and its three other parts (signature
+       detection by class)
    * - L-1
      - ``por_n`` low alone at a group's collars in mid-job took the collar out
        of test mode. Its later reads were answered clean without touching the
