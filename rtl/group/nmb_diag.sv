@@ -63,6 +63,7 @@ module nmb_diag
 
   logic s2_valid;
   fail_t s2_fail;
+  logic [COLLARS_PER_GROUP-1:0] s2_collar;
   key_t s2_key;
   logic s2_follow;
   logic s2_hit;
@@ -174,8 +175,9 @@ module nmb_diag
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_fail  <= s1_fail;
-      s2_index <= s1_match_s3 ? s3_index : s1_cam_index;
+      s2_fail   <= s1_fail;
+      s2_collar <= COLLARS_PER_GROUP'(1) << s1_fail.collar;
+      s2_index  <= s1_match_s3 ? s3_index : s1_cam_index;
     end
   end
 
@@ -197,12 +199,13 @@ module nmb_diag
   assign s2_forward   = s3_valid && s3_stored && (s3_index == s2_final_index);
   assign s2_reads_ram = s2_valid && s2_final_stored && !s2_new && !s2_forward;
 
-  // Count the fail and flag an overflow
+  // Count the fail and flag an overflow. Each memory's count has its own
+  // incrementer, selected by the collar decoded a stage early, so that no
+  // count passes through a collar multiplexer on its way back.
   always_ff @(posedge clk) begin
     if (!rst_n || fail_in.clear) begin
       next_free <= '0;
       overflow  <= '0;
-      fails     <= '0;
     end else if (s2_valid) begin
       if (s2_new) begin
         next_free <= next_free + 1'b1;
@@ -210,8 +213,15 @@ module nmb_diag
       if (!s2_final_stored) begin
         overflow[s2_fail.collar] <= 1'b1;
       end
-      if (fails[s2_fail.collar] != FAILS_MAX) begin
-        fails[s2_fail.collar] <= fails[s2_fail.collar] + 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < COLLARS_PER_GROUP; c++) begin : g_fails
+    always_ff @(posedge clk) begin
+      if (!rst_n || fail_in.clear) begin
+        fails[c] <= '0;
+      end else if (s2_valid && s2_collar[c] && (fails[c] != FAILS_MAX)) begin
+        fails[c] <= fails[c] + 1'b1;
       end
     end
   end
