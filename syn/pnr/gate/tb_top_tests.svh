@@ -7,6 +7,13 @@
 function automatic void link_monitor();
 endfunction
 
+function automatic void mix_monitor();
+endfunction
+
+// Leave out the checkers, which bind to RTL that the netlist does not keep
+function automatic void check_excuses_cleared();
+endfunction
+
 // Every control output of the top level must be known from the first edge
 // after the power-on reset, although the netlist starts from unknown values
 longint unsigned known_cycles = 0;
