@@ -299,6 +299,13 @@ outcome of each re-test from the result table writes. After the last round, a
 final walk writes one VERDICT record for every memory that took part, and clears
 the verdict, ``tested``, ``analysed`` and failing settings of the repaired ones.
 
+The walk's set of memories and the five flags hold one bit per memory. A
+command start, the end of a walk and the end of a re-test pass register only
+which update of them is due, and the set and the flags take it in an apply
+cycle (``S_APPLY``) before the next walk, so that the sequencer's decisions
+drive a few flops and not the bits of every memory. The apply cycle changes no
+count, record or outcome.
+
 Every analysed memory whose signature-fail flag is set, whatever its verdict,
 is marked as taking part in the first round, but it is never shifted or
 re-tested and it counts as not repaired. Its VERDICT record then reads

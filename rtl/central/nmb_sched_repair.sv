@@ -82,6 +82,7 @@ module nmb_sched_repair
     S_WRITE,
     S_PASS,
     S_PASS_WAIT,
+    S_APPLY,
     S_DONE
   } state_e;
 
@@ -91,6 +92,18 @@ module nmb_sched_repair
     SC_PASS,
     SC_FINAL
   } scan_e;
+
+  // Flag and scan set updates of the apply state
+  typedef enum logic [2:0] {
+    APPLY_ANALYZE,
+    APPLY_REPAIR,
+    APPLY_FINAL,
+    APPLY_CHAIN_ERROR,
+    APPLY_PASS,
+    APPLY_EMPTY,
+    APPLY_ROUND,
+    APPLY_LAST_ROUND
+  } apply_e;
 
   // Word count of every memory
   function automatic logic [NUM_MEMS-1:0][WORDS_W-1:0] word_table();
@@ -104,7 +117,9 @@ module nmb_sched_repair
   state_e state;
   logic writing;
   scan_e scan;
+  apply_e update;
   opcode_e opcode_q;
+  logic [NUM_GROUPS-1:0] groups_q;
   logic aborting;
   logic abort_sent;
   logic [MEM_W:0] index;
@@ -157,7 +172,7 @@ module nmb_sched_repair
   assign verdict_slot  = 2'd3 - shown_verdict;
 
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_groups
-    assign all_groups[m] = groups[m/CPG];
+    assign all_groups[m] = groups_q[m/CPG];
   end
 
   // Drive the image and the repair unit
@@ -321,6 +336,7 @@ module nmb_sched_repair
 
   // Register the outcome writes of a re-test pass, and its end with them, so
   // that the memory decode starts from flops. The pass waits one cycle longer.
+  // A write in the cycle of the pass end is not taken, as the pass is over.
   logic                             pass_end;
   logic                             tw_en_q;
   logic     [            MEM_W-1:0] tw_mem_q;
@@ -337,8 +353,8 @@ module nmb_sched_repair
       tc_en_q  <= 1'b0;
     end else begin
       pass_end <= (state == S_PASS_WAIT) && rt_done;
-      tw_en_q  <= (state == S_PASS_WAIT) && tw_en;
-      tc_en_q  <= (state == S_PASS_WAIT) && tc_en;
+      tw_en_q  <= (state == S_PASS_WAIT) && !pass_end && tw_en;
+      tc_en_q  <= (state == S_PASS_WAIT) && !pass_end && tc_en;
     end
   end
 
@@ -380,24 +396,47 @@ module nmb_sched_repair
     work_sum   <= group_work + WORK_W'(read_words);
   end
 
-  // Mark a memory of the re-test pass one cycle after its entry is read, and
-  // clear the mask one cycle after a shift or a pass ends, from registered
-  // flags alone, so that neither the read data nor the repair unit's answer
-  // fans out to the 128 mask bits. The next pass starts two cycles later at
-  // the earliest.
+  // Mark a memory of a round or of the re-test pass one cycle after its entry
+  // is read, and clear the mask one cycle after a shift or a pass ends, from
+  // registered flags alone, so that neither the read data nor the repair
+  // unit's answer fans out to the flags of every memory. The next pass starts
+  // two cycles later at the earliest, and the end of a round's scan counts a
+  // part mark still in flight.
+  logic mark_took;
+  logic mark_part;
+  logic mark_not_run;
   logic rt_mark;
-  logic [MEM_W-1:0] rt_mark_mem;
+  logic [MEM_W-1:0] mark_mem;
   logic rt_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      mark_took <= 1'b0;
+      mark_part <= 1'b0;
+      mark_not_run <= 1'b0;
       rt_mark <= 1'b0;
-      rt_mark_mem <= '0;
+      mark_mem <= '0;
       rt_clear <= 1'b0;
     end else begin
+      mark_took <= 1'b0;
+      mark_part <= 1'b0;
+      mark_not_run <= 1'b0;
+
+      // An analysed memory whose signature failed takes no part and is not repaired
+      if ((state == S_WAIT) && rd_data_valid && (scan == SC_ROUND)) begin
+        if ((round == ROUND_W'(1)) && rd_data.analysed && entry_sig) begin
+          mark_took <= 1'b1;
+        end else if ((rd_data.verdict == VD_REPAIRABLE) &&
+                     (round != ROUND_W'(1) || rd_data.analysed)) begin
+          mark_took <= 1'b1;
+          if ((rd_data.failing.algs & RETEST_ALGS) != '0) mark_part <= 1'b1;
+          else mark_not_run <= 1'b1;
+        end
+      end
+
       rt_mark <= (state == S_WAIT) && rd_data_valid && (scan == SC_PASS) &&
           rd_data.failing.algs[rt_alg];
-      rt_mark_mem <= mem;
+      mark_mem <= mem;
       rt_clear <= ((state == S_OP_WAIT) && op_done) || ((state == S_PASS_WAIT) && pass_end);
     end
   end
@@ -408,7 +447,7 @@ module nmb_sched_repair
     end else if (rt_clear) begin
       rt_mask <= '0;
     end else if (rt_mark) begin
-      rt_mask[rt_mark_mem] <= 1'b1;
+      rt_mask[mark_mem] <= 1'b1;
     end
   end
 
@@ -421,13 +460,17 @@ module nmb_sched_repair
     return (alg == ALG_MARCH_C) ? ALG_MARCH_9N : ALG_USER;
   endfunction
 
-  // Sequence the commands
+  // Sequence the commands. A command start, the end of a scan and the end of a
+  // re-test pass register their update of the per-memory flags and scan set, and
+  // S_APPLY makes it, so that these decisions drive only a few flops.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
       writing <= 1'b0;
       scan <= SC_ANALYZE;
+      update <= APPLY_ANALYZE;
       opcode_q <= OP_ANALYZE;
+      groups_q <= '0;
       aborting <= 1'b0;
       abort_sent <= 1'b0;
       index <= '0;
@@ -451,36 +494,33 @@ module nmb_sched_repair
       if (abort && (state != S_IDLE)) aborting <= 1'b1;
       if (op_abort) abort_sent <= 1'b1;
 
-      if (state == S_PASS_WAIT) begin
-        failed  <= failed | outcome_fail;
-        not_run <= not_run | outcome_missed;
-      end
+      // Take the outcomes and the round marks
+      failed  <= failed | outcome_fail;
+      not_run <= not_run | outcome_missed;
+      if (mark_took) took[mark_mem] <= 1'b1;
+      if (mark_part) part[mark_mem] <= 1'b1;
+      if (mark_not_run) not_run[mark_mem] <= 1'b1;
 
       unique case (state)
         S_IDLE: begin
           if (start) begin
             opcode_q <= opcode;
+            groups_q <= groups;
             aborting <= 1'b0;
             abort_sent <= 1'b0;
             counts <= '0;
             chain_error <= 1'b0;
-            index <= '0;
             unique case (opcode)
               OP_ANALYZE: begin
-                scan <= SC_ANALYZE;
-                scan_set <= all_groups;
-                state <= S_SCAN;
+                scan   <= SC_ANALYZE;
+                update <= APPLY_ANALYZE;
+                state  <= S_APPLY;
               end
               OP_REPAIR_SOFT: begin
-                scan <= SC_ROUND;
-                scan_set <= '1;
-                round <= ROUND_W'(1);
-                took <= '0;
-                part <= '0;
-                failed <= '0;
-                not_run <= '0;
-                passed <= '0;
-                state <= S_SCAN;
+                scan   <= SC_ROUND;
+                round  <= ROUND_W'(1);
+                update <= APPLY_REPAIR;
+                state  <= S_APPLY;
               end
               default: state <= S_OP;
             endcase
@@ -500,19 +540,16 @@ module nmb_sched_repair
               state <= S_DONE;
             end else if (op_code != RC_OK) begin
               chain_error <= 1'b1;
-              not_run <= not_run | part;
               scan <= SC_FINAL;
-              scan_set <= took;
-              index <= '0;
-              state <= S_SCAN;
+              update <= APPLY_CHAIN_ERROR;
+              state <= S_APPLY;
             end else begin
               rt_alg <= ALG_MARCH_C;
               scan <= SC_PASS;
-              scan_set <= pass_set;
               rt_any <= 1'b0;
               rt_work <= '0;
-              index <= '0;
-              state <= S_SCAN;
+              update <= APPLY_PASS;
+              state <= S_APPLY;
             end
           end
         end
@@ -527,10 +564,10 @@ module nmb_sched_repair
           end else begin
             unique case (scan)
               SC_ROUND: begin
-                if (part == '0) begin
-                  scan <= SC_FINAL;
-                  scan_set <= took;
-                  index <= '0;
+                if ((part == '0) && !mark_part) begin
+                  scan   <= SC_FINAL;
+                  update <= APPLY_FINAL;
+                  state  <= S_APPLY;
                 end else begin
                   state <= S_OP;
                 end
@@ -540,21 +577,17 @@ module nmb_sched_repair
                   state <= S_PASS;
                 end else if (!last_alg(rt_alg)) begin
                   rt_alg <= next_alg(rt_alg);
-                  scan_set <= pass_set;
-                  index <= '0;
+                  update <= APPLY_PASS;
+                  state  <= S_APPLY;
                 end else if (more_rounds) begin
-                  passed <= round_end_passed;
-                  round <= round + 1'b1;
-                  scan <= SC_ROUND;
-                  scan_set <= part & failed;
-                  part <= '0;
-                  failed <= '0;
-                  index <= '0;
+                  round  <= round + 1'b1;
+                  scan   <= SC_ROUND;
+                  update <= APPLY_ROUND;
+                  state  <= S_APPLY;
                 end else begin
-                  passed <= round_end_passed;
-                  scan <= SC_FINAL;
-                  scan_set <= took;
-                  index <= '0;
+                  scan   <= SC_FINAL;
+                  update <= APPLY_LAST_ROUND;
+                  state  <= S_APPLY;
                 end
               end
               default: state <= S_DONE;
@@ -576,17 +609,8 @@ module nmb_sched_repair
                 index <= index;
                 state <= S_VERDICT;
               end
-              SC_ROUND: begin
-                // An analysed memory whose signature failed takes no part and is not repaired
-                if ((round == ROUND_W'(1)) && rd_data.analysed && entry_sig) begin
-                  took[mem] <= 1'b1;
-                end else if ((rd_data.verdict == VD_REPAIRABLE) &&
-                             (round != ROUND_W'(1) || rd_data.analysed)) begin
-                  took[mem] <= 1'b1;
-                  if ((rd_data.failing.algs & RETEST_ALGS) != '0) part[mem] <= 1'b1;
-                  else not_run[mem] <= 1'b1;
-                end
-              end
+              // The round's flags are marked a cycle later
+              SC_ROUND: ;
               SC_PASS: begin
                 if (rd_data.failing.algs[rt_alg]) begin
                   rt_any <= 1'b1;
@@ -657,20 +681,55 @@ module nmb_sched_repair
           state <= (aborting || abort) ? S_DONE : S_PASS_WAIT;
         end
 
+        // The pass set is taken in S_APPLY, after the last outcomes of the
+        // pass are in failed and not_run
         S_PASS_WAIT: begin
           if (pass_end) begin
             rt_any <= 1'b0;
             rt_work <= '0;
             scan <= SC_PASS;
-            index <= '0;
-            state <= S_SCAN;
+            state <= S_APPLY;
             if (!last_alg(rt_alg)) begin
-              rt_alg   <= next_alg(rt_alg);
-              scan_set <= pass_set & ~outcome_fail & ~outcome_missed;
+              rt_alg <= next_alg(rt_alg);
+              update <= APPLY_PASS;
             end else begin
-              scan_set <= '0;
+              update <= APPLY_EMPTY;
             end
           end
+        end
+
+        // Update the flags and start the scan
+        S_APPLY: begin
+          index <= '0;
+          state <= S_SCAN;
+          unique case (update)
+            APPLY_ANALYZE: scan_set <= all_groups;
+            APPLY_REPAIR: begin
+              scan_set <= '1;
+              took <= '0;
+              part <= '0;
+              failed <= '0;
+              not_run <= '0;
+              passed <= '0;
+            end
+            APPLY_FINAL: scan_set <= took;
+            APPLY_CHAIN_ERROR: begin
+              not_run  <= not_run | part;
+              scan_set <= took;
+            end
+            APPLY_PASS: scan_set <= pass_set;
+            APPLY_EMPTY: scan_set <= '0;
+            APPLY_ROUND: begin
+              passed <= round_end_passed;
+              scan_set <= part & failed;
+              part <= '0;
+              failed <= '0;
+            end
+            APPLY_LAST_ROUND: begin
+              passed   <= round_end_passed;
+              scan_set <= took;
+            end
+          endcase
         end
 
         S_DONE: state <= S_IDLE;
