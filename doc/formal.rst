@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-Six blocks are proved with SymbiYosys: the host's command and result FIFO, the
-JTAG push crossing, the link node, the fail log, the redundancy analysis and
-the scheduler's dispatcher. Three more proofs cover the collar's ownership of
+Seven blocks are proved with SymbiYosys: the host's command and result FIFO,
+the JTAG push crossing, the link node, the fail log, the redundancy analysis,
+the signature unit and the scheduler's dispatcher. Three more proofs cover the collar's ownership of
 the memory port, the engine's watchdog and the length of an in-field window.
 Each has a harness in ``dv/formal/`` that instantiates the RTL by its ports,
 drives the inputs under assumptions that follow the interface specification,
@@ -15,23 +15,26 @@ Verilator, in every test whose testbench contains the unit.
 Most proofs are by induction. Where the reference alone is not inductive, the
 harness also states how the block's own registers follow the reference (the
 assertions named ``i_*``). These are proved like every other assertion, so
-they add nothing to the assumptions. Apart from them, only the fail log and
-redundancy analysis harnesses read registers inside the block, because the
-log's entries and records and the analysis's CAM have no port.
+they add nothing to the assumptions. Apart from them, only the fail log,
+redundancy analysis and signature unit harnesses read registers inside the
+block, because the log's entries and records, the analysis's CAM and the
+signature register have no port.
 
 The fail log is proved in a configuration of its own,
 ``dv/formal/cfg/nmb_cfg.sv``, which takes the place of a build's
 configuration package. It has one group of two collars, 4-bit words, 5-bit
 addresses (one bank bit, two row bits and two column bits), a fail log of 8
-entries, and one spare row and one spare column as in the small build.
+entries, and one spare row and one spare column as in the small build. The
+signature unit is proved in it too, where the signature has 4 bits and one
+chunk.
 
 Running the proofs
 ------------------
 
 Run ``make formal``. Every task of every ``dv/formal/*.sby`` file runs, and
 the target fails unless each task ends in PASS. ``make formal-<name>`` runs
-the tasks of one file, for example ``make formal-diag``. The nine files hold
-24 tasks. A counterexample, an undecided proof, a crash or the time limit of
+the tasks of one file, for example ``make formal-diag``. The ten files hold
+29 tasks. A counterexample, an undecided proof, a crash or the time limit of
 900 seconds per task is a failure. The logs and traces are placed in
 ``build/formal/``.
 
@@ -107,6 +110,22 @@ In-field window, covers  Same, one start, latency 3,    BMC, 45 and 95 steps    
                                                                                 word tested, window end
                                                                                 82 cycles after it
                                                                                 (step 91)
+Signature unit           Proof configuration, 4 bits,   Induction, 3 steps      Proved, unbounded
+                         one chunk, two memories
+Signature unit           Small build, 72 bits, two      Induction, 3 steps      Proved, unbounded
+                         chunks, eight memories
+Signature unit           Large build, 144 bits, three   Induction, 3 steps      Proved, unbounded
+                         chunks, 16 memories
+Signature unit, covers   Proof configuration            BMC, 20 steps           Write held at step 4,
+                                                                                abort and fetch in the
+                                                                                store at step 7, every
+                                                                                outcome at step 8,
+                                                                                matched fetch at step 10
+Signature unit, covers   Small build                    BMC, 20 steps           Write held at step 4,
+                                                                                abort and fetch in the
+                                                                                store at step 9, every
+                                                                                outcome by step 12,
+                                                                                matched fetch at step 14
 ======================== ============================== ======================= =========================
 
 ``make -j2 formal`` took five minutes of wall time and seven and a half
@@ -115,7 +134,8 @@ and window proofs take most of it. Their longest tasks are the window's
 bounded proof, the watchdog's cover of a silent collar and the window's cover
 of a tested word, and their other tasks take under half a minute each. The
 fail log and redundancy analysis proofs take under a minute of CPU time
-together.
+together. ``make formal-misr`` takes two minutes, most of it the induction in
+the large build.
 
 Host FIFO
 ---------
@@ -519,6 +539,48 @@ exactly as the collar proof shows ``nmb_collar`` to answer at read latencies
 1 and 3 (``a_answer_time``), so only the return bus merge, which
 ``make test-rbus_merge`` checks, lies outside both proofs.
 
+Signature unit
+--------------
+
+``dv/formal/nmb_misr_formal.sv`` places ``nmb_misr`` with every input free:
+the engine side, the chunk writes, the microcode writes, the fetches, ``stop``
+and ``rst_n``, which is low in the first cycle. The engine side keeps the rules
+of the unit's design note (Signature unit, Driving a job):
+
+- a fold and a finish come only inside a job, after its start,
+- a start comes only between jobs, in the cycle of ``done`` or with an abort.
+
+Nothing else is assumed. Aborts, stops, chunk writes and fetches come in any
+cycle, and all 48 bits of a chunk write are free.
+
+The harness folds the job's answers with its own copy of the polynomial
+(x^4 + x^3 + 1 at 4 bits), keeps the expected signatures, keys and written
+flags as they are written, takes the compare's outcome from them in the first
+cycle after ``finish``, and keeps every memory's last signature with the flag
+timing of the design note. With N the chunk count and F the cycle of
+``finish``, the proof shows at every cycle:
+
+- The signature register equals the reference fold of the job's answers from
+  the start on, so every answer is folded exactly once and in order.
+- ``done`` is high exactly in cycle F+3N+2 of a job that was not aborted. The
+  outcome is ``JR_PASS`` when the key and every chunk are written, the key
+  equals the job's and every chunk equals the signature below ``MISR_W``,
+  ``JR_FAIL`` when only a chunk differs, and ``JR_NO_SIGNATURE`` otherwise.
+- ``check_valid`` is high exactly in cycles F+2 to F+N+1, with
+  ``check_diff | ~check_mask`` all ones and the mask of the chunk.
+- No chunk write of the job's memory is taken in cycles F+1 to F+2N.
+- The valid and matched flags of every memory follow the reference, and
+  nothing is stored after an abort.
+- Every fetch is answered two cycles after it is taken, with the flags of that
+  cycle and the reference chunk of a valid last signature.
+- No request is taken while ``stop`` is high.
+
+Three tasks prove it by induction of depth 3, in the proof configuration and
+in both builds, so every chunk count of the design is covered. The helper
+invariants tie the unit's stage and step, latched job, keys and flags, store
+rows, compare reads, differences, reduction and fetch stage to the harness.
+The store is the flop body of the RAM wrapper.
+
 Simulation checkers
 -------------------
 
@@ -581,6 +643,19 @@ Checker                           Properties
                                   give-up, and within 2 x W + 5 cycles
                                   without an answer (``a_give_up_end``,
                                   ``a_silent_end``)
+``nmb_misr_chk``                  Reference fold after every answer, one fold
+                                  per answer, done once per finished job at
+                                  its cycle with the compare's outcome, the
+                                  check before the compare, writes of the
+                                  compared memory held, last signature flags,
+                                  no store after an abort, fetch answers
+                                  (``a_signature_ref``, ``a_fold_once``,
+                                  ``a_fold_hold``, ``a_done_time``,
+                                  ``a_done_due``, ``a_outcome``,
+                                  ``a_check_time``, ``a_check_stream``,
+                                  ``a_check_diff``, ``a_write_waits``,
+                                  ``a_last_flags``, ``a_no_store_aborted``,
+                                  ``a_srsp_answer``)
 ================================= ============================================
 
 ``nmb_host_cdc_chk`` cannot tell two equal words apart, so with equal words it
