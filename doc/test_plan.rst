@@ -601,6 +601,8 @@ sched, sched_large               small 1 to 3,     Scheduler, Tests
 safe_group, safe_central         small 1 and 2     Safety unit, Testing
 repair, repair_large             small 1 and 2,    Repair unit, Verification
                                  large 3
+misr, misr_large                 small 1 and 2,    Signature unit,
+                                 large 3 and 4     Verification
 ram, ram_macro                   small 1 to 3      RAM wrappers, Verification
 models_small, models_large       small 1 and 2,    Verification, Self-test
                                  large 1

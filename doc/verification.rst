@@ -878,8 +878,8 @@ Binary                          -O1, CPU s     -O0, CPU s     Choice
 
 The review figures are for ``review_group`` alone, whose -O0 run was stopped
 after 600 s. The other binaries of the collar and link tests, and those of
-``rbus_merge``, ``repair``, ``safe_group`` and ``safe_central``, run for under
-a second in all, so they take -O0 as well. ``bira`` compiles at -O0 for the
+``misr``, ``rbus_merge``, ``repair``, ``safe_group`` and ``safe_central``, run
+for under a second in all, so they take -O0 as well. ``bira`` compiles at -O0 for the
 reason given in its ``test.mk``. Every other binary keeps -O1.
 
 Each binary also compiles the same objects of Verilator's run-time library,

@@ -1,6 +1,6 @@
 # Signature unit tests, small and large build
 # RAM_MACROS=1 runs them on the RAM wrapper's macro body through the macro models.
-# Every run takes a few seconds, so both binaries compile at -O0.
+# Every run takes under a second, so both binaries compile at -O0.
 
 misr_file_list := dv/unit/misr/$(if $(RAM_MACROS),misr_macro.f,misr.f)
 
