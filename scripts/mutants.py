@@ -31,6 +31,7 @@ UNITS = {
     "nmb_safe_central": ("safe_central", "top_safety_lockstep_sched"),
     "nmb_safe_compare": ("safe_central", "top_safety_lockstep_sched"),
     "nmb_safe_sched": ("safe_central", "top_safety_lockstep_sched"),
+    "nmb_misr": ("misr", "misr"),
 }
 
 # Fixed operator list: (name, class, pattern, replacement)
