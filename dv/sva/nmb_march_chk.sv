@@ -430,6 +430,9 @@ module nmb_march_chk
     else res_offered <= res_valid && !res_ready;
   end
 
+  // Keep the job running until its abort or until its result is taken without
+  // a stop. The node drops a result that it takes during a stop, so the job is
+  // still open then and the engine must abort it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sig_running  <= 1'b0;
@@ -437,7 +440,7 @@ module nmb_march_chk
     end else if (sig_start) begin
       sig_running  <= 1'b1;
       sig_finished <= 1'b0;
-    end else if (sig_abort || (res_valid && res_ready)) begin
+    end else if (sig_abort || (res_valid && res_ready && !stop)) begin
       sig_running  <= 1'b0;
       sig_finished <= 1'b0;
     end else if (sig_finish) begin
