@@ -178,6 +178,7 @@ module nmb_sched_ring
   // Hold one outgoing message
   logic dn_fire;
   logic dn_free;
+  (* keep *)logic dn_held;
   logic withdraw;
   logic job_load;
   logic diag_load;
@@ -202,14 +203,14 @@ module nmb_sched_ring
     end
   end
   assign ucode_load = dn_free && ucode_valid;
-  assign job_ready = dn_free && !ucode_valid && !abort;
+  assign job_ready = !dn_held && !ucode_valid && !abort;
   assign job_load = job_valid && job_ready;
-  assign diag_ready = dn_free && !ucode_valid && !job_valid && !abort;
+  assign diag_ready = !dn_held && !ucode_valid && !job_valid && !abort;
   assign diag_load = diag_valid && diag_ready;
-  assign sig_ready = dn_free && !ucode_valid && !job_valid && !diag_valid && !abort;
+  assign sig_ready = !dn_held && !ucode_valid && !job_valid && !diag_valid && !abort;
   assign sig_load = sig_valid && sig_ready;
   assign sig_taken = dn_fire && (dn_kind == DN_SIGNATURE);
-  assign infield_ready = dn_free && !ucode_valid && !job_valid && !diag_valid && !sig_valid &&
+  assign infield_ready = !dn_held && !ucode_valid && !job_valid && !diag_valid && !sig_valid &&
       !abort;
   assign infield_load = infield_valid && infield_ready;
   assign infield_taken = dn_fire && (dn_kind == DN_INFIELD);
@@ -217,7 +218,7 @@ module nmb_sched_ring
   // Withdraw a job, DIAG request or signature message that has not left at ABORT, so that it
   // never runs after the stop. Withdraw any message to a group just lost, as the link takes nothing for it until
   // the next command tries it again, and a message held here would block every other group.
-  assign withdraw = dn_valid && !dn_fire &&
+  assign withdraw = dn_held && !dn_ready[dn_group] &&
       ((abort && (dn_kind != DN_UCODE)) || lost_edge[dn_group]);
   assign job_withdrawn = withdraw && (dn_kind == DN_JOB);
   assign withdrawn_group = dn_group;
@@ -260,6 +261,19 @@ module nmb_sched_ring
       dn_valid <= 1'b0;
     end else if (dn_free) begin
       dn_valid <= ucode_load || job_load || diag_load || sig_load || infield_load;
+    end
+  end
+
+  // Copy the valid bit for the ready lines and the withdrawal. Synthesis must keep the copy
+  // apart, because dn_valid also enables every wide message register and its load made the
+  // dispatcher's hand-over miss the clock.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_held <= 1'b0;
+    end else if (withdraw || dn_fire) begin
+      dn_held <= 1'b0;
+    end else if (!dn_held) begin
+      dn_held <= ucode_load || job_load || diag_load || sig_load || infield_load;
     end
   end
 
