@@ -22,6 +22,8 @@ module nmb_safe_central
     input  logic   fault_clear,
     output logic   fault,
     output fault_e fault_code,
+    output fault_e primary_fault_code,
+    output fault_e shadow_fault_code,
     output logic   fault_abort
 );
 
@@ -83,19 +85,46 @@ module nmb_safe_central
   // Latch the first fault until software clears it. A fault in the cycle of
   // the clear is latched after it. Any other fault replaces a latched MEMORY
   // code, which only reports a failing memory.
+  logic latch;
+  logic unlatch;
+
+  assign latch   = detected && (!fault || fault_clear || (serious && fault_code == FAULT_MEMORY));
+  assign unlatch = fault_clear;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault      <= 1'b0;
       fault_code <= FAULT_NONE;
-    end else if (detected && (!fault || fault_clear || (serious && fault_code == FAULT_MEMORY)))
-    begin
+    end else if (latch) begin
       fault      <= 1'b1;
       fault_code <= first_code;
-    end else if (fault_clear) begin
+    end else if (unlatch) begin
       fault      <= 1'b0;
       fault_code <= FAULT_NONE;
     end
   end
+
+  // Give each scheduler copy a code register of its own. Synthesis must keep
+  // them apart from the code at the port, because one register that drove
+  // every reader missed the clock at the scheduler's border.
+  (* keep *)fault_e primary_code_q;
+  (* keep *)fault_e shadow_code_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      primary_code_q <= FAULT_NONE;
+      shadow_code_q  <= FAULT_NONE;
+    end else if (latch) begin
+      primary_code_q <= first_code;
+      shadow_code_q  <= first_code;
+    end else if (unlatch) begin
+      primary_code_q <= FAULT_NONE;
+      shadow_code_q  <= FAULT_NONE;
+    end
+  end
+
+  assign primary_fault_code = primary_code_q;
+  assign shadow_fault_code  = shadow_code_q;
 
   // Abort on every fault but MEMORY, the first and every later one
   always_ff @(posedge clk) begin

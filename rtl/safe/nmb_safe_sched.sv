@@ -36,6 +36,8 @@ module nmb_safe_sched
     // Fault state
     output logic   fault_latched,
     output fault_e fault_latched_code,
+    output fault_e primary_fault_code,
+    output fault_e shadow_fault_code,
     output logic   fault_abort
 );
 
@@ -113,17 +115,19 @@ module nmb_safe_sched
   nmb_safe_central #(
       .LOCK_W(SCHED_LOCK_W)
   ) u_central (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .primary    (sched_primary),
-      .shadow     (sched_shadow),
-      .cmd_start  (primary_cmd.cmd_valid && primary_cmd.cmd_ready),
-      .group_fault(group_fault),
-      .link_error (link_error),
-      .fault_clear(primary_fault_clear),
-      .fault      (fault_latched),
-      .fault_code (fault_latched_code),
-      .fault_abort(fault_abort)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .primary           (sched_primary),
+      .shadow            (sched_shadow),
+      .cmd_start         (primary_cmd.cmd_valid && primary_cmd.cmd_ready),
+      .group_fault       (group_fault),
+      .link_error        (link_error),
+      .fault_clear       (primary_fault_clear),
+      .fault             (fault_latched),
+      .fault_code        (fault_latched_code),
+      .primary_fault_code(primary_fault_code),
+      .shadow_fault_code (shadow_fault_code),
+      .fault_abort       (fault_abort)
   );
 
 endmodule

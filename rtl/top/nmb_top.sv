@@ -78,6 +78,8 @@ module nmb_top
 
   logic fault_clear;
   logic fault_abort;
+  fault_e primary_fault_code;
+  fault_e shadow_fault_code;
   logic [WATCHDOG_W-1:0] watchdog_limit;
   logic [15:0] fuse_prog_time;
   logic [15:0] fuse_sense_time;
@@ -120,7 +122,7 @@ module nmb_top
       .ring        (ring_bus.sched),
       .repair      (repair_bus.sched),
       .fault       (fault),
-      .fault_code  (fault_code),
+      .fault_code  (primary_fault_code),
       .fault_clear (fault_clear),
       .fault_abort (fault_abort),
       .repair_ready(repair_ready),
@@ -216,7 +218,7 @@ module nmb_top
       .ring        (ring_shadow.sched),
       .repair      (repair_shadow.sched),
       .fault       (fault),
-      .fault_code  (fault_code),
+      .fault_code  (shadow_fault_code),
       .fault_clear (shadow_fault_clear),
       .fault_abort (fault_abort),
       .repair_ready(repair_ready),
@@ -258,6 +260,8 @@ module nmb_top
       .link_error         (central_protocol_error),
       .fault_latched      (fault),
       .fault_latched_code (fault_code),
+      .primary_fault_code (primary_fault_code),
+      .shadow_fault_code  (shadow_fault_code),
       .fault_abort        (fault_abort)
   );
 

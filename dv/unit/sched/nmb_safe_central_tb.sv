@@ -23,22 +23,26 @@ module nmb_safe_central_tb;
   logic fault_clear;
   logic fault;
   fault_e fault_code;
+  fault_e primary_fault_code;
+  fault_e shadow_fault_code;
   logic fault_abort;
 
   nmb_safe_central #(
       .LOCK_W(LOCK_W)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .primary    (primary),
-      .shadow     (shadow),
-      .cmd_start  (cmd_start),
-      .group_fault(group_fault),
-      .link_error (link_error),
-      .fault_clear(fault_clear),
-      .fault      (fault),
-      .fault_code (fault_code),
-      .fault_abort(fault_abort)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .primary           (primary),
+      .shadow            (shadow),
+      .cmd_start         (cmd_start),
+      .group_fault       (group_fault),
+      .link_error        (link_error),
+      .fault_clear       (fault_clear),
+      .fault             (fault),
+      .fault_code        (fault_code),
+      .primary_fault_code(primary_fault_code),
+      .shadow_fault_code (shadow_fault_code),
+      .fault_abort       (fault_abort)
   );
 
   function automatic void error(string msg);
@@ -121,6 +125,13 @@ module nmb_safe_central_tb;
             expect_fault,
             expect_code,
             expect_abort
+            ));
+    if (primary_fault_code !== expect_code || shadow_fault_code !== expect_code)
+      error($sformatf(
+            "scheduler codes %0d %0d, expected %0d",
+            primary_fault_code,
+            shadow_fault_code,
+            expect_code
             ));
   endtask
 
