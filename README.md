@@ -1,6 +1,6 @@
 # Neapolis-MBIST
 
-Version 1.0.
+Version 1.1.
 
 Neapolis-MBIST is a memory built-in self-test, diagnosis and repair subsystem
 in SystemVerilog for up to 128 embedded SRAMs of up to 16K words by 144 bits,
@@ -97,6 +97,16 @@ eFuses, and a safety unit checks the controllers themselves.
 - Scheduling under a power budget with per-memory weights, and a serial ring
   with a CRC-16 in two check beats, sequence numbers, retry and per-group
   stop lines.
+- Signature mode for memories without compare data (memories 5 and 14 of the
+  small build, 13, 37 and 90 of the large build) and for every memory of a
+  RUN with the misr bit: every read answer of the job is folded into a MISR of
+  the build's widest word, and the signature is compared at the job's end
+  with an expected signature that SIGNATURE commands write in 48-bit chunks
+  with its setting key. The outcome is pass, fail or not tested, the
+  signature is fetched by DIAG, a failing signature is kept in the `SIG`
+  registers until a matching signature or a covering compare job clears it,
+  and the signature compare is checked against a forced mismatch in every
+  signature job. The element cost is that of compare mode.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst).
 
@@ -111,7 +121,10 @@ a `TARGET` line.
 | Element cost at the memory port, group 0 of the small build, latencies 1 to 3, non-power-of-two rows | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
 | Element cost at the top level | at most N x k + 8 cycles | N x k + 0 | `make test-top_element_cost` |
 | Fault location, 2,000 single faults (stuck-at, transition, coupling within and between words, address decoder), March C with all backgrounds, campaign build of small geometries in four processes | at least 98% located to exact address and bit | 100.00% (2,000 of 2,000) | `make test-top_campaign_0 test-top_campaign_32 test-top_campaign_63 test-top_campaign_94` |
-| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average, peak 24 | `make test-top_keyon` |
+| Element cost in signature mode at the memory port, group 0 of the small build | at most N x k + 8 cycles | N x k + 0 | `make test-group` |
+| Element cost in signature mode at the top level, RUN with the misr bit | at most N x k + 8 cycles | N x k + 0 | `make test-top_sig_element_cost` |
+| Signature detection, the 2,000 faults of the fault-location campaign in RUNs with the misr bit, March C with all backgrounds | (no target) faults whose signature differs from the model's fault-free one, by class, and every fault found by compare also changes the signature | 100.00% (2,000 of 2,000), none missed in any class, no compare fail with an unchanged signature | `make test-top_sig_campaign_0 test-top_sig_campaign_32 test-top_sig_campaign_63 test-top_sig_campaign_94` |
+| Key-on schedule, large build, RUN groups=0xFF alg=0 bg=ALL budget=24 after SIGNATURE commands write the model's expected signatures of memories 13, 37 and 90, light mode (test mode and drawn power followed, memory operations not checked) | at least 85% of the budget in use, never exceeded | 86.4% on average, peak 24 | `make test-top_keyon` |
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
