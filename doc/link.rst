@@ -393,6 +393,8 @@ A fragment fits when it answers what the centre has sent and sits in its
 place. A job result is expected from the first send of a job until the
 result is stored, a DIAG entry likewise for a DIAG request and a signature
 answer for a signature fetch, because a group has at most one of them open.
+A new job, DIAG request or fetch replaces the answer that the centre expects,
+so an answer to an earlier one that arrives afterwards is a protocol error.
 An event is expected at any time. A job result, a signature answer and an
 event are a single fragment with ``last`` set, and a DIAG entry takes
 ``FRAGMENTS`` fragments (2 in both builds) with ``last`` set on the final one
