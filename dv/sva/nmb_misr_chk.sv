@@ -261,8 +261,11 @@ module nmb_misr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     pending && since >= SINCE_W'(CHECK_FIRST) && since <= SINCE_W'(CHECK_LAST) |-> check_valid);
 
+  // Set by a test that forces the compare, for the span of the force
+  bit excuse_check_diff = 1'b0;
+
   a_check_diff :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || excuse_check_diff)
     check_valid |-> (check_diff | ~check_mask) == '1 &&
       check_mask == ref_chunk(
       {MISR_W{1'b1}}, 32'(since) - CHECK_FIRST

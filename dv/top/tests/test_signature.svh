@@ -1,9 +1,11 @@
 // Signature mode
 
-// Hierarchical name of the signature compare of group 0 that sig_check_stuck
-// holds at equal, and the value that holds it there. Both come from the
-// design's own notes.
-// `define NMB_SIG_COMPARE_PATH dut.g_group[0].u_group.u_misr.diff_q
+// Hierarchical name of the signature compare's difference register of group 0
+// that sig_check_stuck holds at equal, and the value that holds it there, from
+// the signature unit's design note
+`ifndef NMB_SIG_COMPARE_PATH
+`define NMB_SIG_COMPARE_PATH dut.g_group[0].u_group.u_misr.diff
+`endif
 `ifndef NMB_SIG_COMPARE_STUCK
 `define NMB_SIG_COMPARE_STUCK '0
 `endif
@@ -351,6 +353,7 @@ task automatic test_sig_check_stuck();
   setting       = env.sig_setting[mem];
   setting_known = env.sig_setting_known[mem];
 `ifdef NMB_SIG_COMPARE_PATH
+  dut.g_group[0].u_group.u_misr.u_misr_chk.excuse_check_diff = 1'b1;
   force `NMB_SIG_COMPARE_PATH = `NMB_SIG_COMPARE_STUCK;
 `else
   tb_error("sig_check_stuck: no hierarchical name of the signature compare is set for the force");
@@ -361,6 +364,7 @@ task automatic test_sig_check_stuck();
   wait_fault(FAULT_CHECK_MISSED, 2_000, "sig_check_stuck", seen);
 `ifdef NMB_SIG_COMPARE_PATH
   release `NMB_SIG_COMPARE_PATH;
+  dut.g_group[0].u_group.u_misr.u_misr_chk.excuse_check_diff = 1'b0;
 `endif
 
   // The job ends not tested with no last signature, and the flag stays
