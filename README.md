@@ -128,19 +128,19 @@ a `TARGET` line.
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
-and `make synth-large`, outside CI), of version 1.0 with every unit, described
+and `make synth-large`, outside CI), of version 1.1 with every unit, described
 in [syn/README.rst](syn/README.rst):
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
 |---|---|---|---|---|
-| small | 175,018 | 26,822 um2 | +35.7 ps | +106.0 ps |
-| large | 1,064,775 | 164,049 um2 | +1.3 ps | +3.0 ps |
+| small | 197,594 | 29,960 um2 | +6.8 ps | +77.6 ps |
+| large | 1,157,882 | 177,841 um2 | +1.7 ps | -12.1 ps |
 
-Both builds meet the clock by the layout estimate, which decides, and the
-ideal clock at every endpoint. The margin at the worst ideal-clock endpoints is
-thin and moves between runs: in the run before, of the RTL before the last
-scheduler change, the estimate was met but the fuse program's CRC missed the
-ideal clock by 47.3 ps. Every unit meets both corners after routing (below).
+Both builds meet the clock by the layout estimate, which decides, and both
+`make synth-small` and `make synth-large` exit 0. The small build meets the
+ideal clock at every endpoint. The large build misses it at one endpoint of
+the redundancy analysis, a unit unchanged since version 1.0 (see Known
+issues). Every unit meets both corners after routing (below).
 
 Layout of every unit of `syn/pnr/units.txt` (`make pnr`, outside CI), 11 units
 of the small build and 24 of the large build, on version 1.0: every net
@@ -156,14 +156,17 @@ so the layout runs unit by unit, the large build's group and scheduler by
 their parts. The figures of each unit are in
 [syn/README.rst](syn/README.rst).
 
-`make mutants` runs the 39 rows of `dv/mutants/table.tsv`, which are
-deliberate test bugs. Rows 18, 29, 31, 33, 36 and 45 left the table when their
-lines were rewritten (the engine's operation valid, the decoder's used-bit
-masks moved into the package, the scheduler's ring, the redundancy analysis's
-column test and the reset of the group watchdog). In the CI run of version
-1.0, 37 rows were killed by their catching test, and rows 8 (return-bus merge
-node bound) and 16 (link node fragment count) were proved equivalent on both
-builds, which waives them with the reason in the table. None survived.
+`make mutants` runs the 60 rows of `dv/mutants/table.tsv`, which are
+deliberate test bugs. Rows 18, 29, 31, 33, 36 and 45 of the first draws left
+the table when their lines were rewritten. Rows 46 to 66 were drawn for
+signature mode over the lines that it added or changed, three in each of the
+collar, engine, group, link, scheduler, group safety and signature units
+(`--changed-since`, see [dv/mutants/README.rst](dv/mutants/README.rst)). In
+the CI run of version 1.0, 37 rows were killed by their catching test, and rows
+8 (return-bus merge node bound) and 16 (link node fragment count) were proved
+equivalent on both builds, which waives them with the reason in the table. Of
+the new rows, run against their tests before this release, 18 are killed and
+rows 50, 53 and 66 survive (see Known issues).
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
@@ -211,6 +214,27 @@ names (`nmb_host_fifo.sv` belongs to host):
 | **total** | 1221 of 1263 (96.7%) | 1526 of 1542 (99.0%) |
 
 ## Known issues
+
+- Synthesis of the large build misses the ideal clock by 12.1 ps at one
+  endpoint of the redundancy analysis of group 1
+  (`u_bira.u_core_b.taken_col_equal[3]`, from the queue's empty flag through
+  the select of the lookup multiplexer), while the layout estimate, which
+  decides, is met (`make synth-large`). The unit is unchanged since version
+  1.0, and the path moves with the rest of the design: its best figure was
+  -2.9 ps, in the first run of signature mode. Two attempts did not close it,
+  and both are described in [syn/README.rst](syn/README.rst). The unit meets
+  setup and hold at both corners after routing (`make pnr`).
+- Three mutant rows of signature mode survive their tests, and the table
+  allows no more waivers. Row 66 (the REPAIR SOFT round counter counting down
+  from 1) is equivalent, because the counter is only compared with 1 and with
+  the round limit, and 1, 0, 3 gives the same decisions as 1, 2, 3. Row 53
+  (a node's signature answer no longer waiting behind a job result) differs
+  only when a group holds a job result and a signature answer at once, which
+  the centre never allows and reports as a link protocol error. Row 50 (a
+  group's SIGNATURE port ready while its signature unit holds a write back)
+  differs only when a SIGNATURE write reaches a memory during that memory's
+  own compare, which commands that run one at a time never cause at
+  `nmb_top`, and no group test drives that case yet.
 
 - Every top-level test on the large build and the four campaign parts run in the
   simulator alone, so their runs add nothing to the coverage figures. The
