@@ -1067,9 +1067,10 @@ package tb_top_env_pkg;
     bit              config_at_push;
     bit              image_at_result;
 
-    // Fail log entries of a memory whose job was stopped with a fault in it.
-    // A failing read returned after the stop may or may not be logged, so
-    // DIAG of such a memory is avoided until its group's log is cleared.
+    // Fail log entries of a memory whose job was stopped with a fault or a
+    // failing read in it. A failing read returned after the stop may or may
+    // not be logged, so DIAG of such a memory is avoided until its group's
+    // log is cleared.
     bit              log_uncertain[NUM_MEMS];
 
     // Completion records as the scheduler first offers them to the host,
@@ -1842,7 +1843,7 @@ package tb_top_env_pkg;
       else compare_job_ended(agent, run);
       if (repair_built && run.complete[m] && (!run.aborted || image_at_result) && !run.sig_mode[m])
         agent.analysis_due = 1;
-      if (run.aborted && !agent.fault_free()) log_uncertain[m] = 1;
+      if (run.aborted && (!agent.fault_free() || agent.job_failed)) log_uncertain[m] = 1;
       if (!run.complete[m] && !run.aborted && agent.iter != null && !light)
         tb_error($sformatf("mem %0d left test mode after %0d of %0d operations", m,
                            agent.iter.issued, agent.iter.total_ops()));

@@ -123,12 +123,13 @@ task automatic mix_abort(string why);
   mix.aborts++;
   mix.pushed++;
 
-  // Faulty memories of a stopped RUN have fail log entries that the test
-  // does not predict
+  // Faulty memories of a stopped RUN, and memories whose stopped job already
+  // failed, have fail log entries that the test does not predict
   foreach (env.runs[i]) begin
     if (env.runs[i].done) continue;
     foreach (env.runs[i].selected[m])
-      if (env.runs[i].selected[m] && !env.runs[i].complete[m] && !env.agents[m].fault_free())
+      if (env.runs[i].selected[m] && !env.runs[i].complete[m] &&
+          (!env.agents[m].fault_free() || (env.agents[m].run == env.runs[i] && env.agents[m].job_failed)))
         env.log_uncertain[m] = 1;
   end
   tb_note($sformatf("random: ABORT %s at cycle %0d, %0d commands outstanding, the oldest %s", why,
