@@ -308,6 +308,22 @@ Address decoder                 An entry at address A or B has a nonzero map
 ``report`` prints the count per class, the total rate and every miss grouped
 by class.
 
+The signature campaign (``sig_campaign`` in ``test_targets.svh``) places the
+same faults, run by run, in RUNs with the misr bit (RUN groups=0xFF alg=0
+bg=ALL misr), so every fault of the fault-location campaign is also run in
+signature mode. The fault-free signature of every memory is written once by
+SIGNATURE, because March C writes every word before its first read. Before
+each RUN, ``sig_campaign_walk`` runs March C on a copy of each memory's
+reference memory with its fault, folds every read into the model's signature
+and compares it with its expected word as a compare job would. A fault counts
+as detected when the design's RESULT outcome is a fail. The test also checks
+that the outcome is a fail exactly when the walked signature differs from the
+fault-free one, that the walk equals the signature folded by the memory agent
+during the job, and that DIAG streams that signature. Every fault whose walk
+fails by compare but keeps the fault-free signature is printed and fails the
+test. Functional traffic is off, so that the walk starts from the contents
+that the job finds.
+
 Self-test
 ~~~~~~~~~
 
@@ -863,8 +879,9 @@ with its reason under Known issues in the README.
 
 The five tests of the large build (``top_keyon``, ``top_fuse_retire``,
 ``top_infield_large``, ``top_infield_large_run`` and ``top_sig_groups_large``)
-and the four campaign
-parts (``top_campaign_0``, ``_32``, ``_63`` and ``_94``) run in the simulator
+and the eight campaign
+parts (``top_campaign_0``, ``_32``, ``_63`` and ``_94``, and
+``top_sig_campaign_0``, ``_32``, ``_63`` and ``_94``) run in the simulator
 alone, because Verilator takes over 20 minutes to compile the large build and
 the campaign build, far longer than the simulator takes to run them. Every
 other top-level test runs in both, and its Verilator run writes the coverage
@@ -878,6 +895,14 @@ operations, which the small-build tests cover. The run takes about 1.6 million
 cycles (``make test-top_keyon``), because memory 0 (16K words) alone needs
 10 x 16,384 x 9 = 1.47 million. It is the longest run of ``make test`` (see
 Build and run time).
+
+Memories 13, 37 and 90 of the large build have no compare data, so the key-on
+test first writes their expected signatures of March C with every background,
+each computed by ``predict_signature`` on the fault-free reference memory. The
+measurement starts at the RUN, as before. Light mode folds no read, so the
+model takes the signature of those three jobs from ``predict_signature`` too
+(Signature mode model, below). The RUN must count them as passed, and DIAG of
+each must stream exactly that signature.
 
 ============================ ==================================================
 Plusarg                      Meaning
@@ -971,6 +996,22 @@ forces the group's signature compare by the hierarchical name in the define
 ``NMB_SIG_COMPARE_PATH`` at the top of the file, and without it the test
 fails.
 
+The random tests draw signature work too. ``top_random_commands`` pushes
+SIGNATURE words of random chunks and keys, words that break each SIGNATURE
+rule, and gives one RUN in four the misr bit. Ahead of most RUNs that put a
+memory in signature mode it writes, for each such memory, the model's signature
+of the memory as it stands, the fault-free one, one with a bit flipped, all
+chunks but the last, or the key of another setting. A chunk or key that a stop
+left open is written again with its last value before the next RUN of that
+memory. Before ANALYZE, with no command outstanding, the test reads the SIG
+register of every memory whose flag a stop left open and takes its value,
+because whether the centre took that job's result is free. ``top_random_hosts``
+draws SIGNATURE words and RUNs by memory with the misr bit from both hosts, and
+puts two signature RUNs in three behind their expected signature. A JTAG
+SIGNATURE push that the full queue refuses is undone in the model, and the APB
+host pushes no ABORT while the JTAG host shifts in a signature RUN, because
+that RUN was drawn on the expected signatures as they stood.
+
 Where the specification leaves a choice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1040,8 +1081,8 @@ Binary                          -O1, CPU s     -O0, CPU s     Choice
 
 The review figures are for ``review_group`` alone, whose -O0 run was stopped
 after 600 s. The other binaries of the collar and link tests, and those of
-``rbus_merge``, ``repair``, ``safe_group`` and ``safe_central``, run for under
-a second in all, so they take -O0 as well. ``bira`` compiles at -O0 for the
+``misr``, ``rbus_merge``, ``repair``, ``safe_group`` and ``safe_central``, run
+for under a second in all, so they take -O0 as well. ``bira`` compiles at -O0 for the
 reason given in its ``test.mk``. Every other binary keeps -O1.
 
 Each binary also compiles the same objects of Verilator's run-time library,
@@ -1125,12 +1166,43 @@ In the CI run of version 1.0, on an otherwise idle machine, ``top_keyon``
 took 594 s of wall time and 805 CPU seconds, and the whole ``.ci/run`` took
 1,296 s.
 
+In version 1.1 the key-on test writes the expected signatures of memories 13,
+37 and 90 first. The three walks of ``predict_signature`` took well under a
+second of the simulator's time, and their SIGNATURE commands 1,071 cycles
+before the RUN. ``make sim-top_keyon/1`` then took 496 s of wall time and 684
+CPU seconds, at a load of about 5, for a RUN of 1,621,524 cycles.
+
+Campaign runs
+~~~~~~~~~~~~~
+
+Each campaign part runs about 3.8 million cycles, and the signature parts also
+walk every job in the model and read every signature back with DIAG. These
+are the times of ``make sim-top_campaign_N/1`` and
+``make sim-top_sig_campaign_N/1`` in version 1.1 on the shared machine, at a
+load of 4 to 7 with up to three runs side by side:
+
+======================= ======= ======= =======
+Part                    Faults  Wall, s CPU, s
+======================= ======= ======= =======
+``top_campaign_0``      512     108     123
+``top_campaign_32``     496     109     111
+``top_campaign_63``     496     98      110
+``top_campaign_94``     496     98      110
+``top_sig_campaign_0``  512     117     120
+``top_sig_campaign_32`` 496     114     115
+``top_sig_campaign_63`` 496     98      106
+``top_sig_campaign_94`` 496     98      113
+======================= ======= ======= =======
+
+The eight parts take about 15 CPU minutes in all and start with the key-on
+run, so on eight cores they end well before it.
+
 Order of the jobs
 ~~~~~~~~~~~~~~~~~
 
 Make starts prerequisites in their order, so ``make test`` lists the longest
 runs first (``FIRST_TESTS`` in the ``Makefile``: ``top_keyon``,
-``top_fuse_retire`` and the four campaign parts), then every Verilator build,
+``top_fuse_retire`` and the eight campaign parts), then every Verilator build,
 then the review and group tests (``EARLY_TESTS``), and then the rest. The
 review and group tests go ahead of the other unit tests because their
 Verilator builds and runs are the longest of the unit tests. In the earlier
