@@ -191,7 +191,8 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | Collar: memory port owned by one side, exact `func_busy`, no functional request lost, saved word written back at exit and in reset, every answer at its fixed latency, small build memories 9 and 14 | proved | proved, unbounded | `make formal` |
 | Engine watchdog: no wait without progress past `WATCHDOG`, only the exit after a give-up, job ended within `WATCHDOG` + 3 cycles of it, small build, any `WATCHDOG` from 64 | proved | proved, unbounded | `make formal` |
 | Engine watchdog: a job whose collar never answers ends, small build, any `WATCHDOG` from 64 | within 2 x `WATCHDOG` + 5 cycles of the job's start | proved, unbounded | `make formal` |
-| In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles) | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
+| In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles), algorithm 2 and a user algorithm of one read a word | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
+| Signature unit: the signature equals a reference fold of the job's read answers, each folded exactly once and in order, the compare answers pass exactly when key and every chunk match, the forced check's difference all ones, no write of the compared memory during the compare, no store after an abort, fetch answers from the reference, at 4 bits and in both builds (72 and 144 bits) | proved | proved, unbounded (induction, depth 3) | `make formal` |
 
 Coverage per unit (`make coverage`), from all 205 Verilator runs of
 `make test` in the same CI run. A unit is named by the second word of its file
