@@ -237,8 +237,8 @@ names (`nmb_host_fifo.sv` belongs to host):
   own compare, which commands that run one at a time never cause at
   `nmb_top`, and no group test drives that case yet.
 
-- Every top-level test on the large build and the four campaign parts run in the
-  simulator alone, so their runs add nothing to the coverage figures. The
+- Every top-level test on the large build and the eight campaign parts (fault
+  location and signature detection) run in the simulator alone, so their runs add nothing to the coverage figures. The
   reason is Verilator's compile time, over 20 minutes for the large build and
   for the campaign build. Those tests still pass or fail in every CI run, so
   this is a limit of the coverage figures only.
