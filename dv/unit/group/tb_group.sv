@@ -996,6 +996,70 @@ module tb_group;
     run_and_check(6, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1, "compare job after signature jobs");
   endtask
 
+  // A chunk write of the job's memory that arrives in the check, compare or
+  // store of its job is held until the unit takes it. The job in flight sees
+  // the old or the new expected signature whole, and the next job of the
+  // same setting sees the new one.
+  task automatic scenario_signature_compare_write();
+    int unsigned collar = 4;
+    longint unsigned seed = SEED + 370;
+    logic [SIG_CHUNKS*SIG_CHUNK_W-1:0] padded;
+    signature_t clean;
+    clean  = clean_signature(collar, seed, ALG_MARCH_C, 0, NUM_BG'(1));
+    padded = (SIG_CHUNKS * SIG_CHUNK_W)'(clean);
+    for (int offset = -1; offset <= int'(3 * SIG_CHUNKS + 4); offset++) begin
+      int unsigned chunk = (offset + 1) % int'(SIG_CHUNKS + 1);
+      bit key = (chunk == SIG_CHUNKS);
+      string label = (offset < 0) ? "chunk write during the fold" : $sformatf(
+          "chunk write %0d cycles after the finish", offset
+      );
+      jres_code_e old_code = key ? JR_NO_SIGNATURE : JR_FAIL;
+      logic [47:0] right;
+      logic [47:0] wrong;
+      jres_t res;
+      longint written;
+
+      // Write the expected signature with one chunk or the key wrong
+      right = key ? key_chunk(ALG_MARCH_C, 0, NUM_BG'(1)) : padded[chunk*SIG_CHUNK_W+:SIG_CHUNK_W];
+      wrong = key ? key_chunk(ALG_MARCH_C, 0, NUM_BG'(2)) : right ^ 48'h1;
+      reset_memory(collar, seed);
+      write_expected(collar, clean, ALG_MARCH_C, 0, NUM_BG'(1));
+      write_signature(collar, key ? SIG_KEY_CHUNK : chunk, wrong);
+
+      // Put the right chunk back while the job ends
+      send_job(collar, ALG_MARCH_C, 0, NUM_BG'(1), 1'b1, 1'b1);
+      fork
+        take_result(res);
+        begin
+          if (offset < 0) begin
+            repeat (20) @(posedge clk);
+          end else begin
+            do @(posedge clk); while (u_group.sig_bus.finish !== 1'b1);
+            repeat (offset) @(posedge clk);
+          end
+          write_signature(collar, key ? SIG_KEY_CHUNK : chunk, right);
+          written = cycle;
+        end
+      join
+      jobs_run++;
+      signature_jobs++;
+
+      // The job in flight saw one expected signature whole
+      if ((res.code != JR_PASS && res.code != old_code) || !res.signature ||
+          int'(res.collar) != collar) begin
+        error($sformatf(
+              "%s: result %s, expected JR_PASS or %s", label, res.code.name(), old_code.name()));
+      end
+      check_last_signature(collar, 1'b1, res.code == JR_PASS, clean, label);
+
+      // The next job passes on the chunk written back
+      reset_memory(collar, seed);
+      run_signature(collar, ALG_MARCH_C, 0, NUM_BG'(1), JR_PASS, label);
+      $display("[%0d] %s, %s: job in flight %s, write done at cycle %0d", cycle, label,
+               key ? "key" : $sformatf("chunk %0d", chunk), res.code.name(), written);
+    end
+  endtask
+
   initial begin
     errors = 0;
     job_finished = 1'b0;
@@ -1068,6 +1132,7 @@ module tb_group;
     scenario_signature_abort();
     scenario_signature_check();
     scenario_signature_beside();
+    scenario_signature_compare_write();
     scenario_reset();
 
     foreach (sram_registry[m]) begin
