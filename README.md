@@ -165,8 +165,8 @@ collar, engine, group, link, scheduler, group safety and signature units
 the CI run of version 1.0, 37 rows were killed by their catching test, and rows
 8 (return-bus merge node bound) and 16 (link node fragment count) were proved
 equivalent on both builds, which waives them with the reason in the table. Of
-the new rows, run against their tests before this release, 18 are killed and
-rows 50, 53 and 66 survive (see Known issues).
+the new rows, run against their tests before this release, 19 are killed and
+rows 53 and 66 survive (see Known issues).
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
@@ -225,17 +225,13 @@ names (`nmb_host_fifo.sv` belongs to host):
   -2.9 ps, in the first run of signature mode. Two attempts did not close it,
   and both are described in [syn/README.rst](syn/README.rst). The unit meets
   setup and hold at both corners after routing (`make pnr`).
-- Three mutant rows of signature mode survive their tests, and the table
+- Two mutant rows of signature mode survive their tests, and the table
   allows no more waivers. Row 66 (the REPAIR SOFT round counter counting down
   from 1) is equivalent, because the counter is only compared with 1 and with
   the round limit, and 1, 0, 3 gives the same decisions as 1, 2, 3. Row 53
   (a node's signature answer no longer waiting behind a job result) differs
   only when a group holds a job result and a signature answer at once, which
-  the centre never allows and reports as a link protocol error. Row 50 (a
-  group's SIGNATURE port ready while its signature unit holds a write back)
-  differs only when a SIGNATURE write reaches a memory during that memory's
-  own compare, which commands that run one at a time never cause at
-  `nmb_top`, and no group test drives that case yet.
+  the centre never allows and reports as a link protocol error.
 
 - Every top-level test on the large build and the eight campaign parts (fault
   location and signature detection) run in the simulator alone, so their runs add nothing to the coverage figures. The
