@@ -142,18 +142,20 @@ ideal clock at every endpoint. The large build misses it at one endpoint of
 the redundancy analysis, a unit unchanged since version 1.0 (see Known
 issues). Every unit meets both corners after routing (below).
 
-Layout of every unit of `syn/pnr/units.txt` (`make pnr`, outside CI), 11 units
-of the small build and 24 of the large build, on version 1.0: every net
-routed, no DRC violation from the router, no negative setup or hold slack at
-the slow and fast corners (worst setup slack +274.5 ps, worst hold slack
-+13.6 ps), and every routed netlist proved equal to its RTL. The synthesized
-netlist of the small build passes the smoke test (`make gate-smoke`) and
-leaves reset from unknown values with every control output known
-(`make gate-reset`), both run by `make pnr`. No layout of a whole build was
-run. The small build holds some 175,000 cells and the large build over a
-million, far past the 40,000 cells that one layout takes in reasonable time,
-so the layout runs unit by unit, the large build's group and scheduler by
-their parts. The figures of each unit are in
+Layout (`make pnr`, outside CI) of every unit of `syn/pnr/units.txt` that
+holds RTL changed by signature mode, 10 units of the small build and 18 of the
+large build, `nmb_misr` and `nmb_sched_sig` among them, on version 1.1: every
+net routed, no DRC violation from the router, no negative setup or hold slack
+at the slow and fast corners (worst setup slack +277.7 ps, worst hold slack
++13.8 ps), and every routed netlist proved equal to its RTL. The other units
+keep their layout of version 1.0, which passed the same checks. The
+synthesized netlist of the small build passes the smoke test
+(`make gate-smoke`) and leaves reset from unknown values with every control
+output known (`make gate-reset`), both run by `make pnr`. No layout of a whole
+build was run. The small build holds some 198,000 cells and the large build
+over a million, far past the 40,000 cells that one layout takes in reasonable
+time, so the layout runs unit by unit, the large build's group and scheduler
+by their parts. The figures of each unit are in
 [syn/README.rst](syn/README.rst).
 
 `make mutants` runs the 60 rows of `dv/mutants/table.tsv`, which are
