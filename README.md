@@ -179,9 +179,9 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.7% in total, lowest host 91.2%, from all 205 Verilator runs | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 99.0% in total, lowest repair 97.3%, from all 205 Verilator runs | `make coverage` |
-| Cover properties of the checkers | every one reached | 19 of 19, from all 205 Verilator runs | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 96.8% in total, lowest host 91.2%, from all 222 Verilator runs | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 98.8% in total, lowest repair 97.7%, from all 222 Verilator runs | `make coverage` |
+| Cover properties of the checkers, among them a signature job's pass, fail and no expected signature | every one reached | 30 of 30, from all 222 Verilator runs | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
@@ -196,25 +196,26 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles), algorithm 2 and a user algorithm of one read a word | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 | Signature unit: the signature equals a reference fold of the job's read answers, each folded exactly once and in order, the compare answers pass exactly when key and every chunk match, the forced check's difference all ones, no write of the compared memory during the compare, no store after an abort, fetch answers from the reference, at 4 bits and in both builds (72 and 144 bits) | proved | proved, unbounded (induction, depth 3) | `make formal` |
 
-Coverage per unit (`make coverage`), from all 205 Verilator runs of
+Coverage per unit (`make coverage`), from all 222 Verilator runs of
 `make test` in the same CI run. A unit is named by the second word of its file
 names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
 |---|---|---|
 | bira | 184 of 188 (97.9%) | 188 of 188 (100.0%) |
-| collar | 54 of 59 (91.5%) | 50 of 50 (100.0%) |
-| diag | 46 of 46 (100.0%) | 74 of 74 (100.0%) |
+| collar | 58 of 63 (92.1%) | 50 of 50 (100.0%) |
+| diag | 48 of 48 (100.0%) | 74 of 74 (100.0%) |
 | event | 16 of 16 (100.0%) | 12 of 12 (100.0%) |
 | group | 14 of 14 (100.0%) | 10 of 10 (100.0%) |
 | host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
 | lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
-| link | 71 of 71 (100.0%) | 141 of 142 (99.3%) |
-| march | 171 of 173 (98.8%) | 188 of 188 (100.0%) |
-| repair | 176 of 187 (94.1%) | 249 of 256 (97.3%) |
-| safe | 30 of 30 (100.0%) | 24 of 24 (100.0%) |
-| sched | 346 of 356 (97.2%) | 435 of 442 (98.4%) |
-| **total** | 1221 of 1263 (96.7%) | 1526 of 1542 (99.0%) |
+| link | 75 of 75 (100.0%) | 141 of 142 (99.3%) |
+| march | 184 of 191 (96.3%) | 200 of 202 (99.0%) |
+| misr | 40 of 40 (100.0%) | 66 of 66 (100.0%) |
+| repair | 176 of 187 (94.1%) | 252 of 258 (97.7%) |
+| safe | 37 of 37 (100.0%) | 30 of 30 (100.0%) |
+| sched | 388 of 395 (98.2%) | 494 of 504 (98.0%) |
+| **total** | 1333 of 1377 (96.8%) | 1672 of 1692 (98.8%) |
 
 ## Known issues
 
@@ -349,9 +350,10 @@ The checks that CI runs on every change:
 
     make -k -j$(nproc) formal test coverage mutants lint elab
 
-A full `.ci/run` of version 1.0 on a clean clone took 1,296 s of wall time
-(9,838 s user and 367 s system CPU time on 8 cores). The longest chain is the
-key-on run in the simulator (594 s).
+A full `.ci/run` of version 1.1 on a clean clone took 1,854 s of wall time
+(10,746 s user and 296 s system CPU time on 8 cores), on a machine that ran
+other simulations beside it for part of that time. The longest chain is the
+key-on run in the simulator (587 s).
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
