@@ -33,8 +33,10 @@ Link ``TIMEOUT`` in cycles     668               200
 
 Memory ``m`` is collar ``m % COLLARS_PER_GROUP`` of group
 ``m / COLLARS_PER_GROUP``. The geometry of every memory (rows, column mux,
-banks, width, read latency) is a constant of the build, listed in the build
-configuration package ``nmb_cfg``.
+banks, width, read latency) is a constant of the build, listed in the
+``GEOM`` table of the build configuration package ``nmb_cfg``, one
+``geom(rows, column mux, banks, width, read latency)`` entry per memory in
+memory order. That table is part of this specification.
 
 
 Ports
@@ -193,7 +195,10 @@ Repair port
 A spare row replaces every word of one row line, given as ``{bank, row}`` with
 the bank in the upper ``BANK_W`` bits and the row in the lower ``ROW_W`` bits
 of ``rep_row_addr``. A spare column replaces one data bit, given by
-``rep_col_bit``, in every word. The repair port is driven by the collars'
+``rep_col_bit``, in every word. Where an enabled spare row and an enabled
+spare column meet, the memory gives that bit from a cell of both spares, so a
+spare row covers the cells of a spare column on its line and a spare column
+those of a spare row on its bit. The repair port is driven by the collars'
 repair update registers. It changes only when a repair is applied, never while
 the repair chain shifts. A spare that is marked defective is never enabled.
 
@@ -928,12 +933,37 @@ Flag                Meaning
 =================== ==========================================================
 
 The entry also holds the memory's verdict, whether the memory was tested since
-its last confirmed repair, whether ANALYZE has reported it, and the settings of
-every RUN that found a fail in it since its last confirmed repair: the set of
-algorithms, the union of their background masks, and the ``start`` and pause
-length of the last such RUN. The ``used`` and ``defective`` flags are the
-allocation. A RUN starts each memory's analysis from it, so a fault that a
-later, weaker RUN misses is still repaired.
+its last confirmed repair, whether ANALYZE has reported it, and the failing
+settings, which are the settings of the RUN jobs that found a fail in the
+memory since its last confirmed repair. The ``used`` and ``defective`` flags
+are the allocation. A RUN starts each memory's analysis from it, so a fault
+that a later, weaker RUN misses is still repaired.
+
+The failing settings are kept in these fields, so that REPAIR SOFT can repeat
+each of them:
+
+=================== ==========================================================
+Field               Contents
+=================== ==========================================================
+March C             A flag set by a failing job of alg 0, and the union of the
+                    background masks of those jobs
+Transparent         A flag set by a failing job of alg 2. Such a setting is
+                    never re-tested.
+Slot 0, slot 1      Each a setting of alg 1 or alg 3: a used flag, the
+                    algorithm, ``start`` (zero for alg 1), the pause length,
+                    and the union of the background masks of the failing jobs
+                    with that algorithm, ``start`` and pause length
+Lost                A flag set by a failing job of alg 1 or 3 whose setting
+                    found no slot
+=================== ==========================================================
+
+A failing job of alg 1 or 3 adds its background mask to the used slot whose
+algorithm, ``start`` and pause length equal its own. If there is none, it takes
+the unused slot with the lower index, and if both slots are used, it sets the
+lost flag and its setting is not kept. The settings of a RUN with alg 1 always
+give ``start`` as zero, whatever the command word holds, and two RUNs of alg 3
+with the same ``start`` and different pause lengths are two settings, whether
+or not the user algorithm has a pause element.
 
 Analysis during RUN
 ~~~~~~~~~~~~~~~~~~~
@@ -992,7 +1022,8 @@ takes the new allocation, and its verdict becomes the worse of its old verdict
 and the job's, in the order clean, repairable, spares exhausted, unrepairable.
 The job clears the memory's analysed flag, so REPAIR SOFT applies a new
 allocation only after ANALYZE has reported it. A failing job adds its settings
-to the entry. A job that is aborted, refused or not tested leaves the entry as
+to the entry as given above, and a RUN with alg 2 adds every background of the
+build, which the VERDICT record shows. A job that is aborted, refused or not tested leaves the entry as
 it was. The job of a memory that is not tested by a RUN has no verdict.
 
 ANALYZE
@@ -1016,16 +1047,21 @@ repairable and confirms it by a re-test:
    every other collar takes its own repair register back unchanged. The bits
    that the chain returns are compared with the ``chain_used`` and
    ``chain_defective`` flags and lines of the image. A mismatch ends the
-   command with ``CHAIN_ERROR``.
-2. Every memory whose repair changed in the shift is tested again, once for
-   each algorithm in its failing settings, with the union of the failing
-   backgrounds, the memory's last failing ``start`` and pause length, and the
-   budget of the ``BUDGET`` register.
-3. A memory whose re-tests all pass is repaired. Its verdict becomes clean and
-   its failing settings and analysed flag are cleared. A memory whose re-test
-   fails takes the new verdict and allocation of that job (they are not merged
-   with the old verdict). If the new verdict is repairable, steps 1 to 3 are
-   repeated for it, for at most ``REPAIR_ROUNDS`` (3) rounds in all.
+   command with ``CHAIN_ERROR``. The shift runs in every round that has a
+   memory taking part, also when none of them has a setting to re-test.
+2. Every memory that takes part is tested again under the budget of the
+   ``BUDGET`` register, once with March C and the backgrounds of its March C
+   field when that flag is set, and once for each used slot with the slot's
+   algorithm, ``start``, pause length and backgrounds.
+3. A memory whose re-tests all pass is repaired. Its verdict becomes clean
+   and its failing settings and analysed flag are cleared. A memory whose lost
+   flag is set is never repaired, because one of its failing settings can't be
+   repeated: it counts as not run, like a memory with a re-test that was not
+   tested, even when every re-test passes. A memory whose re-test fails takes the new verdict and allocation
+   of that job (they are not merged with the old verdict) and keeps its
+   analysed flag and its failing settings. If the new verdict is repairable,
+   steps 1 to 3 are repeated for it, for at most ``REPAIR_ROUNDS`` (3) rounds
+   in all.
 
 A memory is never reported repaired unless it passed every re-test of the
 last round. After the command, one VERDICT record is written for every memory
@@ -1310,10 +1346,14 @@ Bits    Field       VERDICT
 49      analysed    ANALYZE reported the memory since its last RUN job
 48      repaired    REPAIR SOFT: the memory passed every re-test
 47:44   algs        Algorithms of the failing settings, bit a for alg a
-43:35   bg          Union of the failing background masks, zero above
-                    ``NUM_BG``
+                    (the March C and transparent flags and the algorithm of
+                    each used slot)
+43:35   bg          Union of the background masks of the failing settings,
+                    all ``NUM_BG`` backgrounds when the transparent flag is
+                    set, zero above ``NUM_BG``
 34      signature   The memory's signature-fail flag is set, and the
                     verdict field reads unrepairable
+33      lost        The lost flag of the failing settings
 ======= =========== ==========================================================
 
 ======= ================= ====================================================
@@ -1437,7 +1477,9 @@ A zero in ``FUSE_PROG``, ``FUSE_SENSE`` or either field of ``FUSE_RETRY``
 counts as 1.
 
 Memory outcomes in ``RESULT``: 0 none, 1 pass, 2 fail, 3 not tested, 4 over
-budget, 5 aborted. A RUN updates the entries of the memories it selects.
+budget, 5 aborted. A RUN updates the entries of the memories it selects. An
+entry whose outcome is not tested, over budget or aborted reads zero in its
+overflow and fail count fields.
 
 
 JTAG
@@ -1807,7 +1849,8 @@ adds one STATUS completion.
 A push made while the previous one is still crossing is dropped and reads as
 not accepted. When you keep the rules for the tester, this happens only while
 ``rst_n`` is low, where the first push waits, reads as pending, and reads as
-not accepted once ``rst_n`` rises.
+not accepted at a Capture-DR of ``CMD`` on the fifth or a later rising ``tck``
+edge after ``rst_n`` rises.
 
 Reading results by JTAG
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1964,17 +2007,21 @@ Repair commands
 - REPAIR SOFT takes part in a round with every analysed memory whose verdict is
   repairable (in later rounds, every memory whose re-test in the round before
   gave repairable). Each of them is re-tested, whether or not the shift changed
-  its repair. A memory whose failing settings hold none of the algorithms 0, 1
-  and 3 takes part without a re-test and counts as not run. The re-tests of a
-  round run as one pass per algorithm, in the order 0, 1, 3, each over the
-  memories whose failing settings hold that algorithm. A pass is dispatched
-  like a RUN under the ``BUDGET`` register, updates the ``RESULT`` entries of
-  its memories and clears the fail logs like a RUN. The backgrounds, ``start``
-  and pause length of each job are those of its memory's failing settings. A
-  memory whose re-test fails takes no further re-test in that round.
+  its repair. A memory whose failing settings hold neither the March C flag
+  nor a used slot takes part in the shift without a re-test and counts as not
+  run. The re-tests of a round run as three passes, in the order March C,
+  slot 0, slot 1, each over the memories of the round that hold that setting,
+  so the jobs of one slot pass can run different algorithms. A pass is
+  dispatched like a RUN under the ``BUDGET`` register, updates the ``RESULT``
+  entries of its memories and clears the fail logs like a RUN. The algorithm,
+  backgrounds, ``start`` and pause length of each job are those of its
+  memory's setting for the pass. A memory whose re-test fails takes no further
+  re-test in that round.
 - The three REPAIR SOFT counts do not overlap. A memory counts as not run when
   one of its re-tests was not tested (over budget, refused three times, its
-  group unreachable), and as not repaired when a re-test failed, also when the
+  group unreachable), when its lost flag is set and no re-test failed, or when
+  it has no setting to re-test, and as not repaired when a re-test failed, also
+  when the
   last round ends with it repairable. After a shift with ``CHAIN_ERROR`` no
   re-test of that round runs, and its memories count as not run.
 - ABORT in REPAIR SOFT waits for the step under way (a shift, or the sweep of a
