@@ -231,6 +231,14 @@ one more wait state than usual. ``penable`` is not checked.
 Resets
 ------
 
+``rst_n`` and ``por_n`` reach the units through a registered reset tree, so
+both act ``RESET_DELAY`` (2) ``clk`` cycles late. The ``clk`` domain is in
+reset from the second rising ``clk`` edge after the first edge that samples
+``rst_n`` or ``por_n`` low, up to the second rising edge after the first edge
+that samples both high, and every unit of the domain enters and leaves reset
+in the same cycle. Every rule of this page about the ``clk`` domain in reset,
+or about a reset that ends, refers to that interval.
+
 ``rst_n`` resets every register of the ``clk`` domain except the repair
 update registers of the collars, their segments of the repair chain and the
 collars' save state. A chain sequence starts with a capture of the update
