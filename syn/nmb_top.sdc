@@ -23,12 +23,25 @@ if {$has_tck} {
 # Leave room for clock jitter
 set_clock_uncertainty -setup 40 [get_clocks clk]
 
-# Cut the paths between the clocks. The TAP and the host's command queue meet
-# only through a request and acknowledge handshake on two-flop synchronizers,
-# and the data are held stable while the request is open.
+# Bound every path between clk and tck to one clk period. The receiving side
+# uses the held data at least two clk periods after the edge that launched
+# them, once the request has passed its synchronizer. The bound runs from clock
+# to clock so that it covers the paths to ports too, and it leaves out clock
+# latency, because the two clock trees have no phase relation.
 if {$has_tck} {
-  set_clock_groups -asynchronous -name jtag_crossing \
-    -group [get_clocks clk] -group [get_clocks tck]
+  set_max_delay $clk_period -ignore_clock_latency \
+    -from [get_clocks clk] -to [get_clocks tck]
+  set_max_delay $clk_period -ignore_clock_latency \
+    -from [get_clocks tck] -to [get_clocks clk]
+}
+
+# Leave hold between the clocks untimed. A crossing path ends either at the
+# first flop of a synchronizer, which may sample a change at any time, or at a
+# flop that loads the held data only after the request has passed the
+# synchronizer, and the data stay until the answer has come back.
+if {$has_tck} {
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 }
 
 # Budget every data port by default. A unit synthesized alone sees flops of its
