@@ -27,7 +27,7 @@ def corner_slacks(text):
     slacks = {}
     section = None
     for line in text.splitlines():
-        match = re.match(r"corner (\S+) (setup|hold)$", line)
+        match = re.match(r"corner (\S+) (setup|hold|crossing \S+ \S+)$", line)
         if match:
             section = (match.group(1), match.group(2))
             slacks[section] = []
@@ -44,6 +44,24 @@ def corner_slacks(text):
             if not values:
                 fail(f"no {check} slack for corner {corner} in the corner report")
             worst[(corner, check)] = min(values)
+    return worst, slacks
+
+
+def crossing_slacks(text, slacks):
+    """Return the worst slack between two clocks of every corner, or None."""
+    match = re.search(r"^clocks (\d+)$", text, re.M)
+    if not match:
+        fail("no clock count in the corner report")
+    clocks = int(match.group(1))
+    worst = {}
+    for corner in CORNERS:
+        pairs = [key[1] for key in slacks if key[0] == corner and key[1].startswith("crossing")]
+        if len(pairs) != clocks * (clocks - 1):
+            fail(f"{len(pairs)} clock pairs for corner {corner} in the corner report")
+        for pair in pairs:
+            if not slacks[(corner, pair)]:
+                fail(f"no timed path for {pair} at corner {corner}")
+        worst[corner] = min((min(slacks[(corner, pair)]) for pair in pairs), default=None)
     return worst
 
 
@@ -66,7 +84,8 @@ def main():
 
     # Read the worst slack of each corner
     corners = read(args.reports / "6_corners.rpt")
-    worst = corner_slacks(corners)
+    worst, slacks = corner_slacks(corners)
+    crossing = crossing_slacks(corners, slacks)
 
     # Read the routing status
     match = re.search(r"^nets routed (\d+) unrouted (\d+)$", corners, re.M)
@@ -104,6 +123,8 @@ def main():
     }
     for (corner, check), slack in worst.items():
         figures[f"{check}_{corner}"] = f"{slack:.1f}"
+    for corner, slack in crossing.items():
+        figures[f"crossing_{corner}"] = "none" if slack is None else f"{slack:.1f}"
     figures.update({
         "drc": max(drc, drc_listed),
         "nets_routed": routed,
@@ -125,6 +146,9 @@ def main():
     for (corner, check), slack in worst.items():
         if slack < 0:
             errors.append(f"{check} slack {slack:.1f} ps at {corner}")
+    for corner, slack in crossing.items():
+        if slack is not None and slack < 0:
+            errors.append(f"crossing slack {slack:.1f} ps at {corner}")
     if errors:
         fail(", ".join(errors))
     print("check: passed")

@@ -18,6 +18,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Report the worst path between every two clocks of each corner
+set clocks [all_clocks]
+append_line $report_file "clocks [llength $clocks]"
+foreach corner $::env(CORNERS) {
+  foreach launch $clocks {
+    foreach capture $clocks {
+      if {$launch eq $capture} {
+        continue
+      }
+      append_line $report_file "corner $corner crossing [get_name $launch] [get_name $capture]"
+      report_checks -path_delay max -from $launch -to $capture -corner $corner \
+        -group_path_count 1 -format end >> $report_file
+    }
+  }
+}
+
 # Count the signal nets that join two pins or more, with and without wire
 set block [ord::get_db_block]
 set routed 0
