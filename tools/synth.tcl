@@ -167,6 +167,41 @@ regexp {cells ([0-9]+)} $results -> cells
 regexp {registers ([0-9]+)} $results -> registers
 regexp {area ([0-9.]+)} $results -> area
 
+# Time the paths between every two clocks, which the constraints bound. A
+# pair of clocks without a timed path fails the run, because a crossing whose
+# bound was lost looks the same.
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_name $clock]
+}
+set crossing none
+set crossing_missing {}
+if {[llength $clock_names] > 1} {
+  close [open $out/crossing.txt w]
+  foreach launch $clock_names {
+    foreach capture $clock_names {
+      if {$launch eq $capture} {
+        continue
+      }
+      set before [file size $out/crossing.txt]
+      report_checks -from [get_clocks $launch] -to [get_clocks $capture] -path_count 1 \
+        >> $out/crossing.txt
+      set channel [open $out/crossing.txt r]
+      seek $channel $before
+      set text [read $channel]
+      close $channel
+      if {![regexp {Endpoint \S+, slack (-?[0-9.]+)} $text -> slack]} {
+        lappend crossing_missing "$launch to $capture"
+      } elseif {$crossing eq "none" || $slack < $crossing} {
+        set crossing $slack
+      }
+    }
+  }
+  if {$crossing ne "none"} {
+    set crossing [format %.1f $crossing]
+  }
+}
+
 set ideal [worst_slack -max]
 if {$ideal >= 1e29} {
   set ideal none
@@ -181,7 +216,7 @@ if {[dict get $options free_period]} {
   set period_kind aim_period
 }
 set summary "top $top cells $cells registers $registers area $area $period_kind $period"
-append summary " estimate_slack $worst ideal_slack $ideal"
+append summary " estimate_slack $worst ideal_slack $ideal crossing_slack $crossing"
 set channel [open $out/summary.txt w]
 puts $channel $summary
 close $channel
@@ -231,9 +266,17 @@ foreach row [lsort -real -index 1 $rows] {
 }
 close $channel
 
-# Fail on a missed clock, so that the path is mended in the RTL
+# Fail on a missed clock or crossing bound, so that the path is mended in the RTL
 if {![dict get $options free_period] && $worst ne "none" && $worst < 0} {
   puts "synth: FAILED, $top misses the clock by [expr {-$worst}] ps (see $out/estimate.txt)"
+  exit 1
+}
+if {[llength $crossing_missing] > 0} {
+  puts "synth: FAILED, no timed path from [join $crossing_missing {, }] (see $out/crossing.txt)"
+  exit 1
+}
+if {![dict get $options free_period] && $crossing ne "none" && $crossing < 0} {
+  puts "synth: FAILED, $top misses the crossing bound by [expr {-$crossing}] ps (see $out/crossing.txt)"
   exit 1
 }
 puts "synth: done"
