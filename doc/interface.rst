@@ -143,7 +143,7 @@ Port                   Dir   Width         Description
 Outputs in reset
 ~~~~~~~~~~~~~~~~
 
-While the ``clk`` domain is in reset (``rst_n`` or ``por_n`` low), ``irq``,
+While the ``clk`` domain is in reset (see Resets), ``irq``,
 ``fault``, ``fault_code``, ``repair_ready``, ``repair_error``, ``pready``,
 ``pslverr``, ``prdata`` and the fuse outputs are zero. From the second cycle
 of a reset the collars keep their memory ports on the functional side, so
@@ -246,7 +246,7 @@ registers, so a segment's value left from before the reset is never seen. The co
 queue, the result FIFO and every job are lost, and every collar returns to
 functional mode. A collar that holds a word inverted by a transparent test
 keeps ``func_busy`` high until it has written the saved word back, which it
-does while ``rst_n`` is low, and then lowers ``func_busy``. ``rst_n`` must
+does while the domain is in reset, and then lowers ``func_busy``. ``rst_n`` must
 stay low for at least two ``clk`` cycles with ``clk`` running.
 
 A reset of the ``clk`` domain does not reset the TAP. A JTAG command is pushed
@@ -258,8 +258,8 @@ result register while the ``clk`` domain is in reset takes no record.
 
 ``por_n`` is the power-on reset. It must be low whenever power comes up. It
 resets everything that ``rst_n`` resets, and also clears the repair update
-registers, the chain segments and the collars' save state. The ``clk`` domain is in reset while
-either of the two is low.
+registers, the chain segments and the collars' save state. Either of the two
+puts the ``clk`` domain in reset, for the interval given above.
 
 ``trst_n``, or five ``tck`` cycles with ``tms`` high, resets the TAP to
 Test-Logic-Reset with IDCODE selected. The ``clk`` domain is not affected. A
@@ -586,7 +586,7 @@ Window times
 ^^^^^^^^^^^^
 
 The central unit and every group count ``clk`` cycles in a 32-bit time base
-that is zero in the first cycle after ``rst_n`` ends and wraps at 2^32, so all
+that is zero in the first cycle after the reset of the ``clk`` domain ends and wraps at 2^32, so all
 of them hold the same value in every cycle. When INFIELD is decoded at time t,
 group g has its first window time at
 ``t + INFIELD_START_DELAY + g x (P >> log2(NUM_GROUPS))``, with
@@ -968,8 +968,9 @@ Lost                A flag set by a failing job of alg 1 or 3 whose setting
 A failing job of alg 1 or 3 adds its background mask to the used slot whose
 algorithm, ``start`` and pause length equal its own. If there is none, it takes
 the unused slot with the lower index, and if both slots are used, it sets the
-lost flag and its setting is not kept. The settings of a RUN with alg 1 always
-give ``start`` as zero, whatever the command word holds, and two RUNs of alg 3
+lost flag and its setting is not kept. The pause length of a setting is P of the failing job as given under Pauses,
+so a RUN whose ``pause`` field is 0 keeps the ``PAUSE`` register's value.
+The settings of a RUN with alg 1 give ``start`` as zero, and two RUNs of alg 3
 with the same ``start`` and different pause lengths are two settings, whether
 or not the user algorithm has a pause element.
 
@@ -1167,7 +1168,8 @@ failing settings are cleared. The completion payload gives the committed
 segments applied, the uncommitted segments skipped, the loads made (saturating
 at 3) and the first free word. A failed load completes with ``FUSE_ERROR``.
 
-The same load runs by itself at the end of ``por_n``. Commands queued
+The same load runs by itself at the end of every reset of the ``clk`` domain
+in which ``por_n`` was low. Commands queued
 meanwhile wait. ``repair_ready`` rises when the load and its shift are done,
 with ``repair_error`` high if the load failed. A FUSE LOAD command lowers
 ``repair_ready`` while it runs and sets ``repair_error`` from its own result.
@@ -1824,7 +1826,7 @@ its answer passes two flops back into ``tck`` by the second edge and the
 request falls at the third. The release takes three more edges the same way.
 The rules for the tester under JTAG keep a margin of two cycles over this.
 After ``rst_n`` the ``clk`` side acts on a request only once it has seen it
-low. A request that is already high when ``rst_n`` rises, for example from a
+low. A request that is already high when the reset ends, for example from a
 TAP that powered up with random state and a stopped ``tck``, is answered as not
 accepted. It pushes nothing, takes no record and does not set
 ``jtag_overflow``. Each request carries a one-bit id that toggles from one
@@ -1891,7 +1893,7 @@ after the previous capture of         record that the earlier capture asked
 ``RESULT``                            for is then returned by the next capture
 APB between a ``RES_LO`` and a        The request waits until the next APB
 ``RES_HI`` read                       transfer completes, then takes the head
-Capture while ``rst_n`` is low        The slot is returned as usual. The
+Capture while ``clk`` is in reset     The slot is returned as usual. The
                                       request takes nothing, and the next
                                       capture loads EMPTY
 TAP reset by ``tms``, or a change of  The slot keeps its record for the next
