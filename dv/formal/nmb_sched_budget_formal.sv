@@ -14,6 +14,7 @@ module nmb_sched_budget_formal
     input logic   [     MEM_W-1:0]             run_mem,
     input logic   [  BUDGET_W-1:0]             run_budget,
     input logic                                run_retest,
+    input retest_pass_e                        run_pass,
     input logic   [  NUM_MEMS-1:0]             run_mask,
     input logic   [NUM_GROUPS-1:0][WORK_W-1:0] run_work,
     input logic                                abort,
@@ -55,7 +56,7 @@ module nmb_sched_budget_formal
   logic                    upd_retest;
   verdict_e                upd_verdict;
   repair_t                 upd_repair;
-  settings_t               upd_settings;
+  job_setting_t            upd_setting;
   logic                    wr_en;
   logic [       MEM_W-1:0] wr_mem;
   outcome_e                wr_outcome;
@@ -81,6 +82,7 @@ module nmb_sched_budget_formal
       .run_budget     (run_budget),
       .run_job        ('0),
       .run_retest     (run_retest),
+      .run_pass       (run_pass),
       .run_mask       (run_mask),
       .run_work       (run_work),
       .abort          (abort),
@@ -115,7 +117,7 @@ module nmb_sched_budget_formal
       .upd_retest     (upd_retest),
       .upd_verdict    (upd_verdict),
       .upd_repair     (upd_repair),
-      .upd_settings   (upd_settings),
+      .upd_setting    (upd_setting),
       .upd_idle       (upd_idle),
       .wr_en          (wr_en),
       .wr_mem         (wr_mem),

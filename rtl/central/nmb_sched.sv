@@ -69,7 +69,7 @@ module nmb_sched
   logic [BUDGET_W-1:0] pass_budget;
   job_t pass_job;
   logic rt_start;
-  alg_e rt_alg;
+  retest_pass_e rt_pass;
   logic [NUM_MEMS-1:0] rt_mask;
   logic [NUM_GROUPS-1:0][WORK_W-1:0] rt_work;
 
@@ -86,7 +86,7 @@ module nmb_sched
   logic upd_retest;
   verdict_e upd_verdict;
   repair_t upd_repair;
-  settings_t upd_settings;
+  job_setting_t upd_setting;
   logic upd_idle;
   logic seq_rd_valid;
   logic [MEM_W-1:0] seq_rd_mem;
@@ -363,16 +363,11 @@ module nmb_sched
   );
 
   // Start a RUN, or a re-test pass of REPAIR SOFT under the default budget
-  assign pass_start  = run_start || rt_start;
+  assign pass_start = run_start || rt_start;
   assign pass_budget = rt_start ? budget : run_budget;
 
-  always_comb begin
-    pass_job = run_job;
-    if (rt_start) begin
-      pass_job = '0;
-      pass_job.alg = rt_alg;
-    end
-  end
+  // A re-test job takes its setting from the memory's image entry
+  assign pass_job = rt_start ? '0 : run_job;
 
   nmb_sched_dispatch u_dispatch (
       .clk            (clk),
@@ -384,6 +379,7 @@ module nmb_sched
       .run_budget     (pass_budget),
       .run_job        (pass_job),
       .run_retest     (rt_start),
+      .run_pass       (rt_pass),
       .run_mask       (rt_mask),
       .run_work       (rt_work),
       .abort          (abort_any),
@@ -418,7 +414,7 @@ module nmb_sched
       .upd_retest     (upd_retest),
       .upd_verdict    (upd_verdict),
       .upd_repair     (upd_repair),
-      .upd_settings   (upd_settings),
+      .upd_setting    (upd_setting),
       .upd_idle       (upd_idle),
       .wr_en          (tw_en),
       .wr_mem         (tw_mem),
@@ -489,7 +485,7 @@ module nmb_sched
       .upd_retest       (upd_retest),
       .upd_verdict      (upd_verdict),
       .upd_repair       (upd_repair),
-      .upd_settings     (upd_settings),
+      .upd_setting      (upd_setting),
       .upd_idle         (upd_idle),
       .seq_rd_valid     (seq_rd_valid),
       .seq_rd_mem       (seq_rd_mem),
@@ -532,7 +528,7 @@ module nmb_sched
       .op_code      (repair.done_code),
       .op_info      (repair.done_info),
       .rt_start     (rt_start),
-      .rt_alg       (rt_alg),
+      .rt_pass      (rt_pass),
       .rt_mask      (rt_mask),
       .rt_work      (rt_work),
       .rt_done      (run_done),

@@ -10,18 +10,19 @@ module nmb_sched_dispatch
     input logic rst_n,
 
     // RUN control
-    input  logic                                run_start,
-    input  logic   [NUM_GROUPS-1:0]             run_groups,
-    input  logic                                run_by_mem,
-    input  logic   [     MEM_W-1:0]             run_mem,
-    input  logic   [  BUDGET_W-1:0]             run_budget,
-    input  job_t                                run_job,
-    input  logic                                run_retest,
-    input  logic   [  NUM_MEMS-1:0]             run_mask,
-    input  logic   [NUM_GROUPS-1:0][WORK_W-1:0] run_work,
-    input  logic                                abort,
-    output logic                                run_done,
-    output tally_t                              tally,
+    input  logic                                      run_start,
+    input  logic         [NUM_GROUPS-1:0]             run_groups,
+    input  logic                                      run_by_mem,
+    input  logic         [     MEM_W-1:0]             run_mem,
+    input  logic         [  BUDGET_W-1:0]             run_budget,
+    input  job_t                                      run_job,
+    input  logic                                      run_retest,
+    input  retest_pass_e                              run_pass,
+    input  logic         [  NUM_MEMS-1:0]             run_mask,
+    input  logic         [NUM_GROUPS-1:0][WORK_W-1:0] run_work,
+    input  logic                                      abort,
+    output logic                                      run_done,
+    output tally_t                                    tally,
 
     // Weights
     input logic [NUM_MEMS-1:0][WEIGHT_W-1:0] weight,
@@ -49,23 +50,23 @@ module nmb_sched_dispatch
     output logic                res_ready,
 
     // Repair image
-    output logic                  image_flush,
-    output logic                  want_valid,
-    output logic      [MEM_W-1:0] want_mem,
-    input  logic                  have,
+    output logic                     image_flush,
+    output logic                     want_valid,
+    output logic         [MEM_W-1:0] want_mem,
+    input  logic                     have,
     // verilator lint_off UNUSEDSIGNAL
-    // A job takes the allocation and failing settings of its entry, not the verdict flags
-    input  image_t                have_entry,
+    // A job takes the allocation and a failing setting of its entry, not the verdict flags
+    input  image_t                   have_entry,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                  upd_valid,
-    input  logic                  upd_ready,
-    output logic      [MEM_W-1:0] upd_mem,
-    output logic                  upd_failed,
-    output logic                  upd_retest,
-    output verdict_e              upd_verdict,
-    output repair_t               upd_repair,
-    output settings_t             upd_settings,
-    input  logic                  upd_idle,
+    output logic                     upd_valid,
+    input  logic                     upd_ready,
+    output logic         [MEM_W-1:0] upd_mem,
+    output logic                     upd_failed,
+    output logic                     upd_retest,
+    output verdict_e                 upd_verdict,
+    output repair_t                  upd_repair,
+    output job_setting_t             upd_setting,
+    input  logic                     upd_idle,
 
     // Result table
     output logic                             wr_en,
@@ -105,6 +106,7 @@ module nmb_sched_dispatch
   logic held_old;
   job_t job_q;
   logic retest;
+  retest_pass_e retest_pass;
   logic ending;
 
   logic [NUM_GROUPS-1:0][CPG-1:0] pending;
@@ -289,7 +291,16 @@ module nmb_sched_dispatch
   assign want_valid = active && !sweeping && dispatch_sel.valid;
   assign want_mem = {dispatch_sel.group, dispatch_sel.collar};
 
-  // Start from the kept allocation, and re-test with the memory's failing settings
+  // Take the memory's failing setting of the re-test pass
+  slot_key_t retest_key;
+  logic [NUM_BG-1:0] retest_bg;
+
+  assign retest_key = (retest_pass == RT_SLOT_1) ? have_entry.failing.slots[1].key :
+      have_entry.failing.slots[0].key;
+  assign retest_bg = (retest_pass == RT_SLOT_1) ? have_entry.failing.slots[1].bg_mask :
+      have_entry.failing.slots[0].bg_mask;
+
+  // Start from the kept allocation, and re-test with the memory's failing setting
   always_comb begin
     job = job_q;
     job.collar = dispatch_sel.collar;
@@ -305,10 +316,16 @@ module nmb_sched_dispatch
       job.kept.cols[i].defective = have_entry.cols[i].state.defective;
       job.kept.cols[i].bit_index = have_entry.cols[i].bit_index;
     end
-    if (retest) begin
-      job.bg_mask = have_entry.failing.bg_mask;
-      job.start   = have_entry.failing.start;
-      job.pause   = have_entry.failing.pause;
+    if (retest && (retest_pass == RT_MARCH_C)) begin
+      job.alg     = ALG_MARCH_C;
+      job.bg_mask = have_entry.failing.march_c_bg;
+      job.start   = '0;
+      job.pause   = '0;
+    end else if (retest) begin
+      job.alg     = retest_key.user ? ALG_USER : ALG_MARCH_9N;
+      job.bg_mask = retest_bg;
+      job.start   = retest_key.start;
+      job.pause   = retest_key.pause;
     end
   end
   assign job_group = dispatch_sel.group;
@@ -339,12 +356,12 @@ module nmb_sched_dispatch
   assign upd_retest = retest;
   assign upd_verdict = res.verdict;
   assign upd_repair = res.repair;
+  // A failing setting of alg 1 always has start zero
   always_comb begin
-    upd_settings = '0;
-    upd_settings.algs[job_q.alg] = 1'b1;
-    upd_settings.bg_mask = job_q.bg_mask;
-    upd_settings.start = job_q.start;
-    upd_settings.pause = job_q.pause;
+    upd_setting.alg = job_q.alg;
+    upd_setting.start = (job_q.alg == ALG_MARCH_9N) ? '0 : job_q.start;
+    upd_setting.pause = job_q.pause;
+    upd_setting.bg_mask = job_q.bg_mask;
   end
   assign res_requeue = (res.code == JR_REFUSED) &&
       (refusals[res_group][res.collar] < 2'(BUSY_RETRIES));
@@ -540,6 +557,7 @@ module nmb_sched_dispatch
       held_old <= 1'b0;
       job_q <= '0;
       retest <= 1'b0;
+      retest_pass <= RT_MARCH_C;
       ending <= 1'b0;
       budget <= '0;
       pending <= '0;
@@ -575,6 +593,7 @@ module nmb_sched_dispatch
         active <= 1'b1;
         job_q <= run_job;
         retest <= run_retest;
+        retest_pass <= run_pass;
         budget <= run_budget;
         queued <= '0;
         refusals <= '0;

@@ -27,15 +27,15 @@ module nmb_sched_image
     output image_t             have_entry,
 
     // Job results
-    input  logic                  upd_valid,
-    output logic                  upd_ready,
-    input  logic      [MEM_W-1:0] upd_mem,
-    input  logic                  upd_failed,
-    input  logic                  upd_retest,
-    input  verdict_e              upd_verdict,
-    input  repair_t               upd_repair,
-    input  settings_t             upd_settings,
-    output logic                  upd_idle,
+    input  logic                     upd_valid,
+    output logic                     upd_ready,
+    input  logic         [MEM_W-1:0] upd_mem,
+    input  logic                     upd_failed,
+    input  logic                     upd_retest,
+    input  verdict_e                 upd_verdict,
+    input  repair_t                  upd_repair,
+    input  job_setting_t             upd_setting,
+    output logic                     upd_idle,
 
     // Command sequences
     input  logic               seq_rd_valid,
@@ -56,10 +56,11 @@ module nmb_sched_image
     OWN_PREFETCH
   } owner_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     UP_IDLE,
     UP_READ,
     UP_WAIT,
+    UP_MERGE,
     UP_WRITE
   } update_state_e;
 
@@ -79,11 +80,17 @@ module nmb_sched_image
   logic up_retest;
   verdict_e up_verdict;
   repair_t up_repair;
-  settings_t up_settings;
+  job_setting_t up_setting;
   image_t up_entry;
+  slot_key_t up_key;
+  logic [SETTING_SLOTS-1:0] up_hit;
+
+  assign up_key.user = (up_setting.alg == ALG_USER);
+  assign up_key.start = up_setting.start;
+  assign up_key.pause = up_setting.pause;
 
   assign upd_ready = (up_state == UP_IDLE);
-  assign upd_idle  = (up_state == UP_IDLE);
+  assign upd_idle = (up_state == UP_IDLE);
 
   // Keep one prefetched entry
   logic buf_valid;
@@ -130,9 +137,49 @@ module nmb_sched_image
 
   assign wr_fire = wr_valid && wr_ready;
 
+  // Add a failing job's setting to the failing settings. A setting of alg 1 or 3 joins the slot
+  // that it hit, or takes the lowest free slot, or is lost.
+  function automatic settings_t failing_merged(settings_t old, job_setting_t setting,
+                                               logic [SETTING_SLOTS-1:0] hit);
+    settings_t failing;
+    slot_t fresh;
+    logic placed;
+    failing = old;
+    fresh.used = 1'b1;
+    fresh.key.user = (setting.alg == ALG_USER);
+    fresh.key.start = setting.start;
+    fresh.key.pause = setting.pause;
+    fresh.bg_mask = setting.bg_mask;
+    placed = 1'b0;
+    unique case (setting.alg)
+      ALG_MARCH_C: begin
+        failing.march_c = 1'b1;
+        failing.march_c_bg = old.march_c_bg | setting.bg_mask;
+      end
+      ALG_TRANSPARENT: failing.transparent = 1'b1;
+      default: begin
+        for (int unsigned s = 0; s < SETTING_SLOTS; s++) begin
+          if (!placed && hit[s]) begin
+            failing.slots[s].bg_mask = old.slots[s].bg_mask | setting.bg_mask;
+            placed = 1'b1;
+          end
+        end
+        for (int unsigned s = 0; s < SETTING_SLOTS; s++) begin
+          if (!placed && !old.slots[s].used) begin
+            failing.slots[s] = fresh;
+            placed = 1'b1;
+          end
+        end
+        if (!placed) failing.lost = 1'b1;
+      end
+    endcase
+    return failing;
+  endfunction
+
   // Merge a job result into the entry
   function automatic image_t merged(image_t old, logic failed, logic retest, verdict_e verdict,
-                                    repair_t alloc, settings_t settings);
+                                    repair_t alloc, job_setting_t setting,
+                                    logic [SETTING_SLOTS-1:0] hit);
     image_t entry;
     entry = old;
     for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
@@ -153,12 +200,7 @@ module nmb_sched_image
       if (verdict > old.verdict) entry.verdict = verdict;
       entry.tested   = 1'b1;
       entry.analysed = 1'b0;
-      if (failed) begin
-        entry.failing.algs = old.failing.algs | settings.algs;
-        entry.failing.bg_mask = old.failing.bg_mask | settings.bg_mask;
-        entry.failing.start = settings.start;
-        entry.failing.pause = settings.pause;
-      end
+      if (failed) entry.failing = failing_merged(old.failing, setting, hit);
     end
     return entry;
   endfunction
@@ -186,8 +228,9 @@ module nmb_sched_image
       up_retest <= 1'b0;
       up_verdict <= VD_CLEAN;
       up_repair <= '0;
-      up_settings <= '0;
+      up_setting <= '0;
       up_entry <= '0;
+      up_hit <= '0;
     end else begin
       // Track the read in flight
       if (rd_valid && rd_ready) begin
@@ -220,19 +263,29 @@ module nmb_sched_image
             up_retest <= upd_retest;
             up_verdict <= upd_verdict;
             up_repair <= upd_repair;
-            up_settings <= upd_settings;
+            up_setting <= upd_setting;
             up_state <= UP_READ;
           end
         end
         UP_READ: begin
           if (rd_update && rd_ready) up_state <= UP_WAIT;
         end
+        // Compare the slot keys as the entry arrives, and merge from registers in the next cycle
         UP_WAIT: begin
           if (rd_data_valid) begin
-            up_entry   <= merged(rd_data, up_failed, up_retest, up_verdict, up_repair, up_settings);
-            up_writing <= 1'b1;
-            up_state   <= UP_WRITE;
+            up_entry <= rd_data;
+            for (int unsigned s = 0; s < SETTING_SLOTS; s++) begin
+              up_hit[s] <= rd_data.failing.slots[s].used && (rd_data.failing.slots[s].key == up_key);
+            end
+            up_state <= UP_MERGE;
           end
+        end
+        UP_MERGE: begin
+          up_entry <= merged(
+              up_entry, up_failed, up_retest, up_verdict, up_repair, up_setting, up_hit
+          );
+          up_writing <= 1'b1;
+          up_state <= UP_WRITE;
         end
         UP_WRITE: begin
           if (wr_ready) begin

@@ -208,6 +208,21 @@ package nmb_sched_pkg;
         ((failing.bg_mask & ~job.bg_mask) == '0);
   endfunction
 
+  // Setting of one failing RUN job, as it merges into the failing settings
+  typedef struct packed {
+    alg_e                alg;
+    logic [UCODE_AW-1:0] start;
+    logic [PAUSE_W-1:0]  pause;
+    logic [NUM_BG-1:0]   bg_mask;
+  } job_setting_t;
+
+  // Re-test passes of a REPAIR SOFT round, in their order
+  typedef enum logic [1:0] {
+    RT_MARCH_C = 2'd0,
+    RT_SLOT_0  = 2'd1,
+    RT_SLOT_1  = 2'd2
+  } retest_pass_e;
+
   // One RESULT table entry
   typedef struct packed {
     logic [JOB_FAILS_W-1:0] fails;

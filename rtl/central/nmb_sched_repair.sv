@@ -43,11 +43,11 @@ module nmb_sched_repair
     input  logic       [31:0] op_info,
 
     // Re-test passes through the dispatcher
-    output logic                              rt_start,
-    output alg_e                              rt_alg,
-    output logic [  NUM_MEMS-1:0]             rt_mask,
-    output logic [NUM_GROUPS-1:0][WORK_W-1:0] rt_work,
-    input  logic                              rt_done,
+    output logic                                      rt_start,
+    output retest_pass_e                              rt_pass,
+    output logic         [  NUM_MEMS-1:0]             rt_mask,
+    output logic         [NUM_GROUPS-1:0][WORK_W-1:0] rt_work,
+    input  logic                                      rt_done,
 
     // Outcomes the dispatcher writes to the result table
     input logic                             tw_en,
@@ -66,9 +66,6 @@ module nmb_sched_repair
   localparam int unsigned SPARES = SPARE_ROWS + SPARE_COLS;
   localparam int unsigned SPARE_W = $clog2(SPARES + 1);
   localparam int unsigned ROUND_W = $clog2(REPAIR_ROUNDS + 1);
-
-  // Algorithms that a re-test can run. A memory failing only others is never called repaired.
-  localparam logic [3:0] RETEST_ALGS = 4'b1011;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -128,6 +125,7 @@ module nmb_sched_repair
   logic [SPARE_W-1:0] spare;
   logic [ROUND_W-1:0] round;
   logic rt_any;
+  logic final_repaired;
   logic chain_error;
   rcode_e op_code_q;
   logic [31:0] op_info_q;
@@ -236,10 +234,20 @@ module nmb_sched_repair
     verdict_rec.verdict = shown_verdict;
     verdict_rec.tested = entry.tested;
     verdict_rec.analysed = entry.analysed;
-    verdict_rec.repaired = (scan == SC_FINAL) && passed[mem];
-    verdict_rec.algs = entry.failing.algs;
-    verdict_rec.bg = 9'(entry.failing.bg_mask);
+    verdict_rec.repaired = (scan == SC_FINAL) && final_repaired;
+    verdict_rec.algs[ALG_MARCH_C] = entry.failing.march_c;
+    verdict_rec.algs[ALG_TRANSPARENT] = entry.failing.transparent;
+    verdict_rec.bg = 9'(entry.failing.march_c_bg);
+    for (int unsigned s = 0; s < SETTING_SLOTS; s++) begin
+      if (entry.failing.slots[s].used) begin
+        if (entry.failing.slots[s].key.user) verdict_rec.algs[ALG_USER] = 1'b1;
+        else verdict_rec.algs[ALG_MARCH_9N] = 1'b1;
+        verdict_rec.bg = verdict_rec.bg | 9'(entry.failing.slots[s].bg_mask);
+      end
+    end
+    if (entry.failing.transparent) verdict_rec.bg = verdict_rec.bg | 9'({NUM_BG{1'b1}});
     verdict_rec.signature = entry_sig;
+    verdict_rec.lost = entry.failing.lost;
 
     spare_rec = '0;
     spare_rec.kind = REC_SPARE;
@@ -402,12 +410,18 @@ module nmb_sched_repair
   // unit's answer fans out to the flags of every memory. The next pass starts
   // two cycles later at the earliest, and the end of a round's scan counts a
   // part mark still in flight.
+  logic [RT_SLOT_1:0] read_held;
   logic mark_took;
   logic mark_part;
   logic mark_not_run;
   logic rt_mark;
   logic [MEM_W-1:0] mark_mem;
   logic rt_clear;
+
+  // Note which re-test passes the entry read holds
+  assign read_held[RT_MARCH_C] = rd_data.failing.march_c;
+  assign read_held[RT_SLOT_0]  = rd_data.failing.slots[0].used;
+  assign read_held[RT_SLOT_1]  = rd_data.failing.slots[1].used;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -429,13 +443,15 @@ module nmb_sched_repair
         end else if ((rd_data.verdict == VD_REPAIRABLE) &&
                      (round != ROUND_W'(1) || rd_data.analysed)) begin
           mark_took <= 1'b1;
-          if ((rd_data.failing.algs & RETEST_ALGS) != '0) mark_part <= 1'b1;
-          else mark_not_run <= 1'b1;
+          if (read_held != '0) begin
+            mark_part <= 1'b1;
+          end else begin
+            mark_not_run <= 1'b1;
+          end
         end
       end
 
-      rt_mark <= (state == S_WAIT) && rd_data_valid && (scan == SC_PASS) &&
-          rd_data.failing.algs[rt_alg];
+      rt_mark  <= (state == S_WAIT) && rd_data_valid && (scan == SC_PASS) && read_held[rt_pass];
       mark_mem <= mem;
       rt_clear <= ((state == S_OP_WAIT) && op_done) || ((state == S_PASS_WAIT) && pass_end);
     end
@@ -451,13 +467,13 @@ module nmb_sched_repair
     end
   end
 
-  // Step to the algorithm after alg, or to the end of the round
-  function automatic logic last_alg(alg_e alg);
-    return alg == ALG_USER;
+  // Step to the next re-test pass, or to the end of the round
+  function automatic logic last_pass(retest_pass_e pass);
+    return pass == RT_SLOT_1;
   endfunction
 
-  function automatic alg_e next_alg(alg_e alg);
-    return (alg == ALG_MARCH_C) ? ALG_MARCH_9N : ALG_USER;
+  function automatic retest_pass_e next_pass(retest_pass_e pass);
+    return (pass == RT_MARCH_C) ? RT_SLOT_0 : RT_SLOT_1;
   endfunction
 
   // Sequence the commands. A command start, the end of a scan and the end of a
@@ -487,8 +503,9 @@ module nmb_sched_repair
       not_run <= '0;
       passed <= '0;
       counts <= '0;
-      rt_alg <= ALG_MARCH_C;
+      rt_pass <= RT_MARCH_C;
       rt_any <= 1'b0;
+      final_repaired <= 1'b0;
       rt_work <= '0;
     end else begin
       if (abort && (state != S_IDLE)) aborting <= 1'b1;
@@ -544,7 +561,7 @@ module nmb_sched_repair
               update <= APPLY_CHAIN_ERROR;
               state <= S_APPLY;
             end else begin
-              rt_alg <= ALG_MARCH_C;
+              rt_pass <= RT_MARCH_C;
               scan <= SC_PASS;
               rt_any <= 1'b0;
               rt_work <= '0;
@@ -575,10 +592,10 @@ module nmb_sched_repair
               SC_PASS: begin
                 if (rt_any) begin
                   state <= S_PASS;
-                end else if (!last_alg(rt_alg)) begin
-                  rt_alg <= next_alg(rt_alg);
-                  update <= APPLY_PASS;
-                  state  <= S_APPLY;
+                end else if (!last_pass(rt_pass)) begin
+                  rt_pass <= next_pass(rt_pass);
+                  update  <= APPLY_PASS;
+                  state   <= S_APPLY;
                 end else if (more_rounds) begin
                   round  <= round + 1'b1;
                   scan   <= SC_ROUND;
@@ -612,21 +629,23 @@ module nmb_sched_repair
               // The round's flags are marked a cycle later
               SC_ROUND: ;
               SC_PASS: begin
-                if (rd_data.failing.algs[rt_alg]) begin
+                if (read_held[rt_pass]) begin
                   rt_any <= 1'b1;
                   rt_work[mem_group] <= work_sum;
                 end
               end
+              // A memory with the lost flag that passed every re-test counts as not run
               default: begin
                 index <= index;
                 state <= S_VERDICT;
-                if (passed[mem]) begin
+                final_repaired <= passed[mem] && !rd_data.failing.lost;
+                if (passed[mem] && !rd_data.failing.lost) begin
                   entry.verdict <= VD_CLEAN;
                   entry.tested <= 1'b0;
                   entry.analysed <= 1'b0;
                   entry.failing <= '0;
                   counts[CNT_REPAIRED] <= counts[CNT_REPAIRED] + 1'b1;
-                end else if (not_run[mem]) begin
+                end else if (not_run[mem] || passed[mem]) begin
                   counts[CNT_NOT_RUN] <= counts[CNT_NOT_RUN] + 1'b1;
                 end else begin
                   counts[CNT_NOT_REPAIRED] <= counts[CNT_NOT_REPAIRED] + 1'b1;
@@ -645,7 +664,7 @@ module nmb_sched_repair
             if (scan == SC_ANALYZE) counts[verdict_slot] <= counts[verdict_slot] + 1'b1;
             spare <= '0;
             if (scan == SC_ANALYZE) state <= S_SPARE;
-            else if (passed[mem]) begin
+            else if (final_repaired) begin
               writing <= 1'b1;
               state   <= S_WRITE;
             end else begin
@@ -689,9 +708,9 @@ module nmb_sched_repair
             rt_work <= '0;
             scan <= SC_PASS;
             state <= S_APPLY;
-            if (!last_alg(rt_alg)) begin
-              rt_alg <= next_alg(rt_alg);
-              update <= APPLY_PASS;
+            if (!last_pass(rt_pass)) begin
+              rt_pass <= next_pass(rt_pass);
+              update  <= APPLY_PASS;
             end else begin
               update <= APPLY_EMPTY;
             end

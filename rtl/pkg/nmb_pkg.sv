@@ -712,12 +712,29 @@ package nmb_pkg;
     logic [BIT_W-1:0] bit_index;
   } image_col_t;
 
-  // Settings of every RUN that found a fail since the last confirmed repair
+  // One failing setting of alg 1 or 3, kept by its key. user: alg 3, else alg 1 with start zero
   typedef struct packed {
-    logic [3:0]          algs;
-    logic [NUM_BG-1:0]   bg_mask;
+    logic                user;
     logic [UCODE_AW-1:0] start;
     logic [PAUSE_W-1:0]  pause;
+  } slot_key_t;
+
+  typedef struct packed {
+    logic              used;
+    slot_key_t         key;
+    logic [NUM_BG-1:0] bg_mask;
+  } slot_t;
+
+  localparam int unsigned SETTING_SLOTS = 2;
+
+  // Settings of the RUN jobs that found a fail since the last confirmed repair. lost: a
+  // failing setting of alg 1 or 3 found no slot.
+  typedef struct packed {
+    logic                      march_c;
+    logic [NUM_BG-1:0]         march_c_bg;
+    logic                      transparent;
+    slot_t [SETTING_SLOTS-1:0] slots;
+    logic                      lost;
   } settings_t;
 
   typedef struct packed {
@@ -848,7 +865,8 @@ package nmb_pkg;
     logic [3:0]           algs;
     logic [8:0]           bg;
     logic                 signature;
-    logic [33:0]          zero;
+    logic                 lost;
+    logic [32:0]          zero;
   } rec_verdict_t;
 
   typedef struct packed {

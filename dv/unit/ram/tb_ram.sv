@@ -10,8 +10,8 @@ module tb_ram;
   // Fail log record and repair image widths of the small and the large build
   localparam int unsigned SMALL_RECORD_W = 89;
   localparam int unsigned LARGE_RECORD_W = 161;
-  localparam int unsigned SMALL_IMAGE_W = 76;
-  localparam int unsigned LARGE_IMAGE_W = 114;
+  localparam int unsigned SMALL_IMAGE_W = 124;
+  localparam int unsigned LARGE_IMAGE_W = 164;
 
   typedef struct packed {
     bit single_port;

@@ -378,8 +378,8 @@ module tb_repair;
     entry.tested = 1'b1;
     entry.analysed = 1'b1;
     entry.verdict = VD_REPAIRABLE;
-    entry.failing.algs = 4'($urandom_range(15));
-    entry.failing.pause = PAUSE_W'($urandom);
+    // Fill every bit of the failing settings, so that each column of the image RAM carries data
+    for (int unsigned b = 0; b < $bits(settings_t); b++) entry.failing[b] = 1'($urandom);
     return entry;
   endfunction
 

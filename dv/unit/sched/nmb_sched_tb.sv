@@ -293,6 +293,7 @@ module nmb_sched_tb;
   } retest_t;
   retest_t retests[NUM_MEMS][$];
   int retest_jobs = 0;
+  int planned_shifts = 0;
 
   // In-field frames and their acknowledgements
   typedef struct {
@@ -1078,6 +1079,7 @@ module nmb_sched_tb;
     if (only == "" || only == "ucode_stop") test_ucode_stop();
     if (only == "" || only == "unreachable") test_unreachable();
     if (only == "" || only == "analyze") test_analyze();
+    if (only == "" || only == "settings") test_settings();
     if (only == "" || only == "repair") test_repair();
     if (only == "" || only == "fuse") test_fuse();
     if (only == "" || only == "retry") test_retry();

@@ -514,19 +514,79 @@ package nmb_sched_tb_pkg;
     return e;
   endfunction
 
+  // Add the setting of a failing RUN job to the failing settings: March C and transparent to
+  // their flags, alg 1 and 3 to the used slot of the same algorithm, start and pause, else to
+  // the lowest unused slot, else to the lost flag. Alg 1 keeps start zero.
+  function automatic settings_t add_setting(settings_t f, job_t job);
+    int start = (job.alg == ALG_MARCH_9N) ? 0 : int'(job.start);
+    case (job.alg)
+      ALG_MARCH_C: begin
+        f.march_c = 1;
+        f.march_c_bg |= job.bg_mask;
+        return f;
+      end
+      ALG_TRANSPARENT: begin
+        f.transparent = 1;
+        return f;
+      end
+      default: ;
+    endcase
+    for (int s = 0; s < 2; s++) begin
+      if (f.slots[s].used && f.slots[s].key.user == (job.alg == ALG_USER) &&
+          int'(f.slots[s].key.start) == start && f.slots[s].key.pause == job.pause) begin
+        f.slots[s].bg_mask |= job.bg_mask;
+        return f;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (!f.slots[s].used) begin
+        f.slots[s].used = 1;
+        f.slots[s].key.user = (job.alg == ALG_USER);
+        f.slots[s].key.start = UCODE_AW'(start);
+        f.slots[s].key.pause = job.pause;
+        f.slots[s].bg_mask = job.bg_mask;
+        return f;
+      end
+    end
+    f.lost = 1;
+    return f;
+  endfunction
+
   // A RUN's job that passed or failed
   function automatic image_t run_result(image_t e, bit failed, verdict_e v, repair_t r, job_t job);
     e = take_allocation(e, r);
     if (v > e.verdict) e.verdict = v;
     e.tested   = 1;
     e.analysed = 0;
-    if (failed) begin
-      e.failing.algs[job.alg] = 1;
-      e.failing.bg_mask |= job.bg_mask;
-      e.failing.start = job.start;
-      e.failing.pause = job.pause;
-    end
+    if (failed) e.failing = add_setting(e.failing, job);
     return e;
+  endfunction
+
+  // Re-test passes of a round: March C, slot 0, slot 1
+  localparam int RETEST_PASSES = 3;
+
+  function automatic bit holds_pass(settings_t f, int pass);
+    return (pass == 0) ? f.march_c : f.slots[pass-1].used;
+  endfunction
+
+  function automatic bit holds_retest(settings_t f);
+    return f.march_c || f.slots[0].used || f.slots[1].used;
+  endfunction
+
+  // The job of a re-test pass, from the memory's setting for the pass
+  function automatic job_t retest_job(image_t e, int pass);
+    job_t j = '0;
+    if (pass == 0) begin
+      j.alg = ALG_MARCH_C;
+      j.bg_mask = e.failing.march_c_bg;
+    end else begin
+      j.alg = e.failing.slots[pass-1].key.user ? ALG_USER : ALG_MARCH_9N;
+      j.start = e.failing.slots[pass-1].key.start;
+      j.pause = e.failing.slots[pass-1].key.pause;
+      j.bg_mask = e.failing.slots[pass-1].bg_mask;
+    end
+    j.kept = allocation(e);
+    return j;
   endfunction
 
   // The repair unit's shift: analysed repairable memories take their allocation into the chain,
@@ -554,8 +614,16 @@ package nmb_sched_tb_pkg;
     r[50] = e.tested;
     r[49] = e.analysed;
     r[48] = repaired;
-    r[47:44] = e.failing.algs;
-    r[43:35] = 9'(e.failing.bg_mask);
+    r[44] = e.failing.march_c;
+    r[46] = e.failing.transparent;
+    r[43:35] = 9'(e.failing.march_c_bg);
+    for (int s = 0; s < 2; s++) begin
+      if (!e.failing.slots[s].used) continue;
+      r[e.failing.slots[s].key.user ? 47 : 45] = 1;
+      r[43:35] |= 9'(e.failing.slots[s].bg_mask);
+    end
+    if (e.failing.transparent) r[43:35] |= 9'((1 << NUM_BG) - 1);
+    r[33] = e.failing.lost;
     return r;
   endfunction
 
@@ -591,6 +659,37 @@ package nmb_sched_tb_pkg;
     return r;
   endfunction
 
+  // Random failing settings with at least one setting to re-test, as RUNs could leave them
+  function automatic slot_t random_slot();
+    slot_t s = '0;
+    s.used = 1;
+    s.key.user = 1'($urandom);
+    s.key.start = s.key.user ? UCODE_AW'($urandom_range(3, 6)) : '0;
+    s.key.pause = PAUSE_W'($urandom_range(1000, 2));
+    s.bg_mask = NUM_BG'($urandom_range((1 << NUM_BG) - 1, 1));
+    return s;
+  endfunction
+
+  function automatic settings_t random_settings();
+    settings_t f = '0;
+    f.march_c = 1'($urandom);
+    if (f.march_c) f.march_c_bg = NUM_BG'($urandom_range((1 << NUM_BG) - 1, 1));
+    f.transparent = ($urandom_range(3) == 0);
+    if ($urandom_range(1)) begin
+      f.slots[0] = random_slot();
+      if ($urandom_range(1)) begin
+        f.slots[1] = random_slot();
+        while (f.slots[1].key == f.slots[0].key) f.slots[1] = random_slot();
+        f.lost = ($urandom_range(3) == 0);
+      end
+    end
+    if (!holds_retest(f)) begin
+      f.march_c = 1;
+      f.march_c_bg = NUM_BG'($urandom_range((1 << NUM_BG) - 1, 1));
+    end
+    return f;
+  endfunction
+
   // Random image entry, as fuses and earlier commands could leave it
   function automatic image_t random_entry_image(int m);
     image_t e = '0;
@@ -605,13 +704,7 @@ package nmb_sched_tb_pkg;
     e.tested   = 1'($urandom);
     e.verdict  = e.tested ? verdict_e'($urandom) : VD_CLEAN;
     e.analysed = 1'($urandom);
-    if (e.verdict != VD_CLEAN) begin
-      e.failing.algs = 4'($urandom) & 4'b1011;
-      if (e.failing.algs == 0) e.failing.algs = 4'b0001;
-      e.failing.bg_mask = NUM_BG'($urandom);
-      e.failing.start   = (e.failing.algs[3]) ? UCODE_AW'(4) : '0;
-      e.failing.pause   = PAUSE_W'($urandom_range(1000, 2));
-    end
+    if (e.verdict != VD_CLEAN) e.failing = random_settings();
     return e;
   endfunction
 

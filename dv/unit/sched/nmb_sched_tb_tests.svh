@@ -288,25 +288,28 @@ endtask
 task automatic plan_repair(bit chain_error, output rcode_e code, output logic [51:0] payload,
                            output logic [63:0] recs[$]);
   bit took[NUM_MEMS];
+  bit member[NUM_MEMS];
   bit part[NUM_MEMS];
   bit failed[NUM_MEMS];
   bit not_run[NUM_MEMS];
   bit passed[NUM_MEMS];
   answer_t plan[NUM_MEMS][$];
-  alg_e algs[3] = '{ALG_MARCH_C, ALG_MARCH_9N, ALG_USER};
   int round = 1;
   int repaired = 0;
   int not_repaired = 0;
   int missed = 0;
   recs.delete();
+  planned_shifts = 0;
   for (int m = 0; m < NUM_MEMS; m++) begin
     plan[m] = script[m];
     retests[m].delete();
-    // An analysed memory whose signature failed takes part in nothing and is not repaired
+    // An analysed memory whose signature failed takes part in nothing and is not repaired. A
+    // member with no setting to re-test takes part in the shift and is not run.
     took[m] = img[m].analysed && (img[m].verdict == VD_REPAIRABLE || model.sig_fail[m]);
-    part[m] = took[m] && !model.sig_fail[m] && (img[m].failing.algs & 4'b1011) != 0;
+    member[m] = took[m] && !model.sig_fail[m];
+    part[m] = member[m] && holds_retest(img[m].failing);
     failed[m] = 0;
-    not_run[m] = took[m] && !part[m] && !model.sig_fail[m];
+    not_run[m] = member[m] && !part[m];
     passed[m] = 0;
   end
   forever begin
@@ -314,16 +317,17 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
     bit again = 0;
     foreach (part[m]) any |= part[m];
     if (!any) break;
+    planned_shifts++;
     if (chain_error) begin
       foreach (part[m]) if (part[m]) not_run[m] = 1;
       break;
     end
     foreach (img[m]) img[m] = shifted(img[m], model.sig_fail[m]);
-    foreach (algs[k]) begin
+    for (int pass = 0; pass < RETEST_PASSES; pass++) begin
       for (int m = 0; m < NUM_MEMS; m++) begin
         int refusals = 0;
         bit done = 0;
-        if (!part[m] || failed[m] || not_run[m] || !img[m].failing.algs[algs[k]]) continue;
+        if (!part[m] || failed[m] || not_run[m] || !holds_pass(img[m].failing, pass)) continue;
         if (model.weight[m] > budget_reg) begin
           not_run[m] = 1;
           model.set_outcome(m, MO_OVER_BUDGET);
@@ -332,12 +336,8 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
         while (!done) begin
           retest_t t;
           answer_t a = (plan[m].size() > 0) ? plan[m].pop_front() : make_answer(JR_PASS);
-          t.alg = algs[k];
-          t.fields = '0;
-          t.fields.bg_mask = img[m].failing.bg_mask;
-          t.fields.start = img[m].failing.start;
-          t.fields.pause = img[m].failing.pause;
-          t.fields.kept = allocation(img[m]);
+          t.fields = retest_job(img[m], pass);
+          t.alg = t.fields.alg;
           retests[m].push_back(t);
           done = 1;
           unique case (a.code)
@@ -370,30 +370,34 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
     if (round >= REPAIR_ROUNDS || !again) break;
     foreach (part[m]) begin
       part[m]   = part[m] && failed[m] && img[m].verdict == VD_REPAIRABLE;
+      member[m] = part[m];
       failed[m] = 0;
     end
     round++;
   end
+
+  // A memory with the lost flag is never repaired, and counts as not run unless a re-test failed
   for (int m = 0; m < NUM_MEMS; m++) begin
+    bit repaired_now = passed[m] && !img[m].failing.lost;
     if (!took[m]) continue;
-    if (passed[m]) begin
+    if (repaired_now) begin
       img[m].verdict  = VD_CLEAN;
       img[m].tested   = 0;
       img[m].analysed = 0;
       img[m].failing  = '0;
       repaired++;
-    end else if (not_run[m]) begin
+    end else if (not_run[m] || passed[m]) begin
       missed++;
     end else begin
       not_repaired++;
     end
-    recs.push_back(verdict_record(m, img[m], passed[m], model.sig_fail[m]));
+    recs.push_back(verdict_record(m, img[m], repaired_now, model.sig_fail[m]));
   end
   payload = '0;
   payload[51:44] = 8'(repaired);
   payload[43:36] = 8'(not_repaired);
   payload[35:28] = 8'(missed);
-  if (chain_error) code = RC_CHAIN_ERROR;
+  if (chain_error && planned_shifts > 0) code = RC_CHAIN_ERROR;
   else if (missed > 0) code = RC_NOT_TESTED;
   else if (not_repaired > 0) code = RC_FAIL;
   else code = RC_OK;
@@ -405,6 +409,7 @@ task automatic repair_and_check(string what);
   logic [51:0] payload;
   logic [63:0] recs[$];
   logic [63:0] rec;
+  int shifts_before = ops_done[RO_SHIFT];
   plan_repair(op_code_next == RC_CHAIN_ERROR, code, payload, recs);
   in_repair   = 1;
   retest_jobs = 0;
@@ -414,10 +419,14 @@ task automatic repair_and_check(string what);
     if (rec != recs[i]) error($sformatf("%s: record %h, expected %h", what, rec, recs[i]));
   end
   expect_completion(OP_REPAIR_SOFT, code, payload, what);
-  $display("  %s: %s, %0d re-tests, %0d repaired, %0d not repaired, %0d not run", what,
-           code.name(), retest_jobs, payload[51:44], payload[43:36], payload[35:28]);
+  $display("  %s: %s, %0d shifts, %0d re-tests, %0d repaired, %0d not repaired, %0d not run",
+           what, code.name(), ops_done[RO_SHIFT] - shifts_before, retest_jobs, payload[51:44],
+           payload[43:36], payload[35:28]);
   wait_idle();
   in_repair = 0;
+  if (ops_done[RO_SHIFT] - shifts_before != planned_shifts)
+    error($sformatf("%s: %0d shifts, expected %0d", what, ops_done[RO_SHIFT] - shifts_before,
+                    planned_shifts));
   for (int m = 0; m < NUM_MEMS; m++) begin
     if (retests[m].size() != 0)
       error($sformatf("%s: %0d re-tests of memory %0d not run", what, retests[m].size(), m));
@@ -1534,16 +1543,96 @@ task automatic test_analyze();
   port_busy_percent = 0;
 endtask
 
+// Failing settings
+
+// One memory's failing settings through failing RUNs: the March C and transparent flags, a slot
+// per algorithm, start and pause, masks merged within a slot, and the lost flag
+task automatic test_settings();
+  int m = 1;
+  logic [7:0] group = 8'(1 << (m / CPG));
+  answer_t failing;
+  $display("settings: failing settings kept per setting in two slots, lost flag, re-tests");
+  ready_percent = 80;
+  job_min = 20;
+  job_max = 60;
+  clear_scripts();
+  quiet_image();
+  ram[m].tested = 0;
+  ram[m].verdict = VD_CLEAN;
+  ram[m].failing = '0;
+  img[m] = ram[m];
+  failing = make_answer(JR_FAIL, 3, 0, VD_REPAIRABLE);
+
+  // A user algorithm from entries 4 to 6
+  for (int e = 4; e <= 6; e++) begin
+    ucode.write(e, element(e == 6, 2));
+    write_ok('h400 + 4 * e, 32'(ucode.entry[e]));
+  end
+
+  // Slot 0 keeps its start and pause through a March C fail, and merges a mask of its own key
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 3, 6, 0, 9'h1, 0, 100), "RUN alg 3 start 6 failing");
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 0, 0, 0, 9'h2, 0, 0), "RUN alg 0 failing");
+  check_image("slot 0 after a March C fail");
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 3, 6, 0, 9'h4, 0, 100), "RUN alg 3 start 6 failing again");
+  check_image("slot 0 with two masks");
+
+  // Slot 1 keeps its pause through a failing March C with another pause
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 1, 0, 0, 9'h1, 0, 12), "RUN alg 1 pause 12 failing");
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 0, 0, 0, 9'h1, 0, 5), "RUN alg 0 pause 5 failing");
+  check_image("slot 1 after a March C fail");
+
+  // A third key is lost, a transparent fail sets its flag, and a passing RUN adds nothing
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 3, 6, 0, 9'h1, 0, 200), "RUN alg 3 start 6 pause 200 failing");
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 2, 0, 1, 0, 0, 0), "RUN alg 2 failing");
+  check_command(run_word(1, m, 0, 1, 0, 0, 9'h8, 0, 12), "RUN alg 1 pause 12 passing");
+  check_image("settings after a lost key");
+  if (!img[m].failing.lost || !img[m].failing.transparent || !img[m].failing.march_c)
+    error("settings model: lost, transparent or March C flag not set");
+
+  // ANALYZE shows every algorithm, every background and the lost flag. REPAIR SOFT re-tests
+  // the three settings, and the memory is not run because of the lost flag.
+  check_command(analyze_word(group), "ANALYZE of the failing settings");
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT of a memory with a lost setting");
+
+  // Without the lost flag the same re-tests repair it and clear the settings
+  make_repairable(m, 4'b1011);
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT of three settings");
+  if (img[m].failing != '0) error("settings model: settings kept after a repair");
+  clear_scripts();
+  ready_percent = 100;
+endtask
+
 // REPAIR SOFT
 
-// Make memory m analysed and repairable, failing with the given algorithms
-task automatic make_repairable(int m, logic [3:0] algs);
+// Make memory m analysed and repairable, failing with the given algorithms. Algorithms 1 and 3
+// take a slot each, in either order.
+task automatic make_repairable(int m, logic [3:0] algs, bit lost = 0);
   image_t e = random_entry_image(m);
+  slot_t slots[$];
   e.tested = 1;
   e.analysed = 1;
   e.verdict = VD_REPAIRABLE;
-  e.failing.algs = algs;
-  e.failing.start = algs[3] ? UCODE_AW'(4) : '0;
+  e.failing = '0;
+  e.failing.march_c = algs[0];
+  if (algs[0]) e.failing.march_c_bg = NUM_BG'($urandom_range((1 << NUM_BG) - 1, 1));
+  e.failing.transparent = algs[2];
+  for (int a = 1; a <= 3; a += 2) begin
+    slot_t slot = random_slot();
+    if (!algs[a]) continue;
+    slot.key.user = (a == 3);
+    slot.key.start = (a == 3) ? UCODE_AW'(4) : '0;
+    if ($urandom_range(1)) slots.push_back(slot);
+    else slots.push_front(slot);
+  end
+  foreach (slots[s]) e.failing.slots[s] = slots[s];
+  e.failing.lost = lost;
   ram[m] = e;
   img[m] = e;
 endtask
@@ -1595,11 +1684,23 @@ task automatic test_repair();
   check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT over three rounds");
   check_command(analyze_word(8'hFF), "ANALYZE after REPAIR SOFT");
 
+  // One pass per slot: slot 0 runs alg 3 on one memory and alg 1 on another. A memory with the
+  // lost flag is not run when its re-tests pass, and not repaired when one fails.
+  quiet_image();
+  make_repairable(m0, 4'b1011);
+  make_repairable(m1, 4'b1000);
+  make_repairable(m2, 4'b0010);
+  make_repairable(m3, 4'b1010, 1);
+  make_repairable(m3 - 1, 4'b1011, 1);
+  script[m3-1] = '{pass, make_answer(JR_FAIL, 2, 0, VD_UNREPAIRABLE)};
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT with a pass per slot and lost settings");
+
   // Random participants and answers
   for (int k = 0; k < 2; k++) begin
     random_image();
     for (int m = 0; m < NUM_MEMS; m++) begin
-      if ($urandom_range(3) == 0) make_repairable(m, 4'($urandom_range(15)) & 4'b1011 | 4'b0001);
+      logic [3:0] algs = 4'($urandom_range(15));
+      if ($urandom_range(3) == 0) make_repairable(m, algs, algs[1] && algs[3] && $urandom_range(1));
     end
     random_script(30, 15);
     check_command({OP_REPAIR_SOFT, 60'h0}, $sformatf("random REPAIR SOFT %0d", k));
@@ -1636,13 +1737,9 @@ task automatic test_repair();
   begin
     int dispatched = dispatches;
     retest_t t;
-    t.alg = ALG_MARCH_C;
-    t.fields = '0;
     foreach (retests[m]) begin
-      t.fields.bg_mask = img[m].failing.bg_mask;
-      t.fields.start = img[m].failing.start;
-      t.fields.pause = img[m].failing.pause;
-      t.fields.kept = allocation(img[m]);
+      t.fields = retest_job(img[m], 0);
+      t.alg = t.fields.alg;
       if (m == m0 || m == m1) retests[m].push_back(t);
     end
     push({OP_REPAIR_SOFT, 60'h0});
