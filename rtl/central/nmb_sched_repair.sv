@@ -125,6 +125,7 @@ module nmb_sched_repair
   logic [SPARE_W-1:0] spare;
   logic [ROUND_W-1:0] round;
   logic rt_any;
+  logic round_member;
   logic final_repaired;
   logic chain_error;
   rcode_e op_code_q;
@@ -505,6 +506,7 @@ module nmb_sched_repair
       counts <= '0;
       rt_pass <= RT_MARCH_C;
       rt_any <= 1'b0;
+      round_member <= 1'b0;
       final_repaired <= 1'b0;
       rt_work <= '0;
     end else begin
@@ -517,6 +519,7 @@ module nmb_sched_repair
       if (mark_took) took[mark_mem] <= 1'b1;
       if (mark_part) part[mark_mem] <= 1'b1;
       if (mark_not_run) not_run[mark_mem] <= 1'b1;
+      if (mark_part || mark_not_run) round_member <= 1'b1;
 
       unique case (state)
         S_IDLE: begin
@@ -580,8 +583,9 @@ module nmb_sched_repair
             else index <= index + 1'b1;
           end else begin
             unique case (scan)
+              // Shift in every round with a memory taking part, also when none has a re-test
               SC_ROUND: begin
-                if ((part == '0) && !mark_part) begin
+                if (!round_member && !mark_part && !mark_not_run) begin
                   scan   <= SC_FINAL;
                   update <= APPLY_FINAL;
                   state  <= S_APPLY;
@@ -725,6 +729,7 @@ module nmb_sched_repair
             APPLY_ANALYZE: scan_set <= all_groups;
             APPLY_REPAIR: begin
               scan_set <= '1;
+              round_member <= 1'b0;
               took <= '0;
               part <= '0;
               failed <= '0;
@@ -740,6 +745,7 @@ module nmb_sched_repair
             APPLY_EMPTY: scan_set <= '0;
             APPLY_ROUND: begin
               passed <= round_end_passed;
+              round_member <= 1'b0;
               scan_set <= part & failed;
               part <= '0;
               failed <= '0;

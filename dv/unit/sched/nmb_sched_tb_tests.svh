@@ -315,7 +315,7 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
   forever begin
     bit any = 0;
     bit again = 0;
-    foreach (part[m]) any |= part[m];
+    foreach (member[m]) any |= member[m];
     if (!any) break;
     planned_shifts++;
     if (chain_error) begin
@@ -1694,6 +1694,14 @@ task automatic test_repair();
   make_repairable(m3 - 1, 4'b1011, 1);
   script[m3-1] = '{pass, make_answer(JR_FAIL, 2, 0, VD_UNREPAIRABLE)};
   check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT with a pass per slot and lost settings");
+
+  // A round whose only memory has no setting to re-test still shifts
+  quiet_image();
+  make_repairable(m1, 4'b0100);
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT of a memory with a transparent setting only");
+  quiet_image();
+  make_repairable(m2, 4'b0000);
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT of a memory with no failing setting");
 
   // Random participants and answers
   for (int k = 0; k < 2; k++) begin
