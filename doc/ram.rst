@@ -103,8 +103,8 @@ Fail log record, small build    64 x 89        2 x ``fakeregfile_64x64``, twice
                                                per group
 Fail log record, large build    64 x 161       3 x ``fakeregfile_64x64``, twice
                                                per group
-Repair image, large build       128 x 114      2 x ``fakeregfile_128x64``
-Repair image, small build       16 x 76        none (1,216 bits of flops)
+Repair image, large build       128 x 164      3 x ``fakeregfile_128x64``
+Repair image, small build       16 x 124       none (1,984 bits of flops)
 Signature store, large build    128 x 48       1 x ``fakeregfile_128x64`` per
                                                group
 Signature store, small build    32 x 48        none (1,536 bits of flops)
@@ -113,7 +113,7 @@ Signature store, small build    32 x 48        none (1,536 bits of flops)
 The fail log keeps two copies of its record RAM, one read by the fail pipeline
 and one by the read-out (see Fail log). The small build therefore places 8
 ``fakeregfile_64x64`` in all (two groups), and the large build places 48
-``fakeregfile_64x64`` (eight groups) and 10 ``fakeregfile_128x64``, 2 for the
+``fakeregfile_64x64`` (eight groups) and 11 ``fakeregfile_128x64``, 3 for the
 repair image and one for the signature store of each group. Neither build places an ``nmb_ram_1rw``, so no ``fakeram`` macro
 is placed in either build.
 

@@ -10,6 +10,13 @@ entries while it runs RUN, ANALYZE and REPAIR SOFT, and it starts the unit's
 own operations (shift, fuse program, fuse load). While an operation runs, the
 unit owns the image RAM and the scheduler waits for its end.
 
+An image entry (``image_t``) holds the allocation and flags of every spare, the
+verdict, ``tested``, ``analysed`` and the failing settings. It is 164 bits wide
+in the large build and 124 bits in the small build. The RAM sits behind
+``nmb_ram_1r1w``, which maps the large build's 128 entries to three
+``fakeregfile_128x64`` and keeps the small build's 16 entries in flops (see RAM
+wrappers).
+
 
 Ports
 -----
@@ -285,6 +292,9 @@ The unit testbench (``dv/unit/repair``) runs the repair unit with the design's
 chain stages, collar segments modelled from Memory collar and an eFuse
 array model with program and sense timing checks and weak bits. Its own model
 of the image, the segment format and the load walk gives every expected value.
+Its entries carry random failing settings in every bit, so every macro column
+of the image RAM holds data that a shift must keep and a load or a rebuild must
+clear.
 ``make test-repair`` runs the small build and ``make test-repair_large`` the
 large build. The checker ``dv/sva/nmb_repair_chk.sv`` is bound to the unit in
 every test.

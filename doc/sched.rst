@@ -178,7 +178,9 @@ every message and would keep invalidating it. If the chosen group's link is
 not ready, the proposal waits for it. The proposal also waits for the image
 entry of its memory, which ``nmb_sched_image`` fetches as soon as the memory
 appears at stage 4, so the read overlaps the pass. The job carries the entry's
-allocation as ``kept``.
+allocation as ``kept``. In a re-test pass the job also takes its algorithm,
+backgrounds, ``start`` and pause from the entry's setting for the pass (see
+`Repair commands`_).
 
 The ring side holds one outgoing message, which it loads only into an empty
 port. It keeps a registered copy of the link's ready lines, in which a group
@@ -273,6 +275,16 @@ analysed cleared, failing settings added). In a re-test pass only a failing job
 is written, and it replaces the verdict and the allocation. A result with the
 signature bit is never written into the image.
 
+The failing settings hold the March C flag and backgrounds, the transparent
+flag, two slots and the lost flag. A slot keeps one setting of alg 1 or 3 by
+its key (alg 3 or not, ``start`` and pause, 30 bits) with the union of its
+backgrounds. The dispatcher gives a failing job of alg 1 a ``start`` of zero.
+As the entry arrives, the key of the job is compared with both slots and the
+two matches are registered with the entry. The merge is made from those
+registers in the next cycle, so a write-back takes one cycle more than the
+read and write alone. A job of alg 1 or 3 joins the used slot that it matches,
+else the lowest unused slot, and else sets the lost flag.
+
 Repair commands
 ---------------
 
@@ -288,16 +300,22 @@ bit, and counts as unrepairable.
 
 REPAIR SOFT keeps five flags per memory: took part, in the current round,
 failed in the round, a re-test not run, and repaired. A round reads every
-candidate, starts ``RO_SHIFT``, then runs one re-test pass for each of the
-algorithms 0, 1 and 3 that the failing settings of a memory in the round
-hold. Before each pass it reads the entries of the memories
-still in the round, marks those whose failing settings hold the algorithm and
-sums their word counts per group. The pass then starts the dispatcher with that
-memory set, the ``BUDGET`` register and the algorithm. Each job takes its
-backgrounds, ``start`` and pause from its entry. The repair sequencer learns the
-outcome of each re-test from the result table writes. After the last round, a
-final walk writes one VERDICT record for every memory that took part, and clears
-the verdict, ``tested``, ``analysed`` and failing settings of the repaired ones.
+candidate and starts ``RO_SHIFT`` when at least one memory takes part in it,
+also when none of them has a setting to re-test. A memory with neither the
+March C flag nor a used slot is marked not run as it is read. The round then
+runs three re-test passes, March C, slot 0 and slot 1. Before each pass it
+reads the entries of the memories still in the round, marks those that hold
+the pass's setting and sums their word counts per group. A pass that marks no
+memory is skipped. Otherwise the pass starts the dispatcher with that memory
+set, the ``BUDGET`` register and the pass number, and each job takes the
+algorithm, backgrounds, ``start`` and pause of its own memory's setting, so the
+jobs of one slot pass can run alg 1 and alg 3. The March C job has ``start``
+and pause zero. The repair sequencer learns the outcome of each re-test from
+the result table writes. After the last round, a final walk writes one VERDICT
+record for every memory that took part, and clears the verdict, ``tested``,
+``analysed`` and failing settings of the repaired ones. A memory whose lost
+flag is set is never repaired. When it passed every re-test it counts as not
+run, and its entry is left as it was.
 
 The walk's set of memories and the five flags hold one bit per memory. A
 command start, the end of a walk and the end of a re-test pass register only
@@ -533,9 +551,17 @@ Scenario            Checks
 ``analyze``         Records of random image entries, one group and all, the kept
                     allocation of every job and the image after RUNs, ABORT while
                     records wait
-``repair``          Re-test jobs and their fields, three rounds, unrepairable
-                    re-tests, random participants and answers, a memory over
-                    budget, a chain error, ABORT in a pass and in the shift
+``settings``        One memory's failing settings through failing RUNs: a slot
+                    that keeps its ``start`` and pause through March C fails, two
+                    masks merged in one slot, a second key in the free slot, a
+                    third key that sets the lost flag, the transparent flag,
+                    then ANALYZE and REPAIR SOFT with and without the lost flag
+``repair``          Re-test jobs and their fields, a pass per slot with alg 1
+                    and alg 3 jobs in one pass, lost flags, three rounds,
+                    unrepairable re-tests, the shift of a round whose only
+                    memory has no setting to re-test, random participants and
+                    answers, a memory over budget, a chain error, ABORT in a
+                    pass and in the shift
 ``fuse``            Codes and payloads, ABORT in FUSE PROGRAM and FUSE LOAD, no
                     command taken while the repair unit is not ready
 ``retry``           ANALYZE and REPAIR SOFT stop an unreachable group
@@ -583,7 +609,8 @@ The repair unit's stand-in holds the image in a RAM with reads two cycles
 deep and random backpressure, finishes each operation after a random delay and
 applies the shift and load to the image as the repair unit does. The model of
 the image is written from the specification, and the image is compared with it
-after every command. The link stand-in holds a group's ready line low after an
+after every command. The shifts of every REPAIR SOFT are counted against the
+model's rounds. The link stand-in holds a group's ready line low after an
 in-field frame until a random acknowledgement time, as the link does, and
 reports event frames through the up port. It can also hold one group's ready
 line low, or raise the ready lines in one cycle out of N only, so that a
