@@ -411,7 +411,8 @@ module nmb_sched_repair
   // unit's answer fans out to the flags of every memory. The next pass starts
   // two cycles later at the earliest, and the end of a round's scan counts a
   // part mark still in flight.
-  logic [RT_SLOT_1:0] read_held;
+  logic any_held;
+  logic pass_held;
   logic mark_took;
   logic mark_part;
   logic mark_not_run;
@@ -419,10 +420,17 @@ module nmb_sched_repair
   logic [MEM_W-1:0] mark_mem;
   logic rt_clear;
 
-  // Note which re-test passes the entry read holds
-  assign read_held[RT_MARCH_C] = rd_data.failing.march_c;
-  assign read_held[RT_SLOT_0]  = rd_data.failing.slots[0].used;
-  assign read_held[RT_SLOT_1]  = rd_data.failing.slots[1].used;
+  // Note whether the entry read holds a re-test, and one of the current pass
+  assign any_held = rd_data.failing.march_c || rd_data.failing.slots[0].used ||
+      rd_data.failing.slots[1].used;
+
+  always_comb begin
+    unique case (rt_pass)
+      RT_MARCH_C: pass_held = rd_data.failing.march_c;
+      RT_SLOT_0: pass_held = rd_data.failing.slots[0].used;
+      default: pass_held = rd_data.failing.slots[1].used;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -444,7 +452,7 @@ module nmb_sched_repair
         end else if ((rd_data.verdict == VD_REPAIRABLE) &&
                      (round != ROUND_W'(1) || rd_data.analysed)) begin
           mark_took <= 1'b1;
-          if (read_held != '0) begin
+          if (any_held) begin
             mark_part <= 1'b1;
           end else begin
             mark_not_run <= 1'b1;
@@ -452,7 +460,7 @@ module nmb_sched_repair
         end
       end
 
-      rt_mark  <= (state == S_WAIT) && rd_data_valid && (scan == SC_PASS) && read_held[rt_pass];
+      rt_mark  <= (state == S_WAIT) && rd_data_valid && (scan == SC_PASS) && pass_held;
       mark_mem <= mem;
       rt_clear <= ((state == S_OP_WAIT) && op_done) || ((state == S_PASS_WAIT) && pass_end);
     end
@@ -633,7 +641,7 @@ module nmb_sched_repair
               // The round's flags are marked a cycle later
               SC_ROUND: ;
               SC_PASS: begin
-                if (read_held[rt_pass]) begin
+                if (pass_held) begin
                   rt_any <= 1'b1;
                   rt_work[mem_group] <= work_sum;
                 end
