@@ -1520,6 +1520,17 @@ package nmb_ref_pkg;
     logic [7:0]        bit_index;
   } point_t;
 
+  // A failing setting of alg 1 or 3, kept for the re-tests of REPAIR SOFT
+  localparam int unsigned RETEST_SLOTS = 2;
+
+  typedef struct packed {
+    logic        used;
+    logic [1:0]  alg;
+    logic [4:0]  start;
+    logic [23:0] pause;
+    logic [8:0]  bg_mask;
+  } retest_slot_t;
+
   typedef struct {
     alloc_t      alloc;
     logic [NUM_SPARES-1:0] chain_used;
@@ -1529,10 +1540,11 @@ package nmb_ref_pkg;
     verdict_e    verdict;
     bit          tested;
     bit          analysed;
-    logic [3:0]  algs;
-    int unsigned bg_mask;
-    int unsigned start;
-    int unsigned pause;
+    bit          march_c;
+    logic [8:0]  march_c_bg;
+    bit          transparent;
+    retest_slot_t [RETEST_SLOTS-1:0] slot;
+    bit          lost;
   } ref_image_t;
 
   function automatic bit is_column(int unsigned spare);
@@ -1991,10 +2003,85 @@ package nmb_ref_pkg;
     endfunction
 
     function void clear_settings(int unsigned mem);
-      image[mem].algs    = '0;
-      image[mem].bg_mask = 0;
-      image[mem].start   = 0;
-      image[mem].pause   = 0;
+      image[mem].march_c     = 1'b0;
+      image[mem].march_c_bg  = '0;
+      image[mem].transparent = 1'b0;
+      image[mem].slot        = '0;
+      image[mem].lost        = 1'b0;
+    endfunction
+
+    // Keep the setting of a failing job. Alg 1 and 3 merge into the slot of
+    // the same algorithm, start and pause length, else take the lower free
+    // slot, else set the lost flag.
+    function void add_setting(int unsigned mem, int unsigned alg, int unsigned bg_mask,
+                              int unsigned start, int unsigned pause);
+      retest_slot_t setting;
+      case (alg)
+        ALG_MARCH_C: begin
+          image[mem].march_c    = 1'b1;
+          image[mem].march_c_bg |= 9'(bg_mask);
+          return;
+        end
+        ALG_TRANSPARENT: begin
+          image[mem].transparent = 1'b1;
+          return;
+        end
+        default: ;
+      endcase
+      setting         = '0;
+      setting.used    = 1'b1;
+      setting.alg     = 2'(alg);
+      setting.start   = (alg == ALG_USER) ? 5'(start) : 5'd0;
+      setting.pause   = 24'(pause);
+      for (int s = 0; s < RETEST_SLOTS; s++) begin
+        if (image[mem].slot[s].used && image[mem].slot[s].alg == setting.alg &&
+            image[mem].slot[s].start == setting.start && image[mem].slot[s].pause == setting.pause) begin
+          image[mem].slot[s].bg_mask |= 9'(bg_mask);
+          return;
+        end
+      end
+      for (int s = 0; s < RETEST_SLOTS; s++) begin
+        if (!image[mem].slot[s].used) begin
+          setting.bg_mask    = 9'(bg_mask);
+          image[mem].slot[s] = setting;
+          return;
+        end
+      end
+      image[mem].lost = 1'b1;
+    endfunction
+
+    // Algorithms and backgrounds of the failing settings, as VERDICT gives them
+    function logic [3:0] failing_algs(int unsigned mem);
+      logic [3:0] algs;
+      algs = '0;
+      algs[ALG_MARCH_C]     = image[mem].march_c;
+      algs[ALG_TRANSPARENT] = image[mem].transparent;
+      for (int s = 0; s < RETEST_SLOTS; s++) if (image[mem].slot[s].used) algs[image[mem].slot[s].alg] = 1'b1;
+      return algs;
+    endfunction
+
+    function logic [8:0] failing_backgrounds(int unsigned mem);
+      logic [8:0] mask;
+      mask = image[mem].march_c ? image[mem].march_c_bg : '0;
+      for (int s = 0; s < RETEST_SLOTS; s++) if (image[mem].slot[s].used) mask |= image[mem].slot[s].bg_mask;
+      if (image[mem].transparent) mask = '1;
+      return mask & 9'((1 << NUM_BG) - 1);
+    endfunction
+
+    // Setting of re-test pass 0 (March C), 1 (slot 0) or 2 (slot 1). Returns
+    // 0 when the memory holds no such setting.
+    function bit retest_setting(int unsigned mem, int unsigned pass, output retest_slot_t setting);
+      setting = '0;
+      if (pass == 0) begin
+        if (!image[mem].march_c) return 1'b0;
+        setting.used    = 1'b1;
+        setting.alg     = 2'(ALG_MARCH_C);
+        setting.bg_mask = image[mem].march_c_bg;
+        return 1'b1;
+      end
+      if (pass > RETEST_SLOTS || !image[mem].slot[pass-1].used) return 1'b0;
+      setting = image[mem].slot[pass-1];
+      return 1'b1;
     endfunction
 
     // Shift one memory's allocation into its collar
@@ -2020,12 +2107,7 @@ package nmb_ref_pkg;
         choices[mem] = result.choices;
       end
       image[mem].verdict = worse(image[mem].verdict, result.verdict);
-      if (points.size() > 0) begin
-        image[mem].algs[alg] = 1'b1;
-        image[mem].bg_mask |= bg_mask;
-        image[mem].start = start;
-        image[mem].pause = pause;
-      end
+      if (points.size() > 0) add_setting(mem, alg, bg_mask, start, pause);
     endfunction
 
     // Take the design's choice where the analysis allowed several. Returns 0
@@ -2050,8 +2132,9 @@ package nmb_ref_pkg;
       record[50]    = image[mem].tested;
       record[49]    = image[mem].analysed;
       record[48]    = repaired;
-      record[47:44] = image[mem].algs;
-      record[43:35] = 9'(image[mem].bg_mask);
+      record[47:44] = failing_algs(mem);
+      record[43:35] = failing_backgrounds(mem);
+      record[33]    = image[mem].lost;
       return record;
     endfunction
 
@@ -2102,11 +2185,12 @@ package nmb_ref_pkg;
       foreach (soft_members[i]) soft_enter(soft_members[i]);
     endfunction
 
-    // Every member of a round is shifted and re-tested, unless it has no
-    // algorithm that a re-test can run
+    // Every member of a round is shifted, also one with no setting that a
+    // re-test can repeat, which counts as not run
     function void soft_enter(int unsigned mem);
       void'(shift_in(mem));
-      if ((image[mem].algs & 4'b1011) == 0) soft_not_run[mem] = 1'b1;
+      if (!image[mem].march_c && !image[mem].slot[0].used && !image[mem].slot[1].used)
+        soft_not_run[mem] = 1'b1;
       else soft_retest[mem] = 1'b1;
     endfunction
 
@@ -2130,7 +2214,9 @@ package nmb_ref_pkg;
       for (int m = 0; m < NUM_MEMS; m++) begin
         if (!soft_retest[m]) continue;
         soft_retest[m] = 1'b0;
-        if (!soft_failed[m]) begin
+        if (!soft_failed[m] && image[m].lost) begin
+          soft_not_run[m] = 1'b1;
+        end else if (!soft_failed[m]) begin
           soft_repaired[m]    = 1'b1;
           image[m].verdict    = VD_CLEAN;
           image[m].tested     = 1'b0;

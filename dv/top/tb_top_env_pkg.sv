@@ -21,6 +21,8 @@ package tb_top_env_pkg;
   import nmb_ref_pkg::fuse_walk;
   import nmb_ref_pkg::walk_segments;
   import nmb_ref_pkg::NUM_SPARES;
+  import nmb_ref_pkg::RETEST_SLOTS;
+  import nmb_ref_pkg::retest_slot_t;
   import nmb_ref_pkg::BYPASS_COUNT_LIMIT;
   import nmb_ref_pkg::bypass_kind_e;
   import nmb_ref_pkg::BYPASS_STATUS;
@@ -380,8 +382,15 @@ package tb_top_env_pkg;
     longint unsigned push_cycle;
     longint unsigned done_cycle;
 
-    // Re-test of REPAIR SOFT, with no command of its own
+    // Re-test pass of REPAIR SOFT, with no command of its own. Each job
+    // takes the algorithm, start, pause length and backgrounds of its
+    // memory's setting for the pass.
     bit              retest;
+    int unsigned     job_alg    [NUM_MEMS];
+    int unsigned     job_pause  [NUM_MEMS];
+    int unsigned     job_bgs    [NUM_MEMS][$];
+    program_t        job_prog   [NUM_MEMS];
+    setting_t        job_setting[NUM_MEMS];
 
     // Signature mode: the setting of the jobs, the memories that run in
     // signature mode or that alg 2 leaves untested, the outcome and signature
@@ -435,6 +444,11 @@ package tb_top_env_pkg;
         signature[m]      = '0;
         sig_touched[m]    = 0;
       end
+      foreach (job_alg[m]) begin
+        job_alg[m]     = 0;
+        job_pause[m]   = 0;
+        job_setting[m] = '0;
+      end
       misr      = 0;
       setting   = '0;
       sig_store = null;
@@ -443,6 +457,15 @@ package tb_top_env_pkg;
       aborted  = 0;
       abort_at = 0;
       done    = 0;
+    endfunction
+
+    // Algorithm and setting of a memory's job
+    function int unsigned alg_of(int unsigned m);
+      return retest ? job_alg[m] : args.alg;
+    endfunction
+
+    function setting_t setting_of_job(int unsigned m);
+      return retest ? job_setting[m] : setting;
     endfunction
   endclass
 
@@ -947,8 +970,9 @@ package tb_top_env_pkg;
 
     function void start_job(run_rec run, int unsigned weight);
       this.run    = run;
-      iter        = new(mem, run.prog, run.bgs, run.pause);
-      iter.transparent = (run.args.alg == ALG_TRANSPARENT);
+      if (run.retest) iter = new(mem, run.job_prog[mem], run.job_bgs[mem], run.job_pause[mem]);
+      else iter = new(mem, run.prog, run.bgs, run.pause);
+      iter.transparent = (run.alg_of(mem) == ALG_TRANSPARENT);
       job_failed  = 0;
       job_fails   = 0;
       job_start   = cycle;
@@ -1907,14 +1931,14 @@ package tb_top_env_pkg;
     function void compare_job_ended(mem_agent agent, run_rec run);
       int unsigned m = agent.mem;
       if (!run.complete[m] || !mem_compare(m) || !sig_fail[m]) return;
-      if (!setting_covers(run.setting, sig_setting[m])) return;
+      if (!setting_covers(run.setting_of_job(m), sig_setting[m])) return;
       run.sig_touched[m] = 1;
       if (run.aborted) begin
         sig_reg_known[m] = 0;
         return;
       end
       tb_note($sformatf("mem %0d: compare job of %s clears the signature-fail flag of %s", m,
-                        setting_text(run.setting), setting_text(sig_setting[m])));
+                        setting_text(run.setting_of_job(m)), setting_text(sig_setting[m])));
       sig_fail[m] = 0;
     endfunction
 
@@ -2888,7 +2912,8 @@ package tb_top_env_pkg;
         return;
       end
       rep.soft_job_done(m, agent.job_points);
-      tb_note($sformatf("mem %0d: re-test with alg %0d %s (%0d fail points)", m, run.args.alg,
+      tb_note($sformatf("mem %0d: re-test of %s pause %0d %s (%0d fail points)", m,
+                        setting_text(run.job_setting[m]), run.job_pause[m],
                         agent.job_points.size() == 0 ? "passed" : "failed",
                         agent.job_points.size()));
       foreach (run.selected[n]) if (run.selected[n] && !run.finished[n]) return;
@@ -2915,46 +2940,53 @@ package tb_top_env_pkg;
                           alloc_text(rep.image[m].alloc)));
     endfunction
 
-    // Start the next re-test pass of REPAIR SOFT: one pass per algorithm in
-    // the order 0, 1, 3, over the memories of the round that have not failed
-    int unsigned soft_next_alg = 0;
+    // Start the next re-test pass of REPAIR SOFT. The passes of a round are
+    // March C, slot 0 and slot 1, each over the memories of the round that
+    // hold that setting and have not failed a re-test of the round.
+    int unsigned soft_next_pass = 0;
 
     function void retest_pass();
       while (1) begin
-        while (soft_next_alg < 4) begin
-          run_rec run = null;
-          int unsigned alg = soft_next_alg++;
-          if (alg == ALG_TRANSPARENT) continue;
+        while (soft_next_pass < 1 + RETEST_SLOTS) begin
+          run_rec      run = null;
+          int unsigned pass = soft_next_pass++;
+          string       text = "";
           for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-            if (!rep.soft_retest[m] || rep.soft_failed[m] || !rep.image[m].algs[alg]) continue;
+            retest_slot_t setting;
+            if (!rep.soft_retest[m] || rep.soft_failed[m]) continue;
+            if (!rep.retest_setting(m, pass, setting)) continue;
             if (run == null) begin
               run = new(next_run_id++);
-              run.retest       = 1;
-              run.binds        = 1;
-              run.args         = run_mem(m, alg, 0, rep.image[m].bg_mask, 0, rep.image[m].pause,
-                                         rep.image[m].start);
-              run.setting      = setting_of(alg, rep.image[m].start, rep.image[m].bg_mask);
-              run.push_cycle   = cycle;
-              run.budget       = budget_reg;
-              run.pause        = rep.image[m].pause;
-              run.prog = (alg == ALG_USER) ? user_program(rep.image[m].start) : rom_program(alg);
-              for (int unsigned b = 0; b < NUM_BG; b++)
-                if (rep.image[m].bg_mask[b]) run.bgs.push_back(b);
+              run.retest     = 1;
+              run.binds      = 1;
+              run.args       = run_mem(m, setting.alg, 0, setting.bg_mask, 0, setting.pause,
+                                       setting.start);
+              run.push_cycle = cycle;
+              run.budget     = budget_reg;
             end
+            run.job_alg[m]     = setting.alg;
+            run.job_pause[m]   = setting.pause;
+            run.job_setting[m] = setting_of(setting.alg, setting.start, setting.bg_mask);
+            run.job_prog[m]    = (setting.alg == ALG_USER) ? user_program(setting.start) :
+                rom_program(setting.alg);
+            for (int unsigned b = 0; b < NUM_BG; b++) if (setting.bg_mask[b]) run.job_bgs[m].push_back(b);
             run.selected[m] = 1;
             result_known[m] = 0;
+            text = {text, $sformatf(", mem %0d %s pause %0d", m, setting_text(run.job_setting[m]),
+                                    setting.pause)};
           end
           if (run != null) begin
             runs.push_back(run);
             soft_runs.push_back(run);
-            tb_note($sformatf("REPAIR SOFT round %0d: re-test pass with alg %0d", rep.soft_round, alg));
+            tb_note($sformatf("REPAIR SOFT round %0d: re-test pass %s%s", rep.soft_round,
+                              pass == 0 ? "March C" : $sformatf("slot %0d", pass - 1), text));
             return;
           end
         end
 
         // Round over
         if (!rep.soft_round_done()) return;
-        soft_next_alg = 0;
+        soft_next_pass = 0;
       end
     endfunction
 
@@ -2977,7 +3009,7 @@ package tb_top_env_pkg;
             rep.soft_excluded[m] = sig_fail[m];
           end
           rep.soft_begin();
-          soft_next_alg = 0;
+          soft_next_pass = 0;
           retest_pass();
         end
         OP_FUSE_PROGRAM: begin

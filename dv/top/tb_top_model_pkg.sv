@@ -301,8 +301,9 @@ package tb_top_model_pkg;
       return $sformatf("SIGNATURE mem %0d chunk %0d bits 0x%012h", rec[59:53], rec[52:51],
                        rec[47:0]);
       REC_VERDICT:
-      return $sformatf("VERDICT mem %0d verdict %0d tested %0d analysed %0d repaired %0d signature %0d",
-                       rec[59:53], rec[52:51], rec[50], rec[49], rec[48], rec[34]);
+      return $sformatf("VERDICT mem %0d verdict %0d tested %0d analysed %0d repaired %0d algs 0x%0h bg 0x%0h signature %0d lost %0d",
+                       rec[59:53], rec[52:51], rec[50], rec[49], rec[48], rec[47:44], rec[43:35],
+                       rec[34], rec[33]);
       default: return $sformatf("record 0x%016h", rec);
     endcase
   endfunction

@@ -194,8 +194,8 @@ task automatic test_repair_retention();
   tb_note("repair_retention: March C passes and the verdict stays");
   env.run_and_check(run_mem(4, 0, 0, 'b1));
   expect_verdict(4, VD_REPAIRABLE);
-  if (env.rep.image[4].algs != 4'b0010)
-    tb_error($sformatf("model keeps failing algorithms 0x%0h, expected alg 1 only", env.rep.image[4].algs));
+  if (env.rep.failing_algs(4) != 4'b0010)
+    tb_error($sformatf("model keeps failing algorithms 0x%0h, expected alg 1 only", env.rep.failing_algs(4)));
   analyze();
 
   tb_note("repair_retention: REPAIR SOFT re-tests with the 9N March");
