@@ -488,6 +488,8 @@ package tb_top_env_pkg;
     logic [31:0] config_data;
     bit          seen;
     bit          killed;
+    word64_t     completion_seen;
+    bit          completed;
     int unsigned diag_got_entries;
     longint unsigned push_cycle;
 
@@ -529,6 +531,8 @@ package tb_top_env_pkg;
       config_apply = 0;
       seen         = 0;
       killed       = 0;
+      completed    = 0;
+      completion_seen = '0;
       diag_got_entries = 0;
       diag_fails   = 0;
       diag_overflow = 0;
@@ -2105,6 +2109,8 @@ package tb_top_env_pkg;
         return;
       end
       void'(cmd_q.pop_front());
+      cmd.completion_seen = rec;
+      cmd.completed       = 1;
       if (rec_opcode(rec) != cmd.opcode) begin
         tb_error($sformatf("completion %s, expected opcode 0x%0h (command 0x%016h)", rec_text(rec),
                            cmd.opcode, cmd.word));

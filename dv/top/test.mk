@@ -81,6 +81,13 @@ top_fuse_crc_retry_SEEDS := 1 2
 top_fuse_commit_weak_SEEDS := 1 2
 top_fuse_reset_SEEDS := 1 2
 
+# Re-tests of REPAIR SOFT with the failing settings: the start and the pause
+# of each setting, two slots on two memories, the lost flag, and a shift with
+# nothing to re-test
+TOP_RETEST_TESTS := retest_start retest_pause retest_slots retest_lost retest_shift
+$(foreach t,$(TOP_RETEST_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_RETEST_TESTS),$(eval top_$(t)_SEEDS := 1))
+
 # Large build once, for the chain through all 128 collars. Verilator takes
 # far longer to compile the large build than the simulator takes to run it,
 # so it runs in the simulator alone.

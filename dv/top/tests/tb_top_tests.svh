@@ -10,6 +10,7 @@
 `include "test_link.svh"
 `include "test_targets.svh"
 `include "test_repair.svh"
+`include "test_retest.svh"
 `include "test_fuse.svh"
 `include "test_safety.svh"
 `include "test_infield.svh"
@@ -59,6 +60,11 @@ task automatic run_test(string name);
     "repair_wordline":  test_repair_wordline();
     "repair_reset":     test_repair_reset();
     "repair_model":     test_repair_model();
+    "retest_start":     test_retest_start();
+    "retest_pause":     test_retest_pause();
+    "retest_slots":     test_retest_slots();
+    "retest_lost":      test_retest_lost();
+    "retest_shift":     test_retest_shift();
     "fuse_power_up":    test_fuse_power_up();
     "fuse_crc_retry":   test_fuse_crc_retry();
     "fuse_commit_weak": test_fuse_commit_weak();

@@ -1,0 +1,396 @@
+// Re-tests of REPAIR SOFT
+
+// One test operation at a memory port, with the job it belongs to
+typedef struct {
+  int unsigned     job;
+  bit              write;
+  int unsigned     addr;
+  word_t           data;
+  longint unsigned at;
+} port_op_t;
+
+bit              watching = 0;
+bit              watched_mem[NUM_MEMS];
+int unsigned     watched_jobs[NUM_MEMS];
+port_op_t        watched[NUM_MEMS][$];
+
+// Record every test operation of the chosen memories until unwatch
+task automatic watch(int unsigned mems[$]);
+  foreach (watched_mem[m]) begin
+    watched_mem[m]  = 0;
+    watched_jobs[m] = 0;
+    watched[m].delete();
+  end
+  foreach (mems[i]) watched_mem[mems[i]] = 1;
+  watching = 1;
+  fork
+    begin
+      bit busy_before[NUM_MEMS];
+      foreach (busy_before[m]) busy_before[m] = 0;
+      while (watching) begin
+        @(posedge clk);
+        for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+          port_op_t op;
+          if (!watched_mem[m]) continue;
+          if (func_busy[m] === 1'b1 && !busy_before[m]) watched_jobs[m]++;
+          busy_before[m] = (func_busy[m] === 1'b1);
+          if (!busy_before[m] || mem_ce[m] !== 1'b1) continue;
+          op.job   = watched_jobs[m] - 1;
+          op.write = mem_we[m];
+          op.addr  = int'(mem_addr[m]);
+          op.data  = mem_wdata[m] & mem_mask(m);
+          op.at    = cycle;
+          watched[m].push_back(op);
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic unwatch();
+  watching = 0;
+  @(posedge clk);
+endtask
+
+// Operations of one watched job
+function automatic void job_ops(int unsigned mem, int unsigned job, ref port_op_t ops[$]);
+  ops.delete();
+  foreach (watched[mem][i]) if (watched[mem][i].job == job) ops.push_back(watched[mem][i]);
+endfunction
+
+function automatic void expect_jobs(int unsigned mem, int unsigned jobs, string what);
+  if (watched_jobs[mem] != jobs)
+    tb_error($sformatf("%s: mem %0d entered test mode %0d times, expected %0d", what, mem,
+                       watched_jobs[mem], jobs));
+  else tb_note($sformatf("%s: mem %0d ran %0d jobs", what, mem, jobs));
+endfunction
+
+// The first operation of a job: a write of the given word at the address
+function automatic void expect_first_write(int unsigned mem, int unsigned job, int unsigned addr,
+                                           word_t data, string what);
+  port_op_t ops[$];
+  job_ops(mem, job, ops);
+  if (ops.size() == 0) begin
+    tb_error($sformatf("%s: job %0d of mem %0d has no operation", what, job, mem));
+    return;
+  end
+  if (!ops[0].write || ops[0].addr != addr || ops[0].data != data)
+    tb_error($sformatf("%s: job %0d of mem %0d starts with %s 0x%0h data 0x%0h, expected write 0x%0h data 0x%0h",
+                       what, job, mem, ops[0].write ? "write" : "read", ops[0].addr,
+                       ops[0].data, addr, data));
+  else tb_note($sformatf("%s: job %0d of mem %0d starts with write 0x%0h data 0x%0h", what, job,
+                         mem, addr, data));
+endfunction
+
+// Cycles from operation index-1 to operation index of a job, the pause
+// between them included
+function automatic void expect_gap(int unsigned mem, int unsigned job, int unsigned index,
+                                   int unsigned cycles, string what);
+  port_op_t ops[$];
+  job_ops(mem, job, ops);
+  if (index == 0 || index >= ops.size()) begin
+    tb_error($sformatf("%s: job %0d of mem %0d has %0d operations, none at %0d", what, job, mem,
+                       ops.size(), index));
+    return;
+  end
+  if (ops[index].at - ops[index-1].at != cycles)
+    tb_error($sformatf("%s: job %0d of mem %0d, operation %0d follows the one before by %0d cycles, expected %0d",
+                       what, job, mem, index, ops[index].at - ops[index-1].at, cycles));
+  else tb_note($sformatf("%s: job %0d of mem %0d, operation %0d follows the one before by %0d cycles",
+                         what, job, mem, index, cycles));
+endfunction
+
+function automatic void expect_op_count(int unsigned mem, int unsigned job, int unsigned count,
+                                        string what);
+  port_op_t ops[$];
+  job_ops(mem, job, ops);
+  if (ops.size() != count)
+    tb_error($sformatf("%s: job %0d of mem %0d ran %0d operations, expected %0d", what, job, mem,
+                       ops.size(), count));
+endfunction
+
+// Write one microcode entry by APB exactly as given and keep its shadow
+task automatic write_ucode(int unsigned entry, logic [17:0] bits);
+  env.apb.write_ok(REG_UCODE_BASE + 12'(4 * entry), {14'h0, bits});
+  env.ucode[entry]         = bits;
+  env.ucode_written[entry] = 1;
+  env.sig_pushed.microcode_written();
+endtask
+
+// Push a command, wait for its completion and check it
+task automatic take(word64_t word, rcode_e code, logic [51:0] payload, output cmd_rec cmd,
+                    input longint unsigned limit = 2_000_000);
+  word64_t expected;
+  env.issue(word, cmd);
+  env.drain(limit, $sformatf("command 0x%016h", word));
+  expected = completion(int'(word[63:60]), code, payload);
+  if (!cmd.completed) tb_error($sformatf("command 0x%016h has no completion", word));
+  else if (cmd.completion_seen != expected)
+    tb_error($sformatf("command 0x%016h completed as %s, the scenario expects %s", word,
+                       rec_text(cmd.completion_seen), rec_text(expected)));
+endtask
+
+// A RUN of one memory that fails, with its word checked against its fields
+task automatic failing_run(word64_t word, run_args_t args);
+  cmd_rec cmd;
+  if (word != run_word(args))
+    tb_error($sformatf("testbench: RUN word 0x%016h, its fields give 0x%016h", word, run_word(args)));
+  tb_note($sformatf("RUN 0x%016h: mem %0d alg %0d start %0d backgrounds 0x%0h pause %0d", word,
+                    args.mem, args.alg, args.start, args.bg_mask, args.pause));
+  take(word, RC_FAIL, run_payload(1, 1, 0), cmd);
+  env.check_results();
+endtask
+
+function automatic logic [51:0] analyze_payload(int unsigned clean, int unsigned repairable);
+  logic [51:0] payload = '0;
+  payload[51:44] = 8'(clean);
+  payload[43:36] = 8'(repairable);
+  return payload;
+endfunction
+
+function automatic logic [51:0] soft_payload(int unsigned repaired, int unsigned failed,
+                                             int unsigned not_run);
+  logic [51:0] payload = '0;
+  payload[51:44] = 8'(repaired);
+  payload[43:36] = 8'(failed);
+  payload[35:28] = 8'(not_run);
+  return payload;
+endfunction
+
+// VERDICT record of a memory. After REPAIR SOFT the tested flag is not
+// compared, and the analysed flag only for a repaired memory.
+function automatic void expect_verdict_record(cmd_rec cmd, int unsigned mem, verdict_e verdict,
+                                              bit repaired, logic [3:0] algs, logic [8:0] bg,
+                                              bit lost, string what);
+  word64_t expected = '0;
+  word64_t mask = '1;
+  bit      found = 0;
+  bit      from_soft = (cmd.opcode == OP_REPAIR_SOFT);
+  expected[63:60] = REC_VERDICT;
+  expected[59:53] = 7'(mem);
+  expected[52:51] = 2'(verdict);
+  expected[50]    = !from_soft;
+  expected[48]    = repaired;
+  expected[47:44] = algs;
+  expected[43:35] = bg;
+  expected[33]    = lost;
+  if (from_soft) mask[50] = 1'b0;
+  if (from_soft && !repaired) mask[49] = 1'b0;
+  foreach (cmd.repair_records[i]) begin
+    word64_t rec = cmd.repair_records[i];
+    if (rec_kind(rec) != REC_VERDICT || rec[59:53] != 7'(mem)) continue;
+    found = 1;
+    if ((rec & mask) != (expected & mask))
+      tb_error($sformatf("%s: %s, the scenario expects %s", what, rec_text(rec), rec_text(expected)));
+    else tb_note($sformatf("%s: %s", what, rec_text(rec)));
+  end
+  if (!found) tb_error($sformatf("%s: no VERDICT record of mem %0d", what, mem));
+endfunction
+
+// The spares that ANALYZE reported used for a memory are enabled at its
+// repair port on their lines. The design chooses row or column.
+function automatic void expect_reported_spares(cmd_rec analyze_cmd, int unsigned mem, string what);
+  int unsigned used = 0;
+  foreach (analyze_cmd.repair_records[i]) begin
+    word64_t     rec = analyze_cmd.repair_records[i];
+    int unsigned index;
+    if (rec_kind(rec) != REC_SPARE || rec[59:53] != 7'(mem) || !rec[50] || rec[49]) continue;
+    used++;
+    index = int'(rec[51]);
+    if (!rec[52]) begin
+      if (rep_row_en[mem][index] !== 1'b1 || rep_row_addr[mem][index] !== RADDR_W'(rec[13:0]))
+        tb_error($sformatf("%s: spare row %0d of mem %0d enable %b line %0d, expected line %0d",
+                           what, index, mem, rep_row_en[mem][index], rep_row_addr[mem][index],
+                           rec[13:0]));
+      else tb_note($sformatf("%s: spare row %0d of mem %0d enabled on line %0d", what, index, mem,
+                             rec[13:0]));
+    end else begin
+      if (rep_col_en[mem][index] !== 1'b1 || rep_col_bit[mem][index] !== BIT_W'(rec[13:0]))
+        tb_error($sformatf("%s: spare column %0d of mem %0d enable %b bit %0d, expected bit %0d",
+                           what, index, mem, rep_col_en[mem][index], rep_col_bit[mem][index],
+                           rec[13:0]));
+      else tb_note($sformatf("%s: spare column %0d of mem %0d enabled on bit %0d", what, index,
+                             mem, rec[13:0]));
+    end
+  end
+  if (used == 0) tb_error($sformatf("%s: ANALYZE reported no used spare of mem %0d", what, mem));
+endfunction
+
+// Microcode of the re-test cases: entries 0 and 1 write and read zeros,
+// entries 6 and 7 write ones in row stripes and read them back column-fast
+// downwards, entries 10 to 12 write ones downwards, pause and read them
+task automatic load_retest_microcode(bit with_pause_program);
+  write_ucode(0, 18'h00002);
+  write_ucode(1, 18'h20000);
+  write_ucode(6, 18'h00803);
+  write_ucode(7, 18'h26801);
+  if (!with_pause_program) return;
+  write_ucode(10, 18'h04003);
+  write_ucode(11, 18'h10000);
+  write_ucode(12, 18'h20001);
+endtask
+
+// An alg 3 RUN from entry 6 and a March C RUN fail on one cell. The re-test
+// of alg 3 runs from entry 6, not from the start of the last failing RUN.
+task automatic test_retest_start();
+  cmd_rec analyze_cmd;
+  cmd_rec soft_cmd;
+  repair_setup();
+
+  tb_note("retest_start: mem 15 stuck at 0 in bit 5 of address 0x050");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+  load_retest_microcode(0);
+  failing_run(64'h1E60043C00000024, run_mem(15, 3, 0, 'h1, 0, 9, 6));
+  failing_run(64'h1800043C00000014, run_mem(15, 0, 0, 'h1, 0, 5));
+
+  tb_note("retest_start: ANALYZE of group 1");
+  take(64'h3000000800000000, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h9, 9'h001, 0, "ANALYZE");
+
+  tb_note("retest_start: REPAIR SOFT re-tests March C, then alg 3 from entry 6");
+  watch('{15});
+  take(64'h4000000000000000, RC_OK, soft_payload(1, 0, 0), soft_cmd);
+  unwatch();
+  expect_verdict_record(soft_cmd, 15, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_jobs(15, 2, "REPAIR SOFT");
+  expect_first_write(15, 0, 0, '0, "March C re-test");
+  expect_first_write(15, 1, 0, mem_mask(15), "alg 3 re-test");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  finish("retest_start");
+endtask
+
+// A 9N March RUN with pause 12 and a March C RUN with pause 5 fail. The
+// re-test of the 9N March pauses 12 cycles.
+task automatic test_retest_pause();
+  cmd_rec      analyze_cmd;
+  cmd_rec      soft_cmd;
+  int unsigned words = mem_words(15);
+  repair_setup();
+
+  tb_note("retest_pause: mem 15 stuck at 0 in bit 5 of address 0x050");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+  failing_run(64'h1A00043C00000030, run_mem(15, 1, 0, 'h1, 0, 12));
+  failing_run(64'h1800043C00000014, run_mem(15, 0, 0, 'h1, 0, 5));
+
+  tb_note("retest_pause: ANALYZE of group 1");
+  take(64'h3000000800000000, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h3, 9'h001, 0, "ANALYZE");
+
+  tb_note("retest_pause: REPAIR SOFT re-tests March C, then the 9N March with pause 12");
+  watch('{15});
+  take(64'h4000000000000000, RC_OK, soft_payload(1, 0, 0), soft_cmd);
+  unwatch();
+  expect_verdict_record(soft_cmd, 15, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_jobs(15, 2, "REPAIR SOFT");
+  expect_op_count(15, 1, 12 * words, "9N March re-test");
+  expect_gap(15, 1, 9 * words, 13, "9N March re-test, first pause");
+  expect_gap(15, 1, 11 * words, 13, "9N March re-test, second pause");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  finish("retest_pause");
+endtask
+
+// Two memories with two slots each: mem 15 fails alg 3 from entries 6 and
+// 10, mem 4 fails the 9N March and alg 3 from entry 10. The slot 0 pass runs
+// alg 3 on mem 15 and the 9N March on mem 4, and the slot 1 pass alg 3 from
+// entry 10 with pause 20 on both.
+task automatic test_retest_slots();
+  cmd_rec      analyze_cmd;
+  cmd_rec      soft_cmd;
+  int unsigned words15 = mem_words(15);
+  int unsigned words4  = mem_words(4);
+  repair_setup();
+
+  tb_note("retest_slots: mem 15 stuck at 0 in bit 5 of 0x050, mem 4 in bit 3 of 0x034");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+  inject(4, stuck_at(12'h034, 3, 1'b0));
+  load_retest_microcode(1);
+  failing_run(64'h1E60043C00000024, run_mem(15, 3, 0, 'h1, 0, 9, 6));
+  failing_run(run_word(run_mem(15, 3, 0, 'h1, 0, 20, 10)), run_mem(15, 3, 0, 'h1, 0, 20, 10));
+  failing_run(run_word(run_mem(4, 1, 0, 'h1, 0, 12)), run_mem(4, 1, 0, 'h1, 0, 12));
+  failing_run(run_word(run_mem(4, 3, 0, 'h1, 0, 20, 10)), run_mem(4, 3, 0, 'h1, 0, 20, 10));
+
+  tb_note("retest_slots: ANALYZE of both groups");
+  take(analyze_word(8'h03), RC_OK, analyze_payload(14, 2), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 0, "ANALYZE");
+  expect_verdict_record(analyze_cmd, 4, VD_REPAIRABLE, 0, 4'hA, 9'h001, 0, "ANALYZE");
+
+  tb_note("retest_slots: REPAIR SOFT runs the slot 0 pass, then the slot 1 pass");
+  watch('{4, 15});
+  take(64'h4000000000000000, RC_OK, soft_payload(2, 0, 0), soft_cmd);
+  unwatch();
+  expect_verdict_record(soft_cmd, 15, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_verdict_record(soft_cmd, 4, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_jobs(15, 2, "REPAIR SOFT");
+  expect_jobs(4, 2, "REPAIR SOFT");
+  expect_first_write(15, 0, 0, mem_mask(15), "slot 0 re-test, alg 3 from entry 6");
+  expect_op_count(15, 0, 2 * words15, "slot 0 re-test, alg 3 from entry 6");
+  expect_first_write(15, 1, pack_addr(15, 1, 63, 3), mem_mask(15),
+                     "slot 1 re-test, alg 3 from entry 10");
+  expect_gap(15, 1, words15, 21, "slot 1 re-test, alg 3 from entry 10");
+  expect_first_write(4, 0, 0, '0, "slot 0 re-test, 9N March");
+  expect_gap(4, 0, 9 * words4, 13, "slot 0 re-test, 9N March");
+  expect_first_write(4, 1, pack_addr(4, 0, 99, 3), mem_mask(4), "slot 1 re-test, alg 3 from entry 10");
+  expect_gap(4, 1, words4, 21, "slot 1 re-test, alg 3 from entry 10");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  expect_reported_spares(analyze_cmd, 4, "after REPAIR SOFT");
+  finish("retest_slots");
+endtask
+
+// Three distinct failing settings of alg 1 and 3 on one memory, after a
+// fourth that merges into the first: the third sets the lost flag, and
+// REPAIR SOFT re-tests the two slots but counts the memory as not run.
+task automatic test_retest_lost();
+  cmd_rec analyze_cmd;
+  cmd_rec soft_cmd;
+  repair_setup();
+
+  tb_note("retest_lost: mem 15 stuck at 0 in bit 5 of address 0x050");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+  load_retest_microcode(0);
+  failing_run(64'h1E60043C00000024, run_mem(15, 3, 0, 'h1, 0, 9, 6));
+  failing_run(run_word(run_mem(15, 3, 0, 'h4, 0, 9, 6)), run_mem(15, 3, 0, 'h4, 0, 9, 6));
+  failing_run(run_word(run_mem(15, 3, 0, 'h1, 0, 30, 6)), run_mem(15, 3, 0, 'h1, 0, 30, 6));
+  failing_run(64'h1A00043C00000030, run_mem(15, 1, 0, 'h1, 0, 12));
+
+  tb_note("retest_lost: ANALYZE of group 1 shows the lost flag");
+  take(64'h3000000800000000, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h005, 1, "ANALYZE");
+
+  tb_note("retest_lost: REPAIR SOFT re-tests both slots and counts mem 15 as not run");
+  watch('{15});
+  take(64'h4000000000000000, RC_NOT_TESTED, soft_payload(0, 0, 1), soft_cmd);
+  unwatch();
+  expect_verdict_record(soft_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h005, 1, "REPAIR SOFT");
+  expect_jobs(15, 2, "REPAIR SOFT");
+  expect_op_count(15, 0, 2 * 2 * mem_words(15), "slot 0 re-test, backgrounds 0 and 2");
+  expect_op_count(15, 1, 2 * mem_words(15), "slot 1 re-test, pause 30");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  finish("retest_lost");
+endtask
+
+// A transparent RUN fails. REPAIR SOFT has nothing to re-test, still shifts
+// the allocation into the chain and counts the memory as not run.
+task automatic test_retest_shift();
+  cmd_rec analyze_cmd;
+  cmd_rec soft_cmd;
+  repair_setup();
+
+  tb_note("retest_shift: mem 4 stuck at 1 in bit 3 of address 0x034");
+  inject(4, stuck_at(12'h034, 3, 1'b1));
+  failing_run(64'h1C08001000000000, run_mem(4, 2, 1, 0));
+
+  tb_note("retest_shift: ANALYZE of group 0");
+  take(64'h3000000400000000, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 4, VD_REPAIRABLE, 0, 4'h4, 9'(every_background()), 0,
+                        "ANALYZE");
+
+  tb_note("retest_shift: REPAIR SOFT shifts with no re-test");
+  watch('{4});
+  take(64'h4000000000000000, RC_NOT_TESTED, soft_payload(0, 0, 1), soft_cmd);
+  unwatch();
+  expect_verdict_record(soft_cmd, 4, VD_REPAIRABLE, 0, 4'h4, 9'(every_background()), 0,
+                        "REPAIR SOFT");
+  expect_jobs(4, 0, "REPAIR SOFT");
+  expect_reported_spares(analyze_cmd, 4, "after REPAIR SOFT");
+  finish("retest_shift");
+endtask
