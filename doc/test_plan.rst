@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 154 tests, 96 at the top level and 58 unit tests, on 235
-seeds in all, which gives 235 runs in the simulator and 222 in Verilator. Every
+``make test`` runs 159 tests, 101 at the top level and 58 unit tests, on 240
+seeds in all, which gives 240 runs in the simulator and 227 in Verilator. Every
 test runs in the simulator and in Verilator, except 13 top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,
@@ -484,6 +484,32 @@ A passing RUN keeps the worse verdicts             top_repair_verdicts
 A retention fault found by the 9N March, a March C top_repair_retention
 RUN that passes, and a re-test with the 9N March
 and its pause (R2-2)
+An alg 3 RUN from entry 6 and a March C RUN fail   top_retest_start
+on one cell of memory 15, and REPAIR SOFT
+re-tests March C, then alg 3 from entry 6, whose
+first operation writes the word of ones at
+address 0
+A 9N March RUN with pause 12 and a March C RUN     top_retest_pause
+with pause 5 fail, and each pause of the 9N March
+re-test lasts 12 cycles (13 from the operation
+before it to the one after)
+Two memories with two slots each: memory 15 fails  top_retest_slots
+alg 3 from entries 6 and 10 (pause 9, and a pause
+element with pause 20), memory 4 the 9N March and
+alg 3 from entry 10. The slot 0 pass runs alg 3 on
+one and the 9N March on the other, the slot 1 pass
+alg 3 from entry 10 on both, each as it failed
+A failing alg 3 RUN with another background merges top_retest_lost
+into its slot, the same start with another pause
+takes slot 1, and a failing 9N March RUN sets the
+lost flag: VERDICT shows it, both slots are
+re-tested, and REPAIR SOFT counts the memory as
+not run and never repaired
+A transparent RUN fails on memory 4, so REPAIR     top_retest_shift
+SOFT has no setting to re-test: it still shifts
+the chain, enables the spare that ANALYZE reported
+on its line and completes with NOT_TESTED and one
+memory not run
 A wordline failing in every bit, the bit of a      top_repair_wordline
 loaded spare column included, takes the spare row
 and leaves the column (R2-3)

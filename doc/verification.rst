@@ -210,8 +210,9 @@ Completion and DIAG records, RESULT and WEIGHT   ``ref_block``
 registers
 Drawn power against the budget, mean use         ``budget_monitor``
 Verdict and the allowed allocations of one job   ``analyse_job``
-Repair image, collar repair registers, ANALYZE   ``repair_model``
-and REPAIR SOFT records, re-test rounds
+Repair image with its failing settings, collar   ``repair_model``
+repair registers, ANALYZE and REPAIR SOFT
+records, re-test rounds
 Fuse segment words, CRC-16 and records, list     ``repair_model.segment_words``,
 walk, FUSE LOAD and the rebuild after ``rst_n``  ``fuse_crc``, ``walk_segments``,
                                                  ``repair_model.load``,
@@ -269,9 +270,16 @@ not.
 ``repair_model`` keeps the image and the register of every collar. It takes
 the first allowed allocation of a job and switches to the design's allocation
 when ANALYZE reports another allowed one. A RUN job combines its verdict with
-the old one and adds its failing settings. REPAIR SOFT shifts the allocations
-of the analysed repairable memories, and the testbench reports each re-test
-job to it until the rounds end. FUSE PROGRAM gives the words of the next
+the old one, and a failing job adds its setting to the fields of the
+specification: the March C flag and backgrounds, the transparent flag, two
+slots for settings of alg 1 and 3, and the lost flag (``add_setting``). The
+VERDICT record takes its algorithms and backgrounds from these fields.
+REPAIR SOFT shifts the allocations of the analysed repairable memories, also
+of a memory with no setting to re-test, and the testbench reports each re-test
+job to it until the rounds end. The testbench runs the re-tests of a round as
+three passes, March C, slot 0 and slot 1 (``retest_setting``), and each job of
+a pass takes the algorithm, start, pause length and backgrounds of its own
+memory's setting, so one pass can run different algorithms. FUSE PROGRAM gives the words of the next
 segment, and FUSE LOAD applies the words as they will be read, given the
 number of loads that fail their CRC through weak bits that are wrong only for
 a while.
@@ -803,7 +811,18 @@ after a reset. ``rst_n`` alone makes the model rebuild its image from the
 collars, and the repair ports must not change and no fuse may be accessed.
 
 ANALYZE and REPAIR SOFT records are compared with the model when the command
-completes, and so are their completion payloads. After FUSE PROGRAM the
+completes, and so are their completion payloads.
+
+The re-test tests (``test_retest.svh``) also compare what the scenario is
+built for without the model. Each pushes its command words as fixed values,
+checks every completion record, the VERDICT records and the repair port of
+the spares that ANALYZE reported, and records the operations of the memories
+under test during REPAIR SOFT, to check the number of re-test jobs, the first
+write of each job and the cycles around its pauses. ``retest_start`` and
+``retest_pause`` repeat an alg 3 setting from its own start and a 9N March
+setting with its own pause. ``retest_slots`` fills both slots of two memories,
+``retest_lost`` merges a setting into its slot and then loses one, and
+``retest_shift`` shifts a memory that has only a transparent setting. After FUSE PROGRAM the
 segment is compared word by word with the model, and the pulse list must show
 the header first with bit 15 after its count bits, the words in address order,
 only bits that are ones, and the commit bits last. After FUSE LOAD the payload
@@ -1045,6 +1064,11 @@ The testbench takes these readings, and a test that depends on them says so.
   defective. The repair port lines of disabled spares are not compared.
 - In a VERDICT record of REPAIR SOFT, the tested flag is not compared, and
   neither is the analysed flag of a memory that was not repaired.
+- The pause length of a failing setting is the one that its job ran, the RUN's
+  ``pause`` field or the ``PAUSE`` register when the field is 0.
+- A memory whose lost flag is set and whose re-tests of a round all pass
+  counts as not run, also after a round whose re-test failed, and it keeps
+  its verdict, allocation and failing settings.
 - REPAIR SOFT writes the VERDICT records of the analysed memories whose
   signature-fail flag is set in memory order among those of its members.
 - The first free word in ``FUSE_STATUS`` is that of the last load or program.
