@@ -6,8 +6,10 @@ in it. They worked concrete cases through the plan and reported each fault
 with the case that shows it. A second review of the plan added the cases R2-1
 to R2-6, and a review of the change that registers the scheduler's stop inputs
 and adds the link protocol fault added R3-1 to R3-4, and a review of signature
-mode added S-1 to S-5. The cases from L-1 on were found later, during unit
-testing. Every fix is part of the specification.
+mode added S-1 to S-5. A review of the failing settings that REPAIR SOFT
+keeps in slots and of the reset tree added RS-1 to RS-12, of which RS-5 to
+RS-12 concern rules that those changes left as they were and stay open. The
+cases from L-1 on were found later, during unit testing. Every fix is part of the specification.
 
 Each row names the tests and runs that cover its case. You run a test with
 ``make test-<name>``, and each of them also runs in ``make test``. ``make
@@ -394,6 +396,95 @@ outside it.
      - ``make test-top_campaign_0`` and its three other parts (location),
        ``make test-top_sig_campaign_0`` and its three other parts (signature
        detection by class)
+   * - RS-1
+     - A RUN whose ``pause`` field is 0 ran with the ``PAUSE`` register, and
+       the failing setting did not say which pause length it kept, so a later
+       write of ``PAUSE`` could shorten a retention re-test.
+     - Wrong result
+     - A setting keeps the pause length that its job ran, the register's value
+       for a zero field.
+     - None yet. ``make test-top_retest_pause`` covers a pause given in the
+       command word only.
+   * - RS-2
+     - Rules about the ``clk`` domain in reset named the ``rst_n`` and
+       ``por_n`` pins, which disagree with the delayed interval of the reset
+       tree in the two cycles after each edge (an APB write to ``CMD_HI`` in
+       the cycle after ``rst_n`` falls).
+     - Ambiguity
+     - Every rule names the interval of the domain in reset, which the Resets
+       section defines.
+     - ``make test-top_reset_edges``, ``make test-top_reset_traffic``, ``make
+       test-top_reset_jtag_pending``
+   * - RS-3
+     - A memory whose lost flag is set can't be confirmed by REPAIR SOFT until
+       a FUSE LOAD or ``rst_n`` clears its failing settings, although its
+       allocation is shifted in and FUSE PROGRAM burns it.
+     - Wrong result
+     - None in this version. The specification gives the outcome (not run,
+       never repaired), and Known issues lists the limit.
+     - ``make test-top_retest_lost``
+   * - RS-4
+     - A write of the user microcode between a failing RUN with alg 3 and
+       REPAIR SOFT makes the slot's re-test run other code than the one that
+       failed, and the memory can be called repaired.
+     - Wrong result
+     - None in this version. Listed in Known issues.
+     - None
+   * - RS-5
+     - ``rst_n`` in the middle of a fuse program pulse cuts the pulse short,
+       and a bit that then senses differently on each read makes every later
+       load fail.
+     - Data corruption
+     - Not changed in this version. Listed in Known issues.
+     - None
+   * - RS-6
+     - A compare job with the same algorithm, ``start`` and mask but a shorter
+       pause clears the signature-fail flag of a failing retention signature.
+     - Wrong result
+     - Not changed in this version. Listed in Known issues.
+     - None
+   * - RS-7
+     - ``por_n`` pulsed while power stays up, during an in-field window,
+       clears the save state without a write-back and leaves a word inverted.
+     - Data corruption
+     - Not changed. The specification requires ``por_n`` only at power-up, and
+       Known issues lists the case.
+     - None
+   * - RS-8
+     - ABORT during a re-test pass of long retention jobs is read as waiting
+       for the whole pass, which would keep collars in test mode far past the
+       stop bound.
+     - Ambiguity
+     - Not worked through in this version. Listed in Known issues.
+     - None
+   * - RS-9
+     - Resets lists what ``rst_n`` keeps without the image's burned flags,
+       which the FUSE LOAD section keeps.
+     - Ambiguity
+     - Not changed. The image sits in a RAM, which no reset clears, and the
+       FUSE LOAD section states that the rebuild keeps the burned flags.
+     - None
+   * - RS-10
+     - A JTAG push edge within a fraction of a ``clk`` cycle of the reset's
+       start or end is dropped or taken by the one-cycle rule, which two
+       synchronizer flops can't resolve exactly.
+     - Ambiguity
+     - Not changed in this version. Listed in Known issues.
+     - ``make test-top_jtag_back_to_back``, ``make test-
+       top_reset_jtag_pending``
+   * - RS-11
+     - The three REPAIR SOFT counts give no precedence when a memory fails a
+       re-test in one round and has one not tested in the next.
+     - Ambiguity
+     - Not changed in this version. Listed in Known issues.
+     - None
+   * - RS-12
+     - Which image fields a passing re-test writes (``analysed``, ``tested``)
+       is not listed, so an ABORT between passes leaves it open whether the
+       next REPAIR SOFT takes the memory.
+     - Ambiguity
+     - Not changed in this version. Listed in Known issues.
+     - None
    * - L-1
      - ``por_n`` low alone at a group's collars in mid-job took the collar out
        of test mode. Its later reads were answered clean without touching the
