@@ -31,6 +31,12 @@ PNR_PIN_SIDE := $(shell echo "$(PNR_PINS) $(PNR_AREA)" | \
 ifneq ($(PNR_PIN_SIDE),)
 export CORE_AREA          = 2 2 $(word 1,$(PNR_PIN_SIDE)) $(word 1,$(PNR_PIN_SIDE))
 export DIE_AREA           = 0 0 $(word 2,$(PNR_PIN_SIDE)) $(word 2,$(PNR_PIN_SIDE))
+else ifeq ($(PNR_TOP)$(findstring fakeregfile_128x64,$(PNR_MACROS)),nmb_repairfakeregfile_128x64)
+# The large repair unit's image takes three register files on little logic, and
+# at 40% the router leaves shorts along their pin edges
+export CORE_UTILIZATION  ?= 30
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
 else
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
