@@ -35,6 +35,9 @@ package nmb_pkg;
   localparam int unsigned DEFAULT_BUDGET = 24;
   localparam int unsigned DEFAULT_PAUSE  = 2_000_000;
 
+  // Cycles from the reset ports to every unit, one root and one leaf flop
+  localparam int unsigned RESET_DELAY = 2;
+
   // Collar enter wait before a refusal, in cycles
   localparam int unsigned ENTER_WAIT = 16;
 

@@ -65,10 +65,84 @@ module nmb_top
     output logic [NUM_MEMS-1:0][SPARE_COLS-1:0][  BIT_W-1:0] rep_col_bit
 );
 
-  // Power-on reset also resets the whole clk domain
-  logic clk_rst_n;
+  // Reset tree. The ports feed only the root flops, and every unit takes its
+  // reset from leaf flops of its own, so each reset net runs from flop to flop
+  // and every unit leaves reset in the same cycle, RESET_DELAY cycles late.
+  logic port_rst_n;
+  logic root_rst_n;
+  logic root_por_n;
 
-  assign clk_rst_n = rst_n && por_n;
+  assign port_rst_n = rst_n && por_n;
+
+  nmb_reset_stage u_root_reset (
+      .clk      (clk),
+      .reset_in (port_rst_n),
+      .reset_out(root_rst_n)
+  );
+
+  nmb_reset_stage u_root_por (
+      .clk      (clk),
+      .reset_in (por_n),
+      .reset_out(root_por_n)
+  );
+
+  // Leaves of the central units
+  logic host_rst_n;
+  logic sched_rst_n;
+  logic shadow_rst_n;
+  logic repair_rst_n;
+  logic repair_por_n;
+  logic safe_rst_n;
+  logic link_rst_n;
+
+  nmb_reset_stage u_host_reset (
+      .clk      (clk),
+      .reset_in (root_rst_n),
+      .reset_out(host_rst_n)
+  );
+
+  nmb_reset_stage u_sched_reset (
+      .clk      (clk),
+      .reset_in (root_rst_n),
+      .reset_out(sched_rst_n)
+  );
+
+  nmb_reset_stage u_shadow_reset (
+      .clk      (clk),
+      .reset_in (root_rst_n),
+      .reset_out(shadow_rst_n)
+  );
+
+  nmb_reset_stage u_repair_reset (
+      .clk      (clk),
+      .reset_in (root_rst_n),
+      .reset_out(repair_rst_n)
+  );
+
+  nmb_reset_stage u_repair_por (
+      .clk      (clk),
+      .reset_in (root_por_n),
+      .reset_out(repair_por_n)
+  );
+
+  nmb_reset_stage u_safe_reset (
+      .clk      (clk),
+      .reset_in (root_rst_n),
+      .reset_out(safe_rst_n)
+  );
+
+  nmb_reset_stage u_link_reset (
+      .clk      (clk),
+      .reset_in (root_rst_n),
+      .reset_out(link_rst_n)
+  );
+
+  // Leaves of the groups, filled in each group below
+  logic [NUM_GROUPS-1:0] stage_rst_n;
+  logic [NUM_GROUPS-1:0] node_rst_n;
+  logic [NUM_GROUPS-1:0] group_rst_n;
+  logic [  NUM_MEMS-1:0] collar_rst_n;
+  logic [  NUM_MEMS-1:0] collar_por_n;
 
   // Central units
   nmb_cmd_if cmd_bus ();
@@ -89,7 +163,7 @@ module nmb_top
 
   nmb_host u_host (
       .clk         (clk),
-      .rst_n       (clk_rst_n),
+      .rst_n       (host_rst_n),
       .psel        (psel),
       .penable     (penable),
       .pwrite      (pwrite),
@@ -116,7 +190,7 @@ module nmb_top
 
   nmb_sched u_sched (
       .clk         (clk),
-      .rst_n       (clk_rst_n),
+      .rst_n       (sched_rst_n),
       .cmd         (cmd_bus.sched),
       .regs        (reg_bus.sched),
       .ring        (ring_bus.sched),
@@ -145,8 +219,8 @@ module nmb_top
 
   nmb_repair u_repair (
       .clk            (clk),
-      .rst_n          (clk_rst_n),
-      .por_n          (por_n),
+      .rst_n          (repair_rst_n),
+      .por_n          (repair_por_n),
       .repair         (repair_bus.repair),
       .chain_capture  (repair_capture),
       .chain_shift    (repair_shift),
@@ -212,7 +286,7 @@ module nmb_top
 
   nmb_sched u_sched_shadow (
       .clk         (clk),
-      .rst_n       (clk_rst_n),
+      .rst_n       (shadow_rst_n),
       .cmd         (cmd_shadow.sched),
       .regs        (reg_shadow.sched),
       .ring        (ring_shadow.sched),
@@ -237,7 +311,7 @@ module nmb_top
 
   nmb_safe_sched u_safe (
       .clk                (clk),
-      .rst_n              (clk_rst_n),
+      .rst_n              (safe_rst_n),
       .primary_cmd        (cmd_bus.monitor),
       .primary_regs       (reg_bus.monitor),
       .primary_ring       (ring_bus.monitor),
@@ -277,7 +351,7 @@ module nmb_top
 
   nmb_link_central u_link (
       .clk           (clk),
-      .rst_n         (clk_rst_n),
+      .rst_n         (link_rst_n),
       .ring          (ring_bus.link),
       .ring_out      (ring_hop[0]),
       .ring_in       (ring_hop[NUM_GROUPS]),
@@ -298,10 +372,29 @@ module nmb_top
     logic stage_update;
     logic stage_data;
 
+    // Reset leaves of the group
+    nmb_reset_stage u_stage_reset (
+        .clk      (clk),
+        .reset_in (root_rst_n),
+        .reset_out(stage_rst_n[g])
+    );
+
+    nmb_reset_stage u_node_reset (
+        .clk      (clk),
+        .reset_in (root_rst_n),
+        .reset_out(node_rst_n[g])
+    );
+
+    nmb_reset_stage u_group_reset (
+        .clk      (clk),
+        .reset_in (root_rst_n),
+        .reset_out(group_rst_n[g])
+    );
+
     // Register the chain commands at the group, with one data flop ahead of its collars
     nmb_repair_stage u_stage (
         .clk        (clk),
-        .rst_n      (clk_rst_n),
+        .rst_n      (stage_rst_n[g]),
         .capture_in (repair_capture),
         .shift_in   (repair_shift),
         .update_in  (repair_update),
@@ -316,7 +409,7 @@ module nmb_top
         .GROUP(g)
     ) u_node (
         .clk           (clk),
-        .rst_n         (clk_rst_n),
+        .rst_n         (node_rst_n[g]),
         .ring_in       (ring_hop[g]),
         .ring_out      (ring_hop[g+1]),
         .stop_in       (stop_hop[g]),
@@ -333,7 +426,7 @@ module nmb_top
         .GROUP(g)
     ) u_group (
         .clk  (clk),
-        .rst_n(clk_rst_n),
+        .rst_n(group_rst_n[g]),
         .job      (job_bus.group),
         .tbus     (tbus.group),
         .rbus     (rbus),
@@ -346,12 +439,25 @@ module nmb_top
     for (genvar c = 0; c < COLLARS_PER_GROUP; c++) begin : g_collar
       localparam int unsigned MEM = g * COLLARS_PER_GROUP + c;
 
+      // Reset leaves of the collar
+      nmb_reset_stage u_collar_reset (
+          .clk      (clk),
+          .reset_in (root_rst_n),
+          .reset_out(collar_rst_n[MEM])
+      );
+
+      nmb_reset_stage u_collar_por (
+          .clk      (clk),
+          .reset_in (root_por_n),
+          .reset_out(collar_por_n[MEM])
+      );
+
       nmb_collar #(
           .MEM(MEM)
       ) u_collar (
           .clk          (clk),
-          .rst_n        (clk_rst_n),
-          .por_n        (por_n),
+          .rst_n        (collar_rst_n[MEM]),
+          .por_n        (collar_por_n[MEM]),
           .tbus         (tbus.collar),
           .rbus         (rbus[c].collar),
           .func_req     (func_req[MEM]),

@@ -3,6 +3,7 @@ dv/top/campaign/nmb_cfg.sv
 rtl/pkg/nmb_pkg.sv
 rtl/pkg/nmb_if.sv
 rtl/lib/nmb_sync.sv
+rtl/lib/nmb_reset_stage.sv
 rtl/lib/nmb_ram_1r1w.sv
 rtl/lib/nmb_ram_1rw.sv
 rtl/collar/nmb_dgen.sv
