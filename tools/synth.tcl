@@ -144,6 +144,21 @@ if {[dict get $options netlist]} {
   write_netlist $out/$top.v
 }
 
+# Report the reset tree, from the reset ports and from every flop of its
+# stages, whose names end in _reset or _por
+set tree_cells [get_cells -quiet -hierarchical {*_reset.held* *_por.held*}]
+if {[llength $tree_cells] > 0} {
+  set channel [open $out/resets.txt w]
+  puts $channel "reset tree flops [llength $tree_cells]"
+  close $channel
+  set reset_ports [get_ports -quiet {rst_n por_n}]
+  if {[llength $reset_ports] > 0} {
+    report_checks -from $reset_ports -path_count 10 -format end >> $out/resets.txt
+  }
+  report_checks -from $tree_cells -path_count 5000 -format end >> $out/resets.txt
+  report_checks -from $tree_cells -path_count 3 >> $out/resets.txt
+}
+
 # Summarize the layout estimate
 set channel [open $out/estimate.txt r]
 set estimate [read $channel]
