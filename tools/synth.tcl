@@ -144,8 +144,8 @@ if {[dict get $options netlist]} {
   write_netlist $out/$top.v
 }
 
-# Report the reset tree, from the reset ports and from every flop of its
-# stages, whose names end in _reset or _por
+# Report the reset tree, from the reset ports, into every flop of its stages,
+# whose names end in _reset or _por, and from them
 set tree_cells [get_cells -quiet -hierarchical {*_reset.held* *_por.held*}]
 if {[llength $tree_cells] > 0} {
   set channel [open $out/resets.txt w]
@@ -155,6 +155,7 @@ if {[llength $tree_cells] > 0} {
   if {[llength $reset_ports] > 0} {
     report_checks -from $reset_ports -path_count 10 -format end >> $out/resets.txt
   }
+  report_checks -to $tree_cells -path_count [llength $tree_cells] -format end >> $out/resets.txt
   report_checks -from $tree_cells -path_count 5000 -format end >> $out/resets.txt
   report_checks -from $tree_cells -path_count 3 >> $out/resets.txt
 }
