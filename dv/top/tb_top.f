@@ -15,6 +15,7 @@ dv/sva/nmb_sched_chk.sv
 dv/sva/nmb_repair_chk.sv
 dv/sva/nmb_link_chk.sv
 dv/sva/nmb_link_node_chk.sv
+dv/sva/nmb_reset_chk.sv
 dv/models/nmb_fault_pkg.sv
 dv/models/nmb_sram_model.sv
 dv/models/nmb_efuse_model.sv
