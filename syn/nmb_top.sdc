@@ -99,7 +99,8 @@ set_output_delay -clock clk -max 750 [nmb_outputs {func_rdata*}]
 set_output_delay -clock clk -min -20 [nmb_outputs {func_rdata*}]
 
 # Budget the resets like the other signals of their clock, since they leave
-# synchronizers in the SoC
+# synchronizers in the SoC. A unit alone takes rst_n and por_n from leaf flops
+# of the reset tree, and the same budget covers them.
 set clk_resets [nmb_inputs {rst_n por_n}]
 set_input_delay -clock clk -max 560 $clk_resets
 set_input_delay -clock clk -min 40 $clk_resets
@@ -108,13 +109,22 @@ if {$has_tck} {
   set_input_delay -clock tck -min 500 [nmb_inputs {trst_n}]
 }
 
-# Untime the resets and derate the cells before placement. Synthesis sets
-# before_placement. The synchronous resets reach every control flop but stay
-# unbuffered until placement, so synthesis times data pins only and the layout
-# times the reset nets once it has buffered them. Cell delays are taken 5% slow
-# to leave room for what placement and routing lose.
+# Untime the reset ports of a unit alone and derate the cells before
+# placement. Synthesis sets before_placement. In a unit alone the synchronous
+# resets reach every control flop from the ports but stay unbuffered until
+# placement, so synthesis times data pins only and the layout times the reset
+# nets once it has buffered them. In the whole design, the only one with both
+# tck and por_n, rst_n and por_n feed only the root flops of the reset tree,
+# whose nets run from flop to flop, so they stay timed. trst_n reaches the
+# TAP straight from its port in both. Cell delays are taken 5% slow to leave
+# room for what placement and routing lose.
 if {[info exists before_placement] && $before_placement} {
-  set reset_ports [nmb_inputs {rst_n por_n trst_n}]
+  set whole_design [expr {$has_tck && [llength [get_ports -quiet por_n]] > 0}]
+  if {$whole_design} {
+    set reset_ports [nmb_inputs {trst_n}]
+  } else {
+    set reset_ports [nmb_inputs {rst_n por_n trst_n}]
+  }
   if {[llength $reset_ports] > 0} {
     set_false_path -from $reset_ports
   }
