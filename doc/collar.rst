@@ -335,6 +335,12 @@ lost. An operation on the forward bus in the first cycle after reset is taken
 normally. ``por_n`` must be low whenever power comes up. Because it also
 resets the control state, it works alone as well as together with ``rst_n``.
 
+In ``nmb_top`` every collar takes ``rst_n`` and ``por_n`` from two leaf flops
+of its own in the reset tree, placed near it. Each leaf is two flops from the
+reset ports of ``nmb_top``, so every collar sees both resets ``RESET_DELAY``
+(2) cycles after the ports, in the same cycle as every other unit, and the
+two-cycle rule above holds at the ports too.
+
 
 Verification
 ------------

@@ -416,7 +416,10 @@ given up its message also drops every frame until its stop.
 Reset
 -----
 
-``rst_n`` is synchronous and resets the centre and all nodes together. The
+``rst_n`` is synchronous and resets the centre and all nodes together. In
+``nmb_top`` the centre and each node take it from leaf flops of their own in
+the reset tree, all at the same depth, so no end of the ring leaves reset a
+cycle ahead of another. The
 ring's ``start`` flags are reset, so no slot from before the reset survives,
 and both ends start in epoch 0 with sequence numbers 0. ``dn_ready`` stays low
 while ``rst_n`` is low and in the first cycle after it, and ``up_valid`` is

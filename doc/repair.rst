@@ -19,9 +19,9 @@ Port                     Dir   Description
 ======================== ===== ==================================================
 ``clk``                  in    Clock
 ``rst_n``                in    Reset of the ``clk`` domain (``rst_n && por_n`` at
-                               the top level)
+                               the top level, from a leaf of the reset tree)
 ``por_n``                in    Power-on reset, tells a power-up from ``rst_n``
-                               alone
+                               alone (from a leaf of the reset tree)
 ``repair``               --    Scheduler port (``nmb_repair_if.repair``)
 ``chain_capture``        out   Copy every repair register into its segment
 ``chain_shift``          out   Shift the chain by one bit
