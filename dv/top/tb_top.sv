@@ -34,6 +34,20 @@ module tb_top;
     if (clk_running) clk = ~clk;
   end
 
+  // Reset tree of the clk domain. Every unit sees rst_n and por_n
+  // RESET_DELAY edges late, so it is in reset at an edge where these
+  // flops are low.
+  localparam int unsigned RESET_DELAY = 2;
+  logic [RESET_DELAY-1:0] unit_rst_tree = '0;
+  logic [RESET_DELAY-1:0] unit_por_tree = '0;
+  always @(posedge clk) begin
+    unit_rst_tree <= {unit_rst_tree[RESET_DELAY-2:0], rst_n === 1'b1};
+    unit_por_tree <= {unit_por_tree[RESET_DELAY-2:0], por_n === 1'b1};
+  end
+  wire unit_rst_n = unit_rst_tree[RESET_DELAY-1];
+  wire unit_por_n = unit_por_tree[RESET_DELAY-1];
+  wire units_in_reset = !(unit_rst_n && unit_por_n);
+
   // Bus agents
   tb_apb_if apb (.clk(clk));
   tb_jtag_if jtag ();
@@ -156,7 +170,7 @@ module tb_top;
         ports[m] = {rep_row_en[m], rep_row_addr[m], rep_col_en[m], rep_col_bit[m]};
       env.repair_tick(ports);
       for (int m = 0; m < NUM_MEMS; m++) begin
-        env.agents[m].sample(rst_n, func_busy[m], func_req[m], func_we[m], func_addr[m],
+        env.agents[m].sample(!units_in_reset, func_busy[m], func_req[m], func_we[m], func_addr[m],
                              func_wdata[m], mem_ce[m], mem_we[m], mem_addr[m], mem_wdata[m],
                              mem_rdata[m], func_rdata[m]);
         func_req[m]   <= env.agents[m].req;
@@ -170,22 +184,32 @@ module tb_top;
     end
   end
 
-  // No APB transfer completes while rst_n is low
+  // No APB transfer completes while the units are in reset
   always @(posedge clk) begin
-    if (env != null && env.armed && rst_n === 1'b0 && apb.pready !== 1'b0)
-      tb_error("pready high while rst_n is low");
+    if (env != null && env.armed && units_in_reset && apb.pready !== 1'b0)
+      tb_error("pready high while the clk domain is in reset");
   end
 
-  // SoC outputs from the first cycle after the first edge with rst_n high
+  // The model loses every command at the edge where the units enter reset.
+  // After por_n the fuses are loaded again before repair_ready rises.
+  always @(posedge units_in_reset) begin
+    if (env != null && env.armed) begin
+      env.lose_commands();
+      if (!unit_por_n) env.por_entered();
+    end
+  end
+
+  // SoC outputs from the second edge after the units leave reset
   int unsigned rst_high_edges = 0;
   longint unsigned settle_start = 0;
+  longint unsigned load_start = 0;
 
   // Set by the safety tests while they expect a fault
   bit fault_allowed = 0;
 
   always @(posedge clk) begin
-    rst_high_edges <= (rst_n === 1'b1) ? rst_high_edges + 1 : 0;
-    if (env != null && env.armed && rst_high_edges >= 1 && rst_n === 1'b1) begin
+    rst_high_edges <= units_in_reset ? 0 : rst_high_edges + 1;
+    if (env != null && env.armed && rst_high_edges >= 1 && !units_in_reset) begin
       if (fault !== 1'b0 && !fault_allowed) tb_error($sformatf("fault raised with code %0d", fault_code));
       if ($isunknown({irq, fault, repair_ready, repair_error, func_busy}))
         tb_error("unknown bits on irq, fault, repair or func_busy outputs");
@@ -197,20 +221,34 @@ module tb_top;
   end
 
   // rst_n alone keeps every repair: the image is rebuilt from the chain, with
-  // no fuse access and no change at the repair ports
+  // no fuse access and no change at the repair ports. por_n alone clears
+  // the repair ports and loads the fuses again.
   always @(posedge clk) begin
     if (env != null && env.armed) begin
-      if (rst_n === 1'b0 && por_n === 1'b1 && !env.repair_settling) begin
+      if (!unit_rst_n && unit_por_n && !env.repair_settling) begin
         env.repair_settling = 1;
         env.rep.rebuild();
         settle_start = cycle;
-      end else if (env.repair_settling && rst_n === 1'b1 && rst_high_edges >= 2) begin
+      end else if (env.repair_settling && !units_in_reset && rst_high_edges >= 2) begin
         if (repair_ready === 1'b1) begin
           env.repair_settling = 0;
           env.check_all_ports("after rst_n");
         end else if (cycle - settle_start > 200_000) begin
           tb_error("repair_ready still low 200000 cycles after rst_n");
           env.repair_settling = 0;
+        end
+      end
+      if (!unit_por_n) begin
+        load_start = cycle;
+      end else if (env.fuse_reloading && !units_in_reset && rst_high_edges >= 2) begin
+        if (repair_ready === 1'b1) begin
+          env.por_load_done();
+          if (repair_error !== env.rep.load_failed)
+            tb_error($sformatf("repair_error %b after por_n, expected %0d", repair_error,
+                               env.rep.load_failed));
+        end else if (cycle - load_start > 500_000) begin
+          tb_error("repair_ready still low 500000 cycles after por_n");
+          env.por_load_done();
         end
       end
     end
@@ -277,14 +315,27 @@ module tb_top;
     tb_note("power-on reset done");
   endtask
 
-  // rst_n alone for the given cycles; the model loses every command
+  // rst_n alone for the given cycles. Returns at the last edge of the reset
+  // that the units see, so that the next cycle is the first one after it.
   task automatic pulse_rst(int unsigned cycles);
     @(posedge clk);
     rst_n <= 1'b0;
-    env.lose_commands();
     repeat (cycles) @(posedge clk);
     env.reset_shadows();
     rst_n <= 1'b1;
+    repeat (RESET_DELAY) @(posedge clk);
+  endtask
+
+  // por_n alone for the given cycles, returning like pulse_rst. The
+  // collars drop their repairs and saved words, and the fuses are loaded
+  // again once the units leave reset.
+  task automatic pulse_por(int unsigned cycles);
+    @(posedge clk);
+    por_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    env.reset_shadows();
+    por_n <= 1'b1;
+    repeat (RESET_DELAY) @(posedge clk);
   endtask
 
   // Check the end state and print the verdict

@@ -1091,6 +1091,7 @@ package tb_top_env_pkg;
     bit              repair_built;
     bit              repair_busy;
     bit              repair_settling;
+    bit              fuse_reloading;
     repair_port_t    port_seen[NUM_MEMS];
     int unsigned     fuse_prog_reg;
     int unsigned     fuse_sense_reg;
@@ -1122,6 +1123,7 @@ package tb_top_env_pkg;
       repair_built      = 0;
       repair_busy       = 0;
       repair_settling   = 0;
+      fuse_reloading    = 0;
       fuse_failed_loads = 0;
       soft_running      = 0;
       foreach (port_seen[m]) port_seen[m] = '0;
@@ -2855,7 +2857,7 @@ package tb_top_env_pkg;
           if (armed && !repair_busy)
             tb_error($sformatf("repair port of mem %0d changed to%s with no repair operation running",
                                m, port_text(ports[m])));
-          if (armed && agents[m].busy)
+          if (armed && agents[m].busy && !fuse_reloading)
             tb_error($sformatf("repair port of mem %0d changed in test mode", m));
           port_seen[m] = ports[m];
           agents[m].refmem.set_repair(ports[m]);
@@ -3284,6 +3286,28 @@ package tb_top_env_pkg;
         tb_note($sformatf("FUSE LOAD completed: %0d applied, %0d skipped, %0d loads%s", rep.applied,
                           rep.skipped, rep.loads_made, rep.load_failed ? ", failed" : ""));
       check_all_ports("after FUSE LOAD");
+    endfunction
+
+    // por_n alone, at the edge where the units enter reset. The collars
+    // drop their repairs and saved words, so the word that a transparent
+    // test holds keeps the value of its last write.
+    function void por_entered();
+      fuse_reloading  = 1;
+      repair_busy     = 1;
+      repair_settling = 0;
+      if (efuse_registry != null) efuse_registry.allowed = 1;
+      foreach (agents[m])
+        if (agents[m].iter != null && agents[m].iter.transparent)
+          infield.exempt_word(m, agents[m].iter.save_addr);
+    endfunction
+
+    // The fuse load after por_n alone has ended with repair_ready
+    function void por_load_done();
+      fuse_reloading = 0;
+      power_up_load();
+      check_all_ports("after por_n");
+      if (efuse_registry != null) efuse_registry.allowed = 0;
+      repair_busy = 0;
     endfunction
 
     // Power-up: the load that follows por_n

@@ -127,7 +127,6 @@ task automatic test_infield();
     env.collector_on = 0;
     wait_cycles(offset);
     rst_n <= 1'b0;
-    env.lose_commands();
     wait_cycles(1);
     release_rst_with_access();
     @(posedge clk);

@@ -3,7 +3,7 @@
 // Feed the in-field monitor with the values of the coming edge
 always @(negedge clk) begin
   if (env != null)
-    env.infield.tick(cycle + 1, rst_n, func_busy, func_req, func_we, mem_ce, func_addr, func_wdata,
+    env.infield.tick(cycle + 1, !units_in_reset, func_busy, func_req, func_we, mem_ce, func_addr, func_wdata,
                      fault, fault_code);
 end
 
@@ -296,7 +296,6 @@ task automatic infield_reset_in_window(int unsigned mem, longint unsigned offset
   env.collector_on = 0;
   wait_cycles(offset);
   rst_n <= 1'b0;
-  env.lose_commands();
   wait_cycles(1);
   release_rst_with_access();
   @(posedge clk);
@@ -616,7 +615,6 @@ task automatic test_infield_repair_reset();
     env.collector_on = 0;
     wait_cycles(offset);
     rst_n <= 1'b0;
-    env.lose_commands();
     wait_cycles(1);
     release_rst_with_access();
     @(posedge clk);

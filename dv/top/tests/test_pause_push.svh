@@ -237,13 +237,15 @@ endtask
 
 // Leave the TAP in Update-DR with a CONFIG word shifted into CMD, reset clk alone,
 // and raise tck half a clk cycle after the given number of clk edges from
-// the edge that releases rst_n. A push whose edge comes before the first
-// edge that samples rst_n high is refused, and a later one is taken.
+// the edge that releases rst_n. The units leave reset at the second edge
+// after the first edge that samples rst_n high, three edges after the
+// release. A push whose edge comes before the end of the clk cycle after
+// that is refused, and a later one is taken.
 task automatic push_around_reset(int offset);
   logic tdo;
   logic [1:0] flags;
   string where;
-  bit taken = offset >= 1;
+  bit taken = offset >= int'(RESET_DELAY) + 2;
   word64_t word = config_word(REG_PAUSE, 32'(7000 + 10 + offset));
   env.collector_on = 0;
   wait_cycles(20);
@@ -258,7 +260,6 @@ task automatic push_around_reset(int offset);
   // Reset clk alone while the TAP waits in Update-DR
   @(posedge clk);
   rst_n <= 1'b0;
-  env.lose_commands();
   wait_cycles(4);
   if (offset < 0) begin
     #((ClkHalf * 2) * (-offset) - ClkHalf);
@@ -299,7 +300,7 @@ task automatic test_jtag_back_to_back();
   word64_t words[$];
   word64_t statuses[$];
   int unsigned mems[3] = '{5, 9, 14};
-  int reset_offsets[5] = '{-3, 0, 1, 2, 5};
+  int reset_offsets[8] = '{-3, 0, 1, 2, 3, 4, 5, 7};
   env.collector_on = 1;
   traffic(10);
 

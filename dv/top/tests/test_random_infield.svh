@@ -313,17 +313,19 @@ task automatic random_infield_reset();
   tb_note($sformatf("random_infield: rst_n for %0d cycles with func_busy 0x%0h", low, func_busy));
   @(posedge clk);
   rst_n <= 1'b0;
-  env.lose_commands();
   wait_cycles(low - 1);
   for (int i = 0; i < 3; i++) chosen.push_back($urandom_range(NUM_MEMS - 1));
 
-  // A request placed at this negedge is driven at the first edge with rst_n high
   @(negedge clk);
-  foreach (chosen[i]) env.agents[chosen[i]].scripted = 1;
   fork
     release_rst_with_access();
     begin
       logic [NUM_MEMS-1:0] served;
+
+      // A request placed at this negedge is driven in the first cycle after
+      // the units leave reset
+      repeat (RESET_DELAY) @(negedge clk);
+      foreach (chosen[i]) env.agents[chosen[i]].scripted = 1;
       repeat (2) @(posedge clk);
       served = func_req & ~func_busy;
       random_infield_first_accesses += $countones(served);

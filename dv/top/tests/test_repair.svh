@@ -262,7 +262,6 @@ task automatic test_repair_reset();
     env.collector_on = 0;
     @(posedge clk);
     rst_n <= 1'b0;
-    env.lose_commands();
     wait_cycles(2 + $urandom_range(6));
     release_rst_with_access();
     env.collector_on = 1;

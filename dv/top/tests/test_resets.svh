@@ -1,7 +1,7 @@
 // Each reset alone in mid-traffic
 
-// Release rst_n and start an APB read and a functional access in the first
-// cycle after it
+// Release rst_n and start an APB read in the first cycle after the units
+// leave reset
 task automatic release_rst_with_access();
   logic [31:0] data;
   bit error;
@@ -9,6 +9,7 @@ task automatic release_rst_with_access();
   @(posedge clk);
   rst_n <= 1'b1;
   env.reset_shadows();
+  repeat (RESET_DELAY) @(posedge clk);
   env.apb.transfer(0, REG_ID, 32'h0, 4'h0, data, error, done, 1);
   if (!done || error || data !== ID_VALUE)
     tb_error($sformatf("first APB read after rst_n: done %0d error %0d data 0x%08h", done, error, data));
@@ -34,7 +35,6 @@ task automatic test_reset_clk();
   env.agents[0].set_mode(FM_HOLD);
   @(posedge clk);
   rst_n <= 1'b0;
-  env.lose_commands();
   fork
     begin
       // A JTAG push while clk is in reset is dropped
@@ -79,7 +79,6 @@ task automatic test_reset_clk();
     wait_cycles(20);
     @(posedge clk);
     rst_n <= 1'b0;
-    env.lose_commands();
     begin
       int unsigned low = 2 + $urandom_range(3);
       tb_note($sformatf("reset_clk: rst_n low for %0d cycles", low));
@@ -184,7 +183,6 @@ task automatic test_tck_stopped();
     wait_cycles(20 + $urandom_range(200));
     @(posedge clk);
     rst_n <= 1'b0;
-    env.lose_commands();
     wait_cycles(2 + $urandom_range(30));
     @(posedge clk);
     rst_n <= 1'b1;
@@ -270,8 +268,8 @@ task automatic tap_power_up_push(word64_t word, power_up_edge_e at);
           wait_cycles(20);
         end
       endcase
-      in_load = (rst_n === 1'b1 && repair_ready !== 1'b1);
-      if (at == EDGE_IN_RESET && rst_n !== 1'b0) tb_error("testbench: TCK edge placed after rst_n");
+      in_load = (!units_in_reset && repair_ready !== 1'b1);
+      if (at == EDGE_IN_RESET && !units_in_reset) tb_error("testbench: TCK edge placed outside the reset");
       if (at == EDGE_IN_LOAD && !in_load) tb_error("testbench: TCK edge placed outside the fuse load");
       #(ClkHalf - 0.1);
       env.jtag.half_period = 0.1;

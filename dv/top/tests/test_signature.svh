@@ -540,7 +540,8 @@ endtask
 // rst_n alone in mid-job and in mid-SIGNATURE
 // -----------------------------------------------------------------------------
 
-// Release rst_n and push a command by APB from the first cycle after it
+// Release rst_n and push a command by APB from the first cycle after the
+// units leave reset
 task automatic release_rst_with_command(word64_t word);
   logic [31:0] data;
   bit error;
@@ -548,6 +549,7 @@ task automatic release_rst_with_command(word64_t word);
   @(posedge clk);
   rst_n <= 1'b1;
   env.reset_shadows();
+  repeat (RESET_DELAY) @(posedge clk);
   env.apb.transfer(1, REG_CMD_LO, word[31:0], 4'hF, data, error, done, 1);
   if (!done || error) tb_error($sformatf("first APB write after rst_n: done %0d error %0d", done, error));
   env.apb.write(REG_CMD_HI, word[63:32], error);
@@ -579,7 +581,6 @@ task automatic test_sig_reset();
   env.collector_on = 0;
   @(posedge clk);
   rst_n <= 1'b0;
-  env.lose_commands();
   wait_cycles(3);
   release_rst_with_command(signature_word(mem, 0, signature_chunk(value, 0)));
   env.collector_on = 1;
@@ -603,7 +604,6 @@ task automatic test_sig_reset();
     env.collector_on = 0;
     @(posedge clk);
     rst_n <= 1'b0;
-    env.lose_commands();
     wait_cycles(2 + delay % 3);
     release_rst_with_command(key_word(5, setting));
     env.collector_on = 1;
