@@ -232,6 +232,7 @@ module tb_top;
       end else if (env.repair_settling && !units_in_reset && rst_high_edges >= 2) begin
         if (repair_ready === 1'b1) begin
           env.repair_settling = 0;
+          if (env.soft_cut) env.soft_cut_settled();
           env.check_all_ports("after rst_n");
         end else if (cycle - settle_start > 200_000) begin
           tb_error("repair_ready still low 200000 cycles after rst_n");

@@ -1092,6 +1092,7 @@ package tb_top_env_pkg;
     bit              repair_busy;
     bit              repair_settling;
     bit              fuse_reloading;
+    bit              spare_moved[NUM_MEMS];
     repair_port_t    port_seen[NUM_MEMS];
     int unsigned     fuse_prog_reg;
     int unsigned     fuse_sense_reg;
@@ -1099,6 +1100,11 @@ package tb_top_env_pkg;
     int unsigned     fuse_failed_loads;
     bit              soft_running;
     run_rec          soft_runs[$];
+
+    // REPAIR SOFT stopped by rst_n: every collar holds the allocation of
+    // before the command or the one that its shift carried
+    bit              soft_cut;
+    alloc_t          soft_before[NUM_MEMS];
     bit              soft_flagged[NUM_MEMS];
 
     // Signature mode: the expected signatures as every command pushed so far
@@ -1124,8 +1130,10 @@ package tb_top_env_pkg;
       repair_busy       = 0;
       repair_settling   = 0;
       fuse_reloading    = 0;
+      foreach (spare_moved[m]) spare_moved[m] = 0;
       fuse_failed_loads = 0;
       soft_running      = 0;
+      soft_cut          = 0;
       foreach (port_seen[m]) port_seen[m] = '0;
       apb  = new(apb_vif);
       jtag = new(jtag_vif);
@@ -1216,7 +1224,8 @@ package tb_top_env_pkg;
       status_pending = 0;
       aborts_pending = 0;
       results_held   = 0;
-      repair_busy    = 0;
+      soft_cut       = soft_running;
+      repair_busy    = soft_cut;
       soft_running   = 0;
       soft_runs.delete();
       if (efuse_registry != null) efuse_registry.allowed = 0;
@@ -2850,10 +2859,17 @@ package tb_top_env_pkg;
       for (int unsigned m = 0; m < NUM_MEMS; m++) check_port(m, where);
     endfunction
 
-    // Called at every rising edge with the repair ports just before it
+    // Called at every rising edge with the repair ports just before it. The
+    // memories follow a change after this edge, so words moved by por_n are
+    // taken at the next one.
     function void repair_tick(repair_port_t ports[NUM_MEMS]);
       foreach (ports[m]) begin
+        if (spare_moved[m]) begin
+          spare_moved[m] = 0;
+          spare_words_moved(m);
+        end
         if (ports[m] !== port_seen[m]) begin
+          if (fuse_reloading) spare_moved[m] = 1;
           if (armed && !repair_busy)
             tb_error($sformatf("repair port of mem %0d changed to%s with no repair operation running",
                                m, port_text(ports[m])));
@@ -2971,6 +2987,7 @@ package tb_top_env_pkg;
         OP_REPAIR_SOFT: begin
           repair_busy  = 1;
           soft_running = 1;
+          foreach (soft_before[m]) soft_before[m] = rep.collar[m];
           foreach (soft_flagged[m]) begin
             if (!sig_reg_known[m])
               tb_error($sformatf("testbench: REPAIR SOFT while the signature-fail flag of mem %0d is open",
@@ -3301,9 +3318,38 @@ package tb_top_env_pkg;
           infield.exempt_word(m, agents[m].iter.save_addr);
     endfunction
 
+    // A repair that por_n changed moves words between a spare and the
+    // memory's own cells, whose contents no write of the test defined. The
+    // reference takes them from the memory, and the functional shadows and
+    // in-field contents drop them.
+    function void spare_words_moved(int unsigned mem);
+      if (!sram_registry.exists(mem)) return;
+      for (int unsigned i = 0; i < mem_words(mem); i++) begin
+        int unsigned addr = linear_addr(mem, i, 0);
+        word_t       held = sram_registry[mem].peek(addr);
+        if (agents[mem].refmem.read(addr) === held) continue;
+        agents[mem].refmem.write(addr, held);
+        agents[mem].shadow.delete(addr);
+        infield.exempt_word(mem, addr);
+      end
+    endfunction
+
+    // The image rebuilt after rst_n stopped REPAIR SOFT comes from the
+    // allocation that each collar holds
+    function void soft_cut_settled();
+      foreach (port_seen[m])
+        if (!port_matches(port_seen[m], port_of(rep.collar[m])) &&
+            port_matches(port_seen[m], port_of(soft_before[m])))
+          rep.collar[m] = soft_before[m];
+      rep.rebuild();
+      soft_cut    = 0;
+      repair_busy = 0;
+    endfunction
+
     // The fuse load after por_n alone has ended with repair_ready
     function void por_load_done();
       fuse_reloading = 0;
+      soft_cut       = 0;
       power_up_load();
       check_all_ports("after por_n");
       if (efuse_registry != null) efuse_registry.allowed = 0;
