@@ -198,6 +198,14 @@ $(foreach t,$(TOP_SIGNATURE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_SIGNATURE_TESTS),$(eval top_$(t)_SEEDS := 1))
 top_sig_infield_ARGS += +timeout=2000000
 
+# Resets through the reset tree: rst_n and por_n pulses in a RUN, at a JTAG
+# push, in the shift of REPAIR SOFT and in in-field windows, an APB access and
+# functional requests in every cycle around both ends of a reset, and a JTAG
+# push held pending by rst_n, small build
+TOP_RESET_TREE_TESTS := reset_traffic reset_edges reset_jtag_pending
+$(foreach t,$(TOP_RESET_TREE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+top_reset_traffic_ARGS += +timeout=3000000
+
 # Groups with and without compare data on the large build, in the simulator
 # alone for the same reason as top_fuse_retire
 TESTS += top_sig_groups_large

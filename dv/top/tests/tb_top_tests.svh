@@ -24,6 +24,7 @@
 `include "test_random_hosts.svh"
 `include "test_random_commands.svh"
 `include "test_signature.svh"
+`include "test_reset_tree.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -117,6 +118,9 @@ task automatic run_test(string name);
     "sig_reset":         test_sig_reset();
     "sig_unreachable":   test_sig_unreachable();
     "sig_infield":       test_sig_infield();
+    "reset_traffic":     test_reset_traffic();
+    "reset_edges":       test_reset_edges();
+    "reset_jtag_pending": test_reset_jtag_pending();
     default: begin
       tb_error($sformatf("no test named %s", name));
     end
