@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 154 tests, 96 at the top level and 58 unit tests, on 235
-seeds in all, which gives 235 runs in the simulator and 222 in Verilator. Every
+``make test`` runs 157 tests, 99 at the top level and 58 unit tests, on 241
+seeds in all, which gives 241 runs in the simulator and 228 in Verilator. Every
 test runs in the simulator and in Verilator, except 13 top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,
@@ -62,7 +62,8 @@ behind the others
 Every completion record matches the command model, Scoreboard
 in queue order, with the ABORT order and the
 STATUS bypass
-No APB transfer completes while rst_n is low       APB monitor
+No APB transfer completes while the clk domain is  APB monitor
+in reset
 fault stays low unless the test expects a fault    Output monitor
 Every read of a repaired memory returns what the   Memory agent, with the
 reference memory with the same repair port         repair ports of each edge
@@ -288,6 +289,21 @@ result FIFO empty, and nothing pushed when the TAP
 walks on and is reset by trst_n
 ABORT and rst_n inside a transparent word of RUN   top_infield
 alg=2, then a RUN, every word of every memory kept
+rst_n and por_n pulses of 2 to 6 cycles in a RUN,  top_reset_traffic
+at a JTAG push, in REPAIR SOFT and in an in-field
+window, each followed by a RUN that passes, with
+no fault and every read and record as the model
+predicts
+An APB access and functional requests in each      top_reset_edges
+cycle from two before to three after the first
+edge that samples rst_n or por_n high and in the
+two cycles after the first edge that samples it
+low: nothing completes in reset, and the first
+cycle after the reset is served
+A JTAG push during rst_n reads as pending, and as  top_reset_jtag_pending
+not accepted at a capture of CMD on the fifth TCK
+edge after rst_n rises, at several TCK rates and
+phases
 ================================================== ============================
 
 ABORT and faults at a border

@@ -673,11 +673,12 @@ monitor counts the TCK cycles until the crossing is idle after each push,
 which must not exceed the 6 cycles that the interface specification gives
 under Host implementation notes, The JTAG crossing.
 Last, the test leaves the TAP in Update-DR with a CONFIG word, resets ``clk``
-alone and gives the push edge during the reset, half a cycle before the first
-edge that samples ``rst_n`` high, and 1.5 to 5.5 cycles after it. The next
-capture of ``CMD`` must read not accepted for the first two and accepted for
-the others, and the register must show the CONFIG value only when the push was
-taken.
+alone and gives the push edge during the reset or 0.5 to 7.5 cycles after the
+edge that releases ``rst_n``. The units leave reset three edges after that
+edge, so a push edge up to 3.5 cycles after it comes in the reset or within
+one ``clk`` cycle after it. The next capture of ``CMD`` must read not accepted
+for those and accepted for the later ones, and the register must show the
+CONFIG value only when the push was taken.
 
 ``top_jtag_rules`` breaks the rules for the tester. It first shifts a CONFIG
 word into ``CMD`` and at once a scan of 1 to 3 bits, so that the two Update-DR
@@ -858,6 +859,69 @@ every excused cycle but the last, whose pass can come after the test reads the
 count. At the end of every test, ``finish`` fails the test when any excuse bit
 is still set.
 
+Resets
+~~~~~~
+
+The testbench keeps its own copy of the reset tree that the interface
+specification gives under Resets: ``rst_n`` and ``por_n`` pass two flops each
+(``RESET_DELAY`` in ``tb_top.sv``), and the outputs of the second flops mark
+the edges at which the units are in reset. The model loses every command at
+the first of those edges, and every check that depends on the reset uses
+them, never ``rst_n`` as sampled: ``pready`` low, a functional request that
+may or may not reach the memory, and the fault and ``repair_ready`` checks,
+which resume at the second edge out of reset. A test that starts an access in
+the first cycle after a reset waits ``RESET_DELAY`` edges after it releases
+the reset input.
+
+After ``rst_n`` alone the model rebuilds its repair image from the collars.
+When ``rst_n`` stopped REPAIR SOFT, a collar may hold the allocation of before
+the command or the one that the shift carried, because the specification gives
+no cycle for the update. The model takes whichever of the two the repair port
+shows, and any other value fails. After ``por_n`` alone the repair ports
+clear, the model loads its image from the fuse contents, and when
+``repair_ready`` rises every port must equal it. A repair that ``por_n``
+clears or the load restores moves words between a spare and the memory's own
+cells, whose contents no write of the test defined. The reference memory takes
+those words from the SRAM model, and the functional shadows and the in-field
+contents drop them. The word that a transparent test holds at ``por_n`` keeps
+its last write, so the in-field contents drop it too.
+
+``top_reset_traffic`` pulses ``rst_n`` and ``por_n`` in turn, each for 2 to 6
+cycles. It places ten pulses at random points of a RUN of every group, ten
+around a JTAG push of a RUN whose Update-DR edge comes from 12 ``clk`` cycles
+before the fall of the reset input to the last cycle of the reset, six in
+REPAIR SOFT of a row in a fresh memory, and ten at random points of an
+in-field window. The pulses in REPAIR SOFT fall from its push to 4 cycles
+after the change of the repair port, which a REPAIR SOFT without a reset
+measures first. After every pulse the ``fault`` output and ``FAULT`` must be
+clear, and a RUN of one memory of at most 512 words must pass. A memory whose
+collar lost its repair is repaired again first. After an in-field window the
+RUN is transparent, and every memory must hold its functional contents. The
+RUN pushed by JTAG is lost with the queue or dropped, so it must give no
+record.
+
+``top_reset_edges`` resets for 6 cycles while a RUN of every group runs with
+functional traffic. An APB access, a read of ``ID`` or a write of ``CMD_HI``
+that pushes STATUS, has its setup phase sampled at one of the edges from two
+before to three after the first edge that samples the reset input high, or at
+one of the two edges after the first edge that samples it low. Memories 1, 8
+and 13 each place one functional request in the same cycle. Every case runs
+for ``rst_n`` and for ``por_n``. The transfer must complete at the edge after
+its setup edge, but not before the third edge after the first edge that
+samples the input high. The units leave reset at the second, and a transfer
+whose access phase is under way then takes one more wait state. In the first
+cycle after the reset the three functional requests must reach their memories,
+and a pushed STATUS must give exactly one record.
+
+``top_reset_jtag_pending`` pushes a CONFIG word by JTAG while ``rst_n`` is
+low, at TCK of 66.6, 50, 40 and 25 MHz and at random phases of ``clk``. In
+half of the trials a capture of ``CMD`` while ``rst_n`` is still low must read
+the push as pending, and the push of that scan is dropped. ``rst_n`` is then
+released 2 to 40 ``clk`` cycles after the push while TCK runs in
+Run-Test/Idle, and the capture of ``CMD`` on the fifth rising TCK edge after
+``rst_n`` rises must read not accepted and not pending. The STATUS pushed by
+that scan must be taken, and ``PAUSE`` must keep its reset value.
+
 Running a test
 ~~~~~~~~~~~~~~
 
@@ -1032,8 +1096,8 @@ The testbench takes these readings, and a test that depends on them says so.
   W gives is accepted when that time is above ``B - 2 x word_ops - 40``
   cycles, so the model predicts the words of such a window exactly only where
   its time cannot run out.
-- Functional requests may or may not reach the memory while ``rst_n`` is low.
-  The agent follows whichever happens.
+- Functional requests may or may not reach the memory while the ``clk``
+  domain is in reset. The agent follows whichever happens.
 - The flags of the JTAG ``CMD`` register are read while the next command is
   pushed, because every way out of Shift-DR passes Update-DR.
 - Only one port reads results at a time, because a JTAG capture between the APB
