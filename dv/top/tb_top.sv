@@ -395,7 +395,14 @@ module tb_top;
     end
     $display("test %s: %0d groups x %0d memories, seed check %0d", name, NUM_GROUPS,
              COLLARS_PER_GROUP, $urandom_range(999_999));
+    // Hold the checkers off until the reset tree has carried por_n to every
+    // unit, because the tree's own flops are unknown before the first edges
+    $assertoff;
     fork
+      begin
+        repeat (RESET_DELAY + 1) @(posedge clk);
+        $asserton;
+      end
       env.collector();
       begin
         wait (cycle >= timeout_cycles);
