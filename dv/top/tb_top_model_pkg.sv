@@ -604,11 +604,13 @@ package tb_top_model_pkg;
       return 1;
     endfunction
 
-    // A write of the saved word while the word is inverted and a read is due
-    // is the collar's write-back after a stop. Nothing may follow it.
+    // A write of the saved word while the word is inverted is the collar's
+    // write-back after a stop, unless the next operation is a restoring
+    // write, which writes the same word. An inverting write never does.
+    // Nothing may follow a write-back.
     function bit write_back(bit write, int unsigned addr, word_t data);
       if (!transparent || !dirty || !write || written_back) return 0;
-      if (visit < words && prog[pc].ops[op_pos].write) return 0;
+      if (visit < words && prog[pc].ops[op_pos].write && !prog[pc].ops[op_pos].polarity) return 0;
       if (addr != save_addr || (data & mem_mask(mem)) != saved) return 0;
       written_back = 1;
       dirty        = 0;
