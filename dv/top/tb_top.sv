@@ -273,8 +273,11 @@ module tb_top;
     env.repair_busy = 1;
     efuse_registry.allowed = 1;
     efuse_registry.armed = 0;
-    rst_n = 1'b0;
-    por_n = 1'b0;
+
+    // Change the reset inputs after the edge, never at it, so that every flop
+    // of the reset tree samples them alike
+    rst_n <= 1'b0;
+    por_n <= 1'b0;
     if (!tap_held) begin
       jtag.trst_n = 1'b0;
       jtag.tck = 1'b0;
