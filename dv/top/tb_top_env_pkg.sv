@@ -1093,6 +1093,7 @@ package tb_top_env_pkg;
     bit              repair_settling;
     bit              fuse_reloading;
     bit              spare_moved[NUM_MEMS];
+    repair_port_t    port_before[NUM_MEMS];
     repair_port_t    port_seen[NUM_MEMS];
     int unsigned     fuse_prog_reg;
     int unsigned     fuse_sense_reg;
@@ -2866,10 +2867,13 @@ package tb_top_env_pkg;
       foreach (ports[m]) begin
         if (spare_moved[m]) begin
           spare_moved[m] = 0;
-          spare_words_moved(m);
+          spare_words_moved(m, port_before[m], port_seen[m]);
         end
         if (ports[m] !== port_seen[m]) begin
-          if (fuse_reloading) spare_moved[m] = 1;
+          if (fuse_reloading && !spare_moved[m]) begin
+            spare_moved[m] = 1;
+            port_before[m] = port_seen[m];
+          end
           if (armed && !repair_busy)
             tb_error($sformatf("repair port of mem %0d changed to%s with no repair operation running",
                                m, port_text(ports[m])));
@@ -3318,17 +3322,24 @@ package tb_top_env_pkg;
           infield.exempt_word(m, agents[m].iter.save_addr);
     endfunction
 
+    // Whether a spare of the repair port covers a word
+    function bit spare_covers(int unsigned mem, repair_port_t port, int unsigned addr);
+      if (port.col_en != '0) return 1;
+      for (int unsigned s = 0; s < SPARE_ROWS; s++)
+        if (port.row_en[s] && row_line(cfg_geom(mem), addr) == int'(port.row_addr[s])) return 1;
+      return 0;
+    endfunction
+
     // A repair that por_n changed moves words between a spare and the
     // memory's own cells, whose contents no write of the test defined. The
     // reference takes them from the memory, and the functional shadows and
     // in-field contents drop them.
-    function void spare_words_moved(int unsigned mem);
+    function void spare_words_moved(int unsigned mem, repair_port_t old_port, repair_port_t new_port);
       if (!sram_registry.exists(mem)) return;
       for (int unsigned i = 0; i < mem_words(mem); i++) begin
         int unsigned addr = linear_addr(mem, i, 0);
-        word_t       held = sram_registry[mem].peek(addr);
-        if (agents[mem].refmem.read(addr) === held) continue;
-        agents[mem].refmem.write(addr, held);
+        if (!spare_covers(mem, old_port, addr) && !spare_covers(mem, new_port, addr)) continue;
+        agents[mem].refmem.write(addr, sram_registry[mem].peek(addr));
         agents[mem].shadow.delete(addr);
         infield.exempt_word(mem, addr);
       end
