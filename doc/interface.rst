@@ -233,9 +233,10 @@ Resets
 
 ``rst_n`` and ``por_n`` reach the units through a registered reset tree, so
 both act ``RESET_DELAY`` (2) ``clk`` cycles late. The ``clk`` domain is in
-reset from the second rising ``clk`` edge after the first edge that samples
-``rst_n`` or ``por_n`` low, up to the second rising edge after the first edge
-that samples both high, and every unit of the domain enters and leaves reset
+reset from the first rising ``clk`` edge after the first edge that samples
+``rst_n`` or ``por_n`` low, up to the first rising edge after the first edge
+that samples both high, so each end comes exactly two cycles after the
+port's own, and every unit of the domain enters and leaves reset
 in the same cycle. Every rule of this page about the ``clk`` domain in reset,
 or about a reset that ends, refers to that interval.
 

@@ -237,15 +237,15 @@ endtask
 
 // Leave the TAP in Update-DR with a CONFIG word shifted into CMD, reset clk alone,
 // and raise tck half a clk cycle after the given number of clk edges from
-// the edge that releases rst_n. The units leave reset at the second edge
-// after the first edge that samples rst_n high, three edges after the
-// release. A push whose edge comes before the end of the clk cycle after
-// that is refused, and a later one is taken.
+// the edge that releases rst_n. The clk domain leaves reset at the first edge
+// after the first edge that samples rst_n high, two edges after the release.
+// A push whose edge comes before the end of the clk cycle after that is
+// refused, and a later one is taken.
 task automatic push_around_reset(int offset);
   logic tdo;
   logic [1:0] flags;
   string where;
-  bit taken = offset >= int'(RESET_DELAY) + 2;
+  bit taken = offset >= int'(RESET_DELAY) + 1;
   word64_t word = config_word(REG_PAUSE, 32'(7000 + 10 + offset));
   env.collector_on = 0;
   wait_cycles(20);
