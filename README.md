@@ -1,6 +1,6 @@
 # Neapolis-MBIST
 
-Version 1.1.
+Version 1.2.
 
 Neapolis-MBIST is a memory built-in self-test, diagnosis and repair subsystem
 in SystemVerilog for up to 128 embedded SRAMs of up to 16K words by 144 bits,
@@ -83,8 +83,10 @@ eFuses, and a safety unit checks the controllers themselves.
   verdict and failing settings across RUNs until a repair is confirmed.
 - ANALYZE and REPAIR SOFT: verdict and spare records per memory, the repair
   image shifted into the repair chain with its read-back checked, re-tests with
-  every setting that found a fail, and up to three rounds, so that no memory is
-  called repaired unless it passed its re-test.
+  every setting that found a fail (March C with its backgrounds and up to two
+  settings of the 9N March or user algorithms, each with its own start,
+  pause length and backgrounds, and a lost flag beyond that), and up to three
+  rounds, so that no memory is called repaired unless it passed its re-test.
 - FUSE PROGRAM and FUSE LOAD: appended CRC-16 segments with a three-bit commit
   mark, every bit verified and retried, repairs and retired spares, a power-up
   load with double reads and up to three loads before `repair_error`, and a
@@ -128,34 +130,38 @@ a `TARGET` line.
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
-and `make synth-large`, outside CI), of version 1.1 with every unit, described
+and `make synth-large`, outside CI), of version 1.2 with every unit, described
 in [syn/README.rst](syn/README.rst):
 
-| Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack |
-|---|---|---|---|---|
-| small | 197,594 | 29,960 um2 | +6.8 ps | +77.6 ps |
-| large | 1,157,882 | 177,841 um2 | +1.7 ps | -12.1 ps |
+| Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack | Worst clk/tck crossing slack |
+|---|---|---|---|---|---|
+| small | 203,733 | 30,724 um2 | +29.6 ps | -53.0 ps | +699.0 ps |
+| large | 1,166,611 | 178,571 um2 | -6.1 ps | -49.9 ps | +609.1 ps |
 
-Both builds meet the clock by the layout estimate, which decides, and both
-`make synth-small` and `make synth-large` exit 0. The small build meets the
-ideal clock at every endpoint. The large build misses it at one endpoint of
-the redundancy analysis, a unit unchanged since version 1.0 (see Known
-issues). Every unit meets both corners after routing (below).
+`make synth-small` exits 0. `make synth-large` exits 1, because the layout
+estimate misses the clock by 6.1 ps on the border path from the host's
+`status_req` flop into the scheduler (see Known issues). Both builds miss the
+ideal clock at endpoints of units without changed RTL. Every path between
+`clk` and `tck` is bounded to one `clk` period and meets it, and the reset
+tree's paths meet the clock in both builds (worst ideal-clock slack +34.1 ps,
+large build). Every unit meets both corners after routing (below).
 
-Layout (`make pnr`, outside CI) of every unit of `syn/pnr/units.txt` that
-holds RTL changed by signature mode, 10 units of the small build and 18 of the
-large build, `nmb_misr` and `nmb_sched_sig` among them, on version 1.1: every
-net routed, no DRC violation from the router, no negative setup or hold slack
-at the slow and fast corners (worst setup slack +277.7 ps, worst hold slack
-+13.8 ps), and every routed netlist proved equal to its RTL. The other units
-keep their layout of version 1.0, which passed the same checks. The
+Layout (`make pnr`, outside CI) of every unit of `syn/pnr/units.txt` whose
+RTL changed in version 1.2 (the scheduler's parts, the repair unit and
+`nmb_safe_sched`), and of `nmb_host` for the crossing bound, 4 units of the
+small build and 6 of the large build: every net routed, no DRC violation from
+the router, no negative setup or hold slack at the slow and fast corners
+(worst setup slack +235.9 ps, worst hold slack +18.3 ps, worst crossing slack
++998.0 ps), and every routed netlist proved equal to its RTL. The other units
+keep their layout of version 1.1 or 1.0, which passed the same checks. The
 synthesized netlist of the small build passes the smoke test
 (`make gate-smoke`) and leaves reset from unknown values with every control
 output known (`make gate-reset`), both run by `make pnr`. No layout of a whole
-build was run. The small build holds some 198,000 cells and the large build
+build was run. The small build holds some 204,000 cells and the large build
 over a million, far past the 40,000 cells that one layout takes in reasonable
 time, so the layout runs unit by unit, the large build's group and scheduler
-by their parts. The figures of each unit are in
+by their parts. The reset tree lies in `nmb_top` and is timed by whole-build
+synthesis only. The figures of each unit are in
 [syn/README.rst](syn/README.rst).
 
 `make mutants` runs the 60 rows of `dv/mutants/table.tsv`, which are
@@ -219,15 +225,30 @@ names (`nmb_host_fifo.sv` belongs to host):
 
 ## Known issues
 
-- Synthesis of the large build misses the ideal clock by 12.1 ps at one
-  endpoint of the redundancy analysis of group 1
-  (`u_bira.u_core_b.taken_col_equal[3]`, from the queue's empty flag through
-  the select of the lookup multiplexer), while the layout estimate, which
-  decides, is met (`make synth-large`). The unit is unchanged since version
-  1.0, and the path moves with the rest of the design: its best figure was
-  -2.9 ps, in the first run of signature mode. Two attempts did not close it,
-  and both are described in [syn/README.rst](syn/README.rst). The unit meets
-  setup and hold at both corners after routing (`make pnr`).
+- `make synth-large` misses the layout estimate by 6.1 ps on the border path
+  from the host's `status_req` flop into the scheduler, and by 1.6 ps on a
+  link `dn_busy` flag of 105 loads into the scheduler's `ring.dn_ready`. The
+  RTL of both paths is unchanged, and the first had +1.7 ps in version 1.1.
+  The ideal clock is missed at units without changed RTL: the shadow
+  scheduler's in-field unit in the small build (-53.0 ps) and a collar's
+  access register in the large build (-49.9 ps). Every unit meets setup and
+  hold at both corners after routing. None of these paths was mended in this
+  version.
+- A failing setting of the 9N March or a user algorithm that finds both slots
+  used sets the memory's lost flag. REPAIR SOFT then never calls the memory
+  repaired (it counts as not run) until a FUSE LOAD or `rst_n` clears its
+  failing settings, although its allocation is shifted in and FUSE PROGRAM
+  burns it (`top_retest_lost`, design review RS-3).
+- A write of the user microcode between a failing RUN with alg 3 and
+  REPAIR SOFT makes that slot's re-test run the new code, so the memory can be
+  called repaired without repeating the setting that failed (RS-4).
+- The review of version 1.2 also reported cases in rules that this version
+  did not change, which are open and untested: `rst_n` in the middle of a
+  fuse program pulse (RS-5), a compare job with a shorter pause clearing a
+  retention signature's fail flag (RS-6), `por_n` pulsed with power held
+  during an in-field window (RS-7), ABORT during a long re-test pass (RS-8),
+  and four readings of the specification that it leaves open (RS-9 to RS-12).
+  Each is described in [doc/design_review.rst](doc/design_review.rst).
 - Two mutant rows of signature mode survive their tests, and the table
   allows no more waivers. Row 66 (the REPAIR SOFT round counter counting down
   from 1) is equivalent, because the counter is only compared with 1 and with
