@@ -82,9 +82,10 @@ top_fuse_commit_weak_SEEDS := 1 2
 top_fuse_reset_SEEDS := 1 2
 
 # Re-tests of REPAIR SOFT with the failing settings: the start and the pause
-# of each setting, two slots on two memories, the lost flag, and a shift with
-# nothing to re-test
-TOP_RETEST_TESTS := retest_start retest_pause retest_slots retest_lost retest_shift
+# of each setting, a pause taken from the PAUSE register, two slots on two
+# memories, the lost flag, and a shift with nothing to re-test
+TOP_RETEST_TESTS := retest_start retest_pause retest_pause_register retest_slots retest_lost \
+  retest_shift
 $(foreach t,$(TOP_RETEST_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_RETEST_TESTS),$(eval top_$(t)_SEEDS := 1))
 

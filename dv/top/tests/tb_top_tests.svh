@@ -62,6 +62,7 @@ task automatic run_test(string name);
     "repair_model":     test_repair_model();
     "retest_start":     test_retest_start();
     "retest_pause":     test_retest_pause();
+    "retest_pause_register": test_retest_pause_register();
     "retest_slots":     test_retest_slots();
     "retest_lost":      test_retest_lost();
     "retest_shift":     test_retest_shift();

@@ -289,6 +289,56 @@ task automatic test_retest_pause();
   finish("retest_pause");
 endtask
 
+// Write PAUSE by APB, keep its shadow and read it back
+task automatic write_pause(int unsigned cycles);
+  env.apb.write_ok(REG_PAUSE, 32'(cycles));
+  env.pause_reg = cycles;
+  env.apb.expect_read(REG_PAUSE, 32'(cycles), 0, 32'hFF_FFFF);
+endtask
+
+// A 9N March RUN with pause field 0 runs with PAUSE at 12 and fails, then
+// PAUSE becomes 5 and a March C RUN fails. The re-test of the 9N March keeps
+// the 12 cycles that its job ran, not the register's new value.
+task automatic test_retest_pause_register();
+  cmd_rec      analyze_cmd;
+  cmd_rec      soft_cmd;
+  int unsigned words = mem_words(15);
+  repair_setup();
+
+  tb_note("retest_pause_register: mem 15 stuck at 0 in bit 5 of address 0x050");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+
+  tb_note("retest_pause_register: PAUSE 12, then the 9N March with pause field 0");
+  write_pause(12);
+  watch('{15});
+  failing_run(64'h1A00043C00000000, run_mem(15, 1, 0, 'h1, 0, 0));
+  unwatch();
+  expect_jobs(15, 1, "9N March RUN");
+  expect_gap(15, 0, 9 * words, 13, "9N March RUN, first pause");
+  expect_gap(15, 0, 11 * words, 13, "9N March RUN, second pause");
+
+  tb_note("retest_pause_register: PAUSE 5, then March C");
+  write_pause(5);
+  failing_run(64'h1800043C00000000, run_mem(15, 0, 0, 'h1, 0, 0));
+
+  tb_note("retest_pause_register: ANALYZE of group 1");
+  take(64'h3000000800000000, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h3, 9'h001, 0, "ANALYZE");
+
+  tb_note("retest_pause_register: REPAIR SOFT re-tests March C, then the 9N March with pause 12");
+  watch('{15});
+  take(64'h4000000000000000, RC_OK, soft_payload(1, 0, 0), soft_cmd);
+  unwatch();
+  expect_verdict_record(soft_cmd, 15, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_jobs(15, 2, "REPAIR SOFT");
+  expect_first_write(15, 1, 0, '0, "9N March re-test");
+  expect_op_count(15, 1, 12 * words, "9N March re-test");
+  expect_gap(15, 1, 9 * words, 13, "9N March re-test, first pause");
+  expect_gap(15, 1, 11 * words, 13, "9N March re-test, second pause");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  finish("retest_pause_register");
+endtask
+
 // Two memories with two slots each: mem 15 fails alg 3 from entries 6 and
 // 10, mem 4 fails the 9N March and alg 3 from entry 10. The slot 0 pass runs
 // alg 3 on mem 15 and the 9N March on mem 4, and the slot 1 pass alg 3 from
