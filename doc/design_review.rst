@@ -403,8 +403,7 @@ outside it.
      - Wrong result
      - A setting keeps the pause length that its job ran, the register's value
        for a zero field.
-     - None yet. ``make test-top_retest_pause`` covers a pause given in the
-       command word only.
+     - ``make test-top_retest_pause_register``
    * - RS-2
      - Rules about the ``clk`` domain in reset named the ``rst_n`` and
        ``por_n`` pins, which disagree with the delayed interval of the reset

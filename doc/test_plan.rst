@@ -493,6 +493,11 @@ A 9N March RUN with pause 12 and a March C RUN     top_retest_pause
 with pause 5 fail, and each pause of the 9N March
 re-test lasts 12 cycles (13 from the operation
 before it to the one after)
+A 9N March RUN with pause field 0 runs with        top_retest_pause_register
+``PAUSE`` at 12 and fails, then ``PAUSE`` is
+written to 5 and a March C RUN fails. Each pause
+of the 9N March re-test still lasts 12 cycles
+(RS-1)
 Two memories with two slots each: memory 15 fails  top_retest_slots
 alg 3 from entries 6 and 10 (pause 9, and a pause
 element with pause 20), memory 4 the 9N March and

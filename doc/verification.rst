@@ -820,7 +820,9 @@ the spares that ANALYZE reported, and records the operations of the memories
 under test during REPAIR SOFT, to check the number of re-test jobs, the first
 write of each job and the cycles around its pauses. ``retest_start`` and
 ``retest_pause`` repeat an alg 3 setting from its own start and a 9N March
-setting with its own pause. ``retest_slots`` fills both slots of two memories,
+setting with its own pause, and ``retest_pause_register`` a 9N March setting
+whose pause came from the ``PAUSE`` register, which is written again before
+REPAIR SOFT. ``retest_slots`` fills both slots of two memories,
 ``retest_lost`` merges a setting into its slot and then loses one, and
 ``retest_shift`` shifts a memory that has only a transparent setting. After FUSE PROGRAM the
 segment is compared word by word with the model, and the pulse list must show
