@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 162 tests, 104 at the top level and 58 unit tests, on 246
-seeds in all, which gives 246 runs in the simulator and 233 in Verilator. Every
+``make test`` runs 163 tests, 105 at the top level and 58 unit tests, on 247
+seeds in all, which gives 247 runs in the simulator and 234 in Verilator. Every
 test runs in the simulator and in Verilator, except 13 top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,
