@@ -681,6 +681,16 @@ package nmb_fault_pkg;
       return value & mask;
     endfunction
 
+    // Peek through a repair port that the model may not have sampled yet
+    function word_t peek_through(repair_port_t port, int unsigned address);
+      repair_port_t sampled = repair;
+      word_t        value;
+      repair = port;
+      value  = peek(address);
+      repair = sampled;
+      return value;
+    endfunction
+
     function void poke(int unsigned address, word_t data);
       int    spare_row;
       word_t column_mask;

@@ -1120,8 +1120,6 @@ package tb_top_env_pkg;
     bit              repair_busy;
     bit              repair_settling;
     bit              fuse_reloading;
-    bit              spare_moved[NUM_MEMS];
-    repair_port_t    port_before[NUM_MEMS];
     repair_port_t    port_seen[NUM_MEMS];
     int unsigned     fuse_prog_reg;
     int unsigned     fuse_sense_reg;
@@ -1159,7 +1157,6 @@ package tb_top_env_pkg;
       repair_busy       = 0;
       repair_settling   = 0;
       fuse_reloading    = 0;
-      foreach (spare_moved[m]) spare_moved[m] = 0;
       fuse_failed_loads = 0;
       soft_running      = 0;
       soft_cut          = 0;
@@ -2891,19 +2888,12 @@ package tb_top_env_pkg;
     endfunction
 
     // Called at every rising edge with the repair ports just before it. The
-    // memories follow a change after this edge, so words moved by por_n are
-    // taken at the next one.
+    // memories access through the new port at this edge, so words moved by
+    // por_n are taken now, ahead of the accesses of this edge.
     function void repair_tick(repair_port_t ports[NUM_MEMS]);
       foreach (ports[m]) begin
-        if (spare_moved[m]) begin
-          spare_moved[m] = 0;
-          spare_words_moved(m, port_before[m], port_seen[m]);
-        end
         if (ports[m] !== port_seen[m]) begin
-          if (fuse_reloading && !spare_moved[m]) begin
-            spare_moved[m] = 1;
-            port_before[m] = port_seen[m];
-          end
+          repair_port_t old_port = port_seen[m];
           if (armed && !repair_busy)
             tb_error($sformatf("repair port of mem %0d changed to%s with no repair operation running",
                                m, port_text(ports[m])));
@@ -2911,6 +2901,7 @@ package tb_top_env_pkg;
             tb_error($sformatf("repair port of mem %0d changed in test mode", m));
           port_seen[m] = ports[m];
           agents[m].refmem.set_repair(ports[m]);
+          if (fuse_reloading) spare_words_moved(m, old_port, ports[m]);
         end
         if (agents[m].analysis_due && !agents[m].reads_pending()) begin
           agents[m].analysis_due = 0;
@@ -3377,7 +3368,7 @@ package tb_top_env_pkg;
       for (int unsigned i = 0; i < mem_words(mem); i++) begin
         int unsigned addr = linear_addr(mem, i, 0);
         if (!spare_covers(mem, old_port, addr) && !spare_covers(mem, new_port, addr)) continue;
-        agents[mem].refmem.write(addr, sram_registry[mem].peek(addr));
+        agents[mem].refmem.write(addr, sram_registry[mem].peek_through(new_port, addr));
         agents[mem].shadow.delete(addr);
         infield.exempt_word(mem, addr);
       end
