@@ -170,11 +170,10 @@ the table when their lines were rewritten. Rows 46 to 66 were drawn for
 signature mode over the lines that it added or changed, three in each of the
 collar, engine, group, link, scheduler, group safety and signature units
 (`--changed-since`, see [dv/mutants/README.rst](dv/mutants/README.rst)). In
-the CI run of version 1.0, 37 rows were killed by their catching test, and rows
-8 (return-bus merge node bound) and 16 (link node fragment count) were proved
-equivalent on both builds, which waives them with the reason in the table. Of
-the new rows, run against their tests before this release, 19 are killed and
-rows 53 and 66 survive (see Known issues).
+the `.ci/run` of version 1.2, 56 rows were killed by their catching test,
+rows 8 (return-bus merge node bound) and 16 (link node fragment count) were
+proved equivalent on both builds, which waives them with the reason in the
+table, and rows 53 and 66 survive (see Known issues).
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
@@ -371,10 +370,14 @@ The checks that CI runs on every change:
 
     make -k -j$(nproc) formal test coverage mutants lint elab
 
-A full `.ci/run` of version 1.1 on a clean clone took 1,854 s of wall time
-(10,746 s user and 296 s system CPU time on 8 cores), on a machine that ran
-other simulations beside it for part of that time. The longest chain is the
-key-on run in the simulator (587 s).
+A full `.ci/run` of version 1.2 on a clean clone with an empty HOME took
+1,700 s of wall time (10,886 s user and 370 s system CPU time on 8 cores), on
+a machine that ran other simulations beside it. The longest chain is the
+key-on run in the simulator (432 s). In that run every proof, mutant row,
+lint and elaboration step passed, and one Verilator run of
+`top_reset_traffic` failed on a fault of the top-level model, so `make
+coverage` was not reached. The model was mended, and `make test coverage`
+then ran again on the final tree (figures above).
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
