@@ -184,9 +184,9 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 96.8% in total, lowest host 91.2%, from all 222 Verilator runs | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 98.8% in total, lowest repair 97.7%, from all 222 Verilator runs | `make coverage` |
-| Cover properties of the checkers, among them a signature job's pass, fail and no expected signature | every one reached | 30 of 30, from all 222 Verilator runs | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 97.2% in total, lowest host 91.2%, from all 234 Verilator runs | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 98.8% in total, lowest repair 97.3%, from all 234 Verilator runs | `make coverage` |
+| Cover properties of the checkers, among them a signature job's pass, fail and no expected signature | every one reached | 30 of 30, from all 234 Verilator runs | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
@@ -201,9 +201,9 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles), algorithm 2 and a user algorithm of one read a word | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 | Signature unit: the signature equals a reference fold of the job's read answers, each folded exactly once and in order, the compare answers pass exactly when key and every chunk match, the forced check's difference all ones, no write of the compared memory during the compare, no store after an abort, fetch answers from the reference, at 4 bits and in both builds (72 and 144 bits) | proved | proved, unbounded (induction, depth 3) | `make formal` |
 
-Coverage per unit (`make coverage`), from all 222 Verilator runs of
-`make test` in the same CI run. A unit is named by the second word of its file
-names (`nmb_host_fifo.sv` belongs to host):
+Coverage per unit (`make coverage`), from all 234 Verilator runs of
+`make test` on the final tree of version 1.2. A unit is named by the second
+word of its file names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
 |---|---|---|
@@ -215,12 +215,13 @@ names (`nmb_host_fifo.sv` belongs to host):
 | host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
 | lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
 | link | 75 of 75 (100.0%) | 141 of 142 (99.3%) |
-| march | 184 of 191 (96.3%) | 200 of 202 (99.0%) |
+| march | 185 of 191 (96.9%) | 200 of 202 (99.0%) |
 | misr | 40 of 40 (100.0%) | 66 of 66 (100.0%) |
-| repair | 176 of 187 (94.1%) | 252 of 258 (97.7%) |
+| repair | 179 of 187 (95.7%) | 251 of 258 (97.3%) |
+| reset | 1 of 1 (100.0%) | 0 of 0 |
 | safe | 37 of 37 (100.0%) | 30 of 30 (100.0%) |
-| sched | 388 of 395 (98.2%) | 494 of 504 (98.0%) |
-| **total** | 1333 of 1377 (96.8%) | 1672 of 1692 (98.8%) |
+| sched | 402 of 408 (98.5%) | 517 of 526 (98.3%) |
+| **total** | 1352 of 1391 (97.2%) | 1694 of 1714 (98.8%) |
 
 ## Known issues
 
@@ -376,8 +377,9 @@ a machine that ran other simulations beside it. The longest chain is the
 key-on run in the simulator (432 s). In that run every proof, mutant row,
 lint and elaboration step passed, and one Verilator run of
 `top_reset_traffic` failed on a fault of the top-level model, so `make
-coverage` was not reached. The model was mended, and `make test coverage`
-then ran again on the final tree (figures above).
+coverage` was not reached. The model was mended, and `make -k -j8 test
+coverage` then ran again on the final tree in 1,449 s of wall time: all 481
+runs passed and coverage passed (figures above).
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
