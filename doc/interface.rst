@@ -143,9 +143,10 @@ Port                   Dir   Width         Description
 Outputs in reset
 ~~~~~~~~~~~~~~~~
 
-While the ``clk`` domain is in reset (see Resets), ``irq``,
-``fault``, ``fault_code``, ``repair_ready``, ``repair_error``, ``pready``,
-``pslverr``, ``prdata`` and the fuse outputs are zero. From the second cycle
+While the ``clk`` domain is in reset (see Resets), ``pready``, ``pslverr``
+and ``prdata`` are zero. ``irq``, ``fault``, ``fault_code``,
+``repair_ready``, ``repair_error`` and the fuse outputs are zero from the
+second cycle of a reset to the first cycle after it. From the second cycle
 of a reset the collars keep their memory ports on the functional side, so
 functional accesses go on during the reset. The exceptions are the write-back
 of a saved word under ``rst_n`` alone and the repair port, which only
