@@ -832,7 +832,9 @@ fails, and the register keeps that job's setting. The flag is cleared by a
 later signature job of the memory that passes, whatever its setting, and, for
 a memory with compare data, by a later compare job that passes or fails and
 whose setting covers the failing one: the same algorithm and ``start``, and a
-background mask that contains the failing mask. Such a compare job sees every
+background mask that contains the failing mask. A failing setting of alg 3 is
+covered only while the microcode RAM has not been written since the failing
+job, so after such a write only a passing signature job clears the flag. Such a compare job sees every
 fail that a signature of its setting can, and its fails reach the analysis as
 usual. A job with no expected signature changes neither the flag nor the
 setting. ``rst_n`` clears the flags.
@@ -964,7 +966,8 @@ Slot 0, slot 1      Each a setting of alg 1 or alg 3: a used flag, the
                     and the union of the background masks of the failing jobs
                     with that algorithm, ``start`` and pause length
 Lost                A flag set by a failing job of alg 1 or 3 whose setting
-                    found no slot
+                    found no slot, or by a write to the microcode RAM while
+                    a slot of alg 3 is used
 =================== ==========================================================
 
 A failing job of alg 1 or 3 adds its background mask to the used slot whose
@@ -975,6 +978,13 @@ so a RUN whose ``pause`` field is 0 keeps the ``PAUSE`` register's value.
 The settings of a RUN with alg 1 give ``start`` as zero, and two RUNs of alg 3
 with the same ``start`` and different pause lengths are two settings, whether
 or not the user algorithm has a pause element.
+
+A slot of alg 3 refers to the code that the microcode RAM held when its jobs
+failed, and the image does not keep that code. A write to the microcode RAM
+(``UCODE`` by APB, or CONFIG) therefore sets the lost flag of every memory
+that has a used slot of alg 3, because that setting can no longer be
+repeated. The slot stays used. A microcode write is refused while a command
+runs, so it always falls between two commands.
 
 Analysis during RUN
 ~~~~~~~~~~~~~~~~~~~
@@ -1067,7 +1077,8 @@ repairable and confirms it by a re-test:
 3. A memory whose re-tests all pass is repaired. Its verdict becomes clean
    and its failing settings and analysed flag are cleared. A memory whose lost
    flag is set is never repaired, because one of its failing settings can't be
-   repeated: it counts as not run, like a memory with a re-test that was not
+   repeated (it found no slot, or the microcode RAM was written after a job of
+   alg 3 failed, so a slot of alg 3 would run other code): it counts as not run, like a memory with a re-test that was not
    tested, even when every re-test passes. A memory whose re-test fails takes the new verdict and allocation
    of that job (they are not merged with the old verdict) and keeps its
    analysed flag and its failing settings. If the new verdict is repairable,
