@@ -834,7 +834,9 @@ a memory with compare data, by a later compare job that passes or fails and
 whose setting covers the failing one: the same algorithm and ``start``, and a
 background mask that contains the failing mask. A failing setting of alg 3 is
 covered only while the microcode RAM has not been written since the failing
-job, so after such a write only a passing signature job clears the flag. Such a compare job sees every
+signature job whose setting the register keeps. After such a write the flag
+is cleared only by a passing signature job, or by a compare job that covers
+the setting of a later failing signature job. Such a compare job sees every
 fail that a signature of its setting can, and its fails reach the analysis as
 usual. A job with no expected signature changes neither the flag nor the
 setting. ``rst_n`` clears the flags.
@@ -963,8 +965,9 @@ Transparent         A flag set by a failing job of alg 2. Such a setting is
                     never re-tested.
 Slot 0, slot 1      Each a setting of alg 1 or alg 3: a used flag, the
                     algorithm, ``start`` (zero for alg 1), the pause length,
-                    and the union of the background masks of the failing jobs
-                    with that algorithm, ``start`` and pause length
+                    the union of the background masks of the failing jobs
+                    with that algorithm, ``start`` and pause length, and for
+                    alg 3 a stale flag
 Lost                A flag set by a failing job of alg 1 or 3 whose setting
                     found no slot, or by a write to the microcode RAM while
                     a slot of alg 3 is used
@@ -981,10 +984,15 @@ or not the user algorithm has a pause element.
 
 A slot of alg 3 refers to the code that the microcode RAM held when its jobs
 failed, and the image does not keep that code. A write to the microcode RAM
-(``UCODE`` by APB, or CONFIG) therefore sets the lost flag of every memory
-that has a used slot of alg 3, because that setting can no longer be
-repeated. The slot stays used. A microcode write is refused while a command
-runs, so it always falls between two commands.
+(``UCODE`` by APB, or CONFIG) therefore makes every used slot of alg 3 stale
+and sets the lost flag of its memory, because that setting can no longer be
+repeated. Any write counts, also one that leaves the entry unchanged or
+writes an entry that the slot's algorithm does not reach. A stale slot stays
+used and shows in the VERDICT record, but REPAIR SOFT does not re-test it. A
+later failing job whose setting equals a stale slot's adds its background
+mask to that slot, which stays stale. A slot taken by a failing job after the
+write is not stale. A microcode write is refused while a command runs, so it
+always falls between two commands.
 
 Analysis during RUN
 ~~~~~~~~~~~~~~~~~~~
@@ -1072,8 +1080,8 @@ repairable and confirms it by a re-test:
    memory taking part, also when none of them has a setting to re-test.
 2. Every memory that takes part is tested again under the budget of the
    ``BUDGET`` register, once with March C and the backgrounds of its March C
-   field when that flag is set, and once for each used slot with the slot's
-   algorithm, ``start``, pause length and backgrounds.
+   field when that flag is set, and once for each used slot that is not stale
+   with the slot's algorithm, ``start``, pause length and backgrounds.
 3. A memory whose re-tests all pass is repaired. Its verdict becomes clean
    and its failing settings and analysed flag are cleared. A memory whose lost
    flag is set is never repaired, because one of its failing settings can't be
@@ -2031,7 +2039,7 @@ Repair commands
   repairable (in later rounds, every memory whose re-test in the round before
   gave repairable). Each of them is re-tested, whether or not the shift changed
   its repair. A memory whose failing settings hold neither the March C flag
-  nor a used slot takes part in the shift without a re-test and counts as not
+  nor a used slot that is not stale takes part in the shift without a re-test and counts as not
   run. The re-tests of a round run as three passes, in the order March C,
   slot 0, slot 1, each over the memories of the round that hold that setting,
   so the jobs of one slot pass can run different algorithms. A pass is
