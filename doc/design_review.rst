@@ -8,8 +8,11 @@ to R2-6, and a review of the change that registers the scheduler's stop inputs
 and adds the link protocol fault added R3-1 to R3-4, and a review of signature
 mode added S-1 to S-5. A review of the failing settings that REPAIR SOFT
 keeps in slots and of the reset tree added RS-1 to RS-12, of which RS-5 to
-RS-12 concern rules that those changes left as they were and stay open. The
-cases from L-1 on were found later, during unit testing. Every fix is part of the specification.
+RS-12 concern rules that those changes left as they were and stay open. A
+review of the rule that a microcode write sets the lost flag of every memory
+with a slot of alg 3 added RS-13 to RS-18, which are open, and RS-18 concerns
+a rule that the change left as it was. The cases from L-1 on were found
+later, during unit testing. Every fix is part of the specification.
 
 Each row names the tests and runs that cover its case. You run a test with
 ``make test-<name>``, and each of them also runs in ``make test``. ``make
@@ -483,6 +486,114 @@ outside it.
        next REPAIR SOFT takes the memory.
      - Ambiguity
      - Not changed in this version. Listed in Known issues.
+     - None
+   * - RS-13
+     - Small build, memory 15 with the cell at 0x050 stuck at 0 in bit 5 and
+       good spares. ``UCODE[0]`` = 0x00003 and ``UCODE[1]`` = 0x20001
+       (up(w1), up(r1)) are loaded, RUN ``0x1E00043C00000024`` fails and fills
+       slot 0, and ANALYZE ``0x3000000800000000`` reports the memory
+       repairable. ``UCODE[4]`` = 0x2039C then loads a transparent algorithm
+       for INFIELD and sets the lost flag, although entries 0 and 1 are
+       unchanged. REPAIR SOFT ``0x4000000000000000`` re-tests up(w1), up(r1)
+       exactly as it failed, and the re-test passes, yet the memory counts as
+       not run and the command completes with ``NOT_TESTED``. A write of the
+       value that an entry already holds, as from a script that loads its
+       algorithm before every RUN, does the same.
+     - Wrong result
+     - None in this version. The proposed fix is to set the lost flag only
+       for a write that changes an entry from a slot's ``start`` up to the
+       first last flag after it, or to take the code check of RS-14, which
+       needs no flag at the write.
+     - None
+   * - RS-14
+     - The same memory and code. RUN ``0x1E00043C00000024`` fails and fills
+       slot 0. ``UCODE[0]`` = 0x00002 and ``UCODE[1]`` = 0x20000 set the lost
+       flag, and ``UCODE[0]`` = 0x00003 and ``UCODE[1]`` = 0x20001 then put
+       the failing code back. The same RUN fails again and merges into slot
+       0, and ANALYZE reports repairable. REPAIR SOFT repeats the failing
+       setting exactly and passes, but the lost flag stays set. The memory
+       counts as not run at every REPAIR SOFT until FUSE LOAD, which drops the
+       allocation that was not burned, or ``rst_n``, which clears the user
+       algorithm.
+     - Wrong result (repair never confirmed)
+     - None in this version. The proposed fix is to keep a CRC-32 of the
+       entries from ``start`` to the last flag in the key of every slot of alg
+       3, which the register block can compute for each start entry as it does
+       the transparency spans. A failing job merges only into a slot with the
+       same check, a re-test runs only while the entries give that check, and
+       otherwise the memory counts as not run. A change of one entry always
+       changes the check, and no write has to walk the image.
+     - None
+   * - RS-15
+     - Memory 15 as in RS-13. SIGNATURE ``0xB18F00000000C001`` writes the key
+       of alg 3, ``start`` 0 and background 0x1, and chunks 0 and 1 take the
+       model's fault-free signature of that code. RUN ``0x1E00043C00000026``
+       (the ``misr`` bit) fails and sets the flag in ``SIG[15]``. ``UCODE[0]``
+       = 0x00003 writes the entry again, unchanged. RUN
+       ``0x1E00043C00000024`` then fails and its fail reaches the analysis,
+       but the job no longer covers the failing setting. ANALYZE reports
+       unrepairable with the signature bit, and REPAIR SOFT leaves the memory
+       out. Only a passing signature job can now clear the flag, and none
+       passes while the stuck cell is not repaired (except one of a setting
+       that misses it, see RS-18), so memory 15 is held until ``rst_n``. This
+       is the case of S-4 again.
+     - Wrong verdict
+     - None in this version. The proposed fix is to keep the code check of
+       RS-14 with the ``SIG`` setting, so that a compare job covers it when
+       its setting and the check of its code both match.
+     - None
+   * - RS-16
+     - Memory 15 fails RUN ``0x1E00043C00000024`` with up(w1), up(r1) in
+       entries 0 and 1, and ANALYZE reports repairable. ``UCODE[1]`` = 0x00001
+       drops the last flag, and entries 2 to 31 were never written, so a RUN
+       of alg 3 from entry 0 would complete with ``INVALID``. REPAIR SOFT
+       still re-tests slot 0 from entry 0, because the slot stays used, and
+       the specification gives no outcome for a user algorithm without a last
+       flag. An engine that runs on past entry 31 keeps making progress, so
+       the watchdog never ends the pass and REPAIR SOFT never completes.
+     - Ambiguity, or a hang
+     - None in this version. The proposed fix is to check every re-test job
+       of alg 3 as RUN does and count its memory as not run when the check
+       fails, or to run no re-test of a slot that a microcode write has made
+       stale.
+     - None
+   * - RS-17
+     - Memory 15 with the cell at 0x050 stuck at 0 in bit 5 and the cell at
+       0x0A0 stuck at 1 in bit 2. With up(w1), up(r1) in entries 0 and 1 and
+       its key and signature written, RUN ``0x1E00043C00000026`` fails on the
+       first cell. ``UCODE[0]`` = 0x00002 and ``UCODE[1]`` = 0x20000 load
+       up(w0), up(r0), its key and signature are written, and the same RUN
+       fails on the second cell and sets the flag again with the same
+       setting. RUN ``0x1E00043C00000024`` then fails on the second cell
+       only. The specification covers the setting only if the microcode was
+       not written since "the failing job", and does not say whether that is
+       the job that set the flag or the last one that failed. With the last
+       one the flag clears, ANALYZE reports repairable, REPAIR SOFT repairs the
+       second cell, its re-test with up(w0), up(r0) passes, and the memory is
+       called repaired with the first cell still stuck.
+     - Ambiguity, and a wrong verdict under one reading
+     - None in this version. The proposed fix is to name the job that set
+       the flag, so that a later failing job that replaces the setting keeps
+       the mark of the write.
+     - None
+   * - RS-18
+     - Large build, memory 37 (no compare data) with a cell that loses a 1
+       within 2,000,000 cycles. SIGNATURE writes its expected signature of
+       alg 1 with background 0x1 (key ``0xB1A5000000004001`` and the model's
+       chunks), and RUN ``0x1A000494007A1200`` fails and sets the flag.
+       SIGNATURE then writes its March C signature with every background (key
+       ``0xB1A50000000001FF``), and the key-on RUN ``0x100803FC60000000``
+       passes on memory 37, because March C has no pause. A passing signature
+       job clears the flag whatever its setting, so ANALYZE
+       ``0x300003FC00000000`` reports memory 37 clean, and only bits 15:0 of
+       ``SIG[37]`` still show the failing setting. After a microcode write
+       this is the only way to clear the flag of a setting of alg 3, so a
+       weaker user algorithm clears it in the same way.
+     - Wrong verdict
+     - None in this version, which left this rule as it was. The proposed fix
+       is to let a passing signature job clear the flag only when its setting
+       covers the failing one, as for a compare job, with the pause length
+       added to the ``SIG`` setting, which also mends RS-6.
      - None
    * - L-1
      - ``por_n`` low alone at a group's collars in mid-job took the collar out
