@@ -834,9 +834,9 @@ a memory with compare data, by a later compare job that passes or fails and
 whose setting covers the failing one: the same algorithm and ``start``, and a
 background mask that contains the failing mask. A failing setting of alg 3 is
 covered only while the microcode RAM has not been written since the failing
-signature job whose setting the register keeps. After such a write the flag
-is cleared only by a passing signature job, or by a compare job that covers
-the setting of a later failing signature job. Such a compare job sees every
+signature job that set the flag, so after such a write only a passing
+signature job clears the flag. A later failing signature job that finds the
+flag set replaces the setting but keeps that mark. Such a compare job sees every
 fail that a signature of its setting can, and its fails reach the analysis as
 usual. A job with no expected signature changes neither the flag nor the
 setting. ``rst_n`` clears the flags.
