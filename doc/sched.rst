@@ -366,7 +366,10 @@ side, which offers it after microcode copies, jobs and DIAG requests. After
 every group, selected or not, the first window time grows by one period slice,
 so group g gets ``t + 4096 + g x slice`` from adds alone. The next group's time
 is kept in a register and the slice is added in two registered halves, so the
-walk waits three cycles after the start and one cycle after every group.
+walk waits three cycles after the start and one cycle after every group. The
+time registers take each step in that waiting cycle, from a registered copy of
+the step, because the ring side's ready line arrives late in the cycle and
+would otherwise select all 64 of them.
 
 The link has no acknowledgement line of its own. It holds ``dn_ready[g]`` low
 from the transfer of a frame until the group acknowledges it, so a frame

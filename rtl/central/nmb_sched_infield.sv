@@ -61,6 +61,7 @@ module nmb_sched_infield
   logic [GROUP_W-1:0] walk_group;
   logic walk_step;
   logic walk_last;
+  logic stepped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,15 +77,20 @@ module nmb_sched_infield
       settings.first <= start_first;
       slice <= period >> GROUP_SHIFT;
       selected <= groups;
-    end else if (walk_step) begin
+    end else if (stepped) begin
       settings.first <= first_next;
     end
   end
 
   // Keep the next group's first window time in a register, and add the slice
-  // in two halves, the lower one registered. So every change of first_next is
-  // followed by a cycle in which the walk waits. A start loads the first time,
-  // and the slice is added once before the first step.
+  // in two halves, the lower one registered. A start loads the first time, and
+  // the slice is added once before the first step. The walk waits a cycle
+  // after the prime and after every step.
+  //
+  // Load the times in the cycle after a step, from stepped, to keep the ring
+  // side's late ready line in walk_step off the wide time registers. The next
+  // frame still carries the new time, and first_next holds still over both
+  // cycles that form its sum.
   localparam int unsigned HALF_W = TIME_W / 2;
 
   logic [HALF_W:0] low_sum;
@@ -103,13 +109,15 @@ module nmb_sched_infield
     if (!rst_n) begin
       settled <= 1'b0;
       primed <= 1'b0;
+      stepped <= 1'b0;
       first_next <= '0;
     end else begin
       settled <= !start && !prime && !walk_step;
+      stepped <= walk_step && !start;
       if (start) primed <= 1'b0;
       else if (prime) primed <= 1'b1;
       if (start) first_next <= start_first;
-      else if (prime || walk_step) first_next <= first_sum;
+      else if (prime || stepped) first_next <= first_sum;
     end
   end
 
