@@ -15,6 +15,8 @@ module nmb_collar_chk
     input top_e in_op,
     input logic in_access,
     input logic in_write,
+    input logic in_exit,
+    input logic in_invert,
     input tag_t in_tag,
 
     input logic                 func_req,
@@ -28,6 +30,7 @@ module nmb_collar_chk
     input logic [MAX_WIDTH-1:0] mem_wdata,
 
     input logic               acc_ce,
+    input word_t              acc_wdata,
     input logic               test_q,
     input logic               dirty_q,
     input logic               restore_now,
@@ -64,6 +67,15 @@ module nmb_collar_chk
   localparam int unsigned OPEN_W = RESULT_DELAY + ENTER_WAIT + 1;
   localparam int unsigned COUNT_W = $clog2(ENTER_WAIT + 1);
   localparam int unsigned REPAIR_PORT_W = SPARE_ROWS * (RADDR_W + 1) + SPARE_COLS * (BIT_W + 1);
+
+  // Word background k sets bit i to bit k-1 of i
+  function automatic word_t background_word(logic [BG_W-1:0] bg);
+    word_t word;
+    for (int unsigned i = 0; i < MAX_WIDTH; i++) begin
+      word[i] = (bg != '0) && (((i >> (int'(bg) - 1)) & 1) != 0);
+    end
+    return word;
+  endfunction
 
   logic ctrl_rst_n;
   logic fixed_op;
@@ -155,6 +167,7 @@ module nmb_collar_chk
   logic check_result;
   logic restore_write;
   logic exit_op;
+  word_t write_expected;
 
   assign tag_delay[0]     = in_tag;
   assign kind_delay[0]    = fixed_kind;
@@ -189,6 +202,8 @@ module nmb_collar_chk
   assign check_result = ret_valid && (ret_kind == RK_CHECK);
   assign restore_write = func_busy && !test_q && mem_ce && mem_we && (mem_addr == save_addr_past);
   assign exit_op = in_hit && (in_op == TOP_EXIT);
+  assign write_expected = !in_write ? '0 : WIDTH_MASK &
+      ((in_desc.transparent ? save_q : background_word(in_desc.bg)) ^ {MAX_WIDTH{in_invert}});
 
   // Set by a test that holds this collar's comparator off, and cleared when
   // the fault is over
@@ -224,6 +239,10 @@ module nmb_collar_chk
   assert property (disable iff (!ctrl_rst_n) in_access == (in_hit && (in_op inside {TOP_READ, TOP_WRITE, TOP_SAVE})) &&
       in_write == (in_hit && (in_op == TOP_WRITE)))
   else $error("collar %0d: access decode differs from the operation register", MEM);
+
+  a_exit_decode :
+  assert property (disable iff (!ctrl_rst_n) in_exit == exit_op)
+  else $error("collar %0d: exit decode differs from the operation register", MEM);
 
   a_enter_alone :
   assert property (disable iff (!ctrl_rst_n) enter_open_q |-> !in_hit)
@@ -261,6 +280,12 @@ module nmb_collar_chk
       $past(func_req && func_busy) && func_req && !func_busy |-> mem_ce && (mem_we == func_we) &&
       (mem_addr == (func_addr & ADDR_MASK)))
   else $error("collar %0d: held functional request not served", MEM);
+
+  // Every slice of the access register takes the write data of a test access
+  a_write_data :
+  assert property (disable iff (!ctrl_rst_n)
+      test_q && in_access && !restore_now |=> acc_wdata == $past(write_expected))
+  else $error("collar %0d: access register write data differ from the operation", MEM);
 
   a_test_in_range :
   assert property (disable iff (!por_n) (func_busy && mem_ce) |-> test_in_range)
@@ -381,6 +406,8 @@ bind nmb_collar nmb_collar_chk #(
     .in_op        (in_op),
     .in_access    (in_access),
     .in_write     (in_write),
+    .in_exit      (in_exit),
+    .in_invert    (in_invert),
     .in_tag       (in_tag),
     .func_req     (func_req),
     .func_we      (func_we),
@@ -392,6 +419,7 @@ bind nmb_collar nmb_collar_chk #(
     .mem_addr     (mem_addr),
     .mem_wdata    (mem_wdata),
     .acc_ce       (acc_ce),
+    .acc_wdata    (acc_wdata),
     .test_q       (test_q),
     .dirty_q      (dirty_q),
     .restore_now  (restore_now),

@@ -55,6 +55,29 @@ module nmb_collar
   localparam int unsigned WAIT_W = (ENTER_WAIT > 1) ? $clog2(ENTER_WAIT) : 1;
   localparam logic [WAIT_W-1:0] WAIT_LAST = WAIT_W'(ENTER_WAIT - 1);
 
+  // Write data slices, each with its own copy of the access selects
+  localparam int unsigned SLICE_W = 16;
+  localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
+  // Access selects of one slice of the access register
+  typedef struct packed {
+    logic access;
+    logic write;
+    logic exit;
+  } select_t;
+
+  // Access selects of the address register
+  typedef struct packed {
+    logic access;
+    logic exit;
+  } addr_select_t;
+
+  // Write descriptor fields of one slice
+  typedef struct packed {
+    logic transparent;
+    logic invert;
+  } slice_desc_t;
+
   // One returning operation on its way to the return bus
   typedef struct packed {
     logic valid;
@@ -76,6 +99,11 @@ module nmb_collar
     return ADDR_W'((bank << (ROW_BITS + COL_BITS)) | (row << COL_BITS) | col);
   endfunction
 
+  // Slice of a data bit. Bits above the width fall in the last slice.
+  function automatic int unsigned slice_of(int unsigned bit_index);
+    return (bit_index / SLICE_W < SLICES) ? bit_index / SLICE_W : SLICES - 1;
+  endfunction
+
   // Whether the expected word is the inverse of its background or saved word
   function automatic logic word_invert(pattern_e pattern, logic polarity, logic transparent,
                                        logic row_lsb, logic col_lsb);
@@ -95,6 +123,10 @@ module nmb_collar
   (* keep *) top_e in_op;
   logic in_access;
   logic in_write;
+  logic in_exit;
+  (* keep *) select_t [SLICES-1:0] slice_select;
+  (* keep *) addr_select_t addr_select;
+  (* keep *) slice_desc_t [SLICES-1:0] slice_desc;
   maddr_t in_addr;
   desc_t in_desc;
   logic in_invert;
@@ -130,8 +162,6 @@ module nmb_collar
   logic acc_we;
   logic [ADDR_W-1:0] acc_addr;
   word_t acc_wdata;
-  desc_t write_desc;
-  word_t write_word;
 
   stage_t issue;
   stage_t stage_q[LATENCY+1];
@@ -164,23 +194,37 @@ module nmb_collar
 
   // Capture the forward bus. Every collar of a group registers the same
   // operation, so its register is kept apart from its copies in the other
-  // collars, which lie at their own memories. The memory accesses are
-  // decoded at capture, because they select the wide access register.
+  // collars, which lie at their own memories. The memory accesses and the exit
+  // are decoded at capture, because they select the wide access register.
+  // Each slice of the write data and the address take their selects and
+  // descriptor fields from copies of their own, which synthesis must keep
+  // apart, because one select net over the whole word missed the clock.
   logic bus_hit;
+  select_t bus_select;
 
   assign bus_hit = tbus.valid && (tbus.target == COLLAR_W'(INDEX));
+  assign bus_select.access = bus_hit && (tbus.op inside {TOP_READ, TOP_WRITE, TOP_SAVE});
+  assign bus_select.write = bus_hit && (tbus.op == TOP_WRITE);
+  assign bus_select.exit = bus_hit && (tbus.op == TOP_EXIT);
 
   always_ff @(posedge clk) begin
     if (!ctrl_rst_n) begin
-      in_hit    <= 1'b0;
-      in_op     <= TOP_IDLE;
-      in_access <= 1'b0;
-      in_write  <= 1'b0;
+      in_hit       <= 1'b0;
+      in_op        <= TOP_IDLE;
+      in_access    <= 1'b0;
+      in_write     <= 1'b0;
+      in_exit      <= 1'b0;
+      slice_select <= '0;
+      addr_select  <= '0;
     end else begin
-      in_hit    <= bus_hit;
-      in_op     <= tbus.op;
-      in_access <= bus_hit && (tbus.op inside {TOP_READ, TOP_WRITE, TOP_SAVE});
-      in_write  <= bus_hit && (tbus.op == TOP_WRITE);
+      in_hit             <= bus_hit;
+      in_op              <= tbus.op;
+      in_access          <= bus_select.access;
+      in_write           <= bus_select.write;
+      in_exit            <= bus_select.exit;
+      slice_select       <= {SLICES{bus_select}};
+      addr_select.access <= bus_select.access;
+      addr_select.exit   <= bus_select.exit;
     end
   end
 
@@ -196,10 +240,11 @@ module nmb_collar
 
   always_ff @(posedge clk) begin
     if (bus_hit) begin
-      in_addr   <= tbus.addr;
-      in_desc   <= tbus.desc;
-      in_invert <= bus_invert;
-      in_tag    <= tbus.tag;
+      in_addr    <= tbus.addr;
+      in_desc    <= tbus.desc;
+      in_invert  <= bus_invert;
+      in_tag     <= tbus.tag;
+      slice_desc <= {SLICES{tbus.desc.transparent, bus_invert}};
     end
   end
 
@@ -210,7 +255,7 @@ module nmb_collar
   assign is_check    = in_hit && (in_op == TOP_CHECK);
   assign is_status   = in_hit && (in_op == TOP_STATUS);
   assign is_enter    = in_hit && (in_op == TOP_ENTER);
-  assign is_exit     = in_hit && (in_op == TOP_EXIT);
+  assign is_exit     = in_exit;
   assign is_access   = test_q && in_access;
 
   // Enter handshake
@@ -300,47 +345,83 @@ module nmb_collar
     end
   end
 
-  // Generate write data. The pattern bit and the polarity are folded into one
-  // inversion flag at the input register, as for the expected word, so that
-  // the address bits do not fan out to every data bit on the write path.
-  always_comb begin
-    write_desc           = in_desc;
-    write_desc.pattern   = PAT_SOLID;
-    write_desc.polarity  = in_invert;
-    write_desc.signature = 1'b0;
-  end
-
-  nmb_dgen #(
-      .WIDTH(WIDTH)
-  ) u_write_gen (
-      .desc   (write_desc),
-      .row_lsb(1'b0),
-      .col_lsb(1'b0),
-      .save   (save_q),
-      .word   (write_word)
-  );
-
   // Register the test access
   always_ff @(posedge clk) begin
     if (!por_n) begin
-      acc_ce    <= 1'b0;
-      acc_we    <= 1'b0;
-      acc_addr  <= '0;
-      acc_wdata <= '0;
+      acc_ce <= 1'b0;
+      acc_we <= 1'b0;
     end else if (restore_now) begin
-      acc_ce    <= 1'b1;
-      acc_we    <= 1'b1;
-      acc_addr  <= save_addr_q;
-      acc_wdata <= save_q;
+      acc_ce <= 1'b1;
+      acc_we <= 1'b1;
     end else if (!rst_n) begin
       acc_ce <= 1'b0;
       acc_we <= 1'b0;
     end else begin
       acc_ce <= is_access && !save_refused;
       acc_we <= is_access && is_write;
-      if (is_access) begin
-        acc_addr  <= memory_address(in_addr);
-        acc_wdata <= is_write ? write_word : '0;
+    end
+  end
+
+  logic addr_restore;
+  logic addr_access;
+
+  assign addr_restore = por_n && dirty_q && (!rst_n || addr_select.exit);
+  assign addr_access  = rst_n && test_q && addr_select.access;
+
+  always_ff @(posedge clk) begin
+    if (!por_n) begin
+      acc_addr <= '0;
+    end else if (addr_restore) begin
+      acc_addr <= save_addr_q;
+    end else if (addr_access) begin
+      acc_addr <= memory_address(in_addr);
+    end
+  end
+
+  // Generate the word background. The pattern bit and the polarity are folded
+  // into one inversion flag at the input register, as for the expected word,
+  // so that the address bits do not fan out to every data bit on the write path.
+  desc_t background_desc;
+  word_t background;
+
+  always_comb begin
+    background_desc             = in_desc;
+    background_desc.pattern     = PAT_SOLID;
+    background_desc.polarity    = 1'b0;
+    background_desc.transparent = 1'b0;
+    background_desc.signature   = 1'b0;
+  end
+
+  nmb_dgen #(
+      .WIDTH(WIDTH)
+  ) u_write_gen (
+      .desc   (background_desc),
+      .row_lsb(1'b0),
+      .col_lsb(1'b0),
+      .save   (save_q),
+      .word   (background)
+  );
+
+  // Decode the selects of each slice
+  logic [SLICES-1:0] slice_restore;
+  logic [SLICES-1:0] slice_access;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    assign slice_restore[s] = por_n && dirty_q && (!rst_n || slice_select[s].exit);
+    assign slice_access[s]  = rst_n && test_q && slice_select[s].access;
+  end
+
+  // Register the write data, zero for a read
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MAX_WIDTH; i++) begin
+      if (!por_n) begin
+        acc_wdata[i] <= 1'b0;
+      end else if (slice_restore[slice_of(i)]) begin
+        acc_wdata[i] <= save_q[i];
+      end else if (slice_access[slice_of(i)]) begin
+        acc_wdata[i] <= WIDTH_MASK[i] && slice_select[slice_of(i)].write &&
+            ((slice_desc[slice_of(i)].transparent ? save_q[i] : background[i]) ^
+             slice_desc[slice_of(i)].invert);
       end
     end
   end
