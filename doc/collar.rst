@@ -144,12 +144,14 @@ is all zeros and background k (k from 1) sets data bit i to bit k-1 of i. The
 pattern XORs every bit with ``row[0] ^ col[0]`` (checkerboard), ``row[0]``
 (row stripe), ``col[0]`` (column stripe) or 0 (solid), and polarity 1 inverts
 the word. With ``desc.transparent`` the word is the save register XOR the
-polarity instead. The collar has two generators, one for the write data at
-the decode stage and one for the expected word at the compare stage. The
-collar folds the pattern bit and the polarity into one inversion flag from the
-bus fields as it captures the operation, and gives both generators that flag
-as the polarity, with the solid pattern and zero address bits, so the address
-bits do not fan out to every data bit in either stage.
+polarity instead. The collar has two generators, one for the background of
+the write data at the decode stage and one for the expected word at the
+compare stage. The collar folds the pattern bit and the polarity into one
+inversion flag from the bus fields as it captures the operation. The expected
+word generator gets that flag as the polarity, with the solid pattern and zero
+address bits, and the write data are the background or the save register
+XORed with the flag, so the address bits do not fan out to every data bit in
+either stage.
 
 A read whose descriptor has the ``signature`` bit set runs in signature mode.
 The generator then gives a zero word, so the fail map stage passes the read
@@ -180,9 +182,12 @@ Cycle Stage
 4+L   Return register, the result is on ``rbus``
 ===== ======================================================================
 
-The input register also holds the decoded memory access (read, write or save)
-and whether it is a write, so that the access register takes its selects from
-flops. The operation field is the same in every collar of a group, and its
+The input register also holds the decoded memory access (read, write or save),
+whether it is a write and whether it is an exit, so that the access register
+takes its selects from flops. Every slice of 16 bits of the write data, and the
+address, take these selects, the transparent flag and the inversion flag from
+copies of their own, marked ``keep``, so that no select net reaches the whole
+word. The operation field is the same in every collar of a group, and its
 register is marked ``keep`` so that synthesis does not share one copy between
 collars that are placed at memories far apart. The descriptor, the inversion
 flag and the tag travel through L + 1 delay registers beside the memory, so
