@@ -29,17 +29,32 @@ module nmb_sched_records
 );
 
   logic [PENDING_W-1:0] status_pending;
+  logic [PENDING_W-1:0] status_waiting;
+  logic status_seen;
+  logic status_full;
+  logic status_held;
+  logic status_due;
   logic out_free;
   logic status_load;
-  logic status_counted;
   rec_completion_t status_record;
   pay_status_t status_payload;
 
+  // Register the request where it enters, and count the registered request as pending in the
+  // same cycle, so that a STATUS record is written as early as it would be with no register
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_seen <= 1'b0;
+    else status_seen <= status_req;
+  end
+
+  assign status_held = status_seen && !status_full;
+  assign status_pending = status_waiting + PENDING_W'(status_held);
+  assign status_due = (status_waiting != '0) || status_held;
+
   assign out_free = !res_valid || res_ready;
-  assign status_load = out_free && (status_pending != '0);
-  assign rec_ready = out_free && (status_pending == '0);
+  assign status_load = out_free && status_due;
+  assign rec_ready = out_free && !status_due;
   // Take an event only while the FIFO has room, so that it keeps merging repeats while full
-  assign evt_rec_ready = res_ready && (status_pending == '0) && !rec_valid;
+  assign evt_rec_ready = res_ready && !status_due && !rec_valid;
 
   always_comb begin
     status_payload = '0;
@@ -51,12 +66,15 @@ module nmb_sched_records
     status_record.payload = status_payload;
   end
 
-  // Count STATUS requests not yet written, holding at a full count
-  assign status_counted = status_req && (status_pending != '1);
-
+  // Count STATUS requests not yet written, dropping a request that finds a full count
   always_ff @(posedge clk) begin
-    if (!rst_n) status_pending <= '0;
-    else status_pending <= status_pending + PENDING_W'(status_counted) - PENDING_W'(status_load);
+    if (!rst_n) begin
+      status_waiting <= '0;
+      status_full <= 1'b0;
+    end else begin
+      status_waiting <= status_pending - PENDING_W'(status_load);
+      status_full <= (status_pending == '1);
+    end
   end
 
   // Hold one record until the FIFO takes it
