@@ -160,6 +160,12 @@ high. ``dn_ready[g]`` is high while the group has no command of its own on the
 link and its stop line is low. The scheduler can withdraw ``dn_valid`` at any
 time before the transfer.
 
+The centre also drives ``dn_ready_next``, the value that ``dn_ready`` will have
+in the next cycle. Each scheduler copy loads it into a register of its own and
+uses that register as its ready lines, so the scheduler's logic sees them
+straight from a flop. ``dn_ready`` itself stays on the interface for checkers and
+testbenches.
+
 The centre writes at most every second slot, so that the nodes always find
 empty slots for their own frames. It picks among the groups with a frame to
 send by round robin, and sends an acknowledgement before a command of the same

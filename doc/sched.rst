@@ -182,6 +182,8 @@ allocation as ``kept``. In a re-test pass the job also takes its algorithm,
 backgrounds, ``start`` and pause from the entry's setting for the pass (see
 `Repair commands`_).
 
+The link's ready lines enter the scheduler through a register loaded from
+``dn_ready_next``, so the register equals ``dn_ready`` in every cycle.
 The ring side holds one outgoing message, which it loads only into an empty
 port. It keeps a registered copy of the link's ready lines, in which a group
 whose message has just left or that is being stopped counts as not ready. A

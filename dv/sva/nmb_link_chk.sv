@@ -16,6 +16,7 @@ module nmb_link_chk
     input logic    [      UP_W-1:0]                             up_payload,
     input logic    [NUM_GROUPS-1:0]                             stop,
     input logic    [NUM_GROUPS-1:0]                             dn_ready,
+    input logic    [NUM_GROUPS-1:0]                             dn_ready_next,
     input logic    [NUM_GROUPS-1:0]                             idle,
     input logic    [NUM_GROUPS-1:0]                             line,
     input logic    [NUM_GROUPS-1:0]                             unreachable,
@@ -75,6 +76,19 @@ module nmb_link_chk
   bit forged_frames;
 
   initial forged_frames = $test$plusargs("link_forged_frames");
+
+  // Check that each ready line comes true as offered a cycle ahead
+  logic [NUM_GROUPS-1:0] ready_offered;
+  logic offered;
+
+  always_ff @(posedge clk) begin
+    ready_offered <= dn_ready_next;
+    offered <= rst_n;
+  end
+
+  a_ready_next :
+  assert property (@(posedge clk) disable iff (!rst_n) offered |-> dn_ready == ready_offered)
+  else $error("ready lines %b, offered as %b a cycle before", dn_ready, ready_offered);
 
   // Group indexes that select per-group state stay inside the arrays
   a_group_index :
@@ -157,6 +171,7 @@ bind nmb_link_central nmb_link_chk #(
     .up_payload    (ring.up_payload),
     .stop          (ring.stop),
     .dn_ready      (ring.dn_ready),
+    .dn_ready_next (ring.dn_ready_next),
     .idle          (ring.idle),
     .line          (line),
     .unreachable   (unreachable),

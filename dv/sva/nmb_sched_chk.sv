@@ -19,6 +19,7 @@ module nmb_sched_chk
     input dn_kind_e                  dn_kind,
     input logic     [      DN_W-1:0] dn_payload,
     input logic     [NUM_GROUPS-1:0] dn_ready,
+    input logic     [NUM_GROUPS-1:0] dn_ready_link,
     input logic                      abort,
     input logic     [NUM_GROUPS-1:0] lost_edge,
 
@@ -94,6 +95,11 @@ module nmb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) res_valid && !res_ready |=> res_valid && $stable(
       res
   ));
+
+  // Check the ready lines registered where they enter against those of the link
+  a_ready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_ready == dn_ready_link)
+  else $error("ready lines %b at the border, %b at the link", dn_ready, dn_ready_link);
 
   // Keep a message until the link takes it. ABORT withdraws every message but a microcode copy,
   // and the loss of its group any message.
@@ -313,7 +319,8 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .dn_group       (ring.dn_group),
     .dn_kind        (ring.dn_kind),
     .dn_payload     (ring.dn_payload),
-    .dn_ready       (ring.dn_ready),
+    .dn_ready       (dn_ready_q),
+    .dn_ready_link  (ring.dn_ready),
     .abort          (u_ring.abort),
     .lost_edge      (u_dispatch.lost_edge),
     .up_valid       (ring.up_valid),

@@ -219,6 +219,21 @@ module nmb_sched
     end
   end
 
+  // Register the ready lines and FUSE_STATUS where they enter. The link offers each ready line a
+  // cycle ahead, and a read of FUSE_STATUS samples it in the setup cycle.
+  logic [NUM_GROUPS-1:0] dn_ready_q;
+  logic [31:0] fuse_status_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn_ready_q <= '0;
+      fuse_status_q <= '0;
+    end else begin
+      dn_ready_q <= ring.dn_ready_next;
+      fuse_status_q <= fuse_status;
+    end
+  end
+
   // Abort on a safety fault, and kill every command queued at the start of its abort cycle
   logic abort_any;
   logic [3:0] fault_kill;
@@ -343,7 +358,7 @@ module nmb_sched
       .fuse_prog        (fuse_prog),
       .fuse_sense       (fuse_sense),
       .fuse_retry       (fuse_retry),
-      .fuse_status      (fuse_status),
+      .fuse_status      (fuse_status_q),
       .weight           (weight),
       .weight_written   (weight_written),
       .ucode            (ucode),
@@ -553,7 +568,7 @@ module nmb_sched
       .dn_group       (ring.dn_group),
       .dn_kind        (ring.dn_kind),
       .dn_payload     (ring.dn_payload),
-      .dn_ready       (ring.dn_ready),
+      .dn_ready       (dn_ready_q),
       .link_ready     (link_ready),
       .up_valid       (ring.up_valid),
       .up_group       (ring.up_group),
@@ -631,7 +646,7 @@ module nmb_sched
       .msg_taken    (sig_msg_taken),
       .link_ready   (link_ready),
       .ucode_pending(ucode_pending),
-      .dn_ready     (ring.dn_ready),
+      .dn_ready     (dn_ready_q),
       .srsp_valid   (srsp_valid),
       .srsp_group   (srsp_group),
       .srsp         (srsp)
@@ -657,7 +672,7 @@ module nmb_sched
       .frame_ready(frame_ready),
       .frame_taken(frame_taken),
       .taken_group(ring.dn_group),
-      .dn_ready   (ring.dn_ready),
+      .dn_ready   (dn_ready_q),
       .lost_edge  (lost_edge)
   );
 

@@ -196,17 +196,34 @@ module nmb_link_central
 
   // Scheduler side. The command's group is decoded beside its ready, with no
   // select by dn_group, because dn_valid and dn_group arrive late.
+  logic [NUM_GROUPS-1:0] dn_free;
   logic [NUM_GROUPS-1:0] dn_take;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      dn_take[g] = ring.dn_valid && (int'(ring.dn_group) == g) && ring.dn_ready[g];
+      dn_free[g] = in_service && !line[g] && !dn_busy[g];
+      dn_take[g] = ring.dn_valid && (int'(ring.dn_group) == g) && dn_free[g];
+    end
+  end
+
+  // Offer each ready line a cycle ahead, so that both scheduler copies take it into a register
+  // where it enters. The busy flags enable every wide command register, and a ready line decoded
+  // behind that load missed the clock at the scheduler's border.
+  logic [NUM_GROUPS-1:0] busy_next;
+  logic [NUM_GROUPS-1:0] line_next;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      busy_next[g] = !stop_now[g] && !acked[g] && (dn_busy[g] || dn_take[g]);
+      line_next[g] = stop_now[g] || (line[g] && !(!merge_now[g] && (quiet[g] == QUIET_W'(1))
+                     && !unreachable[g]));
+      ring.dn_ready_next[g] = !busy_next[g] && !line_next[g];
     end
   end
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      ring.dn_ready[g]    = in_service && !line[g] && !dn_busy[g];
+      ring.dn_ready[g]    = dn_free[g];
       ring.idle[g]        = idle_in[g] && (quiet[g] == '0);
       ring.unreachable[g] = unreachable[g];
     end

@@ -185,6 +185,7 @@ interface nmb_ring_if;
   dn_kind_e              dn_kind;
   logic [DN_W-1:0]       dn_payload;
   logic [NUM_GROUPS-1:0] dn_ready;
+  logic [NUM_GROUPS-1:0] dn_ready_next;
 
   logic                  up_valid;
   logic [GROUP_W-1:0]    up_group;
@@ -198,15 +199,15 @@ interface nmb_ring_if;
 
   modport sched(
       output dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop,
-      input dn_ready, up_valid, up_group, up_kind, up_payload, idle, unreachable
+      input dn_ready, dn_ready_next, up_valid, up_group, up_kind, up_payload, idle, unreachable
   );
   modport link(
       input dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop,
-      output dn_ready, up_valid, up_group, up_kind, up_payload, idle, unreachable
+      output dn_ready, dn_ready_next, up_valid, up_group, up_kind, up_payload, idle, unreachable
   );
   modport monitor(
-      input dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop, dn_ready, up_valid, up_group,
-      up_kind, up_payload, idle, unreachable
+      input dn_valid, dn_group, dn_kind, dn_payload, up_ready, stop, dn_ready, dn_ready_next,
+      up_valid, up_group, up_kind, up_payload, idle, unreachable
   );
 endinterface
 

@@ -251,6 +251,8 @@ module nmb_sched_tb;
   int give_up_at[NUM_GROUPS];
   logic [NUM_GROUPS-1:0] idle_drive;
   logic [NUM_GROUPS-1:0] dn_ready_drive;
+  logic [NUM_GROUPS-1:0] ready_plan;
+  logic [NUM_GROUPS-1:0] ready_next;
   up_msg_t up_queue[$];
   bit up_offered = 1'b0;
   int last_dn = 0;
@@ -332,6 +334,17 @@ module nmb_sched_tb;
   bit fetch_silent = 0;
 
   assign ring.dn_ready = dn_ready_drive;
+  assign ring.dn_ready_next = ready_next;
+
+  // Offer each ready line a cycle ahead, as the link does. The plan of the next cycle is drawn at
+  // the edge before, and a message taken, a stop or a loss in this cycle drops it.
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ready_next[g] = ready_plan[g] && !ring.stop[g] && !lose_req[g] &&
+          !(give_up_at[g] >= 0 && now >= give_up_at[g]) &&
+          !(ring.dn_valid && int'(ring.dn_group) == g && ring.dn_ready[g]);
+    end
+  end
   assign ring.idle = idle_drive;
   assign ring.unreachable = unreachable_drive;
 
@@ -574,7 +587,8 @@ module nmb_sched_tb;
       ring.up_group <= '0;
       ring.up_kind <= UP_RESULT;
       ring.up_payload <= '0;
-      dn_ready_drive <= '1;
+      dn_ready_drive <= '0;
+      ready_plan <= '1;
       idle_drive <= '1;
       unreachable_drive <= '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -756,11 +770,12 @@ module nmb_sched_tb;
         ring.up_valid <= 1'b0;
       end
 
+      dn_ready_drive <= ready_next;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        dn_ready_drive[g] <= ($urandom_range(99) >= ready_random) && !unreachable_drive[g] &&
-            now >= quiet_until[g] && now >= ack_at[g] && now >= ready_hold_until[g] &&
-            (ready_every == 0 || (now + 1) % ready_every == 0) &&
-            !(now + 1 >= block_from && now + 1 < block_until);
+        ready_plan[g] <= ($urandom_range(99) >= ready_random) && !unreachable_drive[g] &&
+            now + 1 >= quiet_until[g] && now + 1 >= ack_at[g] && now + 1 >= ready_hold_until[g] &&
+            (ready_every == 0 || (now + 2) % ready_every == 0) &&
+            !(now + 2 >= block_from && now + 2 < block_until);
       end
     end
   end
