@@ -14,6 +14,9 @@ module nmb_link_chk
     input logic    [   GROUP_W-1:0]                             up_group,
     input logic    [    KIND_W-1:0]                             up_kind,
     input logic    [      UP_W-1:0]                             up_payload,
+    input logic                                                 out_side,
+    input logic                                                 kind_side,
+    input logic    [NUM_GROUPS-1:0]                             rx_hold,
     input logic    [NUM_GROUPS-1:0]                             stop,
     input logic    [NUM_GROUPS-1:0]                             dn_ready,
     input logic    [NUM_GROUPS-1:0]                             dn_ready_next,
@@ -89,6 +92,16 @@ module nmb_link_chk
   a_ready_next :
   assert property (@(posedge clk) disable iff (!rst_n) offered |-> dn_ready == ready_offered)
   else $error("ready lines %b, offered as %b a cycle before", dn_ready, ready_offered);
+
+  // Check the copy of the side select
+  a_kind_side :
+  assert property (@(posedge clk) disable iff (!rst_n) kind_side == out_side)
+  else $error("kind select parted from the offered side");
+
+  // Check the copy of the buffer flags
+  a_rx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_hold == rx_full)
+  else $error("buffer hold flags %b parted from the full flags %b", rx_hold, rx_full);
 
   // Group indexes that select per-group state stay inside the arrays
   a_group_index :
@@ -169,6 +182,9 @@ bind nmb_link_central nmb_link_chk #(
     .up_group      (ring.up_group),
     .up_kind       (ring.up_kind),
     .up_payload    (ring.up_payload),
+    .out_side      (out_side),
+    .kind_side     (kind_side),
+    .rx_hold       (rx_hold),
     .stop          (ring.stop),
     .dn_ready      (ring.dn_ready),
     .dn_ready_next (ring.dn_ready_next),

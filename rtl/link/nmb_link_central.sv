@@ -68,6 +68,7 @@ module nmb_link_central
   logic     [NUM_GROUPS-1:0]              answer_due;
   up_kind_e [NUM_GROUPS-1:0]              answer_kind;
   logic     [NUM_GROUPS-1:0]              rx_full;
+  (* keep *)logic     [NUM_GROUPS-1:0]              rx_hold;
   logic     [NUM_GROUPS-1:0][ FRAG_W-1:0] rx_frag;
   logic     [NUM_GROUPS-1:0][ KIND_W-1:0] rx_kind;
   logic     [NUM_GROUPS-1:0][  MSG_W-1:0] rx_msg;
@@ -194,6 +195,10 @@ module nmb_link_central
     end
   end
 
+  // Select the offered kind by a copy of out_side. out_side also selects the wide message, and
+  // that load made the kind reach both scheduler copies late.
+  (* keep *) logic kind_side;
+
   // Scheduler side. The command's group is decoded beside its ready, with no
   // select by dn_group, because dn_valid and dn_group arrive late.
   logic [NUM_GROUPS-1:0] dn_free;
@@ -231,7 +236,7 @@ module nmb_link_central
 
   assign ring.up_valid   = out_valid;
   assign ring.up_group   = out_group;
-  assign ring.up_kind    = up_kind_e'(out_kind[out_side]);
+  assign ring.up_kind    = up_kind_e'(out_kind[kind_side]);
   assign ring.up_payload = out_msg[out_side];
   assign stop_out        = line;
 
@@ -363,9 +368,11 @@ module nmb_link_central
       answer_due     <= '0;
       answer_kind    <= {NUM_GROUPS{UP_RESULT}};
       rx_full        <= '0;
+      rx_hold        <= '0;
       rx_frag        <= '0;
       out_valid      <= 1'b0;
       out_side       <= 1'b0;
+      kind_side      <= 1'b0;
       out_event      <= 1'b0;
       out_group      <= '0;
       out_pointer    <= '0;
@@ -442,6 +449,7 @@ module nmb_link_central
         if (msg_store[g]) begin
           if (rx_header.last) begin
             rx_full[g]    <= 1'b1;
+            rx_hold[g]    <= 1'b1;
             rx_frag[g]    <= '0;
             answer_due[g] <= 1'b0;
           end else begin
@@ -453,7 +461,10 @@ module nmb_link_central
 
       // Offer a message on the up port
       if (out_valid && ring.up_ready) out_valid <= 1'b0;
-      if (evt_load || msg_load) out_side <= !out_side;
+      if (evt_load || msg_load) begin
+        out_side  <= !out_side;
+        kind_side <= !kind_side;
+      end
       if (evt_load) begin
         out_valid          <= 1'b1;
         out_event          <= 1'b1;
@@ -466,6 +477,7 @@ module nmb_link_central
         out_group         <= out_next;
         out_pointer       <= next_group(out_next);
         rx_full[out_next] <= 1'b0;
+        rx_hold[out_next] <= 1'b0;
       end
 
       // Stop, merge and quiet period
@@ -484,6 +496,7 @@ module nmb_link_central
           up_started[g]  <= 1'b0;
           answer_due[g]  <= 1'b0;
           rx_full[g]     <= 1'b0;
+          rx_hold[g]     <= 1'b0;
           rx_frag[g]     <= '0;
           if (out_valid && !out_event && !ring.up_ready && int'(out_group) == g) out_valid <= 1'b0;
         end else if (merge_now[g]) begin
@@ -506,9 +519,13 @@ module nmb_link_central
         dn_payload[g] <= ring.dn_payload;
       end
     end
+
+    // Let a buffer that waits for a fragment follow the slot payload, since its slot check comes
+    // too late to enable the wide register. The store only moves the fragment count on, and the
+    // first fragment clears the rest, so a short message arrives zero-extended. The enable is a
+    // kept copy of rx_full, whose own load would slow the pick of the up port.
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      // The first fragment clears the rest, so a short message arrives zero-extended
-      if (msg_store[g]) begin
+      if (!rx_hold[g]) begin
         if (rx_frag[g] == '0) begin
           rx_kind[g] <= rx_header.kind;
           rx_msg[g]  <= MSG_W'(rx_payload);
