@@ -14,8 +14,12 @@ module nmb_link_chk
     input logic    [   GROUP_W-1:0]                             up_group,
     input logic    [    KIND_W-1:0]                             up_kind,
     input logic    [      UP_W-1:0]                             up_payload,
+    input logic                                                 out_side,
+    input logic                                                 kind_side,
+    input logic    [NUM_GROUPS-1:0]                             rx_hold,
     input logic    [NUM_GROUPS-1:0]                             stop,
     input logic    [NUM_GROUPS-1:0]                             dn_ready,
+    input logic    [NUM_GROUPS-1:0]                             dn_ready_next,
     input logic    [NUM_GROUPS-1:0]                             idle,
     input logic    [NUM_GROUPS-1:0]                             line,
     input logic    [NUM_GROUPS-1:0]                             unreachable,
@@ -75,6 +79,29 @@ module nmb_link_chk
   bit forged_frames;
 
   initial forged_frames = $test$plusargs("link_forged_frames");
+
+  // Check that each ready line comes true as offered a cycle ahead
+  logic [NUM_GROUPS-1:0] ready_offered;
+  logic offered;
+
+  always_ff @(posedge clk) begin
+    ready_offered <= dn_ready_next;
+    offered <= rst_n;
+  end
+
+  a_ready_next :
+  assert property (@(posedge clk) disable iff (!rst_n) offered |-> dn_ready == ready_offered)
+  else $error("ready lines %b, offered as %b a cycle before", dn_ready, ready_offered);
+
+  // Check the copy of the side select
+  a_kind_side :
+  assert property (@(posedge clk) disable iff (!rst_n) kind_side == out_side)
+  else $error("kind select parted from the offered side");
+
+  // Check the copy of the buffer flags
+  a_rx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_hold == rx_full)
+  else $error("buffer hold flags %b parted from the full flags %b", rx_hold, rx_full);
 
   // Group indexes that select per-group state stay inside the arrays
   a_group_index :
@@ -155,8 +182,12 @@ bind nmb_link_central nmb_link_chk #(
     .up_group      (ring.up_group),
     .up_kind       (ring.up_kind),
     .up_payload    (ring.up_payload),
+    .out_side      (out_side),
+    .kind_side     (kind_side),
+    .rx_hold       (rx_hold),
     .stop          (ring.stop),
     .dn_ready      (ring.dn_ready),
+    .dn_ready_next (ring.dn_ready_next),
     .idle          (ring.idle),
     .line          (line),
     .unreachable   (unreachable),
