@@ -57,6 +57,12 @@ module nmb_sched_chk
     input logic [PENDING_W-1:0] status_pending,
     input logic [PENDING_W-1:0] abort_pending,
 
+    // Flags of the sequencer and the ring side kept beside what they follow
+    input logic exec_flag,
+    input logic exec_state,
+    input logic pending_flag,
+    input logic from_job,
+
     // Command queue and repair unit
     input logic       cmd_valid,
     input logic       cmd_ready,
@@ -192,6 +198,20 @@ module nmb_sched_chk
   a_abort_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_pending == '1 |=> abort_pending >= PENDING_W'(2 ** PENDING_W - 2));
+
+  // Follow the execute state and the pending count with their flags
+  a_exec_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) exec_flag == exec_state)
+  else $error("execute flag %b against the state", exec_flag);
+
+  a_pending_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_flag == (abort_pending != '0))
+  else $error("pending flag %b with %0d ABORTs pending", pending_flag, abort_pending);
+
+  // Offer a job's payload only with a job, since the microcode entry is read from the others
+  a_payload_source :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_valid |-> from_job == (dn_kind == DN_JOB))
+  else $error("payload from the job register %b with kind %s", from_job, dn_kind.name());
 
   // Take no command while the repair unit is not ready
   a_pop_when_ready :
@@ -349,6 +369,10 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .hold_timer     (u_dispatch.hold_timer),
     .status_pending (u_records.status_pending),
     .abort_pending  (u_ctrl.abort_pending),
+    .exec_flag      (u_ctrl.exec_q),
+    .exec_state     (u_ctrl.state == u_ctrl.ST_EXEC),
+    .pending_flag   (u_ctrl.pending_q),
+    .from_job       (u_ring.dn_from_job),
     .cmd_valid      (cmd.cmd_valid),
     .cmd_ready      (cmd.cmd_ready),
     .repair_ready   (repair.ready),

@@ -150,27 +150,36 @@ module nmb_sched_ctrl
   // leaves no pending count behind.
   logic fault_in_decode;
 
-  assign abort_seen = abort || fault_abort || fault_in_decode || (abort_pending != '0);
+  // Flag the execute cycle and a pending ABORT in registers of their own. The strobes of the
+  // execute cycle reach every flag of the dispatcher, and decoded from the state they made the
+  // ring side's payload miss the clock.
+  (* keep *) logic exec_q;
+  logic pending_q;
+  logic [PENDING_W-1:0] pending_next;
+
+  assign pending_next = abort_pending + PENDING_W'(abort && (abort_pending != '1)) -
+      PENDING_W'((state == ST_ABORT_ACK) && rec_ready);
+  assign abort_seen = abort || fault_abort || fault_in_decode || pending_q;
   assign busy = (state != ST_IDLE);
   assign opcode = (state == ST_ABORT_ACK) ? OP_ABORT : busy ? cmd_opcode(word) : 4'd0;
   assign cmd_ready = (state == ST_IDLE) && !abort_seen && repair_ready && ucode_settled;
 
   // Feed the registers and the dispatcher from the decoded word
-  assign cfg_valid = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_CONFIG);
+  assign cfg_valid = exec_q && !abort_seen && (dcmd.action == ACT_CONFIG);
   assign cfg_addr = dcmd.reg_addr;
   assign cfg_data = dcmd.reg_data;
 
-  assign run_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_RUN);
-  assign infield_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_INFIELD);
+  assign run_start = exec_q && !abort_seen && (dcmd.action == ACT_RUN);
+  assign infield_start = exec_q && !abort_seen && (dcmd.action == ACT_INFIELD);
   assign infield_window = dcmd.window;
   assign infield_word_ops = dcmd.word_ops;
   assign infield_period = dcmd.period;
-  assign link_retry = (state == ST_EXEC) && !abort_seen &&
+  assign link_retry = exec_q && !abort_seen &&
       ((dcmd.action == ACT_RUN) || (dcmd.action == ACT_DIAG) || (dcmd.action == ACT_INFIELD) ||
        ((dcmd.action == ACT_REPAIR) && (rep_opcode == OP_ANALYZE || rep_opcode == OP_REPAIR_SOFT)));
   assign run_groups = dcmd.groups;
 
-  assign rep_start = (state == ST_EXEC) && !abort_seen && (dcmd.action == ACT_REPAIR);
+  assign rep_start = exec_q && !abort_seen && (dcmd.action == ACT_REPAIR);
   assign rep_opcode = opcode_e'(cmd_opcode(word));
   assign rep_groups = dcmd.groups;
   assign run_by_mem = dcmd.by_mem;
@@ -336,22 +345,25 @@ module nmb_sched_ctrl
       run_stopped <= 1'b0;
       abort_pending <= '0;
       fault_in_decode <= 1'b0;
+      exec_q <= 1'b0;
+      pending_q <= 1'b0;
     end else begin
-      abort_pending <= abort_pending + PENDING_W'(abort && (abort_pending != '1)) -
-          PENDING_W'((state == ST_ABORT_ACK) && rec_ready);
+      abort_pending <= pending_next;
+      pending_q <= (pending_next != '0);
       fault_in_decode <= fault_abort && (state == ST_DECODE);
+      exec_q <= (state == ST_DECODE);
 
       // Remember a loss of the group that DIAG reads, whatever step it is in
-      if (state == ST_EXEC) diag_lost <= 1'b0;
+      if (exec_q) diag_lost <= 1'b0;
       else if (lost_edge[group_q]) diag_lost <= 1'b1;
 
       // Remember a stop of the RUN after its last job, until its record is offered
-      if (state == ST_EXEC) run_stopped <= 1'b0;
+      if (exec_q) run_stopped <= 1'b0;
       else if (abort_seen) run_stopped <= 1'b1;
 
       unique case (state)
         ST_IDLE: begin
-          if (abort || (abort_pending != '0)) begin
+          if (abort || pending_q) begin
             state <= ST_ABORT_ACK;
           end else if (cmd_valid && repair_ready && ucode_settled && !fault_abort) begin
             word   <= cmd;

@@ -371,14 +371,20 @@ module nmb_sched_regs
     endcase
   end
 
+  // Hold the read word inverted, so that the flop's inverting output drives the wire to the
+  // host with no gate between. That path has only a few picoseconds to spare.
+  logic [31:0] rd_data_n;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_data  <= '0;
-      rd_error <= 1'b0;
+      rd_data_n <= '1;
+      rd_error  <= 1'b0;
     end else if (rd_valid) begin
-      rd_data  <= rd_value;
-      rd_error <= (apb_target == CR_NONE);
+      rd_data_n <= ~rd_value;
+      rd_error  <= (apb_target == CR_NONE);
     end
   end
+
+  assign rd_data = ~rd_data_n;
 
 endmodule

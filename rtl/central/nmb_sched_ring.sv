@@ -228,30 +228,36 @@ module nmb_sched_ring
   // nothing.
   logic [GROUP_W-1:0] next_group;
   dn_kind_e next_kind;
-  logic [DN_W-1:0] next_payload;
+  logic next_from_job;
+  logic [DN_W-1:0] next_side;
 
   always_comb begin
+    next_from_job = 1'b0;
     if (ucode_valid) begin
-      next_group   = ucode_group;
-      next_kind    = DN_UCODE;
-      next_payload = DN_W'(ucode_message);
+      next_group = ucode_group;
+      next_kind  = DN_UCODE;
     end else if (job_valid) begin
-      next_group   = job_group;
-      next_kind    = DN_JOB;
-      next_payload = DN_W'(job);
+      next_group    = job_group;
+      next_kind     = DN_JOB;
+      next_from_job = 1'b1;
     end else if (diag_valid) begin
-      next_group   = diag_group;
-      next_kind    = DN_DIAG_REQ;
-      next_payload = DN_W'(diag_req);
+      next_group = diag_group;
+      next_kind  = DN_DIAG_REQ;
     end else if (sig_valid) begin
-      next_group   = sig_group;
-      next_kind    = sig_kind;
-      next_payload = sig_payload;
+      next_group = sig_group;
+      next_kind  = sig_kind;
     end else begin
-      next_group   = infield_group;
-      next_kind    = DN_INFIELD;
-      next_payload = DN_W'(infield);
+      next_group = infield_group;
+      next_kind  = DN_INFIELD;
     end
+  end
+
+  // Pick every payload but the job's without job_valid
+  always_comb begin
+    if (ucode_valid) next_side = DN_W'(ucode_message);
+    else if (diag_valid) next_side = DN_W'(diag_req);
+    else if (sig_valid) next_side = sig_payload;
+    else next_side = DN_W'(infield);
   end
 
   always_ff @(posedge clk) begin
@@ -277,17 +283,35 @@ module nmb_sched_ring
     end
   end
 
+  // Hold the job apart from the other payloads and select between the two registers at the
+  // output. job_valid comes late from the dispatcher, and as the select of every payload bit
+  // ahead of the register it made the payload miss the clock.
+  job_t dn_job;
+  logic [DN_W-1:0] dn_side;
+  logic dn_from_job;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dn_group <= '0;
       dn_kind <= DN_JOB;
-      dn_payload <= '0;
+      dn_from_job <= 1'b0;
     end else if (dn_free) begin
       dn_group <= next_group;
       dn_kind <= next_kind;
-      dn_payload <= next_payload;
+      dn_from_job <= next_from_job;
     end
   end
+
+  // Leave the payload registers without reset. They load in every cycle of an empty port, reset
+  // included, and count only while dn_valid is high.
+  always_ff @(posedge clk) begin
+    if (dn_free) begin
+      dn_job  <= job;
+      dn_side <= next_side;
+    end
+  end
+
+  assign dn_payload = dn_from_job ? DN_W'(dn_job) : dn_side;
 
   // Follow the copy that the link holds for each group until the group has it. The link drops
   // the command it holds at a stop, so a copy that a stop meets there is sent again.
@@ -297,7 +321,8 @@ module nmb_sched_ring
   logic [NUM_GROUPS-1:0][UCODE_AW-1:0] ucode_open_entry;
   logic [NUM_GROUPS-1:0] stopped;
 
-  assign held_entry = dn_payload[$bits(instr_t)+:UCODE_AW];
+  // Read the entry from dn_side, which holds every microcode copy
+  assign held_entry = dn_side[$bits(instr_t)+:UCODE_AW];
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_open
     assign ucode_fire[g] = dn_fire && (dn_kind == DN_UCODE) && (dn_group == GROUP_W'(g));
