@@ -105,7 +105,8 @@ cycle ``wr_error`` therefore comes from those registers, and only a write to
 command can start between the two cycles. A write takes effect at the end of
 its access cycle. A read samples the registers in its first access cycle and
 returns ``rd_data`` and ``rd_error`` in the next, which is the wait state of a
-configuration read.
+configuration read. ``fuse_status`` enters the scheduler through a register,
+so a read of ``FUSE_STATUS`` shows the value of the setup cycle.
 
 The value checks of a write (no zero weight, no ``WATCHDOG`` value below
 ``WATCHDOG_MIN``) are functions of ``nmb_sched_pkg`` that the decoder also
