@@ -70,6 +70,10 @@ module nmb_sched_chk
     input logic       op_abort,
     input logic       op_done,
 
+    // Microcode writes and job results written into the image
+    input logic ucode_write,
+    input logic image_idle,
+
     // Dispatcher ports, for the drawn weight
     input logic                                  run_start,
     input logic [  BUDGET_W-1:0]                 run_budget,
@@ -225,6 +229,13 @@ module nmb_sched_chk
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !read_open);
 
+  // Write the microcode only while no image entry is read or written back, in the write's
+  // cycle and the next, so that the stale marks of alg 3 never fall inside a merge or a read
+  a_ucode_image_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ucode_write |-> image_idle && !read_open && !rd_valid && !wr_valid ##1
+      image_idle && !read_open && !rd_valid && !wr_valid);
+
   a_abort_in_program :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_abort |-> op_running && (op_running_kind == RO_FUSE_PROGRAM));
@@ -354,6 +365,8 @@ bind nmb_sched nmb_sched_chk u_sched_chk (
     .op_ready       (repair.op_ready),
     .op_abort       (repair.abort),
     .op_done        (repair.done),
+    .ucode_write    (u_regs.ucode_write),
+    .image_idle     (u_image.upd_idle),
     .run_start      (u_dispatch.run_start),
     .run_budget     (u_dispatch.run_budget),
     .run_abort      (u_dispatch.abort),

@@ -455,7 +455,8 @@ module nmb_sched
       .rd_sig      (regs_sig),
       .rd_b_mem    (diag_mem),
       .rd_b_outcome(diag_outcome),
-      .sig_fail    (sig_fail)
+      .sig_fail    (sig_fail),
+      .ucode_write (ucode_write)
   );
 
   // Keep a memory whose signature failed out of the REPAIR SOFT shift
@@ -495,7 +496,8 @@ module nmb_sched
       .seq_wr_valid     (seq_wr_valid),
       .seq_wr_mem       (seq_wr_mem),
       .seq_wr_data      (seq_wr_data),
-      .seq_wr_ready     (seq_wr_ready)
+      .seq_wr_ready     (seq_wr_ready),
+      .ucode_write      (ucode_write)
   );
 
   nmb_sched_repair u_repair (

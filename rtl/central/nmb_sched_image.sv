@@ -46,7 +46,10 @@ module nmb_sched_image
     input  logic               seq_wr_valid,
     input  logic   [MEM_W-1:0] seq_wr_mem,
     input  image_t             seq_wr_data,
-    output logic               seq_wr_ready
+    output logic               seq_wr_ready,
+
+    // Microcode writes
+    input logic ucode_write
 );
 
   typedef enum logic [1:0] {
@@ -92,6 +95,21 @@ module nmb_sched_image
   assign upd_ready = (up_state == UP_IDLE);
   assign upd_idle = (up_state == UP_IDLE);
 
+  // Mark the code of every slot stale at a microcode write. A slot of alg 3 whose mark is set
+  // refers to code that the microcode RAM no longer holds, so its memory counts as lost. The
+  // write is taken through a register, so that the APB write path ends at one flop.
+  logic ucode_write_q;
+  logic [NUM_MEMS-1:0][SETTING_SLOTS-1:0] code_stale;
+  logic [SETTING_SLOTS-1:0] up_code_stale;
+  logic [SETTING_SLOTS-1:0] read_code_stale;
+  logic [SETTING_SLOTS-1:0] up_fresh;
+  image_t up_merged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ucode_write_q <= 1'b0;
+    else ucode_write_q <= ucode_write;
+  end
+
   // Keep one prefetched entry
   logic buf_valid;
   logic [MEM_W-1:0] buf_mem;
@@ -122,7 +140,6 @@ module nmb_sched_image
   assign rd_mem = rd_update ? up_mem : rd_sequence ? seq_rd_mem : want_mem;
   assign seq_rd_ready = rd_sequence && rd_ready;
   assign seq_rd_data_valid = rd_data_valid && (owner == OWN_SEQUENCE);
-  assign seq_rd_data = rd_data;
 
   // Grant the write port, job results first
   logic wr_update;
@@ -205,6 +222,51 @@ module nmb_sched_image
     return entry;
   endfunction
 
+  // Find the used slots of alg 3 in the entry read and in the entry merged
+  logic [SETTING_SLOTS-1:0] read_user;
+  logic [SETTING_SLOTS-1:0] up_user;
+
+  for (genvar s = 0; s < SETTING_SLOTS; s++) begin : g_user
+    assign read_user[s] = rd_data.failing.slots[s].used && rd_data.failing.slots[s].key.user;
+    assign up_user[s]   = up_entry.failing.slots[s].used && up_entry.failing.slots[s].key.user;
+  end
+
+  // Merge from registers, fold the stale slots into the stored lost flag, and note the slots
+  // that the job takes fresh
+  always_comb begin
+    up_merged = merged(up_entry, up_failed, up_retest, up_verdict, up_repair, up_setting, up_hit);
+    up_merged.failing.lost = up_merged.failing.lost || ((up_user & up_code_stale) != '0);
+    for (int unsigned s = 0; s < SETTING_SLOTS; s++) begin
+      up_fresh[s] = up_merged.failing.slots[s].used && !up_entry.failing.slots[s].used;
+    end
+  end
+
+  // Clear the mark of a slot that a failing job takes fresh. A microcode write wins, because
+  // a mark left set can only make a memory count as not run.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_stale <= '0;
+    end else if (ucode_write_q) begin
+      code_stale <= '1;
+    end else if (up_state == UP_MERGE) begin
+      code_stale[up_mem] <= code_stale[up_mem] & ~up_fresh;
+    end
+  end
+
+  // Select the marks of the entry being read a cycle after the read is granted, which is at
+  // least one cycle before its data. No microcode write can fall in between, as a write
+  // is refused while a command runs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_code_stale <= '0;
+    else read_code_stale <= code_stale[owner_mem];
+  end
+
+  // Show the command sequences the lost flag with the stale slots of alg 3 folded in
+  always_comb begin
+    seq_rd_data = rd_data;
+    seq_rd_data.failing.lost = rd_data.failing.lost || ((read_user & read_code_stale) != '0);
+  end
+
   logic prefetch_back;
 
   assign prefetch_back = rd_data_valid && (owner == OWN_PREFETCH);
@@ -231,6 +293,7 @@ module nmb_sched_image
       up_setting <= '0;
       up_entry <= '0;
       up_hit <= '0;
+      up_code_stale <= '0;
     end else begin
       // Track the read in flight
       if (rd_valid && rd_ready) begin
@@ -277,15 +340,14 @@ module nmb_sched_image
             for (int unsigned s = 0; s < SETTING_SLOTS; s++) begin
               up_hit[s] <= rd_data.failing.slots[s].used && (rd_data.failing.slots[s].key == up_key);
             end
+            up_code_stale <= code_stale[up_mem];
             up_state <= UP_MERGE;
           end
         end
         UP_MERGE: begin
-          up_entry <= merged(
-              up_entry, up_failed, up_retest, up_verdict, up_repair, up_setting, up_hit
-          );
+          up_entry   <= up_merged;
           up_writing <= 1'b1;
-          up_state <= UP_WRITE;
+          up_state   <= UP_WRITE;
         end
         UP_WRITE: begin
           if (wr_ready) begin

@@ -36,7 +36,10 @@ module nmb_sched_result
     output sig_entry_t                rd_sig,
     input  logic       [   MEM_W-1:0] rd_b_mem,
     output outcome_e                  rd_b_outcome,
-    output logic       [NUM_MEMS-1:0] sig_fail
+    output logic       [NUM_MEMS-1:0] sig_fail,
+
+    // Microcode writes
+    input logic ucode_write
 );
 
   result_t table_q[NUM_MEMS];
@@ -82,6 +85,14 @@ module nmb_sched_result
     sig_key_q     <= sig_key;
   end
 
+  // Take the microcode write through a register, so that the APB write path ends at one flop
+  logic ucode_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ucode_write_q <= 1'b0;
+    else ucode_write_q <= ucode_write;
+  end
+
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     localparam int unsigned GROUP = m / COLLARS_PER_GROUP;
     localparam int unsigned COLLAR = m % COLLARS_PER_GROUP;
@@ -90,11 +101,13 @@ module nmb_sched_result
     logic cleared;
     logic flagged;
     logic covered;
+    logic code_stale;
+    logic code_stale_user;
 
     assign single  = wr_en_q && (wr_mem_q == MEM_W'(m));
     assign cleared = clr_en_q && (clr_group_q == GROUP_W'(GROUP)) && clr_mask_q[COLLAR];
     assign flagged = sig_en_q && (sig_mem_q == MEM_W'(m));
-    assign covered = sig_covered(sig_q[m].key, sig_key_q);
+    assign covered = sig_covered(sig_q[m].key, sig_key_q) && !code_stale_user;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -115,6 +128,16 @@ module nmb_sched_result
         else if (!sig_compare_q || covered) sig_q[m].fail <= 1'b0;
       end
     end
+
+    // Mark the failing setting's code stale at a microcode write, until a failing signature job
+    // keeps a new setting. A stale setting of alg 3 is never covered.
+    always_ff @(posedge clk) begin
+      if (!rst_n) code_stale <= 1'b0;
+      else if (ucode_write_q) code_stale <= 1'b1;
+      else if (flagged && sig_set_q) code_stale <= 1'b0;
+    end
+
+    assign code_stale_user = code_stale && (sig_q[m].key.alg == ALG_USER);
 
     assign sig_fail[m] = sig_q[m].fail;
   end

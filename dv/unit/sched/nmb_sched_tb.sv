@@ -294,6 +294,10 @@ module nmb_sched_tb;
   retest_t retests[NUM_MEMS][$];
   int retest_jobs = 0;
   int planned_shifts = 0;
+  // The lost flag of the model was set by a microcode write, and the unit may not have
+  // written it into the entry yet
+  bit code_lost[NUM_MEMS];
+  int ucode_writes_seen = 0;
 
   // In-field frames and their acknowledgements
   typedef struct {
@@ -765,6 +769,23 @@ module nmb_sched_tb;
     end
   end
 
+  // A microcode write sets the lost flag of every memory with a used slot of alg 3, and keeps
+  // a compare job from covering a failing signature setting of alg 3
+  always @(posedge clk) begin
+    if (ucode.writes != ucode_writes_seen) begin
+      ucode_writes_seen = ucode.writes;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (img[m].failing.slots[s].used && img[m].failing.slots[s].key.user) begin
+            if (!img[m].failing.lost) code_lost[m] = 1;
+            img[m].failing.lost = 1;
+          end
+        end
+      end
+      model.code_written();
+    end
+  end
+
   // Repair unit stand-in: image RAM with reads two cycles deep, and operations
 
   bit image_ready = 1'b1;
@@ -819,6 +840,7 @@ module nmb_sched_tb;
           ram[m].analysed = 0;
           ram[m].failing = '0;
           img[m] = ram[m];
+          code_lost[m] = 0;
         end
       end
       default: ;
@@ -886,10 +908,13 @@ module nmb_sched_tb;
     end
   end
 
-  // Compare the image with the model
+  // Compare the image with the model. A lost flag that a microcode write set may be missing
+  // from the entry until the unit next writes the entry back, which the records check.
   task automatic check_image(string what);
     for (int m = 0; m < NUM_MEMS; m++) begin
-      if (ram[m] != img[m])
+      image_t stored = ram[m];
+      if (code_lost[m] && img[m].failing.lost) stored.failing.lost = 1;
+      if (stored != img[m])
         error($sformatf("%s: image of memory %0d %h, expected %h", what, m, ram[m], img[m]));
     end
   endtask
@@ -1080,6 +1105,7 @@ module nmb_sched_tb;
     if (only == "" || only == "unreachable") test_unreachable();
     if (only == "" || only == "analyze") test_analyze();
     if (only == "" || only == "settings") test_settings();
+    if (only == "" || only == "ucode_lost") test_ucode_lost();
     if (only == "" || only == "repair") test_repair();
     if (only == "" || only == "fuse") test_fuse();
     if (only == "" || only == "retry") test_retry();
@@ -1089,6 +1115,7 @@ module nmb_sched_tb;
     if (only == "" || only == "ucode_pending") test_ucode_pending();
     if (only == "" || only == "signature") test_signature();
     if (only == "" || only == "sig_results") test_sig_results();
+    if (only == "" || only == "sig_code") test_sig_code();
     if (only == "" || only == "sig_repair") test_sig_repair();
     if (only == "" || only == "sig_diag") test_sig_diag();
     if (only == "" || only == "sig_ucode") test_sig_ucode();

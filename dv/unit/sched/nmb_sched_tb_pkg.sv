@@ -35,10 +35,12 @@ package nmb_sched_tb_pkg;
   class ucode_model;
     bit written[32];
     logic [17:0] entry[32];
+    int writes = 0;
 
     function void write(int e, logic [17:0] value);
       written[e] = 1;
       entry[e]   = value;
+      writes++;
     endfunction
 
     // A user algorithm from start must end at a last flag with every entry written
@@ -244,6 +246,8 @@ package nmb_sched_tb_pkg;
     // Signature-fail flag and the setting of the failing job, as the SIG registers show them
     bit sig_fail[NUM_MEMS];
     sig_key_t sig_key[NUM_MEMS];
+    // The microcode was written since the failing signature job
+    bit sig_code_old[NUM_MEMS];
 
     function new();
       for (int m = 0; m < NUM_MEMS; m++) begin
@@ -362,16 +366,25 @@ package nmb_sched_tb_pkg;
     endfunction
 
     // A signature job sets the flag when it fails and clears it when it passes. A compare job
-    // that passes or fails clears it when its setting covers the failing one.
+    // that passes or fails clears it when its setting covers the failing one, which a setting
+    // of alg 3 does only while the microcode is unchanged since the failing job.
     function void signature_result(int m, bit signature, jres_code_e code, job_t job);
       if (code != JR_PASS && code != JR_FAIL) return;
       if (signature) begin
         sig_fail[m] = (code == JR_FAIL);
-        if (code == JR_FAIL) sig_key[m] = '{alg: job.alg, start: job.start, bg_mask: job.bg_mask};
+        if (code == JR_FAIL) begin
+          sig_key[m] = '{alg: job.alg, start: job.start, bg_mask: job.bg_mask};
+          sig_code_old[m] = 0;
+        end
       end else if (sig_key[m].alg == job.alg && sig_key[m].start == job.start &&
-                   (sig_key[m].bg_mask & ~job.bg_mask) == 0) begin
+                   (sig_key[m].bg_mask & ~job.bg_mask) == 0 &&
+                   !(sig_key[m].alg == ALG_USER && sig_code_old[m])) begin
         sig_fail[m] = 0;
       end
+    endfunction
+
+    function void code_written();
+      for (int m = 0; m < NUM_MEMS; m++) sig_code_old[m] = 1;
     endfunction
 
     // A result of a job already given up is dropped. A signature job reports no fails.

@@ -76,6 +76,7 @@ task automatic reset_dut();
   wait_cycles(3);
   model = new();
   ucode = new();
+  ucode_writes_seen = 0;
   budget_reg = DEFAULT_BUDGET;
   pause_reg = DEFAULT_PAUSE;
   for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -322,6 +323,47 @@ task automatic test_sig_results();
   check_sig("after rst_n");
   check_results("RESULT after rst_n");
   port_busy_percent = 0;
+  clear_scripts();
+endtask
+
+// A failing signature setting of alg 3 and a microcode write
+
+task automatic test_sig_code();
+  int a = 1;
+  $display("sig_code: a microcode write keeps a compare job from covering a setting of alg 3");
+  ready_percent = 100;
+  serial = 0;
+  check_order = 0;
+  job_min = 20;
+  job_max = 60;
+  clear_scripts();
+  default_weights();
+  quiet_image();
+  write_code(2, 18'h00003);
+  write_code(3, 18'h20001);
+
+  // A covering compare RUN after a rewrite of the same code leaves the flag set
+  sig_script(a, JR_FAIL);
+  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0) | 64'h2, "failing signature of alg 3");
+  write_code(3, 18'h20001);
+  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h3, 0, 0), "covering compare RUN after the write");
+  check_sig("flag kept after the microcode write");
+  if (!model.sig_fail[a]) error("sig_code: flag cleared by a compare job after the write");
+
+  // A new failing signature takes the current code, and a compare RUN covers it again
+  sig_script(a, JR_FAIL);
+  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0) | 64'h2, "failing signature after the write");
+  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0), "covering compare RUN");
+  check_sig("flag cleared by the covering compare RUN");
+
+  // A setting of alg 1 stays covered across a write
+  sig_script(a, JR_FAIL);
+  run_and_check(run_word(1, a, 0, 1, 0, 0, 9'h2, 0, 0) | 64'h2, "failing signature of alg 1");
+  write_code(2, 18'h00002);
+  run_and_check(run_word(1, a, 0, 1, 0, 0, 9'h2, 0, 0), "covering compare RUN of alg 1");
+  check_sig("flag of alg 1 cleared after the write");
+  check_results("RESULT after sig_code");
+  check_image("image after sig_code");
   clear_scripts();
 endtask
 

@@ -1484,11 +1484,19 @@ endtask
 // ANALYZE
 
 // Fill the image with random entries, as fuses and earlier commands could leave it
+// An entry loaded here stands for slots that RUNs took after every microcode write. The unit
+// marks every slot's code stale at a write and clears a mark only when a RUN takes the slot,
+// so the unit is reset first when the microcode was written since its last reset.
 task automatic random_image();
   wait_idle();
+  if (ucode.writes > 0) begin
+    $display("  reset before the image is loaded, as the microcode was written");
+    reset_dut();
+  end
   for (int m = 0; m < NUM_MEMS; m++) begin
     ram[m] = random_entry_image(m);
     img[m] = ram[m];
+    code_lost[m] = 0;
   end
 endtask
 
@@ -1609,6 +1617,75 @@ task automatic test_settings();
   ready_percent = 100;
 endtask
 
+// A microcode write after a failing RUN of alg 3
+
+task automatic write_code(int e, logic [17:0] value);
+  ucode.write(e, value);
+  write_ok('h400 + 4 * e, 32'(value));
+endtask
+
+// Memory 15 fails up(w1), up(r1) on a cell of its spare row. The code is then changed to
+// up(w0), up(r0), which the spare row passes, so REPAIR SOFT must count the memory as not run
+// rather than repaired. A slot of alg 3 taken after the write is re-tested as usual.
+task automatic test_ucode_lost();
+  int m = 15;
+  int fresh_mem = 11;
+  logic [7:0] group = 8'(1 << (m / CPG));
+  answer_t failing;
+  $display("ucode_lost: a microcode write loses the failing settings of alg 3");
+  ready_percent = 100;
+  job_min = 20;
+  job_max = 60;
+  clear_scripts();
+  default_weights();
+  quiet_image();
+  foreach (ram[k]) begin
+    if (k / CPG != m / CPG) continue;
+    ram[k] = '0;
+    img[k] = '0;
+  end
+
+  // Fail the RUN on spare row 0 at line 0x014
+  write_code(0, 18'h00003);
+  write_code(1, 18'h20001);
+  failing = make_answer(JR_FAIL, 1, 0, VD_REPAIRABLE);
+  failing.has_repair = 1;
+  failing.repair = '0;
+  failing.repair.rows[0].used = 1;
+  failing.repair.rows[0].row = RADDR_W'('h014);
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 3, 0, 0, 9'h1, 0, 9), "RUN of up(w1), up(r1) that fails");
+  check_command(analyze_word(group), "ANALYZE of the failing RUN");
+  if (img[m].failing.lost) error("ucode_lost: lost flag set before the microcode write");
+
+  // Change the code, so that the re-test would pass
+  write_code(0, 18'h00002);
+  write_code(1, 18'h20000);
+  if (!img[m].failing.lost) error("ucode_lost: lost flag not set by the microcode write");
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT after the microcode write");
+  if (img[m].verdict != VD_REPAIRABLE) error("ucode_lost: memory called repaired");
+  check_command(analyze_word(group), "ANALYZE after REPAIR SOFT");
+
+  // Write the first code back and fail the same setting again, which keeps the flag
+  write_code(0, 18'h00003);
+  write_code(1, 18'h20001);
+  script[m] = '{failing};
+  check_command(run_word(1, m, 0, 3, 0, 0, 9'h1, 0, 9), "RUN of the same setting that fails");
+  check_command(analyze_word(group), "ANALYZE after the same setting failed");
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT of the same setting");
+
+  // A slot taken after the write keeps no lost flag
+  failing.repair.rows[0].row = RADDR_W'('h003);
+  script[fresh_mem] = '{failing};
+  check_command(run_word(1, fresh_mem, 0, 3, 0, 0, 9'h1, 0, 9), "RUN of a memory after the write");
+  check_command(analyze_word(group), "ANALYZE of a slot taken after the write");
+  if (img[fresh_mem].failing.lost) error("ucode_lost: lost flag of a slot taken after the write");
+  check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT of a slot taken after the write");
+  if (img[fresh_mem].verdict != VD_CLEAN) error("ucode_lost: fresh slot not repaired");
+  check_image("image after the microcode writes");
+  clear_scripts();
+endtask
+
 // REPAIR SOFT
 
 // Make memory m analysed and repairable, failing with the given algorithms. Algorithms 1 and 3
@@ -1635,6 +1712,7 @@ task automatic make_repairable(int m, logic [3:0] algs, bit lost = 0);
   e.failing.lost = lost;
   ram[m] = e;
   img[m] = e;
+  code_lost[m] = 0;
 endtask
 
 // Random image with no memory waiting for REPAIR SOFT
@@ -1868,7 +1946,9 @@ task automatic test_fuse();
   op_max = 40;
   wait_idle();
 
-  // No command leaves the queue while the repair unit is not ready, STATUS and ABORT still work
+  // No command leaves the queue while the repair unit is not ready, STATUS and ABORT still work.
+  // The watchdog limit is set here, as an earlier test may have reset the unit.
+  write_ok('h02C, 1234);
   image_ready = 0;
   push(run_word(0, 0, 8'hFF, 0, 0, 1, 0, 0, 0));
   push(config_word('h02C, 4321));
