@@ -285,6 +285,23 @@ registers in the next cycle, so a write-back takes one cycle more than the
 read and write alone. A job of alg 1 or 3 joins the used slot that it matches,
 else the lowest unused slot, and else sets the lost flag.
 
+A slot of alg 3 names its code only by ``start``, so a microcode write makes
+every such slot lost. The image is not swept for them. Instead the port keeps
+one code-stale flag per slot and memory (256 flops in the large build), which
+a microcode write sets for every slot, one cycle after the write, and which is
+cleared when a failing job takes that slot while it is unused. The lost flag
+that the port shows is the stored flag, or a used slot of alg 3 whose flag is
+set. The merge writes that value back into the entry, and the repair command
+sequencer sees it in every entry that it reads, for its VERDICT records, its
+write-back and the REPAIR SOFT decision. The flags of the entry read are
+selected one cycle after the read is granted, from the memory number of the
+read in flight, so only an AND-OR of a few bits is added to the image data.
+The flags are right only because a microcode write never meets an image read
+or write-back. APB refuses a write while a command runs, a RUN completes only
+after its last write-back, and CONFIG is a command of its own. The checker
+asserts this. ``rst_n`` clears the flags, and the image that the repair unit
+rebuilds then has no failing settings.
+
 Repair commands
 ---------------
 
@@ -428,7 +445,10 @@ The result table keeps, per memory, the signature-fail flag and the setting
 (algorithm, ``start``, background mask) of the job that set it. A result
 landing from a signature job sets the flag with the RUN's setting when it
 fails and clears it when it passes. A compare job of a RUN that passes or
-fails clears it when its setting covers the stored one. The landing write is
+fails clears it when its setting covers the stored one, unless that setting
+has alg 3 and the microcode was written since it was stored. Each memory has a
+code-stale flag for this, set by a microcode write and cleared when a failing
+signature job stores its setting. The landing write is
 registered at the table's input, and each entry compares its own setting with
 the registered job setting, so no entry is selected by a long path. A re-test
 never meets a set flag, so its result leaves the flags alone. The setting
@@ -556,6 +576,11 @@ Scenario            Checks
                     masks merged in one slot, a second key in the free slot, a
                     third key that sets the lost flag, the transparent flag,
                     then ANALYZE and REPAIR SOFT with and without the lost flag
+``ucode_lost``      Memory 15 fails up(w1), up(r1) on its spare row, the code
+                    is changed before REPAIR SOFT, and the memory counts as
+                    not run with the lost flag in its VERDICT records. A
+                    failing RUN of the same setting keeps the flag, and a slot
+                    taken after the write is repaired
 ``repair``          Re-test jobs and their fields, a pass per slot with alg 1
                     and alg 3 jobs in one pass, lost flags, three rounds,
                     unrepairable re-tests, the shift of a round whose only
@@ -592,6 +617,10 @@ Scenario            Checks
                     that cover the failing settings or not, a memory without
                     compare data, transparent RUNs, counts, ``RESULT``, ``SIG``
                     and the image, then ``rst_n``
+``sig_code``        A failing signature of alg 3 that a covering compare RUN
+                    does not clear after a microcode write, a new failing
+                    signature that it then clears, and a setting of alg 1
+                    that stays covered across a write
 ``sig_repair``      ANALYZE and REPAIR SOFT with failed signatures of a
                     repairable memory and of one without compare data, the
                     shift left out for them, a covering compare RUN that clears
@@ -609,8 +638,13 @@ The repair unit's stand-in holds the image in a RAM with reads two cycles
 deep and random backpressure, finishes each operation after a random delay and
 applies the shift and load to the image as the repair unit does. The model of
 the image is written from the specification, and the image is compared with it
-after every command. The shifts of every REPAIR SOFT are counted against the
-model's rounds. The link stand-in holds a group's ready line low after an
+after every command. A lost flag that a microcode write set is compared in the
+records at once, and in the image only once the unit has written the entry
+back. Random entries are loaded into the image with no microcode write since
+the unit's last reset, and the testbench resets the unit first where needed,
+because a loaded slot stands for one that a RUN took after every write. The
+shifts of every REPAIR SOFT are counted against the model's rounds. The link
+stand-in holds a group's ready line low after an
 in-field frame until a random acknowledgement time, as the link does, and
 reports event frames through the up port. It can also hold one group's ready
 line low, or raise the ready lines in one cycle out of N only, so that a
@@ -629,8 +663,9 @@ fits the budget, goes to a free group, takes a pending memory and follows its
 group's microcode copies, that no memory is retried more than twice, that a
 held weight is released within the bound, that the STATUS and ABORT
 counters never reach their limit, that no command is taken while the repair
-unit is not ready, and that the image port is left alone while a repair
-operation runs. For the in-field mode it checks that every
+unit is not ready, that the image port is left alone while a repair
+operation runs, and that a microcode write meets no image read or
+write-back. For the in-field mode it checks that every
 event frame is taken in its cycle, that the order of pending memories holds
 each of them once, that no job leaves while INFIELD runs and that no in-field
 frame leaves outside the mode. It also checks that a SIGNATURE chunk never
