@@ -430,12 +430,8 @@ outside it.
        REPAIR SOFT makes the slot's re-test run other code than the one that
        failed, and the memory can be called repaired.
      - Wrong result
-     - A microcode write sets the lost flag of every memory with a used slot
-       of alg 3, so REPAIR SOFT counts the memory as not run, and a compare
-       job no longer covers a failing signature setting of alg 3 after such
-       a write. The scheduler keeps a code-stale flag per slot rather than
-       sweep the image.
-     - ``make test-sched`` (``ucode_lost`` and ``sig_code``)
+     - None in this version. Listed in Known issues.
+     - None
    * - RS-5
      - ``rst_n`` in the middle of a fuse program pulse cuts the pulse short,
        and a bit that then senses differently on each read makes every later

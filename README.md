@@ -85,9 +85,8 @@ eFuses, and a safety unit checks the controllers themselves.
   image shifted into the repair chain with its read-back checked, re-tests with
   every setting that found a fail (March C with its backgrounds and up to two
   settings of the 9N March or user algorithms, each with its own start,
-  pause length and backgrounds, and a lost flag beyond that or once the user
-  microcode is written), and up to three rounds, so that no memory is called
-  repaired unless it passed its re-test.
+  pause length and backgrounds, and a lost flag beyond that), and up to three
+  rounds, so that no memory is called repaired unless it passed its re-test.
 - FUSE PROGRAM and FUSE LOAD: appended CRC-16 segments with a three-bit commit
   mark, every bit verified and retried, repairs and retired spares, a power-up
   load with double reads and up to three loads before `repair_error`, and a
@@ -236,11 +235,13 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
   hold at both corners after routing. None of these paths was mended in this
   version.
 - A failing setting of the 9N March or a user algorithm that finds both slots
-  used sets the memory's lost flag, and so does a write of the user microcode
-  while a slot of alg 3 is used. REPAIR SOFT then never calls the memory
+  used sets the memory's lost flag. REPAIR SOFT then never calls the memory
   repaired (it counts as not run) until a FUSE LOAD or `rst_n` clears its
   failing settings, although its allocation is shifted in and FUSE PROGRAM
   burns it (`top_retest_lost`, design review RS-3).
+- A write of the user microcode between a failing RUN with alg 3 and
+  REPAIR SOFT makes that slot's re-test run the new code, so the memory can be
+  called repaired without repeating the setting that failed (RS-4).
 - The review of version 1.2 also reported cases in rules that this version
   did not change, which are open and untested: `rst_n` in the middle of a
   fuse program pulse (RS-5), a compare job with a shorter pause clearing a
