@@ -229,6 +229,11 @@ module nmb_sched_chk
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !read_open);
 
+  // Return read data no earlier than two cycles after the grant, as the image port selects the
+  // stale marks of the entry one cycle after the grant
+  a_read_two_deep :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |=> !rd_data_valid);
+
   // Write the microcode only while no image entry is read or written back, in the write's
   // cycle and the next, so that the stale marks of alg 3 never fall inside a merge or a read
   a_ucode_image_quiet :

@@ -93,6 +93,7 @@ module nmb_sched
   logic seq_rd_ready;
   logic seq_rd_data_valid;
   image_t seq_rd_data;
+  logic [SETTING_SLOTS-1:0] seq_rd_stale;
   logic seq_wr_valid;
   logic [MEM_W-1:0] seq_wr_mem;
   image_t seq_wr_data;
@@ -493,6 +494,7 @@ module nmb_sched
       .seq_rd_ready     (seq_rd_ready),
       .seq_rd_data_valid(seq_rd_data_valid),
       .seq_rd_data      (seq_rd_data),
+      .seq_rd_stale     (seq_rd_stale),
       .seq_wr_valid     (seq_wr_valid),
       .seq_wr_mem       (seq_wr_mem),
       .seq_wr_data      (seq_wr_data),
@@ -518,6 +520,7 @@ module nmb_sched
       .rd_ready     (seq_rd_ready),
       .rd_data_valid(seq_rd_data_valid),
       .rd_data      (seq_rd_data),
+      .rd_stale     (seq_rd_stale),
       .wr_valid     (seq_wr_valid),
       .wr_mem       (seq_wr_mem),
       .wr_data      (seq_wr_data),

@@ -38,15 +38,16 @@ module nmb_sched_image
     output logic                     upd_idle,
 
     // Command sequences
-    input  logic               seq_rd_valid,
-    input  logic   [MEM_W-1:0] seq_rd_mem,
-    output logic               seq_rd_ready,
-    output logic               seq_rd_data_valid,
-    output image_t             seq_rd_data,
-    input  logic               seq_wr_valid,
-    input  logic   [MEM_W-1:0] seq_wr_mem,
-    input  image_t             seq_wr_data,
-    output logic               seq_wr_ready,
+    input  logic                       seq_rd_valid,
+    input  logic   [        MEM_W-1:0] seq_rd_mem,
+    output logic                       seq_rd_ready,
+    output logic                       seq_rd_data_valid,
+    output image_t                     seq_rd_data,
+    output logic   [SETTING_SLOTS-1:0] seq_rd_stale,
+    input  logic                       seq_wr_valid,
+    input  logic   [        MEM_W-1:0] seq_wr_mem,
+    input  image_t                     seq_wr_data,
+    output logic                       seq_wr_ready,
 
     // Microcode writes
     input logic ucode_write
@@ -261,10 +262,12 @@ module nmb_sched_image
     else read_code_stale <= code_stale[owner_mem];
   end
 
-  // Show the command sequences the lost flag with the stale slots of alg 3 folded in
+  // Show the command sequences the stale slots of alg 3, and the lost flag with them folded in
+  assign seq_rd_stale = read_user & read_code_stale;
+
   always_comb begin
     seq_rd_data = rd_data;
-    seq_rd_data.failing.lost = rd_data.failing.lost || ((read_user & read_code_stale) != '0);
+    seq_rd_data.failing.lost = rd_data.failing.lost || (seq_rd_stale != '0);
   end
 
   logic prefetch_back;

@@ -23,15 +23,16 @@ module nmb_sched_repair
     input  logic        rec_ready,
 
     // Image
-    output logic               rd_valid,
-    output logic   [MEM_W-1:0] rd_mem,
-    input  logic               rd_ready,
-    input  logic               rd_data_valid,
-    input  image_t             rd_data,
-    output logic               wr_valid,
-    output logic   [MEM_W-1:0] wr_mem,
-    output image_t             wr_data,
-    input  logic               wr_ready,
+    output logic                       rd_valid,
+    output logic   [        MEM_W-1:0] rd_mem,
+    input  logic                       rd_ready,
+    input  logic                       rd_data_valid,
+    input  image_t                     rd_data,
+    input  logic   [SETTING_SLOTS-1:0] rd_stale,
+    output logic                       wr_valid,
+    output logic   [        MEM_W-1:0] wr_mem,
+    output image_t                     wr_data,
+    input  logic                       wr_ready,
 
     // Repair unit operations
     output logic              op_valid,
@@ -420,15 +421,21 @@ module nmb_sched_repair
   logic [MEM_W-1:0] mark_mem;
   logic rt_clear;
 
-  // Note whether the entry read holds a re-test, and one of the current pass
-  assign any_held = rd_data.failing.march_c || rd_data.failing.slots[0].used ||
-      rd_data.failing.slots[1].used;
+  // Note whether the entry read holds a re-test, and one of the current pass. A stale slot of
+  // alg 3 is never re-tested.
+  logic [SETTING_SLOTS-1:0] slot_held;
+
+  for (genvar s = 0; s < SETTING_SLOTS; s++) begin : g_slot_held
+    assign slot_held[s] = rd_data.failing.slots[s].used && !rd_stale[s];
+  end
+
+  assign any_held = rd_data.failing.march_c || (slot_held != '0);
 
   always_comb begin
     unique case (rt_pass)
       RT_MARCH_C: pass_held = rd_data.failing.march_c;
-      RT_SLOT_0: pass_held = rd_data.failing.slots[0].used;
-      default: pass_held = rd_data.failing.slots[1].used;
+      RT_SLOT_0: pass_held = slot_held[0];
+      default: pass_held = slot_held[1];
     endcase
   end
 

@@ -130,11 +130,12 @@ module nmb_sched_result
     end
 
     // Mark the failing setting's code stale at a microcode write, until a failing signature job
-    // keeps a new setting. A stale setting of alg 3 is never covered.
+    // sets the flag again. A job that finds the flag set replaces the setting but keeps the
+    // mark. A stale setting of alg 3 is never covered.
     always_ff @(posedge clk) begin
       if (!rst_n) code_stale <= 1'b0;
       else if (ucode_write_q) code_stale <= 1'b1;
-      else if (flagged && sig_set_q) code_stale <= 1'b0;
+      else if (flagged && sig_set_q && !sig_q[m].fail) code_stale <= 1'b0;
     end
 
     assign code_stale_user = code_stale && (sig_q[m].key.alg == ALG_USER);

@@ -295,8 +295,9 @@ module nmb_sched_tb;
   int retest_jobs = 0;
   int planned_shifts = 0;
   // The lost flag of the model was set by a microcode write, and the unit may not have
-  // written it into the entry yet
+  // written it into the entry yet. A used slot of alg 3 present at a microcode write is stale.
   bit code_lost[NUM_MEMS];
+  logic [1:0] code_stale[NUM_MEMS];
   int ucode_writes_seen = 0;
 
   // In-field frames and their acknowledgements
@@ -638,10 +639,17 @@ module nmb_sched_tb;
         if (msg.is_result) begin
           automatic jres_t r = jres_t'(msg.payload[$bits(jres_t)-1:0]);
           model.result(msg.group, r.code, int'(r.fails), r.overflow, r.signature, msg.job);
-          if (!in_repair && !r.signature && (r.code == JR_PASS || r.code == JR_FAIL))
+          if (!in_repair && !r.signature && (r.code == JR_PASS || r.code == JR_FAIL)) begin
+            automatic settings_t previous = img[msg.mem].failing;
             img[msg.mem] = run_result(
               img[msg.mem], r.code == JR_FAIL, r.verdict, r.repair, msg.job
             );
+            // Take a slot fresh, or merge into a stale one, which stays stale
+            for (int s = 0; s < 2; s++) begin
+              if (!previous.slots[s].used && img[msg.mem].failing.slots[s].used)
+                code_stale[msg.mem][s] = 0;
+            end
+          end
         end
       end
 
@@ -779,6 +787,7 @@ module nmb_sched_tb;
           if (img[m].failing.slots[s].used && img[m].failing.slots[s].key.user) begin
             if (!img[m].failing.lost) code_lost[m] = 1;
             img[m].failing.lost = 1;
+            code_stale[m][s] = 1;
           end
         end
       end
@@ -807,6 +816,7 @@ module nmb_sched_tb;
     for (int m = 0; m < NUM_MEMS; m++) begin
       ram[m] = '0;
       img[m] = '0;
+      code_stale[m] = '0;
       log_fails[m] = 0;
       log_overflow[m] = 0;
     end
@@ -841,6 +851,7 @@ module nmb_sched_tb;
           ram[m].failing = '0;
           img[m] = ram[m];
           code_lost[m] = 0;
+          code_stale[m] = '0;
         end
       end
       default: ;

@@ -246,7 +246,7 @@ package nmb_sched_tb_pkg;
     // Signature-fail flag and the setting of the failing job, as the SIG registers show them
     bit sig_fail[NUM_MEMS];
     sig_key_t sig_key[NUM_MEMS];
-    // The microcode was written since the failing signature job
+    // The microcode was written since the failing signature job that set the flag
     bit sig_code_old[NUM_MEMS];
 
     function new();
@@ -367,15 +367,16 @@ package nmb_sched_tb_pkg;
 
     // A signature job sets the flag when it fails and clears it when it passes. A compare job
     // that passes or fails clears it when its setting covers the failing one, which a setting
-    // of alg 3 does only while the microcode is unchanged since the failing job.
+    // of alg 3 does only while the microcode is unchanged since the job that set the flag. A
+    // failing job that finds the flag set replaces the setting and keeps that mark.
     function void signature_result(int m, bit signature, jres_code_e code, job_t job);
       if (code != JR_PASS && code != JR_FAIL) return;
       if (signature) begin
-        sig_fail[m] = (code == JR_FAIL);
         if (code == JR_FAIL) begin
+          if (!sig_fail[m]) sig_code_old[m] = 0;
           sig_key[m] = '{alg: job.alg, start: job.start, bg_mask: job.bg_mask};
-          sig_code_old[m] = 0;
         end
+        sig_fail[m] = (code == JR_FAIL);
       end else if (sig_key[m].alg == job.alg && sig_key[m].start == job.start &&
                    (sig_key[m].bg_mask & ~job.bg_mask) == 0 &&
                    !(sig_key[m].alg == ALG_USER && sig_code_old[m])) begin
@@ -578,12 +579,17 @@ package nmb_sched_tb_pkg;
   // Re-test passes of a round: March C, slot 0, slot 1
   localparam int RETEST_PASSES = 3;
 
-  function automatic bit holds_pass(settings_t f, int pass);
-    return (pass == 0) ? f.march_c : f.slots[pass-1].used;
+  // A slot of alg 3 that a microcode write made stale is not re-tested
+  function automatic bit slot_retested(settings_t f, logic [1:0] stale, int s);
+    return f.slots[s].used && !(f.slots[s].key.user && stale[s]);
   endfunction
 
-  function automatic bit holds_retest(settings_t f);
-    return f.march_c || f.slots[0].used || f.slots[1].used;
+  function automatic bit holds_pass(settings_t f, int pass, logic [1:0] stale = '0);
+    return (pass == 0) ? f.march_c : slot_retested(f, stale, pass - 1);
+  endfunction
+
+  function automatic bit holds_retest(settings_t f, logic [1:0] stale = '0);
+    return f.march_c || slot_retested(f, stale, 0) || slot_retested(f, stale, 1);
   endfunction
 
   // The job of a re-test pass, from the memory's setting for the pass

@@ -90,6 +90,7 @@ task automatic reset_dut();
   for (int m = 0; m < NUM_MEMS; m++) begin
     key_written[m] = 0;
     last_valid[m] = 0;
+    code_stale[m] = '0;
     log_fails[m] = 0;
     log_overflow[m] = 0;
   end
@@ -350,11 +351,22 @@ task automatic test_sig_code();
   check_sig("flag kept after the microcode write");
   if (!model.sig_fail[a]) error("sig_code: flag cleared by a compare job after the write");
 
-  // A new failing signature takes the current code, and a compare RUN covers it again
+  // A failing signature that finds the flag set replaces the setting but keeps the mark
+  sig_script(a, JR_FAIL);
+  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h2, 0, 0) | 64'h2, "failing signature, flag set");
+  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h2, 0, 0), "compare RUN covering the new setting");
+  check_sig("flag kept with the new setting");
+  if (!model.sig_fail[a]) error("sig_code: flag cleared by a compare job after a second fail");
+
+  // A passing signature clears the flag, and a failing one then sets it with the current code
+  sig_script(a, JR_PASS);
+  run_and_check(run_word(1, a, 0, 0, 0, 0, 9'h1, 0, 0) | 64'h2, "passing signature");
+  check_sig("flag cleared by a passing signature");
   sig_script(a, JR_FAIL);
   run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0) | 64'h2, "failing signature after the write");
   run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0), "covering compare RUN");
   check_sig("flag cleared by the covering compare RUN");
+  if (model.sig_fail[a]) error("sig_code: flag set with the current code not cleared");
 
   // A setting of alg 1 stays covered across a write
   sig_script(a, JR_FAIL);

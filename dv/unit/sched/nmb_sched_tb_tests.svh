@@ -307,7 +307,7 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
     // member with no setting to re-test takes part in the shift and is not run.
     took[m] = img[m].analysed && (img[m].verdict == VD_REPAIRABLE || model.sig_fail[m]);
     member[m] = took[m] && !model.sig_fail[m];
-    part[m] = member[m] && holds_retest(img[m].failing);
+    part[m] = member[m] && holds_retest(img[m].failing, code_stale[m]);
     failed[m] = 0;
     not_run[m] = member[m] && !part[m];
     passed[m] = 0;
@@ -327,7 +327,8 @@ task automatic plan_repair(bit chain_error, output rcode_e code, output logic [5
       for (int m = 0; m < NUM_MEMS; m++) begin
         int refusals = 0;
         bit done = 0;
-        if (!part[m] || failed[m] || not_run[m] || !holds_pass(img[m].failing, pass)) continue;
+        if (!part[m] || failed[m] || not_run[m] || !holds_pass(img[m].failing, pass, code_stale[m]))
+          continue;
         if (model.weight[m] > budget_reg) begin
           not_run[m] = 1;
           model.set_outcome(m, MO_OVER_BUDGET);
@@ -1497,6 +1498,7 @@ task automatic random_image();
     ram[m] = random_entry_image(m);
     img[m] = ram[m];
     code_lost[m] = 0;
+    code_stale[m] = '0;
   end
 endtask
 
@@ -1626,13 +1628,16 @@ endtask
 
 // Memory 15 fails up(w1), up(r1) on a cell of its spare row. The code is then changed to
 // up(w0), up(r0), which the spare row passes, so REPAIR SOFT must count the memory as not run
-// rather than repaired. A slot of alg 3 taken after the write is re-tested as usual.
+// rather than repaired, and must not re-test the stale slot. A slot of alg 3 taken after the
+// write is re-tested as usual.
 task automatic test_ucode_lost();
   int m = 15;
+  int march_mem = 12;
+  int both_mem = 13;
   int fresh_mem = 11;
   logic [7:0] group = 8'(1 << (m / CPG));
   answer_t failing;
-  $display("ucode_lost: a microcode write loses the failing settings of alg 3");
+  $display("ucode_lost: a microcode write makes the slots of alg 3 stale");
   ready_percent = 100;
   job_min = 20;
   job_max = 60;
@@ -1648,6 +1653,8 @@ task automatic test_ucode_lost();
   // Fail the RUN on spare row 0 at line 0x014
   write_code(0, 18'h00003);
   write_code(1, 18'h20001);
+  write_code(4, 18'h00003);
+  write_code(5, 18'h20001);
   failing = make_answer(JR_FAIL, 1, 0, VD_REPAIRABLE);
   failing.has_repair = 1;
   failing.repair = '0;
@@ -1655,23 +1662,52 @@ task automatic test_ucode_lost();
   failing.repair.rows[0].row = RADDR_W'('h014);
   script[m] = '{failing};
   check_command(run_word(1, m, 0, 3, 0, 0, 9'h1, 0, 9), "RUN of up(w1), up(r1) that fails");
-  check_command(analyze_word(group), "ANALYZE of the failing RUN");
+
+  // Fail March C and a user algorithm on one memory, and the user algorithm alone on another
+  failing.repair.rows[0].row = RADDR_W'('h021);
+  script[march_mem] = '{failing, failing};
+  check_command(run_word(1, march_mem, 0, 0, 0, 0, 9'h3, 0, 0), "RUN of March C that fails");
+  check_command(run_word(1, march_mem, 0, 3, 4, 0, 9'h1, 0, 9), "RUN from entry 4 that fails");
+  failing.repair.rows[0].row = RADDR_W'('h032);
+  script[both_mem] = '{failing};
+  check_command(run_word(1, both_mem, 0, 3, 0, 0, 9'h2, 0, 9), "RUN from entry 0 that fails");
+  check_command(analyze_word(group), "ANALYZE of the failing RUNs");
   if (img[m].failing.lost) error("ucode_lost: lost flag set before the microcode write");
 
-  // Change the code, so that the re-test would pass
+  // Change the code, so that the re-test would pass, and leave entry 5 without its last flag
   write_code(0, 18'h00002);
   write_code(1, 18'h20000);
-  if (!img[m].failing.lost) error("ucode_lost: lost flag not set by the microcode write");
+  write_code(5, 18'h00001);
+  foreach (img[k]) begin
+    if (k != m && k != march_mem && k != both_mem) continue;
+    if (!img[k].failing.lost) error($sformatf("ucode_lost: memory %0d not lost by the write", k));
+  end
+
+  // Take slot 1 of one memory after the write, which is re-tested while slot 0 is not
+  write_code(2, 18'h00003);
+  write_code(3, 18'h20001);
+  script[both_mem] = '{failing};
+  check_command(run_word(1, both_mem, 0, 3, 2, 0, 9'h4, 0, 9), "RUN from entry 2 that fails");
+  check_command(analyze_word(group), "ANALYZE after the microcode write");
+  if (code_stale[both_mem] != 2'b01) error("ucode_lost: stale slots of the model");
+
+  // REPAIR SOFT re-tests March C and the fresh slot only, and no memory is repaired
   check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT after the microcode write");
-  if (img[m].verdict != VD_REPAIRABLE) error("ucode_lost: memory called repaired");
+  foreach (img[k]) begin
+    if (k != m && k != march_mem && k != both_mem) continue;
+    if (img[k].verdict != VD_REPAIRABLE) error($sformatf("ucode_lost: memory %0d repaired", k));
+  end
   check_command(analyze_word(group), "ANALYZE after REPAIR SOFT");
 
-  // Write the first code back and fail the same setting again, which keeps the flag
+  // Write the first code back and fail the same setting again, which joins the stale slot
   write_code(0, 18'h00003);
   write_code(1, 18'h20001);
+  failing.repair.rows[0].row = RADDR_W'('h014);
   script[m] = '{failing};
-  check_command(run_word(1, m, 0, 3, 0, 0, 9'h1, 0, 9), "RUN of the same setting that fails");
+  check_command(run_word(1, m, 0, 3, 0, 0, 9'h2, 0, 9), "RUN of the same setting that fails");
   check_command(analyze_word(group), "ANALYZE after the same setting failed");
+  if (img[m].failing.slots[0].bg_mask != 9'h3 || img[m].failing.slots[1].used)
+    error("ucode_lost: mask of the same setting not merged into the stale slot");
   check_command({OP_REPAIR_SOFT, 60'h0}, "REPAIR SOFT of the same setting");
 
   // A slot taken after the write keeps no lost flag
@@ -1693,6 +1729,10 @@ endtask
 task automatic make_repairable(int m, logic [3:0] algs, bit lost = 0);
   image_t e = random_entry_image(m);
   slot_t slots[$];
+  if (ucode.writes > 0) begin
+    $display("  reset before memory %0d is loaded, as the microcode was written", m);
+    reset_dut();
+  end
   e.tested = 1;
   e.analysed = 1;
   e.verdict = VD_REPAIRABLE;
@@ -1713,6 +1753,7 @@ task automatic make_repairable(int m, logic [3:0] algs, bit lost = 0);
   ram[m] = e;
   img[m] = e;
   code_lost[m] = 0;
+  code_stale[m] = '0;
 endtask
 
 // Random image with no memory waiting for REPAIR SOFT
