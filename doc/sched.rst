@@ -286,16 +286,20 @@ read and write alone. A job of alg 1 or 3 joins the used slot that it matches,
 else the lowest unused slot, and else sets the lost flag.
 
 A slot of alg 3 names its code only by ``start``, so a microcode write makes
-every such slot lost. The image is not swept for them. Instead the port keeps
-one code-stale flag per slot and memory (256 flops in the large build), which
-a microcode write sets for every slot, one cycle after the write, and which is
-cleared when a failing job takes that slot while it is unused. The lost flag
-that the port shows is the stored flag, or a used slot of alg 3 whose flag is
-set. The merge writes that value back into the entry, and the repair command
-sequencer sees it in every entry that it reads, for its VERDICT records, its
+every used slot of alg 3 stale and its memory lost. The image is not swept for
+them. Instead the port keeps one code-stale flag per slot and memory (256 flops
+in the large build), which a microcode write sets for every slot, one cycle
+after the write, and which is cleared when a failing job takes that slot while
+it is unused. A job that joins a used slot leaves its flag as it is, so a
+stale slot stays stale. The port shows the repair command sequencer the stale
+slots of each entry that it reads (used, alg 3 and flag set), and a lost flag
+that is the stored flag or any stale slot. The merge writes that lost flag
+back into the entry, and the sequencer uses it for its VERDICT records, its
 write-back and the REPAIR SOFT decision. The flags of the entry read are
 selected one cycle after the read is granted, from the memory number of the
 read in flight, so only an AND-OR of a few bits is added to the image data.
+The repair unit returns read data two cycles after the grant at the earliest,
+which the checker asserts.
 The flags are right only because a microcode write never meets an image read
 or write-back. APB refuses a write while a command runs, a RUN completes only
 after its last write-back, and CONFIG is a command of its own. The checker
@@ -318,11 +322,12 @@ bit, and counts as unrepairable.
 REPAIR SOFT keeps five flags per memory: took part, in the current round,
 failed in the round, a re-test not run, and repaired. A round reads every
 candidate and starts ``RO_SHIFT`` when at least one memory takes part in it,
-also when none of them has a setting to re-test. A memory with neither the
-March C flag nor a used slot is marked not run as it is read. The round then
+also when none of them has a setting to re-test. A stale slot is never
+re-tested, and a memory with neither the March C flag nor a used slot that is
+not stale is marked not run as it is read. The round then
 runs three re-test passes, March C, slot 0 and slot 1. Before each pass it
 reads the entries of the memories still in the round, marks those that hold
-the pass's setting and sums their word counts per group. A pass that marks no
+the pass's setting (a slot that is not stale) and sums their word counts per group. A pass that marks no
 memory is skipped. Otherwise the pass starts the dispatcher with that memory
 set, the ``BUDGET`` register and the pass number, and each job takes the
 algorithm, backgrounds, ``start`` and pause of its own memory's setting, so the
@@ -446,9 +451,11 @@ The result table keeps, per memory, the signature-fail flag and the setting
 landing from a signature job sets the flag with the RUN's setting when it
 fails and clears it when it passes. A compare job of a RUN that passes or
 fails clears it when its setting covers the stored one, unless that setting
-has alg 3 and the microcode was written since it was stored. Each memory has a
-code-stale flag for this, set by a microcode write and cleared when a failing
-signature job stores its setting. The landing write is
+has alg 3 and the microcode was written since the job that set the flag. Each
+memory has a code-stale flag for this, set by a microcode write and cleared
+when a failing signature job sets the flag while it is clear. A failing job
+that finds the flag set replaces the setting and leaves the mark. The landing
+write is
 registered at the table's input, and each entry compares its own setting with
 the registered job setting, so no entry is selected by a long path. A re-test
 never meets a set flag, so its result leaves the flags alone. The setting
@@ -578,9 +585,13 @@ Scenario            Checks
                     then ANALYZE and REPAIR SOFT with and without the lost flag
 ``ucode_lost``      Memory 15 fails up(w1), up(r1) on its spare row, the code
                     is changed before REPAIR SOFT, and the memory counts as
-                    not run with the lost flag in its VERDICT records. A
-                    failing RUN of the same setting keeps the flag, and a slot
-                    taken after the write is repaired
+                    not run with the lost flag in its VERDICT records and no
+                    re-test of the stale slot. A memory with March C and a
+                    stale slot whose code lost its last flag, and one with a
+                    stale slot and a slot taken after the write, re-test
+                    only March C and the fresh slot and are not run. A
+                    failing RUN of the same setting joins the stale slot, and
+                    a slot taken after the write is repaired
 ``repair``          Re-test jobs and their fields, a pass per slot with alg 1
                     and alg 3 jobs in one pass, lost flags, three rounds,
                     unrepairable re-tests, the shift of a round whose only
@@ -618,8 +629,10 @@ Scenario            Checks
                     compare data, transparent RUNs, counts, ``RESULT``, ``SIG``
                     and the image, then ``rst_n``
 ``sig_code``        A failing signature of alg 3 that a covering compare RUN
-                    does not clear after a microcode write, a new failing
-                    signature that it then clears, and a setting of alg 1
+                    does not clear after a microcode write, a second failing
+                    signature that replaces the setting and keeps the mark, a
+                    passing signature that clears the flag, a failing one
+                    that a compare RUN then clears, and a setting of alg 1
                     that stays covered across a write
 ``sig_repair``      ANALYZE and REPAIR SOFT with failed signatures of a
                     repairable memory and of one without compare data, the
