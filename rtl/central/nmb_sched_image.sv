@@ -97,8 +97,9 @@ module nmb_sched_image
   assign upd_idle = (up_state == UP_IDLE);
 
   // Mark the code of every slot stale at a microcode write. A slot of alg 3 whose mark is set
-  // refers to code that the microcode RAM no longer holds, so its memory counts as lost. The
-  // write is taken through a register, so that the APB write path ends at one flop.
+  // refers to code that the microcode RAM no longer holds, so its memory counts as lost and
+  // the slot is not re-tested. The write is taken through a register, so that the APB write
+  // path ends at one flop.
   logic ucode_write_q;
   logic [NUM_MEMS-1:0][SETTING_SLOTS-1:0] code_stale;
   logic [SETTING_SLOTS-1:0] up_code_stale;
