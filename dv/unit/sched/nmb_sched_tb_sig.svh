@@ -363,7 +363,7 @@ task automatic test_sig_code();
   run_and_check(run_word(1, a, 0, 0, 0, 0, 9'h1, 0, 0) | 64'h2, "passing signature");
   check_sig("flag cleared by a passing signature");
   sig_script(a, JR_FAIL);
-  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0) | 64'h2, "failing signature after the write");
+  run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0) | 64'h2, "failing signature, flag clear");
   run_and_check(run_word(1, a, 0, 3, 2, 0, 9'h1, 0, 0), "covering compare RUN");
   check_sig("flag cleared by the covering compare RUN");
   if (model.sig_fail[a]) error("sig_code: flag set with the current code not cleared");

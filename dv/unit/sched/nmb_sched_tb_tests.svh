@@ -1630,14 +1630,21 @@ endtask
 // up(w0), up(r0), which the spare row passes, so REPAIR SOFT must count the memory as not run
 // rather than repaired, and must not re-test the stale slot. A slot of alg 3 taken after the
 // write is re-tested as usual.
+function automatic int compare_mem_below(int from);
+  for (int k = from - 1; k >= 0; k--) if (GEOM[k].compare) return k;
+  return -1;
+endfunction
+
 task automatic test_ucode_lost();
   int m = 15;
-  int march_mem = 12;
-  int both_mem = 13;
-  int fresh_mem = 11;
+  int march_mem = compare_mem_below(m);
+  int both_mem = compare_mem_below(march_mem);
+  int fresh_mem = compare_mem_below(both_mem);
   logic [7:0] group = 8'(1 << (m / CPG));
   answer_t failing;
   $display("ucode_lost: a microcode write makes the slots of alg 3 stale");
+  $display("  memories %0d, %0d, %0d and %0d", m, march_mem, both_mem, fresh_mem);
+  if (!GEOM[m].compare || fresh_mem / CPG != m / CPG) error("ucode_lost: memories of the group");
   ready_percent = 100;
   job_min = 20;
   job_max = 60;
