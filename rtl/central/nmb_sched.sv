@@ -93,6 +93,7 @@ module nmb_sched
   logic seq_rd_ready;
   logic seq_rd_data_valid;
   image_t seq_rd_data;
+  logic [SETTING_SLOTS-1:0] seq_rd_stale;
   logic seq_wr_valid;
   logic [MEM_W-1:0] seq_wr_mem;
   image_t seq_wr_data;
@@ -470,7 +471,8 @@ module nmb_sched
       .rd_sig      (regs_sig),
       .rd_b_mem    (diag_mem),
       .rd_b_outcome(diag_outcome),
-      .sig_fail    (sig_fail)
+      .sig_fail    (sig_fail),
+      .ucode_write (ucode_write)
   );
 
   // Keep a memory whose signature failed out of the REPAIR SOFT shift
@@ -507,10 +509,12 @@ module nmb_sched
       .seq_rd_ready     (seq_rd_ready),
       .seq_rd_data_valid(seq_rd_data_valid),
       .seq_rd_data      (seq_rd_data),
+      .seq_rd_stale     (seq_rd_stale),
       .seq_wr_valid     (seq_wr_valid),
       .seq_wr_mem       (seq_wr_mem),
       .seq_wr_data      (seq_wr_data),
-      .seq_wr_ready     (seq_wr_ready)
+      .seq_wr_ready     (seq_wr_ready),
+      .ucode_write      (ucode_write)
   );
 
   nmb_sched_repair u_repair (
@@ -531,6 +535,7 @@ module nmb_sched
       .rd_ready     (seq_rd_ready),
       .rd_data_valid(seq_rd_data_valid),
       .rd_data      (seq_rd_data),
+      .rd_stale     (seq_rd_stale),
       .wr_valid     (seq_wr_valid),
       .wr_mem       (seq_wr_mem),
       .wr_data      (seq_wr_data),
