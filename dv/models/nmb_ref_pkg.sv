@@ -1974,6 +1974,12 @@ package nmb_ref_pkg;
     // Memories that REPAIR SOFT leaves out of its shift and re-test
     bit          soft_excluded[NUM_MEMS];
 
+    // Microcode writes so far, in command order, and the count at the first
+    // failing job of each slot. A slot of alg 3 whose count differs has seen
+    // a write since, so its code can no longer be repeated.
+    int unsigned ucode_writes;
+    int unsigned slot_writes[NUM_MEMS][RETEST_SLOTS];
+
     function new();
       foreach (image[m]) clear_entry(m, 1'b1);
       foreach (soft_excluded[m]) soft_excluded[m] = 1'b0;
@@ -1985,6 +1991,8 @@ package nmb_ref_pkg;
       first_free     = 0;
       program_failed = 1'b0;
       soft_round     = 0;
+      ucode_writes   = 0;
+      foreach (slot_writes[m, s]) slot_writes[m][s] = 0;
     endfunction
 
     function void clear_entry(int unsigned mem, bit with_allocation);
@@ -2014,7 +2022,7 @@ package nmb_ref_pkg;
     // the same algorithm, start and pause length, else take the lower free
     // slot, else set the lost flag.
     function void add_setting(int unsigned mem, int unsigned alg, int unsigned bg_mask,
-                              int unsigned start, int unsigned pause);
+                              int unsigned start, int unsigned pause, int unsigned writes);
       retest_slot_t setting;
       case (alg)
         ALG_MARCH_C: begin
@@ -2042,12 +2050,24 @@ package nmb_ref_pkg;
       end
       for (int s = 0; s < RETEST_SLOTS; s++) begin
         if (!image[mem].slot[s].used) begin
-          setting.bg_mask    = 9'(bg_mask);
-          image[mem].slot[s] = setting;
+          setting.bg_mask       = 9'(bg_mask);
+          image[mem].slot[s]    = setting;
+          slot_writes[mem][s]   = writes;
           return;
         end
       end
       image[mem].lost = 1'b1;
+    endfunction
+
+    // Lost flag of the failing settings: a setting found no slot, or the
+    // microcode was written after a slot of alg 3 took its first fail
+    function bit lost(int unsigned mem);
+      if (image[mem].lost) return 1'b1;
+      for (int s = 0; s < RETEST_SLOTS; s++)
+        if (image[mem].slot[s].used && image[mem].slot[s].alg == 2'(ALG_USER) &&
+            slot_writes[mem][s] != ucode_writes)
+          return 1'b1;
+      return 1'b0;
     endfunction
 
     // Algorithms and backgrounds of the failing settings, as VERDICT gives them
@@ -2095,9 +2115,11 @@ package nmb_ref_pkg;
       return collar[mem] != previous;
     endfunction
 
-    // A RUN's job that passed or failed, with its distinct fail points
+    // A RUN's job that passed or failed, with its distinct fail points and
+    // the microcode writes made before its RUN
     function void run_job_done(int unsigned mem, point_t points[$], int unsigned alg,
-                               int unsigned bg_mask, int unsigned start, int unsigned pause);
+                               int unsigned bg_mask, int unsigned start, int unsigned pause,
+                               int unsigned writes);
       job_analysis result;
       result = analyse_job(points, collar[mem], image[mem].alloc);
       image[mem].tested   = 1'b1;
@@ -2107,7 +2129,7 @@ package nmb_ref_pkg;
         choices[mem] = result.choices;
       end
       image[mem].verdict = worse(image[mem].verdict, result.verdict);
-      if (points.size() > 0) add_setting(mem, alg, bg_mask, start, pause);
+      if (points.size() > 0) add_setting(mem, alg, bg_mask, start, pause, writes);
     endfunction
 
     // Take the design's choice where the analysis allowed several. Returns 0
@@ -2134,7 +2156,7 @@ package nmb_ref_pkg;
       record[48]    = repaired;
       record[47:44] = failing_algs(mem);
       record[43:35] = failing_backgrounds(mem);
-      record[33]    = image[mem].lost;
+      record[33]    = lost(mem);
       return record;
     endfunction
 
@@ -2214,7 +2236,7 @@ package nmb_ref_pkg;
       for (int m = 0; m < NUM_MEMS; m++) begin
         if (!soft_retest[m]) continue;
         soft_retest[m] = 1'b0;
-        if (!soft_failed[m] && image[m].lost) begin
+        if (!soft_failed[m] && lost(m)) begin
           soft_not_run[m] = 1'b1;
         end else if (!soft_failed[m]) begin
           soft_repaired[m]    = 1'b1;

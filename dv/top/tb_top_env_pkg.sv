@@ -409,6 +409,9 @@ package tb_top_env_pkg;
     bit              weights_kept;
     int unsigned     weight[NUM_MEMS];
 
+    // Microcode writes made before the RUN, in command order
+    int unsigned     ucode_writes;
+
     // Link view at the scheduler's down and up ports, kept when the
     // testbench watches them: edge of each job's last hand-over and of its
     // result, and the abort cycle that stopped the RUN
@@ -452,6 +455,7 @@ package tb_top_env_pkg;
       misr      = 0;
       setting   = '0;
       sig_store = null;
+      ucode_writes = 0;
       abort_edge = 0;
       weights_kept = 0;
       aborted  = 0;
@@ -497,6 +501,9 @@ package tb_top_env_pkg;
     bit          config_pushed;
     int unsigned config_old[8];
 
+    // Microcode CONFIG counted as a write at its push
+    bit          ucode_counted;
+
     // Analysis, repair and fuse commands
     bit          repair_op;
     word64_t     repair_records[$];
@@ -537,6 +544,7 @@ package tb_top_env_pkg;
       diag_fails   = 0;
       diag_overflow = 0;
       config_pushed = 0;
+      ucode_counted = 0;
       repair_op    = 0;
       payload_mask = '1;
       fuse_fail_expected = 0;
@@ -1147,6 +1155,12 @@ package tb_top_env_pkg;
     bit              sig_setting_known[NUM_MEMS];
     bit              sig_reg_known[NUM_MEMS];
 
+    // Microcode writes made before the failing signature job of each flag.
+    // A compare job of alg 3 covers the failing setting only with the same
+    // count. Where a stop left the flag open, the count is not known.
+    int unsigned     sig_writes[NUM_MEMS];
+    bit              sig_writes_known[NUM_MEMS];
+
     // Groups that a test has made unreachable
     bit              group_down[NUM_GROUPS];
 
@@ -1235,6 +1249,8 @@ package tb_top_env_pkg;
         sig_setting[m]       = '0;
         sig_setting_known[m] = 1;
         sig_reg_known[m]     = 1;
+        sig_writes[m]        = 0;
+        sig_writes_known[m]  = 1;
       end
       foreach (group_down[g]) group_down[g] = 0;
     endfunction
@@ -1444,8 +1460,10 @@ package tb_top_env_pkg;
       if (kind == RC_OK && cmd.opcode == OP_INFIELD) infield.begin_mode(word);
       if (kind == RC_OK && cmd.opcode == OP_SIGNATURE) signature_pushed(cmd);
       if (kind == RC_OK && cmd.opcode == OP_CONFIG && word[CF_REG_LSB+:12] >= REG_UCODE_BASE &&
-          word[CF_REG_LSB+:12] < REG_UCODE_BASE + 4 * UCODE_DEPTH)
-        sig_pushed.microcode_written();
+          word[CF_REG_LSB+:12] < REG_UCODE_BASE + 4 * UCODE_DEPTH) begin
+        microcode_written();
+        cmd.ucode_counted = 1;
+      end
       if (kind == RC_OK && cmd.opcode inside {OP_ANALYZE, OP_REPAIR_SOFT, OP_FUSE_PROGRAM,
                                               OP_FUSE_LOAD})
         repair_issue(cmd);
@@ -1589,6 +1607,7 @@ package tb_top_env_pkg;
                                run.args.bg_all ? every_background() :
                                (run.args.bg_mask & every_background()));
       run.sig_store = sig_pushed.copy();
+      run.ucode_writes = rep.ucode_writes;
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
         if (run.args.by_mem) run.selected[m] = (m == run.args.mem);
         else run.selected[m] = (run.args.groups == 8'hFF) || run.args.groups[group_of(m)];
@@ -1808,6 +1827,7 @@ package tb_top_env_pkg;
     function void config_restore(cmd_rec cmd);
       int unsigned addr = cmd.config_addr;
       cmd.config_pushed = 0;
+      microcode_uncounted(cmd);
       if (addr == REG_BUDGET) budget_reg = cmd.config_old[0];
       else if (addr == REG_PAUSE) pause_reg = cmd.config_old[0];
       else if (addr == REG_WATCHDOG) watchdog_reg = cmd.config_old[0];
@@ -1934,6 +1954,8 @@ package tb_top_env_pkg;
         sig_fail[m]          = 1;
         sig_setting[m]       = run.setting;
         sig_setting_known[m] = 1;
+        sig_writes[m]        = run.ucode_writes;
+        sig_writes_known[m]  = 1;
       end else begin
         sig_fail[m] = 0;
       end
@@ -1945,6 +1967,17 @@ package tb_top_env_pkg;
       int unsigned m = agent.mem;
       if (!run.complete[m] || !mem_compare(m) || !sig_fail[m]) return;
       if (!setting_covers(run.setting_of_job(m), sig_setting[m])) return;
+      if (sig_setting[m][15:14] == 2'd3 && !sig_writes_known[m]) begin
+        tb_note($sformatf("mem %0d: compare job of %s after a stop left the microcode writes of the failing job open, flag open",
+                          m, setting_text(run.setting_of_job(m))));
+        sig_reg_known[m] = 0;
+        return;
+      end
+      if (sig_setting[m][15:14] == 2'd3 && run.ucode_writes != sig_writes[m]) begin
+        tb_note($sformatf("mem %0d: compare job of %s keeps the signature-fail flag, the microcode was written after the failing job",
+                          m, setting_text(run.setting_of_job(m))));
+        return;
+      end
       run.sig_touched[m] = 1;
       if (run.aborted) begin
         sig_reg_known[m] = 0;
@@ -2128,6 +2161,7 @@ package tb_top_env_pkg;
       if (rec_code(rec) == RC_ABORTED && (cmd_has_abort_after(cmd) || cmd.must_abort)) begin
         if (cmd.repair_op) repair_aborted(cmd);
         if (cmd.config_pushed) config_undo(cmd);
+        microcode_uncounted(cmd);
         if (rec[51:0] != 0 && (cmd.killed ||
             !(cmd.opcode inside {OP_RUN, OP_DIAG, OP_FUSE_PROGRAM, OP_FUSE_LOAD})))
           tb_error($sformatf("%s command with a payload: %s", cmd.killed ? "removed" : "aborted",
@@ -2725,18 +2759,47 @@ package tb_top_env_pkg;
       drain(limit_cycles, "DIAG");
     endtask
 
-    // Write microcode entries through APB and keep the shadow. Every write
-    // drops the keys of the user algorithm.
+    // Write microcode entries through APB and keep the shadow
     task automatic load_program(int unsigned start, program_t prog);
       foreach (prog[i]) begin
         logic [17:0] entry = prog[i];
         if (i == prog.size() - 1) entry[17] = 1'b1;
-        apb.write_ok(REG_UCODE_BASE + 12'(4 * (start + i)), {14'h0, entry});
-        ucode[start+i]         = entry;
-        ucode_written[start+i] = 1;
-        sig_pushed.microcode_written();
+        write_microcode(start + i, entry);
       end
     endtask
+
+    // Write one microcode entry through APB exactly as given
+    task automatic write_microcode(int unsigned entry, logic [17:0] bits);
+      apb.write_ok(REG_UCODE_BASE + 12'(4 * entry), {14'h0, bits});
+      ucode[entry]         = bits;
+      ucode_written[entry] = 1;
+      microcode_written();
+    endtask
+
+    // Every microcode write drops the keys of the user algorithm, and counts
+    // against the failing settings of alg 3
+    function void microcode_written();
+      sig_pushed.microcode_written();
+      rep.ucode_writes++;
+    endfunction
+
+    // A microcode CONFIG that completed ABORTED wrote nothing
+    function void microcode_uncounted(cmd_rec cmd);
+      if (!cmd.ucode_counted) return;
+      cmd.ucode_counted = 0;
+      rep.ucode_writes--;
+    endfunction
+
+    // Take the SIG register of a memory whose flag a stop left open. A flag
+    // of alg 3 may come from a job before or after a microcode write, so its
+    // count stays open.
+    function void signature_register_taken(int unsigned m, logic [31:0] bits);
+      sig_fail[m]          = bits[16];
+      sig_setting[m]       = bits[15:0];
+      sig_setting_known[m] = 1;
+      sig_reg_known[m]     = 1;
+      sig_writes_known[m]  = !(bits[16] && bits[15:14] == 2'd3);
+    endfunction
 
     // -------------------------------------------------------------------------
     // Expected signatures
@@ -2952,7 +3015,8 @@ package tb_top_env_pkg;
       int unsigned m = agent.mem;
       int unsigned bg_mask = 0;
       foreach (run.bgs[i]) bg_mask |= 1 << run.bgs[i];
-      rep.run_job_done(m, points, run.args.alg, bg_mask, run.args.start, run.pause);
+      rep.run_job_done(m, points, run.args.alg, bg_mask, run.args.start, run.pause,
+                       run.ucode_writes);
       if (points.size() > 0)
         tb_note($sformatf("mem %0d: %0d fail points, verdict now %s, allocation%s", m,
                           points.size(), rep.image[m].verdict.name(),

@@ -295,10 +295,7 @@ task automatic mix_settle_signatures();
     logic [31:0] bits;
     if (env.sig_reg_known[m]) continue;
     env.apb.read_ok(REG_SIG_BASE + 12'(4 * m), bits);
-    env.sig_fail[m]          = bits[16];
-    env.sig_setting[m]       = bits[15:0];
-    env.sig_setting_known[m] = 1;
-    env.sig_reg_known[m]     = 1;
+    env.signature_register_taken(m, bits);
     tb_note($sformatf("random: SIG of mem %0d left open by a stop reads 0x%08h", m, bits));
   end
 endtask
