@@ -274,6 +274,10 @@ the old one, and a failing job adds its setting to the fields of the
 specification: the March C flag and backgrounds, the transparent flag, two
 slots for settings of alg 1 and 3, and the lost flag (``add_setting``). The
 VERDICT record takes its algorithms and backgrounds from these fields.
+Microcode writes are counted in command order, an APB write when it is made
+and a CONFIG when it is pushed, and a CONFIG that completes ABORTED is taken
+back. A slot of alg 3 keeps the count of its first failing job, and the lost
+flag reads set once the count has moved on (``lost``).
 REPAIR SOFT shifts the allocations of the analysed repairable memories, also
 of a memory with no setting to re-test, and the testbench reports each re-test
 job to it until the rounds end. The testbench runs the re-tests of a round as
@@ -825,7 +829,9 @@ setting with its own pause, and ``retest_pause_register`` a 9N March setting
 whose pause came from the ``PAUSE`` register, which is written again before
 REPAIR SOFT. ``retest_slots`` fills both slots of two memories,
 ``retest_lost`` merges a setting into its slot and then loses one, and
-``retest_shift`` shifts a memory that has only a transparent setting. After FUSE PROGRAM the
+``retest_shift`` shifts a memory that has only a transparent setting.
+``retest_ucode`` writes the microcode between the failing RUN of alg 3 and
+REPAIR SOFT, and then runs the same input with no write. After FUSE PROGRAM the
 segment is compared word by word with the model, and the pulse list must show
 the header first with bit 15 after its count bits, the words in address order,
 only bits that are ones, and the commit bits last. After FUSE LOAD the payload
@@ -1036,7 +1042,8 @@ untested by alg 2
 SIG registers: the flag set by a failing         ``signature_job_ended``,
 signature job with its setting, cleared by a     ``compare_job_ended``,
 passing one or by a compare job whose setting    ``check_signature_registers``
-covers it
+covers it, for alg 3 only with the microcode
+write count of the failing job
 SIGNATURE records of DIAG, chunk 0 first, and    ``prepare_diag``
 payload bits 22 and 21
 VERDICT signature bit, unrepairable count of     ``analyze_completion``,
@@ -1057,7 +1064,9 @@ writes the chunk again first. A complete signature job of an aborted RUN
 leaves the memory's last signature and SIG register open, because the group
 may have stored it and the centre may not have taken its result. DIAG then
 accepts every chunk of that job's signature or none, never a part, and ANALYZE
-and REPAIR SOFT refuse to predict while a flag is open.
+and REPAIR SOFT refuse to predict while a flag is open. A flag of alg 3 that
+is taken from the register after such a stop has no known write count, so a
+compare job that would cover it leaves it open again.
 
 ``predict_signature`` gives the signature that a job of a setting will have,
 from a copy of the memory's reference memory (``ref_memory.copy``), with or
@@ -1075,6 +1084,8 @@ compare data in group RUNs, with alg 2 leaving the latter untested.
 ``sig_not_tested`` covers S-1 and the INVALID rules of SIGNATURE,
 ``sig_element_cost`` S-2 with its TARGET line and the link's retry time of the
 build table, ``sig_check_stuck`` S-3 and ``sig_fail_repair`` S-4.
+``sig_ucode`` writes the microcode between a failing signature RUN of alg 3
+and a compare RUN of its setting.
 ``sig_abort``, ``sig_reset``, ``sig_unreachable`` and ``sig_infield`` cover
 the stops and resets, an unreachable group and INFIELD. ``sig_check_stuck``
 forces the group's signature compare by the hierarchical name in the define

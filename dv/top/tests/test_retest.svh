@@ -109,14 +109,6 @@ function automatic void expect_op_count(int unsigned mem, int unsigned job, int 
                        ops.size(), count));
 endfunction
 
-// Write one microcode entry by APB exactly as given and keep its shadow
-task automatic write_ucode(int unsigned entry, logic [17:0] bits);
-  env.apb.write_ok(REG_UCODE_BASE + 12'(4 * entry), {14'h0, bits});
-  env.ucode[entry]         = bits;
-  env.ucode_written[entry] = 1;
-  env.sig_pushed.microcode_written();
-endtask
-
 // Push a command, wait for its completion and check it
 task automatic take(word64_t word, rcode_e code, logic [51:0] payload, output cmd_rec cmd,
                     input longint unsigned limit = 2_000_000);
@@ -220,14 +212,14 @@ endfunction
 // entries 6 and 7 write ones in row stripes and read them back column-fast
 // downwards, entries 10 to 12 write ones downwards, pause and read them
 task automatic load_retest_microcode(bit with_pause_program);
-  write_ucode(0, 18'h00002);
-  write_ucode(1, 18'h20000);
-  write_ucode(6, 18'h00803);
-  write_ucode(7, 18'h26801);
+  env.write_microcode(0, 18'h00002);
+  env.write_microcode(1, 18'h20000);
+  env.write_microcode(6, 18'h00803);
+  env.write_microcode(7, 18'h26801);
   if (!with_pause_program) return;
-  write_ucode(10, 18'h04003);
-  write_ucode(11, 18'h10000);
-  write_ucode(12, 18'h20001);
+  env.write_microcode(10, 18'h04003);
+  env.write_microcode(11, 18'h10000);
+  env.write_microcode(12, 18'h20001);
 endtask
 
 // An alg 3 RUN from entry 6 and a March C RUN fail on one cell. The re-test
@@ -443,4 +435,102 @@ task automatic test_retest_shift();
   expect_jobs(4, 0, "REPAIR SOFT");
   expect_reported_spares(analyze_cmd, 4, "after REPAIR SOFT");
   finish("retest_shift");
+endtask
+
+// Alg 3 from entry 0 as up(w1), up(r1), or as up(w0), up(r0)
+task automatic load_ones_microcode();
+  env.write_microcode(0, 18'h00003);
+  env.write_microcode(1, 18'h20001);
+endtask
+
+task automatic load_zeros_microcode();
+  env.write_microcode(0, 18'h00002);
+  env.write_microcode(1, 18'h20000);
+endtask
+
+// The model's view of one memory after REPAIR SOFT against the scenario
+function automatic void expect_soft_outcome(int unsigned mem, bit repaired, bit not_run, bit lost,
+                                            string what);
+  bit seen_repaired = env.rep.soft_repaired[mem];
+  bit seen_not_run  = env.rep.soft_not_run[mem];
+  bit seen_lost     = env.rep.lost(mem);
+  if (seen_repaired != repaired || seen_not_run != not_run || seen_lost != lost)
+    tb_error($sformatf("%s: the model gives mem %0d repaired %0d, not run %0d, lost %0d, the scenario expects %0d, %0d, %0d",
+                       what, mem, seen_repaired, seen_not_run, seen_lost, repaired, not_run, lost));
+  else
+    tb_note($sformatf("%s: the model gives mem %0d repaired %0d, not run %0d, lost %0d in %0d rounds",
+                      what, mem, repaired, not_run, lost, env.rep.soft_round));
+endfunction
+
+// Memory 15 fails alg 3 with a cell stuck at 0, and both of its spares have
+// a bad cell on that line. The microcode is written between the failing RUN
+// and REPAIR SOFT, so the slot's re-test runs other code: the memory counts
+// as not run with the lost flag, and the RUN of the failing setting then
+// fails on the spare row. With no write between them, the re-test repeats
+// the failing code, finds the spare row's cell, and a spare column takes the
+// bit in the second round.
+task automatic test_retest_ucode();
+  word64_t analyze_command = 64'h3000000800000000;
+  word64_t soft_command = 64'h4000000000000000;
+  word64_t failing_command = 64'h1E00043C00000024;
+  cmd_rec  analyze_cmd;
+  cmd_rec  soft_cmd;
+  cmd_rec  run_cmd;
+  repair_setup();
+
+  tb_note("retest_ucode: mem 15 stuck at 0 in bit 5 of 0x050, spare row 0 in bit 7 of its column-0 word, spare column 0 at 0x050");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+  inject(15, spare_row_stuck(0, 0, 7, 1'b0));
+  inject(15, spare_col_stuck(0, 12'h050, 1'b0));
+
+  tb_note("retest_ucode: up(w1), up(r1) from entry 0 fails");
+  load_ones_microcode();
+  failing_run(failing_command, run_mem(15, 3, 0, 'h1, 0, 9, 0));
+  take(analyze_command, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 0, "ANALYZE");
+
+  tb_note("retest_ucode: up(w0), up(r0) written, then REPAIR SOFT counts mem 15 as not run");
+  load_zeros_microcode();
+  watch('{15});
+  take(soft_command, RC_NOT_TESTED, soft_payload(0, 0, 1), soft_cmd);
+  unwatch();
+  expect_soft_outcome(15, 0, 1, 1, "REPAIR SOFT after the microcode write");
+  expect_verdict_record(soft_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 1, "REPAIR SOFT");
+  expect_jobs(15, 1, "REPAIR SOFT");
+  expect_first_write(15, 0, 0, '0, "alg 3 re-test with the new code");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+
+  tb_note("retest_ucode: up(w1), up(r1) written again, and the failing setting fails on the spare row");
+  load_ones_microcode();
+  take(failing_command, RC_FAIL, run_payload(1, 1, 0), run_cmd);
+  env.check_results();
+  if (run_cmd.run == null || !run_cmd.run.failed[15])
+    tb_error("retest_ucode: the model does not fail mem 15 in the RUN of the failing setting");
+  else
+    tb_note($sformatf("retest_ucode: the model fails mem 15, verdict now %s",
+                      env.rep.image[15].verdict.name()));
+
+  // Same input with no microcode write between the failing RUN and REPAIR SOFT
+  tb_note("retest_ucode: FUSE LOAD of the empty fuses clears the image and the repair ports");
+  command_expect(op_word(OP_FUSE_LOAD), 400_000);
+  env.check_fuse_status("after FUSE LOAD");
+  tb_note("retest_ucode: no write before REPAIR SOFT, so the re-test repeats up(w1), up(r1)");
+  failing_run(failing_command, run_mem(15, 3, 0, 'h1, 0, 9, 0));
+  take(analyze_command, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 0, "ANALYZE, no write");
+  watch('{15});
+  take(soft_command, RC_OK, soft_payload(1, 0, 0), soft_cmd);
+  unwatch();
+  expect_soft_outcome(15, 1, 0, 0, "REPAIR SOFT, no write");
+  if (env.rep.soft_round != 2)
+    tb_error($sformatf("retest_ucode: the model ran %0d rounds, the scenario expects 2", env.rep.soft_round));
+  expect_verdict_record(soft_cmd, 15, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT, no write");
+  expect_jobs(15, 2, "REPAIR SOFT, no write");
+  expect_first_write(15, 0, 0, mem_mask(15), "round 1 re-test with the failing code");
+  expect_first_write(15, 1, 0, mem_mask(15), "round 2 re-test with the failing code");
+
+  tb_note("retest_ucode: the failing setting passes on the repaired memory");
+  take(failing_command, RC_OK, run_payload(1, 0, 0), run_cmd);
+  env.check_results();
+  finish("retest_ucode");
 endtask

@@ -446,6 +446,62 @@ task automatic test_sig_fail_repair();
 endtask
 
 // -----------------------------------------------------------------------------
+// Microcode writes between a failing signature job of alg 3 and a compare job
+// -----------------------------------------------------------------------------
+
+task automatic test_sig_ucode();
+  int unsigned mem = 3;
+  setting_t    setting = setting_of(3, 8, 'b1);
+  run_args_t   misr_run = run_mem(3, 3, 0, 'b1, 0, 0, 8, 1);
+  run_args_t   compare_run = run_mem(3, 3, 0, 'b1, 0, 0, 8);
+  program_t    prog;
+  repair_setup();
+  traffic(10);
+
+  tb_note("sig_ucode: up(w1), up(r1) from entry 8, signed for a good mem 3, then a cell stuck at 0");
+  prog.push_back(element(ORD_UP, '{W1}));
+  prog.push_back(element(ORD_UP, '{R1}));
+  env.load_program(8, prog);
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  inject(mem, stuck_at(pack_addr(mem, 1, 5, 2), 7, 1'b0));
+  signature_run(misr_run, RC_FAIL, "signature RUN of alg 3 with a stuck cell");
+  expect_signature_flag(mem, 1, "after the failing signature RUN");
+
+  tb_note("sig_ucode: an APB write of another microcode entry, then a compare RUN of the same setting keeps the flag");
+  env.write_microcode(20, 18'(element(ORD_UP, '{R0}, 0, 0, PAT_SOLID, 1)));
+  signature_run(compare_run, RC_FAIL, "compare RUN after an APB microcode write");
+  expect_signature_flag(mem, 1, "after the compare RUN that followed an APB microcode write");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode: signed and failed again, then a compare RUN with no write between clears the flag");
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  signature_run(misr_run, RC_FAIL, "signature RUN of alg 3, signed again");
+  expect_signature_flag(mem, 1, "after the second failing signature RUN");
+  signature_run(compare_run, RC_FAIL, "compare RUN with no microcode write");
+  expect_signature_flag(mem, 0, "after the compare RUN with no microcode write");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode: failed again, then a CONFIG write of the microcode keeps the flag through a compare RUN");
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  signature_run(misr_run, RC_FAIL, "signature RUN of alg 3, signed a third time");
+  command_expect(config_word(REG_UCODE_BASE + 12'(4 * 21), {14'h0, 18'(prog[0])}));
+  signature_run(compare_run, RC_FAIL, "compare RUN after a CONFIG microcode write");
+  expect_signature_flag(mem, 1, "after the compare RUN that followed a CONFIG microcode write");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode: without the fault, a passing signature RUN clears the flag");
+  env.agents[mem].clear_faults();
+  env.forget_all();
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  signature_run(misr_run, RC_OK, "signature RUN of alg 3 without the fault");
+  expect_signature_flag(mem, 0, "after the passing signature RUN");
+  env.check_signature_registers();
+  analyze(8'h01);
+  traffic(0);
+  finish("sig_ucode");
+endtask
+
+// -----------------------------------------------------------------------------
 // ABORT in every stage of signature work
 // -----------------------------------------------------------------------------
 
