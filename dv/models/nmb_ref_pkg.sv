@@ -2059,15 +2059,24 @@ package nmb_ref_pkg;
       image[mem].lost = 1'b1;
     endfunction
 
-    // Lost flag of the failing settings: a setting found no slot, or the
-    // microcode was written after a slot of alg 3 took its first fail
+    // A used slot of alg 3 is stale once the microcode was written after its
+    // first fail. Later fails of its setting merge into it and leave it stale.
+    function bit stale(int unsigned mem, int unsigned s);
+      return image[mem].slot[s].used && image[mem].slot[s].alg == 2'(ALG_USER) &&
+          slot_writes[mem][s] != ucode_writes;
+    endfunction
+
+    // Lost flag of the failing settings: a setting found no slot, or a slot
+    // is stale
     function bit lost(int unsigned mem);
       if (image[mem].lost) return 1'b1;
-      for (int s = 0; s < RETEST_SLOTS; s++)
-        if (image[mem].slot[s].used && image[mem].slot[s].alg == 2'(ALG_USER) &&
-            slot_writes[mem][s] != ucode_writes)
-          return 1'b1;
+      for (int s = 0; s < RETEST_SLOTS; s++) if (stale(mem, s)) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // A slot that REPAIR SOFT re-tests
+    function bit retest_slot(int unsigned mem, int unsigned s);
+      return image[mem].slot[s].used && !stale(mem, s);
     endfunction
 
     // Algorithms and backgrounds of the failing settings, as VERDICT gives them
@@ -2089,7 +2098,7 @@ package nmb_ref_pkg;
     endfunction
 
     // Setting of re-test pass 0 (March C), 1 (slot 0) or 2 (slot 1). Returns
-    // 0 when the memory holds no such setting.
+    // 0 when the memory holds no such setting or the slot is stale.
     function bit retest_setting(int unsigned mem, int unsigned pass, output retest_slot_t setting);
       setting = '0;
       if (pass == 0) begin
@@ -2099,7 +2108,7 @@ package nmb_ref_pkg;
         setting.bg_mask = image[mem].march_c_bg;
         return 1'b1;
       end
-      if (pass > RETEST_SLOTS || !image[mem].slot[pass-1].used) return 1'b0;
+      if (pass > RETEST_SLOTS || !retest_slot(mem, pass - 1)) return 1'b0;
       setting = image[mem].slot[pass-1];
       return 1'b1;
     endfunction
@@ -2211,7 +2220,7 @@ package nmb_ref_pkg;
     // re-test can repeat, which counts as not run
     function void soft_enter(int unsigned mem);
       void'(shift_in(mem));
-      if (!image[mem].march_c && !image[mem].slot[0].used && !image[mem].slot[1].used)
+      if (!image[mem].march_c && !retest_slot(mem, 0) && !retest_slot(mem, 1))
         soft_not_run[mem] = 1'b1;
       else soft_retest[mem] = 1'b1;
     endfunction

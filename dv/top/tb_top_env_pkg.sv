@@ -1155,9 +1155,9 @@ package tb_top_env_pkg;
     bit              sig_setting_known[NUM_MEMS];
     bit              sig_reg_known[NUM_MEMS];
 
-    // Microcode writes made before the failing signature job of each flag.
-    // A compare job of alg 3 covers the failing setting only with the same
-    // count. Where a stop left the flag open, the count is not known.
+    // Microcode writes made before the failing signature job that set each
+    // flag. A compare job of alg 3 covers the failing setting only with the
+    // same count. Where a stop left the flag open, the count is not known.
     int unsigned     sig_writes[NUM_MEMS];
     bit              sig_writes_known[NUM_MEMS];
 
@@ -1951,11 +1951,16 @@ package tb_top_env_pkg;
       if (run.aborted) begin
         sig_reg_known[m] = 0;
       end else if (outcome == JR_FAIL) begin
+        // Keep the microcode writes of the job that set the flag
+        if (!sig_reg_known[m]) begin
+          sig_writes_known[m] = 0;
+        end else if (!sig_fail[m]) begin
+          sig_writes[m]       = run.ucode_writes;
+          sig_writes_known[m] = 1;
+        end
         sig_fail[m]          = 1;
         sig_setting[m]       = run.setting;
         sig_setting_known[m] = 1;
-        sig_writes[m]        = run.ucode_writes;
-        sig_writes_known[m]  = 1;
       end else begin
         sig_fail[m] = 0;
       end
@@ -1974,7 +1979,7 @@ package tb_top_env_pkg;
         return;
       end
       if (sig_setting[m][15:14] == 2'd3 && run.ucode_writes != sig_writes[m]) begin
-        tb_note($sformatf("mem %0d: compare job of %s keeps the signature-fail flag, the microcode was written after the failing job",
+        tb_note($sformatf("mem %0d: compare job of %s keeps the signature-fail flag, the microcode was written after the job that set it",
                           m, setting_text(run.setting_of_job(m))));
         return;
       end
