@@ -89,9 +89,11 @@ TOP_RETEST_TESTS := retest_start retest_pause retest_pause_register retest_slots
 $(foreach t,$(TOP_RETEST_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_RETEST_TESTS),$(eval top_$(t)_SEEDS := 1))
 
-# A microcode write between a failing RUN of alg 3 and REPAIR SOFT, with
-# the same input and no write, and with good spares, on two seeds
+# A microcode write between a failing RUN of alg 3 and REPAIR SOFT, then the
+# same input with no write, and a write that leaves the code with no end, on
+# two seeds
 $(eval $(call TOP_SMALL_TEST,retest_ucode))
+$(eval $(call TOP_SMALL_TEST,retest_ucode_unterminated))
 
 # Large build once, for the chain through all 128 collars. Verilator takes
 # far longer to compile the large build than the simulator takes to run it,
@@ -203,10 +205,11 @@ top_random_commands_ARGS += +mix_cycles=400000
 # Signature mode: signature RUNs at every read latency, memories with and
 # without compare data, not tested for want of an expected signature, element
 # cost, the stuck signature compare, a signature fail then its repair, a
-# microcode write before the compare RUN of a failing alg 3 setting, ABORT and
-# rst_n in every stage, an unreachable group and INFIELD, small build
+# microcode write before the compare RUN of a failing alg 3 setting, also with
+# a second failing signature RUN after the write, ABORT and rst_n in every
+# stage, an unreachable group and INFIELD, small build
 TOP_SIGNATURE_TESTS := sig_latency sig_groups sig_not_tested sig_element_cost sig_check_stuck \
-  sig_fail_repair sig_ucode sig_abort sig_reset sig_unreachable sig_infield
+  sig_fail_repair sig_ucode sig_ucode_second_fail sig_abort sig_reset sig_unreachable sig_infield
 $(foreach t,$(TOP_SIGNATURE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_SIGNATURE_TESTS),$(eval top_$(t)_SEEDS := 1))
 top_sig_infield_ARGS += +timeout=2000000

@@ -464,11 +464,12 @@ endfunction
 
 // Memory 15 fails alg 3 with a cell stuck at 0, and both of its spares have
 // a bad cell on that line. The microcode is written between the failing RUN
-// and REPAIR SOFT, so the slot's re-test runs other code: the memory counts
-// as not run with the lost flag, and the RUN of the failing setting then
-// fails on the spare row. With no write between them, the re-test repeats
-// the failing code, finds the spare row's cell, and a spare column takes the
-// bit in the second round.
+// and REPAIR SOFT, so the slot is stale: the memory is shifted with no
+// re-test and counts as not run with the lost flag, and the RUN of the
+// failing setting then fails on the spare row and merges into the stale
+// slot. With no write between them, the re-test repeats the failing code,
+// finds the spare row's cell, and a spare column takes the bit in the second
+// round.
 task automatic test_retest_ucode();
   word64_t analyze_command = 64'h3000000800000000;
   word64_t soft_command = 64'h4000000000000000;
@@ -489,15 +490,14 @@ task automatic test_retest_ucode();
   take(analyze_command, RC_OK, analyze_payload(7, 1), analyze_cmd);
   expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 0, "ANALYZE");
 
-  tb_note("retest_ucode: up(w0), up(r0) written, then REPAIR SOFT counts mem 15 as not run");
+  tb_note("retest_ucode: up(w0), up(r0) written, then REPAIR SOFT shifts mem 15 with no re-test");
   load_zeros_microcode();
   watch('{15});
   take(soft_command, RC_NOT_TESTED, soft_payload(0, 0, 1), soft_cmd);
   unwatch();
   expect_soft_outcome(15, 0, 1, 1, "REPAIR SOFT after the microcode write");
   expect_verdict_record(soft_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 1, "REPAIR SOFT");
-  expect_jobs(15, 1, "REPAIR SOFT");
-  expect_first_write(15, 0, 0, '0, "alg 3 re-test with the new code");
+  expect_jobs(15, 0, "REPAIR SOFT");
   expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
 
   tb_note("retest_ucode: up(w1), up(r1) written again, and the failing setting fails on the spare row");
@@ -509,6 +509,10 @@ task automatic test_retest_ucode();
   else
     tb_note($sformatf("retest_ucode: the model fails mem 15, verdict now %s",
                       env.rep.image[15].verdict.name()));
+
+  tb_note("retest_ucode: the new fail merges into the stale slot, so ANALYZE still shows the lost flag");
+  take(analyze_command, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 1, "ANALYZE after the RUN");
 
   // Same input with no microcode write between the failing RUN and REPAIR SOFT
   tb_note("retest_ucode: FUSE LOAD of the empty fuses clears the image and the repair ports");
@@ -533,4 +537,46 @@ task automatic test_retest_ucode();
   take(failing_command, RC_OK, run_payload(1, 0, 0), run_cmd);
   env.check_results();
   finish("retest_ucode");
+endtask
+
+// Memory 15 fails alg 3 from entry 0, and a write then drops the last flag of
+// entry 1. No entry after it was written, so the code has no end. The stale
+// slot must not be re-tested: REPAIR SOFT shifts the memory with no job and
+// counts it as not run.
+task automatic test_retest_ucode_unterminated();
+  word64_t failing_command = 64'h1E00043C00000024;
+  cmd_rec  analyze_cmd;
+  cmd_rec  soft_cmd;
+  cmd_rec  run_cmd;
+  repair_setup();
+
+  tb_note("retest_ucode_unterminated: mem 15 stuck at 0 in bit 5 of 0x050, good spares");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+
+  tb_note("retest_ucode_unterminated: up(w1), up(r1) from entry 0 fails");
+  load_ones_microcode();
+  failing_run(failing_command, run_mem(15, 3, 0, 'h1, 0, 9, 0));
+  take(64'h3000000800000000, RC_OK, analyze_payload(7, 1), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 0, "ANALYZE");
+
+  tb_note("retest_ucode_unterminated: UCODE[1] = 0x00001 drops the last flag");
+  env.write_microcode(1, 18'h00001);
+
+  tb_note("retest_ucode_unterminated: REPAIR SOFT completes with mem 15 not run and no re-test");
+  watch('{15});
+  take(64'h4000000000000000, RC_NOT_TESTED, soft_payload(0, 0, 1), soft_cmd, 400_000);
+  unwatch();
+  expect_soft_outcome(15, 0, 1, 1, "REPAIR SOFT");
+  expect_verdict_record(soft_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 1, "REPAIR SOFT");
+  expect_jobs(15, 0, "REPAIR SOFT");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+
+  tb_note("retest_ucode_unterminated: a RUN of the code with no end is refused");
+  take(failing_command, RC_INVALID, '0, run_cmd);
+
+  tb_note("retest_ucode_unterminated: with the last flag back, the failing setting passes on the shifted spare");
+  env.write_microcode(1, 18'h20001);
+  take(failing_command, RC_OK, run_payload(1, 0, 0), run_cmd);
+  env.check_results();
+  finish("retest_ucode_unterminated");
 endtask

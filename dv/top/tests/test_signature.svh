@@ -501,6 +501,52 @@ task automatic test_sig_ucode();
   finish("sig_ucode");
 endtask
 
+// A failing signature job of alg 3 sets the flag of memory 15 and the
+// microcode is written. A second failing signature job of the same setting
+// replaces the setting but keeps the mark of the write, so a compare RUN of
+// that setting, which fails only on the cell that the second code finds,
+// leaves the flag set.
+task automatic test_sig_ucode_second_fail();
+  int unsigned mem = 15;
+  setting_t    setting = setting_of(3, 0, 'b1);
+  run_args_t   misr_run = run_mem(15, 3, 0, 'h1, 0, 9, 0, 1);
+  run_args_t   compare_run = run_mem(15, 3, 0, 'h1, 0, 9, 0);
+  repair_setup();
+  traffic(10);
+  if (run_word(misr_run) != 64'h1E00043C00000026 || run_word(compare_run) != 64'h1E00043C00000024)
+    tb_error($sformatf("testbench: RUN words 0x%016h and 0x%016h", run_word(misr_run),
+                       run_word(compare_run)));
+
+  tb_note("sig_ucode_second_fail: mem 15 stuck at 0 in bit 5 of 0x050 and stuck at 1 in bit 2 of 0x0A0");
+  inject(mem, stuck_at(12'h050, 5, 1'b0));
+  inject(mem, stuck_at(12'h0A0, 2, 1'b1));
+
+  tb_note("sig_ucode_second_fail: up(w1), up(r1) from entry 0, signed, fails on the first cell");
+  env.write_microcode(0, 18'h00003);
+  env.write_microcode(1, 18'h20001);
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  signature_run(misr_run, RC_FAIL, "signature RUN of up(w1), up(r1)");
+  expect_signature_flag(mem, 1, "after the first failing signature RUN");
+
+  tb_note("sig_ucode_second_fail: up(w0), up(r0) written and signed, and the same setting fails on the second cell");
+  env.write_microcode(0, 18'h00002);
+  env.write_microcode(1, 18'h20000);
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  signature_run(misr_run, RC_FAIL, "signature RUN of up(w0), up(r0)");
+  expect_signature_flag(mem, 1, "after the second failing signature RUN");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode_second_fail: a compare RUN of the setting fails on the second cell and keeps the flag");
+  signature_run(compare_run, RC_FAIL, "compare RUN of up(w0), up(r0)");
+  expect_signature_flag(mem, 1, "after the compare RUN");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode_second_fail: ANALYZE reports mem 15 unrepairable with the signature bit");
+  analyze(8'h02);
+  traffic(0);
+  finish("sig_ucode_second_fail");
+endtask
+
 // -----------------------------------------------------------------------------
 // ABORT in every stage of signature work
 // -----------------------------------------------------------------------------
