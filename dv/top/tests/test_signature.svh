@@ -449,11 +449,16 @@ endtask
 // Microcode writes between a failing signature job of alg 3 and a compare job
 // -----------------------------------------------------------------------------
 
+// A signature RUN of alg 3 fails on memory 3. A compare RUN of the same
+// setting clears the flag with no microcode write between them, and keeps it
+// after an APB or a CONFIG write. Only a passing signature RUN clears a flag
+// that has seen a write.
 task automatic test_sig_ucode();
   int unsigned mem = 3;
   setting_t    setting = setting_of(3, 8, 'b1);
   run_args_t   misr_run = run_mem(3, 3, 0, 'b1, 0, 0, 8, 1);
   run_args_t   compare_run = run_mem(3, 3, 0, 'b1, 0, 0, 8);
+  fault_t      stuck = stuck_at(pack_addr(mem, 1, 5, 2), 7, 1'b0);
   program_t    prog;
   repair_setup();
   traffic(10);
@@ -463,27 +468,35 @@ task automatic test_sig_ucode();
   prog.push_back(element(ORD_UP, '{R1}));
   env.load_program(8, prog);
   env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
-  inject(mem, stuck_at(pack_addr(mem, 1, 5, 2), 7, 1'b0));
+  inject(mem, stuck);
   signature_run(misr_run, RC_FAIL, "signature RUN of alg 3 with a stuck cell");
   expect_signature_flag(mem, 1, "after the failing signature RUN");
 
-  tb_note("sig_ucode: an APB write of another microcode entry, then a compare RUN of the same setting keeps the flag");
+  tb_note("sig_ucode: a compare RUN of the same setting with no write between clears the flag");
+  signature_run(compare_run, RC_FAIL, "compare RUN with no microcode write");
+  expect_signature_flag(mem, 0, "after the compare RUN with no microcode write");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode: failed again, then an APB write of another microcode entry keeps the flag through a compare RUN");
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  signature_run(misr_run, RC_FAIL, "signature RUN of alg 3, signed again");
+  expect_signature_flag(mem, 1, "after the second failing signature RUN");
   env.write_microcode(20, 18'(element(ORD_UP, '{R0}, 0, 0, PAT_SOLID, 1)));
   signature_run(compare_run, RC_FAIL, "compare RUN after an APB microcode write");
   expect_signature_flag(mem, 1, "after the compare RUN that followed an APB microcode write");
   env.check_signature_registers();
 
-  tb_note("sig_ucode: signed and failed again, then a compare RUN with no write between clears the flag");
+  tb_note("sig_ucode: without the fault, a passing signature RUN clears the flag");
+  env.agents[mem].clear_faults();
+  env.forget_all();
   env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
-  signature_run(misr_run, RC_FAIL, "signature RUN of alg 3, signed again");
-  expect_signature_flag(mem, 1, "after the second failing signature RUN");
-  signature_run(compare_run, RC_FAIL, "compare RUN with no microcode write");
-  expect_signature_flag(mem, 0, "after the compare RUN with no microcode write");
-  env.check_signature_registers();
+  signature_run(misr_run, RC_OK, "signature RUN of alg 3 without the fault");
+  expect_signature_flag(mem, 0, "after the passing signature RUN");
 
   tb_note("sig_ucode: failed again, then a CONFIG write of the microcode keeps the flag through a compare RUN");
-  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
-  signature_run(misr_run, RC_FAIL, "signature RUN of alg 3, signed a third time");
+  inject(mem, stuck);
+  signature_run(misr_run, RC_FAIL, "signature RUN of alg 3, fault injected again");
+  expect_signature_flag(mem, 1, "after the third failing signature RUN");
   command_expect(config_word(REG_UCODE_BASE + 12'(4 * 21), {14'h0, 18'(prog[0])}));
   signature_run(compare_run, RC_FAIL, "compare RUN after a CONFIG microcode write");
   expect_signature_flag(mem, 1, "after the compare RUN that followed a CONFIG microcode write");
@@ -543,6 +556,14 @@ task automatic test_sig_ucode_second_fail();
 
   tb_note("sig_ucode_second_fail: ANALYZE reports mem 15 unrepairable with the signature bit");
   analyze(8'h02);
+
+  tb_note("sig_ucode_second_fail: without the faults, a passing signature RUN clears the flag");
+  env.agents[mem].clear_faults();
+  env.forget_all();
+  env.write_signature(mem, setting, env.predict_signature(mem, setting, 1));
+  signature_run(misr_run, RC_OK, "signature RUN of up(w0), up(r0) without the faults");
+  expect_signature_flag(mem, 0, "after the passing signature RUN");
+  env.check_signature_registers();
   traffic(0);
   finish("sig_ucode_second_fail");
 endtask
