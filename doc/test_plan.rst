@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 165 tests, 107 at the top level and 58 unit tests, on 250
-seeds in all, which gives 250 runs in the simulator and 237 in Verilator. Every
+``make test`` runs 167 tests, 109 at the top level and 58 unit tests, on 253
+seeds in all, which gives 253 runs in the simulator and 240 in Verilator. Every
 test runs in the simulator and in Verilator, except 13 top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,
@@ -534,13 +534,18 @@ memory not run
 Memory 15 fails alg 3 from entry 0, up(w1),        top_retest_ucode
 up(r1), with bad cells in both spares on the
 failing line. The microcode is written to up(w0),
-up(r0) before REPAIR SOFT: the re-test runs the
-new code, the memory counts as not run with the
-lost flag in VERDICT, and the RUN of the failing
-setting then fails on the spare row. With no write
-between them, the re-test finds the spare row's
-cell, the spare column takes it in round two, and
-the RUN passes
+up(r0) before REPAIR SOFT, which shifts the memory
+with no re-test and counts it as not run with the
+lost flag in VERDICT. The RUN of the failing
+setting then fails on the spare row, and ANALYZE
+still shows the lost flag. With no write between
+them, the re-test finds the spare row's cell, the
+spare column takes it in round two, and the RUN
+passes
+The same failing RUN, then a write that drops the  top_retest_ucode_unterminated
+last flag of the code. REPAIR SOFT completes
+NOT_TESTED with no re-test job and the memory not
+run, and a RUN of the code is INVALID
 A wordline failing in every bit, the bit of a      top_repair_wordline
 loaded spare column included, takes the spare row
 and leaves the column (R2-3)
@@ -736,10 +741,15 @@ algorithm keeps the flag, a passing signature RUN
 clears it
 A signature RUN of alg 3 fails on memory 3. A      top_sig_ucode
 compare RUN of the same start and backgrounds
-keeps the flag after a microcode write by APB or
-by CONFIG, and clears it with no write between
-them. ANALYZE shows the lost flag of the compare
+clears the flag with no write between them, and
+keeps it after a microcode write by APB or by
+CONFIG. ANALYZE shows the lost flag of the compare
 RUNs' slot
+A signature RUN of alg 3 fails on memory 15, the   top_sig_ucode_second_fail
+microcode is written and signed, and the same
+setting fails again on another cell. A compare RUN
+of that setting, which finds only that cell, keeps
+the flag
 ABORT while the signature folds, in each cycle     top_sig_abort
 from six operations before the end of a job to 30
 cycles after it, during SIGNATURE commands and

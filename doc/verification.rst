@@ -276,8 +276,10 @@ slots for settings of alg 1 and 3, and the lost flag (``add_setting``). The
 VERDICT record takes its algorithms and backgrounds from these fields.
 Microcode writes are counted in command order, an APB write when it is made
 and a CONFIG when it is pushed, and a CONFIG that completes ABORTED is taken
-back. A slot of alg 3 keeps the count of its first failing job, and the lost
-flag reads set once the count has moved on (``lost``).
+back. A slot of alg 3 keeps the count of its first failing job and is stale
+once the count has moved on (``stale``). The lost flag reads set while a slot
+is stale (``lost``), and the re-test passes leave a stale slot out
+(``retest_slot``).
 REPAIR SOFT shifts the allocations of the analysed repairable memories, also
 of a memory with no setting to re-test, and the testbench reports each re-test
 job to it until the rounds end. The testbench runs the re-tests of a round as
@@ -831,7 +833,9 @@ REPAIR SOFT. ``retest_slots`` fills both slots of two memories,
 ``retest_lost`` merges a setting into its slot and then loses one, and
 ``retest_shift`` shifts a memory that has only a transparent setting.
 ``retest_ucode`` writes the microcode between the failing RUN of alg 3 and
-REPAIR SOFT, and then runs the same input with no write. After FUSE PROGRAM the
+REPAIR SOFT, and then runs the same input with no write.
+``retest_ucode_unterminated`` drops the last flag of the failing code before
+REPAIR SOFT. After FUSE PROGRAM the
 segment is compared word by word with the model, and the pulse list must show
 the header first with bit 15 after its count bits, the words in address order,
 only bits that are ones, and the commit bits last. After FUSE LOAD the payload
@@ -1043,7 +1047,7 @@ SIG registers: the flag set by a failing         ``signature_job_ended``,
 signature job with its setting, cleared by a     ``compare_job_ended``,
 passing one or by a compare job whose setting    ``check_signature_registers``
 covers it, for alg 3 only with the microcode
-write count of the failing job
+write count of the job that set the flag
 SIGNATURE records of DIAG, chunk 0 first, and    ``prepare_diag``
 payload bits 22 and 21
 VERDICT signature bit, unrepairable count of     ``analyze_completion``,
@@ -1085,7 +1089,8 @@ compare data in group RUNs, with alg 2 leaving the latter untested.
 ``sig_element_cost`` S-2 with its TARGET line and the link's retry time of the
 build table, ``sig_check_stuck`` S-3 and ``sig_fail_repair`` S-4.
 ``sig_ucode`` writes the microcode between a failing signature RUN of alg 3
-and a compare RUN of its setting.
+and a compare RUN of its setting, and ``sig_ucode_second_fail`` fails the
+same setting again after the write.
 ``sig_abort``, ``sig_reset``, ``sig_unreachable`` and ``sig_infield`` cover
 the stops and resets, an unreachable group and INFIELD. ``sig_check_stuck``
 forces the group's signature compare by the hierarchical name in the define
