@@ -10,8 +10,9 @@ mode added S-1 to S-5. A review of the failing settings that REPAIR SOFT
 keeps in slots and of the reset tree added RS-1 to RS-12, of which RS-5 to
 RS-12 concern rules that those changes left as they were and stay open. A
 review of the rule that a microcode write sets the lost flag of every memory
-with a slot of alg 3 added RS-13 to RS-18, which are open, and RS-18 concerns
-a rule that the change left as it was. The cases from L-1 on were found
+with a slot of alg 3 added RS-13 to RS-18. RS-16 and RS-17 are fixed, RS-13
+to RS-15 are limits of the rule that stay open, and RS-18 concerns a rule
+that the change left as it was. The cases from L-1 on were found
 later, during unit testing. Every fix is part of the specification.
 
 Each row names the tests and runs that cover its case. You run a test with
@@ -430,8 +431,13 @@ outside it.
        REPAIR SOFT makes the slot's re-test run other code than the one that
        failed, and the memory can be called repaired.
      - Wrong result
-     - None in this version. Listed in Known issues.
-     - None
+     - A microcode write makes every used slot of alg 3 stale and sets the
+       lost flag of its memory, so the memory counts as not run. The
+       scheduler keeps one stale flag per slot and memory in flops, set by
+       the write, and no loop walks the image.
+     - ``make test-top_retest_ucode`` (the case above on memory 15, and the
+       same input without the write, which repairs), ``make test-sched``
+       (``ucode_lost``)
    * - RS-5
      - ``rst_n`` in the middle of a fuse program pulse cuts the pulse short,
        and a bit that then senses differently on each read makes every later
@@ -500,11 +506,11 @@ outside it.
        value that an entry already holds, as from a script that loads its
        algorithm before every RUN, does the same.
      - Wrong result
-     - None in this version. The proposed fix is to set the lost flag only
-       for a write that changes an entry from a slot's ``start`` up to the
-       first last flag after it, or to take the code check of RS-14, which
-       needs no flag at the write.
-     - None
+     - None in this version. Any write counts, because telling which writes
+       reach a slot's code would need each slot's ``start`` in flops or a walk
+       of the image. The memory counts as not run, so no repair is called
+       confirmed wrongly. Listed in Known issues.
+     - ``make test-top_retest_ucode``
    * - RS-14
      - The same memory and code. RUN ``0x1E00043C00000024`` fails and fills
        slot 0. ``UCODE[0]`` = 0x00002 and ``UCODE[1]`` = 0x20000 set the lost
@@ -516,14 +522,10 @@ outside it.
        allocation that was not burned, or ``rst_n``, which clears the user
        algorithm.
      - Wrong result (repair never confirmed)
-     - None in this version. The proposed fix is to keep a CRC-32 of the
-       entries from ``start`` to the last flag in the key of every slot of alg
-       3, which the register block can compute for each start entry as it does
-       the transparency spans. A failing job merges only into a slot with the
-       same check, a re-test runs only while the entries give that check, and
-       otherwise the memory counts as not run. A change of one entry always
-       changes the check, and no write has to walk the image.
-     - None
+     - None in this version. The memory is held as with RS-3 until a FUSE
+       LOAD or ``rst_n``, never called repaired. A check of the code in every
+       slot key is a larger change. Listed in Known issues.
+     - ``make test-top_retest_ucode``
    * - RS-15
      - Memory 15 as in RS-13. SIGNATURE ``0xB18F00000000C001`` writes the key
        of alg 3, ``start`` 0 and background 0x1, and chunks 0 and 1 take the
@@ -538,10 +540,10 @@ outside it.
        that misses it, see RS-18), so memory 15 is held until ``rst_n``. This
        is the case of S-4 again.
      - Wrong verdict
-     - None in this version. The proposed fix is to keep the code check of
-       RS-14 with the ``SIG`` setting, so that a compare job covers it when
-       its setting and the check of its code both match.
-     - None
+     - None in this version. The flag stays set, so the memory is never
+       called repaired without the failing setting, which is the safe side.
+       Listed in Known issues.
+     - ``make test-top_sig_ucode``
    * - RS-16
      - Memory 15 fails RUN ``0x1E00043C00000024`` with up(w1), up(r1) in
        entries 0 and 1, and ANALYZE reports repairable. ``UCODE[1]`` = 0x00001
@@ -552,11 +554,13 @@ outside it.
        flag. An engine that runs on past entry 31 keeps making progress, so
        the watchdog never ends the pass and REPAIR SOFT never completes.
      - Ambiguity, or a hang
-     - None in this version. The proposed fix is to check every re-test job
-       of alg 3 as RUN does and count its memory as not run when the check
-       fails, or to run no re-test of a slot that a microcode write has made
-       stale.
-     - None
+     - REPAIR SOFT re-tests no stale slot. A memory whose only settings are
+       stale slots takes part in the shift without a re-test and counts as
+       not run.
+     - ``make test-top_retest_ucode_unterminated`` (the case above, which
+       completes with memory 15 not run and no re-test job), ``make
+       test-sched`` (``ucode_lost``, a stale slot whose code has no last flag
+       beside March C, and a stale slot beside one taken after the write)
    * - RS-17
      - Memory 15 with the cell at 0x050 stuck at 0 in bit 5 and the cell at
        0x0A0 stuck at 1 in bit 2. With up(w1), up(r1) in entries 0 and 1 and
@@ -572,10 +576,12 @@ outside it.
        second cell, its re-test with up(w0), up(r0) passes, and the memory is
        called repaired with the first cell still stuck.
      - Ambiguity, and a wrong verdict under one reading
-     - None in this version. The proposed fix is to name the job that set
-       the flag, so that a later failing job that replaces the setting keeps
-       the mark of the write.
-     - None
+     - The mark of a microcode write follows the job that set the flag. A
+       later failing signature job that finds the flag set replaces the
+       setting and keeps the mark, so only a passing signature job clears the
+       flag.
+     - ``make test-top_sig_ucode_second_fail``, ``make test-sched``
+       (``sig_code``)
    * - RS-18
      - Large build, memory 37 (no compare data) with a cell that loses a 1
        within 2,000,000 cycles. SIGNATURE writes its expected signature of
@@ -590,10 +596,8 @@ outside it.
        this is the only way to clear the flag of a setting of alg 3, so a
        weaker user algorithm clears it in the same way.
      - Wrong verdict
-     - None in this version, which left this rule as it was. The proposed fix
-       is to let a passing signature job clear the flag only when its setting
-       covers the failing one, as for a compare job, with the pause length
-       added to the ``SIG`` setting, which also mends RS-6.
+     - None in this version, which left this rule as it was. Listed in Known
+       issues with RS-6.
      - None
    * - L-1
      - ``por_n`` low alone at a group's collars in mid-job took the collar out

@@ -85,8 +85,9 @@ eFuses, and a safety unit checks the controllers themselves.
   image shifted into the repair chain with its read-back checked, re-tests with
   every setting that found a fail (March C with its backgrounds and up to two
   settings of the 9N March or user algorithms, each with its own start,
-  pause length and backgrounds, and a lost flag beyond that), and up to three
-  rounds, so that no memory is called repaired unless it passed its re-test.
+  pause length and backgrounds, and a lost flag beyond that or after a write
+  of the user microcode), and up to three rounds, so that no memory is called
+  repaired unless it passed its re-test.
 - FUSE PROGRAM and FUSE LOAD: appended CRC-16 segments with a three-bit commit
   mark, every bit verified and retried, repairs and retired spares, a power-up
   load with double reads and up to three loads before `repair_error`, and a
@@ -239,16 +240,24 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
   repaired (it counts as not run) until a FUSE LOAD or `rst_n` clears its
   failing settings, although its allocation is shifted in and FUSE PROGRAM
   burns it (`top_retest_lost`, design review RS-3).
-- A write of the user microcode between a failing RUN with alg 3 and
-  REPAIR SOFT makes that slot's re-test run the new code, so the memory can be
-  called repaired without repeating the setting that failed (RS-4).
+- A write of the user microcode makes every used slot of alg 3 stale and
+  sets the lost flag of its memory, also when the write leaves the entry as it
+  was or lies outside that slot's algorithm (RS-13), and also when the
+  failing code is written back and fails again (RS-14). Such a memory counts
+  as not run at every REPAIR SOFT until a FUSE LOAD or `rst_n`, as with RS-3.
+  Likewise a failing signature setting of alg 3 is never covered by a compare
+  job after a microcode write, so only a passing signature job clears its
+  flag (RS-15). No memory is called repaired wrongly in these cases
+  (`top_retest_ucode`, `top_sig_ucode`).
 - The review of version 1.2 also reported cases in rules that this version
   did not change, which are open and untested: `rst_n` in the middle of a
   fuse program pulse (RS-5), a compare job with a shorter pause clearing a
   retention signature's fail flag (RS-6), `por_n` pulsed with power held
   during an in-field window (RS-7), ABORT during a long re-test pass (RS-8),
-  and four readings of the specification that it leaves open (RS-9 to RS-12).
-  Each is described in [doc/design_review.rst](doc/design_review.rst).
+  and four readings of the specification that it leaves open (RS-9 to RS-12),
+  and the review of the microcode rule reported that a passing signature job
+  of a weaker setting clears a signature-fail flag (RS-18). Each is described
+  in [doc/design_review.rst](doc/design_review.rst).
 - Two mutant rows of signature mode survive their tests, and the table
   allows no more waivers. Row 66 (the REPAIR SOFT round counter counting down
   from 1) is equivalent, because the counter is only compared with 1 and with
