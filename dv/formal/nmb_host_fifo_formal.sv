@@ -71,7 +71,7 @@ module nmb_host_fifo_formal #(
     end
   end
 
-  // Reach full, and empty again after full
+  // Reach full, empty again after full, and a push that replaces the last word
   logic was_full;
 
   always_ff @(posedge clk) begin
@@ -86,6 +86,7 @@ module nmb_host_fifo_formal #(
     if (started && rst_n) begin
       c_full : cover (count == COUNT_W'(DEPTH));
       c_drained : cover (was_full && count == '0);
+      c_pass_head : cover (count == COUNT_W'(1) && push && pop);
     end
   end
 

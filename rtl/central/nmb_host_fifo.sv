@@ -21,20 +21,35 @@ module nmb_host_fifo #(
     $error("nmb_host_fifo needs a power-of-two depth of at least two");
   end
 
-  logic [WIDTH-1:0] storage   [DEPTH];
+  logic [WIDTH-1:0] storage        [DEPTH];
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] read_next;
   logic             do_push;
   logic             do_pop;
+  logic             head_from_push;
 
-  assign do_push = push && count != FULL;
-  assign do_pop  = pop && count != '0;
-  assign head    = storage[read_ptr];
+  assign do_push   = push && count != FULL;
+  assign do_pop    = pop && count != '0;
+  assign read_next = read_ptr + 1'b1;
 
   // Store the pushed word
   always_ff @(posedge clk) begin
     if (do_push) begin
       storage[write_ptr] <= push_data;
+    end
+  end
+
+  // Hold the oldest word in a register, so that readers of the head start
+  // from a flop and not from the read mux behind read_ptr. A push becomes the
+  // head when it lands in an empty FIFO or in the cycle that pops the last word.
+  assign head_from_push = do_push && (do_pop ? count == COUNT_W'(1) : count == '0);
+
+  always_ff @(posedge clk) begin
+    if (head_from_push) begin
+      head <= push_data;
+    end else if (do_pop) begin
+      head <= storage[read_next];
     end
   end
 
