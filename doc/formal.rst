@@ -51,8 +51,10 @@ Harness                  Size                           Engine                  
 ======================== ============================== ======================= =========================
 Host FIFO                3-bit words, depth 4           PDR                     Proved, unbounded
 Host FIFO                3-bit words, depth 8           PDR                     Proved, unbounded
-Host FIFO, covers        3-bit words, depth 4           BMC, 16 steps           Full at step 6, drained
-                                                                                at step 10
+Host FIFO, covers        3-bit words, depth 4           BMC, 16 steps           Last word popped under a
+                                                                                push at step 3, full at
+                                                                                step 6, drained at step
+                                                                                10
 JTAG push crossing       Full size, command channel     PDR                     Proved, unbounded
 JTAG push crossing,      Full size                      BMC, 80 steps           All three reached
 covers
@@ -154,8 +156,14 @@ at every cycle after reset:
 
 - ``count`` equals the number of words in the reference queue and never
   exceeds the depth, so full and empty are exact.
+- ``filled`` is high exactly when the reference queue holds a word.
 - When ``count`` is not zero, ``head`` equals the oldest word of the
   reference queue, so no word is lost, repeated or reordered.
+
+``head`` is a register. It loads at a push into an empty FIFO and at every
+pop, from the pushed word while the FIFO holds fewer than two words and from
+the storage otherwise. The cover task reaches a pop of the last word under a
+push, in which the pushed word becomes the head at once.
 
 The FIFO has no configuration of its own beyond ``WIDTH`` and ``DEPTH``, so
 depth 8 is the command queue as built. The result FIFO (depth 32, 64-bit

@@ -15,6 +15,7 @@ module nmb_host_fifo_formal #(
 
   logic [  WIDTH-1:0]            head;
   logic [COUNT_W-1:0]            count;
+  logic                          filled;
   logic                          started;
   logic [COUNT_W-1:0]            model_count;
   logic [  DEPTH-1:0][WIDTH-1:0] model_words;
@@ -29,7 +30,8 @@ module nmb_host_fifo_formal #(
       .push_data(push_data),
       .pop      (pop),
       .head     (head),
-      .count    (count)
+      .count    (count),
+      .filled   (filled)
   );
 
   // Start in reset
@@ -67,6 +69,7 @@ module nmb_host_fifo_formal #(
     if (started && rst_n) begin
       a_count : assert (count == model_count);
       a_bounded : assert (count <= COUNT_W'(DEPTH));
+      a_filled : assert (filled == (model_count != '0));
       a_head : assert (count == '0 || head == model_words[0]);
     end
   end

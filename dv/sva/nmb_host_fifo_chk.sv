@@ -11,7 +11,8 @@ module nmb_host_fifo_chk #(
     input logic [  WIDTH-1:0] push_data,
     input logic               pop,
     input logic [  WIDTH-1:0] head,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic               filled
 );
 
   logic [COUNT_W-1:0]            model_count;
@@ -48,6 +49,9 @@ module nmb_host_fifo_chk #(
   a_fifo_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
 
+  a_fifo_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) filled == (model_count != '0));
+
   a_fifo_head :
   assert property (@(posedge clk) disable iff (!rst_n) count == '0 || head == model_words[0]);
 
@@ -64,5 +68,6 @@ bind nmb_host_fifo nmb_host_fifo_chk #(
     .push_data(push_data),
     .pop      (pop),
     .head     (head),
-    .count    (count)
+    .count    (count),
+    .filled   (filled)
 );

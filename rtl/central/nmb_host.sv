@@ -92,6 +92,7 @@ module nmb_host
 
   // Command queue
   logic                           cmd_full;
+  logic                           cmd_filled;
   logic                           apb_bypass;
   logic                           jtag_bypass;
   logic                           queue_push;
@@ -223,7 +224,8 @@ module nmb_host
       .push_data(queue_word),
       .pop      (queue_pop),
       .head     (queue_head),
-      .count    (cmd_count)
+      .count    (cmd_count),
+      .filled   (cmd_filled)
   );
 
   // Killed words are always the oldest ones, so a count marks them
@@ -248,7 +250,7 @@ module nmb_host
   end
 
   assign sched.abort      = abort_now;
-  assign sched.cmd_valid  = cmd_count != '0;
+  assign sched.cmd_valid  = cmd_filled;
   assign sched.cmd        = queue_head;
   assign sched.cmd_killed = kill_count != '0;
   assign sched.cmd_level  = cmd_count;
@@ -270,7 +272,6 @@ module nmb_host
   // Result FIFO
   // ---------------------------------------------------------------------------
 
-  assign fifo_filled         = fifo_count != '0;
   assign sched.res_ready     = fifo_count != RES_FULL;
   assign sched.res_level     = fifo_count;
   assign res_push            = sched.res_valid && sched.res_ready;
@@ -292,7 +293,8 @@ module nmb_host
       .push_data(sched.res),
       .pop      (fifo_pop),
       .head     (fifo_head),
-      .count    (fifo_count)
+      .count    (fifo_count),
+      .filled   (fifo_filled)
   );
 
   always_ff @(posedge clk) begin

@@ -84,6 +84,8 @@ module nmb_host_apb
   logic           config_wait;
   logic           res_lock;
 
+  logic    [31:0] read_word;
+
   logic    [31:0] cmd_lo;
   logic    [31:0] cmd_hi;
   logic           cmd_lo_write;
@@ -129,7 +131,6 @@ module nmb_host_apb
   always_comb begin
     pready        = live;
     pslverr       = 1'b0;
-    prdata        = '0;
     cmd_write     = 1'b0;
     cmd_lo_write  = 1'b0;
     enable_write  = 1'b0;
@@ -160,21 +161,12 @@ module nmb_host_apb
       end
     end else if (live) begin
       case (access)
-        ACC_ID:         prdata = ID_VALUE;
-        ACC_BUILD:      prdata = BUILD_VALUE;
-        ACC_CMD_LO:     prdata = cmd_lo;
-        ACC_CMD_HI:     prdata = cmd_hi;
-        ACC_STATUS:     prdata = status;
-        ACC_IRQ_STATUS: prdata = 32'(irq_status);
-        ACC_IRQ_ENABLE: prdata = 32'(irq_enable);
         ACC_RES_LO, ACC_RES_HI: begin
           if (!res_available) begin
             pslverr = 1'b1;
           end else if (access == ACC_RES_LO) begin
-            prdata      = res_front[31:0];
             res_lo_read = 1'b1;
           end else begin
-            prdata  = res_front[63:32];
             res_pop = 1'b1;
           end
         end
@@ -184,14 +176,38 @@ module nmb_host_apb
             regs.rd_valid = 1'b1;
           end else if (regs.rd_error) begin
             pslverr = 1'b1;
-          end else begin
-            prdata = regs.rd_data;
           end
         end
-        default:        pslverr = 1'b1;
+        ACC_UNMAPPED: pslverr = 1'b1;
+        default: ;
       endcase
     end
   end
+
+  // Select the read data without the reset
+  always_comb begin
+    read_word = '0;
+    if (active && !write) begin
+      case (access)
+        ACC_ID:         read_word = ID_VALUE;
+        ACC_BUILD:      read_word = BUILD_VALUE;
+        ACC_CMD_LO:     read_word = cmd_lo;
+        ACC_CMD_HI:     read_word = cmd_hi;
+        ACC_STATUS:     read_word = status;
+        ACC_IRQ_STATUS: read_word = 32'(irq_status);
+        ACC_IRQ_ENABLE: read_word = 32'(irq_enable);
+        ACC_RES_LO:     read_word = res_available ? res_front[31:0] : '0;
+        ACC_RES_HI:     read_word = res_available ? res_front[63:32] : '0;
+        ACC_CONFIG:     read_word = (config_wait && !regs.rd_error) ? regs.rd_data : '0;
+        default:        read_word = '0;
+      endcase
+    end
+  end
+
+  // Gate the read data with the reset at the last level. prdata must be zero
+  // from the first cycle of a reset, and the reset leaf would otherwise lead
+  // every term of the read mux.
+  assign prdata          = rst_n ? read_word : '0;
 
   // Hand every setup cycle to the configuration registers, which decode and check it there
   assign regs.setup      = psel && !active;

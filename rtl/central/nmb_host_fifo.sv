@@ -11,7 +11,8 @@ module nmb_host_fifo #(
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
     output logic [  WIDTH-1:0] head,
-    output logic [COUNT_W-1:0] count
+    output logic [COUNT_W-1:0] count,
+    output logic               filled
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -21,16 +22,17 @@ module nmb_host_fifo #(
     $error("nmb_host_fifo needs a power-of-two depth of at least two");
   end
 
-  logic [WIDTH-1:0] storage        [DEPTH];
+  logic [WIDTH-1:0] storage   [DEPTH];
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic [PTR_W-1:0] read_next;
   logic             do_push;
   logic             do_pop;
-  logic             head_from_push;
+  logic             head_load;
+  logic [WIDTH-1:0] head_next;
 
   assign do_push   = push && count != FULL;
-  assign do_pop    = pop && count != '0;
+  assign do_pop    = pop && filled;
   assign read_next = read_ptr + 1'b1;
 
   // Store the pushed word
@@ -41,24 +43,28 @@ module nmb_host_fifo #(
   end
 
   // Hold the oldest word in a register, so that readers of the head start
-  // from a flop and not from the read mux behind read_ptr. A push becomes the
-  // head when it lands in an empty FIFO or in the cycle that pops the last word.
-  assign head_from_push = do_push && (do_pop ? count == COUNT_W'(1) : count == '0);
+  // from a flop and not from the read mux behind read_ptr. Below two words the
+  // next head can only be the pushed word, and a pop that empties the FIFO may
+  // load anything, so the level alone picks the data and push or pop only
+  // enables the load.
+  assign head_load = filled ? pop : push;
+  assign head_next = (count <= COUNT_W'(1)) ? push_data : storage[read_next];
 
   always_ff @(posedge clk) begin
-    if (head_from_push) begin
-      head <= push_data;
-    end else if (do_pop) begin
-      head <= storage[read_next];
+    if (head_load) begin
+      head <= head_next;
     end
   end
 
-  // Move the pointers and the level
+  // Move the pointers and the level. filled repeats count != 0 in a flop, so
+  // that the readers of the head start from a register and not from the
+  // level's decode, which has many loads.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
       read_ptr  <= '0;
       count     <= '0;
+      filled    <= 1'b0;
     end else begin
       if (do_push) begin
         write_ptr <= write_ptr + 1'b1;
@@ -67,9 +73,11 @@ module nmb_host_fifo #(
         read_ptr <= read_ptr + 1'b1;
       end
       if (do_push && !do_pop) begin
-        count <= count + 1'b1;
+        count  <= count + 1'b1;
+        filled <= 1'b1;
       end else if (do_pop && !do_push) begin
-        count <= count - 1'b1;
+        count  <= count - 1'b1;
+        filled <= count != COUNT_W'(1);
       end
     end
   end
