@@ -6,9 +6,10 @@ memories. Every group controller holds two copies of its March engine
 (``u_march`` and ``u_march_shadow`` in ``nmb_group``), and the central unit
 holds two copies of the scheduler (``u_sched`` and ``u_sched_shadow`` in
 ``nmb_top``). Both copies of a pair take the same inputs, and only the first
-copy drives anything. Each scheduler copy takes its reset from a leaf flop of
-its own in the reset tree of ``nmb_top``, and every leaf is two flops from the
-reset ports, so both copies leave reset in the same cycle. A group safety unit (``nmb_safe_group``, one per group)
+copy drives anything. Each copy, of the scheduler and of every group's
+engine, takes its reset from a leaf flop of its own in the reset tree of
+``nmb_top``, and every leaf is two flops from the reset ports, so both copies
+of a pair leave reset in the same cycle. A group safety unit (``nmb_safe_group``, one per group)
 compares the engine copies, runs the watchdog and reports faults. The central
 safety unit (``nmb_safe_central``) compares the scheduler copies, collects the
 group faults, drives ``fault`` and ``fault_code`` and makes the scheduler

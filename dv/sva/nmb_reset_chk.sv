@@ -50,7 +50,7 @@ module nmb_reset_chk
 endmodule
 
 bind nmb_top nmb_reset_chk #(
-    .RESET_LEAVES(6 + 3 * NUM_GROUPS + NUM_MEMS),
+    .RESET_LEAVES(6 + 5 * NUM_GROUPS + NUM_MEMS),
     .POR_LEAVES  (1 + NUM_MEMS)
 ) u_reset_chk (
     .clk       (clk),
@@ -66,6 +66,8 @@ bind nmb_top nmb_reset_chk #(
       stage_rst_n,
       node_rst_n,
       group_rst_n,
+      march_rst_n,
+      march_shadow_rst_n,
       collar_rst_n
     }),
     .unit_por_n({u_repair.por_n, collar_por_n})

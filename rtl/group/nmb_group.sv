@@ -9,6 +9,8 @@ module nmb_group
 ) (
     input logic clk,
     input logic rst_n,
+    input logic march_rst_n,
+    input logic march_shadow_rst_n,
 
     nmb_job_if.group  job,
     nmb_tbus_if.group tbus,
@@ -66,7 +68,7 @@ module nmb_group
       .GROUP(GROUP)
   ) u_march (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (march_rst_n),
       .job_valid      (job.job_valid),
       .job            (job.job),
       .job_ready      (engine_job_ready),
@@ -122,7 +124,7 @@ module nmb_group
       .GROUP(GROUP)
   ) u_march_shadow (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (march_shadow_rst_n),
       .job_valid      (job.job_valid),
       .job            (job.job),
       .job_ready      (shadow_job_ready),

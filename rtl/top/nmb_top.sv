@@ -141,6 +141,8 @@ module nmb_top
   logic [NUM_GROUPS-1:0] stage_rst_n;
   logic [NUM_GROUPS-1:0] node_rst_n;
   logic [NUM_GROUPS-1:0] group_rst_n;
+  logic [NUM_GROUPS-1:0] march_rst_n;
+  logic [NUM_GROUPS-1:0] march_shadow_rst_n;
   logic [  NUM_MEMS-1:0] collar_rst_n;
   logic [  NUM_MEMS-1:0] collar_por_n;
 
@@ -391,6 +393,20 @@ module nmb_top
         .reset_out(group_rst_n[g])
     );
 
+    // Give each engine copy a leaf, so that every leaf drives into one partition
+    // only and the group leaf keeps the rest of the group
+    nmb_reset_stage u_march_reset (
+        .clk      (clk),
+        .reset_in (root_rst_n),
+        .reset_out(march_rst_n[g])
+    );
+
+    nmb_reset_stage u_march_shadow_reset (
+        .clk      (clk),
+        .reset_in (root_rst_n),
+        .reset_out(march_shadow_rst_n[g])
+    );
+
     // Register the chain commands at the group, with one data flop ahead of its collars
     nmb_repair_stage u_stage (
         .clk        (clk),
@@ -427,6 +443,8 @@ module nmb_top
     ) u_group (
         .clk  (clk),
         .rst_n(group_rst_n[g]),
+        .march_rst_n(march_rst_n[g]),
+        .march_shadow_rst_n(march_shadow_rst_n[g]),
         .job      (job_bus.group),
         .tbus     (tbus.group),
         .rbus     (rbus),

@@ -144,6 +144,8 @@ module tb_review_group;
     ) u_group (
         .clk      (clk),
         .rst_n    (rst_n),
+        .march_rst_n(rst_n),
+        .march_shadow_rst_n(rst_n),
         .job      (job_if.group),
         .tbus     (tbus.group),
         .rbus     (rbus),
