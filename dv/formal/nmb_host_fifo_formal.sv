@@ -15,6 +15,7 @@ module nmb_host_fifo_formal #(
 
   logic [  WIDTH-1:0]            head;
   logic [COUNT_W-1:0]            count;
+  logic                          filled;
   logic                          started;
   logic [COUNT_W-1:0]            model_count;
   logic [  DEPTH-1:0][WIDTH-1:0] model_words;
@@ -29,7 +30,8 @@ module nmb_host_fifo_formal #(
       .push_data(push_data),
       .pop      (pop),
       .head     (head),
-      .count    (count)
+      .count    (count),
+      .filled   (filled)
   );
 
   // Start in reset
@@ -67,11 +69,12 @@ module nmb_host_fifo_formal #(
     if (started && rst_n) begin
       a_count : assert (count == model_count);
       a_bounded : assert (count <= COUNT_W'(DEPTH));
+      a_filled : assert (filled == (model_count != '0));
       a_head : assert (count == '0 || head == model_words[0]);
     end
   end
 
-  // Reach full, and empty again after full
+  // Reach full, empty again after full, and a push that replaces the last word
   logic was_full;
 
   always_ff @(posedge clk) begin
@@ -86,6 +89,7 @@ module nmb_host_fifo_formal #(
     if (started && rst_n) begin
       c_full : cover (count == COUNT_W'(DEPTH));
       c_drained : cover (was_full && count == '0);
+      c_pass_head : cover (count == COUNT_W'(1) && push && pop);
     end
   end
 
