@@ -266,9 +266,23 @@ module nmb_link_central
     tx_header.seq      = tx_rack ? rack_seq[tx_group] : dn_seq[tx_group];
     tx_header.epoch    = epoch[tx_group];
     tx_header.last     = 1'b1;
-    tx_payload         = '0;
-    if (!tx_rack) tx_payload[DN_W-1:0] = dn_payload[tx_group];
-    tx_next = tx_send ? slot_body(tx_header, tx_payload) : '0;
+    tx_next            = tx_send ? slot_body(tx_header, '0) : '0;
+  end
+
+  // Add the payload a beat after the header, which leaves first. The group pick reached every
+  // payload bit through a select of 99 loads and made the slot register miss the clock. The
+  // command register of the picked group holds still in that beat, because it is busy until its
+  // frame is acknowledged or stopped, and a stop blocks a new command for its quiet interval.
+  group_t tx_late_group;
+  logic   tx_late_due;
+
+  always_comb begin
+    tx_payload = '0;
+    if (tx_late_due) tx_payload[DN_W-1:0] = dn_payload[tx_late_group];
+  end
+
+  if (HEADER_BEATS < 2) begin : g_header_check
+    $error("the payload is added in the second beat, so the header needs two beats");
   end
 
   // Choose the message for the up port. Events go first, since the scheduler
@@ -304,17 +318,20 @@ module nmb_link_central
       tx_check      <= tx_check << LANE_W;
     end else begin
       ring_out.data <= tx_body[BODY_W-1-:LANE_W];
-      tx_body       <= tx_body << LANE_W;
+      tx_body       <= (tx_body << LANE_W) | (BODY_W'(tx_payload) << (2 * LANE_W));
       tx_check      <= check_step(tx_check, tx_body[BODY_W-1-:LANE_W]);
     end
+    tx_late_group <= tx_group;
 
     if (!rst_n) begin
       tx_beat        <= '0;
       tx_filled      <= 1'b0;
       tx_pointer     <= '0;
+      tx_late_due    <= 1'b0;
       ring_out.start <= 1'b0;
     end else begin
       ring_out.start <= (tx_beat == '0);
+      tx_late_due    <= tx_send && !tx_rack;
       if (tx_beat == BEAT_W'(SLOT_BEATS - 1)) begin
         tx_beat <= '0;
       end else begin
