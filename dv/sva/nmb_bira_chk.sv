@@ -34,6 +34,10 @@ module nmb_bira_chk
     input logic              b_push,
     input logic              b_pop,
     input logic [QUEUE_AW:0] b_level,
+    input logic              a_empty,
+    input logic              a_several,
+    input logic              b_empty,
+    input logic              b_several,
 
     // Points and spares of the job's own analysis
     input logic                                  a_failed,
@@ -184,6 +188,16 @@ module nmb_bira_chk
   else begin
     failures++;
     $error("%m: a_queue_b");
+  end
+
+  // Fill flags agree with the level, since the lookup select relies on them
+  a_queue_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    a_empty == (a_level == '0) && a_several == (a_level > 1) &&
+    b_empty == (b_level == '0) && b_several == (b_level > 1))
+  else begin
+    failures++;
+    $error("%m: a_queue_flags");
   end
 
   // Start state: every spare in exactly one state or defective
@@ -545,6 +559,10 @@ bind nmb_bira nmb_bira_chk u_bira_chk (
     .b_push         (u_core_b.in_valid),
     .b_pop          (u_core_b.take_word),
     .b_level        (u_core_b.level),
+    .a_empty        (u_core_a.queue_empty),
+    .a_several      (u_core_a.several_words),
+    .b_empty        (u_core_b.queue_empty),
+    .b_several      (u_core_b.several_words),
     .a_failed       (u_core_a.failed),
     .a_check        (u_core_a.check),
     .cam_valid      (u_core_a.cam_valid),

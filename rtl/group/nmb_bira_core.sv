@@ -416,7 +416,9 @@ module nmb_bira_core
   end
 
   assign take_word = have_word && (failed || !check);
-  assign lookup_take = !queue_empty && (failed || !check);
+  // Select the second lookup whenever a word may be taken. An empty queue gives the arriving
+  // word's lookup either way, because it has no second word, so the flag stays off this select.
+  assign lookup_take = failed || !check;
   assign use_word = take_word && !failed;
 
   // Drop the word or its bits on lines taken in this job
