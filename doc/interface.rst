@@ -976,11 +976,12 @@ Lost                A flag set by a failing job of alg 1 or 3 whose setting
 A failing job of alg 1 or 3 adds its background mask to the used slot whose
 algorithm, ``start`` and pause length equal its own. If there is none, it takes
 the unused slot with the lower index, and if both slots are used, it sets the
-lost flag and its setting is not kept. The pause length of a setting is P of the failing job as given under Pauses,
-so a RUN whose ``pause`` field is 0 keeps the ``PAUSE`` register's value.
-The settings of a RUN with alg 1 give ``start`` as zero, and two RUNs of alg 3
-with the same ``start`` and different pause lengths are two settings, whether
-or not the user algorithm has a pause element.
+lost flag and its setting is not kept. The pause length of a setting is P of
+the failing job as given under Pauses, so a RUN whose ``pause`` field is 0
+keeps the ``PAUSE`` register's value. The settings of a RUN with alg 1 give
+``start`` as zero, and two RUNs of alg 3 with the same ``start`` and different
+pause lengths are two settings, whether or not the user algorithm has a pause
+element.
 
 A slot of alg 3 refers to the code that the microcode RAM held when its jobs
 failed, and the image does not keep that code. A write to the microcode RAM
@@ -1082,16 +1083,17 @@ repairable and confirms it by a re-test:
    ``BUDGET`` register, once with March C and the backgrounds of its March C
    field when that flag is set, and once for each used slot that is not stale
    with the slot's algorithm, ``start``, pause length and backgrounds.
-3. A memory whose re-tests all pass is repaired. Its verdict becomes clean
-   and its failing settings and analysed flag are cleared. A memory whose lost
-   flag is set is never repaired, because one of its failing settings can't be
+3. A memory whose re-tests all pass is repaired. Its verdict becomes clean and
+   its failing settings and analysed flag are cleared. A memory whose lost flag
+   is set is never repaired, because one of its failing settings can't be
    repeated (it found no slot, or the microcode RAM was written after a job of
-   alg 3 failed, so a slot of alg 3 would run other code): it counts as not run, like a memory with a re-test that was not
-   tested, even when every re-test passes. A memory whose re-test fails takes the new verdict and allocation
-   of that job (they are not merged with the old verdict) and keeps its
-   analysed flag and its failing settings. If the new verdict is repairable,
-   steps 1 to 3 are repeated for it, for at most ``REPAIR_ROUNDS`` (3) rounds
-   in all.
+   alg 3 failed, so a slot of alg 3 would run other code): it counts as not
+   run, like a memory with a re-test that was not tested, even when every
+   re-test passes. A memory whose re-test fails takes the new verdict and
+   allocation of that job (they are not merged with the old verdict) and keeps
+   its analysed flag and its failing settings. If the new verdict is
+   repairable, steps 1 to 3 are repeated for it, for at most ``REPAIR_ROUNDS``
+   (3) rounds in all.
 
 A memory is never reported repaired unless it passed every re-test of the
 last round. After the command, one VERDICT record is written for every memory
@@ -2038,16 +2040,16 @@ Repair commands
 - REPAIR SOFT takes part in a round with every analysed memory whose verdict is
   repairable (in later rounds, every memory whose re-test in the round before
   gave repairable). Each of them is re-tested, whether or not the shift changed
-  its repair. A memory whose failing settings hold neither the March C flag
-  nor a used slot that is not stale takes part in the shift without a re-test and counts as not
-  run. The re-tests of a round run as three passes, in the order March C,
-  slot 0, slot 1, each over the memories of the round that hold that setting,
-  so the jobs of one slot pass can run different algorithms. A pass is
+  its repair. A memory whose failing settings hold neither the March C flag nor
+  a used slot that is not stale takes part in the shift without a re-test and
+  counts as not run. The re-tests of a round run as three passes, in the order
+  March C, slot 0, slot 1, each over the memories of the round that hold that
+  setting, so the jobs of one slot pass can run different algorithms. A pass is
   dispatched like a RUN under the ``BUDGET`` register, updates the ``RESULT``
   entries of its memories and clears the fail logs like a RUN. The algorithm,
-  backgrounds, ``start`` and pause length of each job are those of its
-  memory's setting for the pass. A memory whose re-test fails takes no further
-  re-test in that round.
+  backgrounds, ``start`` and pause length of each job are those of its memory's
+  setting for the pass. A memory whose re-test fails takes no further re-test
+  in that round.
 - The three REPAIR SOFT counts do not overlap. A memory counts as not run when
   one of its re-tests was not tested (over budget, refused three times, its
   group unreachable), when its lost flag is set and no re-test failed, or when
