@@ -131,20 +131,24 @@ a `TARGET` line.
 | BIRA verdicts against an exhaustive NumPy search, 5,000 random fail maps | at least 98% agree | 100.00% (5,000 of 5,000) | `make test-bira_target` |
 
 Synthesis at the slow corner at 533 MHz with the RAM macros (`make synth-small`
-and `make synth-large`, outside CI), of version 1.2 with every unit, described
+and `make synth-large`, outside CI), of version 1.3 with every unit, described
 in [syn/README.rst](syn/README.rst):
 
 | Build | Cells | Area | Slack by the layout estimate | Worst ideal-clock slack | Worst clk/tck crossing slack |
 |---|---|---|---|---|---|
-| small | 203,733 | 30,724 um2 | +29.6 ps | -53.0 ps | +699.0 ps |
-| large | 1,166,611 | 178,571 um2 | -6.1 ps | -49.9 ps | +609.1 ps |
+| small | 206,765 | 31,208 um2 | +10.8 ps | +68.8 ps | +768.7 ps |
+| large | 1,176,708 | 181,030 um2 | +1.2 ps | +20.6 ps | +626.3 ps |
 
-`make synth-small` exits 0. `make synth-large` exits 1, because the layout
-estimate misses the clock by 6.1 ps on the border path from the host's
-`status_req` flop into the scheduler (see Known issues). Both builds miss the
-ideal clock at endpoints of units without changed RTL. Every path between
+`make synth-small` and `make synth-large` exit 0, and both builds meet the
+ideal clock. In the large build the worst paths by the layout estimate cross
+the border of a scheduler copy, from the result table to the repair unit
+(+1.2 ps) and from the APB address, the repair unit and the safety unit into
+the scheduler (+3.9 to +9.7 ps), and its worst ideal-clock endpoint is the
+fuse loader's address (+20.6 ps). In the small build the worst path by the
+estimate and the worst ideal-clock endpoint both lie on the path from the
+engine's job register to the link node's retry count. Every path between
 `clk` and `tck` is bounded to one `clk` period and meets it, and the reset
-tree's paths meet the clock in both builds (worst ideal-clock slack +34.1 ps,
+tree's paths meet the clock in both builds (worst ideal-clock slack +62.4 ps,
 large build). Every unit meets both corners after routing (below).
 
 Layout (`make pnr`, outside CI) of every unit of `syn/pnr/units.txt` whose
@@ -226,15 +230,13 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
 
 ## Known issues
 
-- `make synth-large` misses the layout estimate by 6.1 ps on the border path
-  from the host's `status_req` flop into the scheduler, and by 1.6 ps on a
-  link `dn_busy` flag of 105 loads into the scheduler's `ring.dn_ready`. The
-  RTL of both paths is unchanged, and the first had +1.7 ps in version 1.1.
-  The ideal clock is missed at units without changed RTL: the shadow
-  scheduler's in-field unit in the small build (-53.0 ps) and a collar's
-  access register in the large build (-49.9 ps). Every unit meets setup and
-  hold at both corners after routing. None of these paths was mended in this
-  version.
+- The border paths of the scheduler copies in the large build keep only a
+  few picoseconds by the layout estimate: +1.2 ps from the result table to
+  the `repair.hold` output, +3.9 ps from `paddr` into the register file's
+  setup address, and +4.2 to +9.7 ps from the repair unit's and the central
+  safety unit's flops into both copies. The estimate budgets each copy's
+  border from the times of the whole design, so these paths stay close to
+  zero whatever drives them. No layout of the whole design times them.
 - A failing setting of the 9N March or a user algorithm that finds both slots
   used sets the memory's lost flag. REPAIR SOFT then never calls the memory
   repaired (it counts as not run) until a FUSE LOAD or `rst_n` clears its
