@@ -152,21 +152,22 @@ tree's paths meet the clock in both builds (worst ideal-clock slack +62.4 ps,
 large build). Every unit meets both corners after routing (below).
 
 Layout (`make pnr`, outside CI) of every unit of `syn/pnr/units.txt` whose
-RTL changed in version 1.2 (the scheduler's parts, the repair unit and
-`nmb_safe_sched`), and of `nmb_host` for the crossing bound, 4 units of the
-small build and 6 of the large build: every net routed, no DRC violation from
-the router, no negative setup or hold slack at the slow and fast corners
-(worst setup slack +235.9 ps, worst hold slack +18.3 ps, worst crossing slack
-+998.0 ps), and every routed netlist proved equal to its RTL. The other units
-keep their layout of version 1.1 or 1.0, which passed the same checks. The
-synthesized netlist of the small build passes the smoke test
-(`make gate-smoke`) and leaves reset from unknown values with every control
-output known (`make gate-reset`), both run by `make pnr`. No layout of a whole
-build was run. The small build holds some 204,000 cells and the large build
-over a million, far past the 40,000 cells that one layout takes in reasonable
-time, so the layout runs unit by unit, the large build's group and scheduler
-by their parts. The reset tree lies in `nmb_top` and is timed by whole-build
-synthesis only. The figures of each unit are in
+RTL, submodules or ports changed in version 1.3 (the host, the collars, the
+link centre, `nmb_safe_sched`, the small build's scheduler and group, and the
+large build's event store, redundancy analysis and eight scheduler parts),
+7 units of the small build and 14 of the large build: every net routed, no
+DRC violation from the router, no negative setup or hold slack at the slow and
+fast corners (worst setup slack +267.3 ps, worst hold slack +13.3 ps, worst
+crossing slack +953.1 ps), and every routed netlist proved equal to its RTL.
+The other units keep their layout of version 1.2, 1.1 or 1.0, which passed
+the same checks. The synthesized netlist of the small build passes the smoke
+test (`make gate-smoke`) and leaves reset from unknown values with every
+control output known (`make gate-reset`), both run by `make pnr`. No layout
+of a whole build was run. The small build holds some 207,000 cells and the
+large build over a million, far past the 40,000 cells that one layout takes
+in reasonable time, so the layout runs unit by unit, the large build's group
+and scheduler by their parts. The reset tree lies in `nmb_top` and is timed
+by whole-build synthesis only. The figures of each unit are in
 [syn/README.rst](syn/README.rst).
 
 `make mutants` runs the 60 rows of `dv/mutants/table.tsv`, which are
