@@ -496,33 +496,11 @@ bit 21 is the matched flag of the answer to chunk 0.
 Timing
 ------
 
-The scheduler was synthesized alone for the large build at the slow corner,
-from the file list of the build, on a version that already had the border
-registers but not yet the register cuts described in Synthesis and timing,
-under Central endpoints cut with registers:
-
-.. code-block:: sh
-
-   make synth-unit UNIT=nmb_sched
-
-=================== ============
-Figure              Large build
-=================== ============
-Cells               72,526
-Registers           15,584
-Area (um2)          10,021
-Slack at 1,876 ps   32 ps
-=================== ============
-
-The slack is the layout estimate. The pending events take about 5,000 of the
-registers. ABORT, the safety abort and ``unreachable`` enter through the
-border registers, so no path from a unit input reaches the dispatcher, and
-the paths from those inputs were not among the 5,000 worst endpoints (the
-last of them had 474 ps without wire delay). Without wire delay the
-dispatcher kept 158 ps, the ring side 240 ps and the in-field unit 81 ps. The
-pending events missed the ideal clock by 3 ps, on a path that started in the
-ring side's event register. The figures of later versions, the whole design
-included, are in Synthesis and timing.
+The scheduler meets the clock in both whole builds and in the layout of its
+parts, and the figures are in Synthesis and timing. ABORT, the safety abort,
+``unreachable``, the STATUS pulse, the link's ready lines and ``FUSE_STATUS``
+enter through border registers, so no path from a unit input reaches the
+dispatcher.
 
 The searches of the pick pipeline's stage 1 select the first memory as a
 one-hot vector and OR the chosen fields together, because a chain of
