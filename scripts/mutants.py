@@ -22,6 +22,7 @@ UNITS = {
     "nmb_diag": ("diag", "diag"),
     "nmb_rbus_merge": ("group", "group"),
     "nmb_group": ("group", "group"),
+    "nmb_event": ("group", "group_infield"),
     "nmb_link": ("link", "link_random"),
     "nmb_host": ("host", "host"),
     "nmb_sched": ("sched", "sched"),
@@ -66,12 +67,16 @@ RESET_LINE = re.compile(r"if \(!?\s*rst_n|if \(!?\s*por_n|if \(!?\s*trst_n")
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 
-def unit_of(path):
+def owner_of(path):
     name = os.path.basename(path)
-    for prefix, (unit, _) in UNITS.items():
+    for prefix, owner in UNITS.items():
         if name.startswith(prefix):
-            return unit
-    return None
+            return owner
+    return None, None
+
+
+def unit_of(path):
+    return owner_of(path)[0]
 
 
 def candidates(root):
@@ -165,16 +170,13 @@ def draw(args):
                 mutated = re.sub(pattern, replacement, code, count=1)
                 rows.append({"id": next_id, "unit": unit, "file": path, "line": number,
                              "class": line_kind, "operator": name, "old": code.strip(),
-                             "new": mutated.strip(), "test": UNITS_TEST[unit], "waiver": ""})
+                             "new": mutated.strip(), "test": owner_of(path)[1], "waiver": ""})
                 next_id += 1
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"mutants: table holds {len(rows)} rows")
-
-
-UNITS_TEST = {unit: test for unit, test in UNITS.values()}
 
 
 def copy_tree(root, target):
