@@ -531,19 +531,22 @@ window that enters it fails the test.
 ``group_infield`` runs four frames and checks every window against a model of
 the specification: rounds over all memories with stuck bits, progress across
 windows and a wrap of the smallest memory, refusals and late grants by
-functional requests around the window time, a frame late by several periods
-and frames just in and just out of time, windows of one word, a stop at points
+functional requests around the window time, a frame late by several periods and
+frames just in and just out of time, windows of one word, a stop at points
 across a window (contents kept, no window after it), an event count that
 saturates while the link takes no event, and two user algorithms, one with
 words so short that the cycle rule ends its windows. It then runs user
-algorithms of one to four operations a word (r0, r0 w0, r0 r0, r0 w1 w0,
-r0 w1 then w0, r0 w1 then r1 w0, and r0 then w1 r1 then w0) in windows of one
-word, of several words and of the largest W (1023). The model predicts the
-words of every window from the rule. It takes the cycle of each word's last
-operation from the forward bus for the cycle test, so a window that ends early
-or late by one word is an error. Each window is compared operation by
-operation at the memory port, events against the fails they merge, the MEMORY
-fault cycles against the fails, and the log through DIAG reads.
+algorithms of one to four operations a word (r0, r0 w0, r0 r0, r0 w1 w0, r0 w1
+then w0, r0 w1 then r1 w0, and r0 then w1 r1 then w0) in windows of one word,
+of several words and of the largest W (1023). Last, it holds the event ready
+low while memories 4, 6 and 1 fail in that order, memory 1 in its second
+window, and checks that the events leave round robin after the offered one
+(memory 6 before memory 1). The model predicts the words of every window from
+the rule. It takes the cycle of each word's last operation from the forward bus
+for the cycle test, so a window that ends early or late by one word is an
+error. Each window is compared operation by operation at the memory port,
+events against the fails they merge, the MEMORY fault cycles against the fails,
+and the log through DIAG reads.
 
 On every geometry of both build tables and of the corner table, every element
 measured exactly N x k cycles at the forward bus (seeds 1 to 5, both

@@ -59,6 +59,7 @@ module tb_group_infield;
   access_t accesses[COLLARS][$];
   longint issue_times[COLLARS][$];
   event_t events[COLLARS][$];
+  int unsigned event_order[$];
   longint busy_rise[COLLARS][$];
   longint busy_fall[COLLARS][$];
 
@@ -236,7 +237,10 @@ module tb_group_infield;
   always @(posedge clk) begin
     if (rst_n === 1'b1 && job_if.evt_valid && job_if.evt_ready) begin
       if (int'(job_if.evt.collar) >= COLLARS) error("event for a collar outside the group");
-      else events[job_if.evt.collar].push_back(job_if.evt);
+      else begin
+        events[job_if.evt.collar].push_back(job_if.evt);
+        event_order.push_back(job_if.evt.collar);
+      end
     end
   end
 
@@ -532,6 +536,7 @@ module tb_group_infield;
       fails[c].delete();
       events[c].delete();
     end
+    event_order.delete();
     if (memory_faults != fail_total)
       error($sformatf("%s: %0d MEMORY fault cycles for %0d in-field fails", label, memory_faults,
                       fail_total));
@@ -781,6 +786,43 @@ module tb_group_infield;
     check_events("saturation");
   endtask
 
+  // Pending events on memories 4, 6 and 1 while the node takes none. Memory 4
+  // fails first, so its event is offered, and memory 1 fails only in its second
+  // window, after memory 6. Round robin after memory 4 must send memory 6 before
+  // memory 1, which needs the search to wrap past the top.
+  task automatic scenario_order();
+    traffic_e plan[$];
+    int first_seen[COLLARS];
+    string order;
+    for (int c = 0; c < COLLARS; c++) reset_memory(c, SEED + 600 + c);
+    inject(4, stuck_at(word_address(geom_of(4), 0), 3, 1'b1));
+    inject(4, stuck_at(word_address(geom_of(4), 1), 9, 1'b0));
+    inject(6, stuck_at(word_address(geom_of(6), 0), 20, 1'b1));
+    inject(1, stuck_at(word_address(geom_of(1), 40), 50, 1'b0));
+    ready_percent = 0;
+    run_windows("event order", 260, 3000, 200, 9, plan);
+    foreach (events[c])
+      if (events[c].size() != 0) error("event order: an event left while ready was low");
+    if (fails[4].size() < 2 || fails[6].size() == 0 || fails[1].size() == 0)
+      error($sformatf("event order: %0d, %0d and %0d fails on memories 4, 6 and 1",
+                      fails[4].size(), fails[6].size(), fails[1].size()));
+
+    // Take every event, then compare the order of first events
+    ready_percent = 100;
+    repeat (40) @(posedge clk);
+    foreach (first_seen[c]) first_seen[c] = -1;
+    order = "";
+    foreach (event_order[i]) begin
+      order = {order, $sformatf(" %0d", FIRST_MEM + event_order[i])};
+      if (first_seen[event_order[i]] < 0) first_seen[event_order[i]] = i;
+    end
+    $display("[%0d] event order: memories%s", cycle, order);
+    if (event_order.size() == 0 || event_order[0] != 4 || first_seen[6] < 0 || first_seen[1] < 0 ||
+        first_seen[6] > first_seen[1])
+      error($sformatf("event order: memories%s, expected 4 first and 6 before 1", order));
+    check_events("event order");
+  endtask
+
   // User algorithms from the microcode store: one that the operation count
   // ends, and one of short words that the cycle rule ends
   task automatic write_ucode(int unsigned entry, instr_t instr);
@@ -946,6 +988,7 @@ module tb_group_infield;
     scenario_saturate();
     scenario_user();
     scenario_word_sizes();
+    scenario_order();
     for (int c = 0; c < COLLARS; c++) check_log(c);
 
     foreach (sram_registry[m]) begin
