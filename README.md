@@ -165,12 +165,15 @@ by their parts. The reset tree lies in `nmb_top` and is timed by whole-build
 synthesis only. The figures of each unit are in
 [syn/README.rst](syn/README.rst).
 
-`make mutants` runs the 60 rows of `dv/mutants/table.tsv`, which are
+`make mutants` runs the 75 rows of `dv/mutants/table.tsv`, which are
 deliberate test bugs. Rows 18, 29, 31, 33, 36 and 45 of the first draws left
 the table when their lines were rewritten. Rows 46 to 66 were drawn for
 signature mode over the lines that it added or changed, three in each of the
 collar, engine, group, link, scheduler, group safety and signature units
-(`--changed-since`, see [dv/mutants/README.rst](dv/mutants/README.rst)). In
+(`--changed-since`, see [dv/mutants/README.rst](dv/mutants/README.rst)).
+Rows 67 to 81 were drawn in the same way over the lines that version 1.3
+added or changed, three in each of the collar, the group's event store, the
+host, the link centre and the scheduler. In
 the `.ci/run` of version 1.2, 56 rows were killed by their catching test,
 rows 8 (return-bus merge node bound) and 16 (link node fragment count) were
 proved equivalent on both builds, which waives them with the reason in the
@@ -258,13 +261,22 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
   and the review of the microcode rule reported that a passing signature job
   of a weaker setting clears a signature-fail flag (RS-18). Each is described
   in [doc/design_review.rst](doc/design_review.rst).
-- Two mutant rows of signature mode survive their tests, and the table
-  allows no more waivers. Row 66 (the REPAIR SOFT round counter counting down
-  from 1) is equivalent, because the counter is only compared with 1 and with
-  the round limit, and 1, 0, 3 gives the same decisions as 1, 2, 3. Row 53
-  (a node's signature answer no longer waiting behind a job result) differs
-  only when a group holds a job result and a signature answer at once, which
-  the centre never allows and reports as a link protocol error.
+- Four mutant rows survive their tests, and the table allows no more waivers.
+  Rows 69 and 81 of version 1.3 can change no output. Row 69 (the slice of a
+  data bit above the collar's last slice taken as one past the slices) reads
+  an index outside the slice selects, but it only picks the select of write
+  data bits above the memory's width, which are zero on every branch, because
+  the saved word is masked to the width. Row 81 (the inverted read word of the
+  scheduler's registers reset to zeros) changes only the read word before the
+  first configuration read, and the host takes that word only in the cycle
+  after a read, when the read has loaded it. Both scheduler copies carry the
+  same change, so their lockstep compare sees none. Two rows of signature mode
+  survive as well. Row 66 (the REPAIR SOFT round counter counting down from 1)
+  is equivalent, because the counter is only compared with 1 and with the
+  round limit, and 1, 0, 3 gives the same decisions as 1, 2, 3. Row 53 (a
+  node's signature answer no longer waiting behind a job result) differs only
+  when a group holds a job result and a signature answer at once, which the
+  centre never allows and reports as a link protocol error.
 
 - Every top-level test on the large build and the eight campaign parts (fault
   location and signature detection) run in the simulator alone, so their runs add nothing to the coverage figures. The
