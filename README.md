@@ -170,14 +170,18 @@ deliberate test bugs. Rows 18, 29, 31, 33, 36 and 45 of the first draws left
 the table when their lines were rewritten. Rows 46 to 66 were drawn for
 signature mode over the lines that it added or changed, three in each of the
 collar, engine, group, link, scheduler, group safety and signature units
-(`--changed-since`, see [dv/mutants/README.rst](dv/mutants/README.rst)).
-Rows 67 to 81 were drawn in the same way over the lines that version 1.3
-added or changed, three in each of the collar, the group's event store, the
-host, the link centre and the scheduler. In
-the `.ci/run` of version 1.2, 56 rows were killed by their catching test,
-rows 8 (return-bus merge node bound) and 16 (link node fragment count) were
-proved equivalent on both builds, which waives them with the reason in the
-table, and rows 53 and 66 survive (see Known issues).
+(`--changed-since`, see [dv/mutants/README.rst](dv/mutants/README.rst)). Rows
+67 to 81 were drawn in the same way over the lines that version 1.3 added or
+changed, three in each of the collar, the group's event store, the host, the
+link centre and the scheduler. In the `.ci/run` of version 1.2, 56 rows were
+killed by their catching test, rows 8 (return-bus merge node bound) and 16
+(link node fragment count) were proved equivalent on both builds, which waives
+them with the reason in the table, and rows 53 and 66 survive (see Known
+issues). On the tree of version 1.3, `make -j3 mutants MUTANT_JOBS=3` killed
+69 rows, proved rows 8 and 16 equivalent again and left rows 53, 66, 69 and 81
+(see Known issues). Row 72 (the event store's round robin searching from the
+lowest memory) survived `group_infield` until that test gained its check of
+the event order across memories.
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
