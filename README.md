@@ -1,6 +1,6 @@
 # Neapolis-MBIST
 
-Version 1.2.
+Version 1.3.
 
 Neapolis-MBIST is a memory built-in self-test, diagnosis and repair subsystem
 in SystemVerilog for up to 128 embedded SRAMs of up to 16K words by 144 bits,
