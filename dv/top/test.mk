@@ -95,6 +95,14 @@ $(foreach t,$(TOP_RETEST_TESTS),$(eval top_$(t)_SEEDS := 1))
 $(eval $(call TOP_SMALL_TEST,retest_ucode))
 $(eval $(call TOP_SMALL_TEST,retest_ucode_unterminated))
 
+# Microcode writes against the failing settings: an unchanged entry, stale and
+# fresh slots of two memories with a merge into the stale one, a CONFIG
+# outside the code beside March C with a second round, and writes that are
+# refused, removed by ABORT or BUSY during INFIELD
+TOP_RETEST_UCODE_TESTS := retest_ucode_slots retest_ucode_march retest_ucode_kept
+$(foreach t,$(TOP_RETEST_UCODE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
+$(foreach t,$(TOP_RETEST_UCODE_TESTS),$(eval top_$(t)_SEEDS := 1))
+
 # Large build once, for the chain through all 128 collars. Verilator takes
 # far longer to compile the large build than the simulator takes to run it,
 # so it runs in the simulator alone.
@@ -206,10 +214,12 @@ top_random_commands_ARGS += +mix_cycles=400000
 # without compare data, not tested for want of an expected signature, element
 # cost, the stuck signature compare, a signature fail then its repair, a
 # microcode write before the compare RUN of a failing alg 3 setting, also with
-# a second failing signature RUN after the write, ABORT and rst_n in every
-# stage, an unreachable group and INFIELD, small build
+# a second failing signature RUN after the write, a March C flag and a flag set
+# again after a write, ABORT and rst_n in every stage, an unreachable group and
+# INFIELD, small build
 TOP_SIGNATURE_TESTS := sig_latency sig_groups sig_not_tested sig_element_cost sig_check_stuck \
-  sig_fail_repair sig_ucode sig_ucode_second_fail sig_abort sig_reset sig_unreachable sig_infield
+  sig_fail_repair sig_ucode sig_ucode_second_fail sig_ucode_fresh sig_abort sig_reset \
+  sig_unreachable sig_infield
 $(foreach t,$(TOP_SIGNATURE_TESTS),$(eval $(call TOP_SMALL_TEST,$(t))))
 $(foreach t,$(TOP_SIGNATURE_TESTS),$(eval top_$(t)_SEEDS := 1))
 top_sig_infield_ARGS += +timeout=2000000

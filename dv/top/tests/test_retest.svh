@@ -580,3 +580,259 @@ task automatic test_retest_ucode_unterminated();
   env.check_results();
   finish("retest_ucode_unterminated");
 endtask
+
+// The model's stale mark of one slot against the scenario
+function automatic void expect_stale(int unsigned mem, int unsigned slot, bit stale, string what);
+  if (!env.rep.image[mem].slot[slot].used)
+    tb_error($sformatf("%s: the model holds no setting in slot %0d of mem %0d", what, slot, mem));
+  else if (env.rep.stale(mem, slot) != stale)
+    tb_error($sformatf("%s: the model gives slot %0d of mem %0d stale %0d, the scenario expects %0d",
+                       what, slot, mem, env.rep.stale(mem, slot), stale));
+  else
+    tb_note($sformatf("%s: slot %0d of mem %0d, start %0d pause %0d backgrounds 0x%0h, %s", what,
+                      slot, mem, env.rep.image[mem].slot[slot].start,
+                      env.rep.image[mem].slot[slot].pause, env.rep.image[mem].slot[slot].bg_mask,
+                      stale ? "stale" : "not stale"));
+endfunction
+
+// The model's lost flag of one memory against the scenario
+function automatic void expect_lost(int unsigned mem, bit lost, string what);
+  if (env.rep.lost(mem) != lost)
+    tb_error($sformatf("%s: the model gives mem %0d lost %0d, the scenario expects %0d", what, mem,
+                       env.rep.lost(mem), lost));
+  else tb_note($sformatf("%s: the model gives mem %0d lost %0d", what, mem, lost));
+endfunction
+
+// Memory 15 fails alg 3 from entry 0, and a write of UCODE[0] with the value
+// it already holds makes that slot stale. Memory 4 then fails the same
+// setting, and memory 15 the same code with pause 20, both in slots that are
+// not stale. Memory 15 fails its stale setting once more with two
+// backgrounds, which merge into the stale slot. REPAIR SOFT re-tests slot 0 of
+// memory 4 and slot 1 of memory 15 only: memory 4 is repaired, and memory 15
+// passes but counts as not run.
+task automatic test_retest_ucode_slots();
+  word64_t failing_command = 64'h1E00043C00000024;
+  cmd_rec  analyze_cmd;
+  cmd_rec  soft_cmd;
+  repair_setup();
+
+  tb_note("retest_ucode_slots: mem 15 stuck at 0 in bit 5 of 0x050, mem 4 in bit 3 of 0x034, good spares");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+  inject(4, stuck_at(12'h034, 3, 1'b0));
+
+  tb_note("retest_ucode_slots: up(w1), up(r1) from entry 0 fails on mem 15");
+  load_ones_microcode();
+  failing_run(failing_command, run_mem(15, 3, 0, 'h1, 0, 9, 0));
+  expect_stale(15, 0, 0, "before the write");
+
+  tb_note("retest_ucode_slots: UCODE[0] = 0x00003 again, the value it holds");
+  env.write_microcode(0, 18'h00003);
+  expect_stale(15, 0, 1, "after the write");
+
+  tb_note("retest_ucode_slots: the same setting fails on mem 4, the same code with pause 20 on mem 15");
+  failing_run(run_word(run_mem(4, 3, 0, 'h1, 0, 9, 0)), run_mem(4, 3, 0, 'h1, 0, 9, 0));
+  failing_run(run_word(run_mem(15, 3, 0, 'h1, 0, 20, 0)), run_mem(15, 3, 0, 'h1, 0, 20, 0));
+  expect_stale(4, 0, 0, "slot taken after the write");
+  expect_stale(15, 1, 0, "slot taken after the write");
+
+  tb_note("retest_ucode_slots: the stale setting fails on mem 15 with backgrounds 0 and 1 and merges");
+  failing_run(run_word(run_mem(15, 3, 0, 'h3, 0, 9, 0)), run_mem(15, 3, 0, 'h3, 0, 9, 0));
+  expect_stale(15, 0, 1, "after the merge");
+
+  tb_note("retest_ucode_slots: ANALYZE of both groups, mem 15 with the lost flag");
+  take(analyze_word(8'h03), RC_OK, analyze_payload(14, 2), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 4, VD_REPAIRABLE, 0, 4'h8, 9'h001, 0, "ANALYZE");
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h003, 1, "ANALYZE");
+
+  tb_note("retest_ucode_slots: REPAIR SOFT re-tests slot 0 of mem 4 and slot 1 of mem 15");
+  watch('{4, 15});
+  take(op_word(OP_REPAIR_SOFT), RC_NOT_TESTED, soft_payload(1, 0, 1), soft_cmd);
+  unwatch();
+  expect_soft_outcome(4, 1, 0, 0, "REPAIR SOFT");
+  expect_soft_outcome(15, 0, 1, 1, "REPAIR SOFT");
+  expect_verdict_record(soft_cmd, 4, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_verdict_record(soft_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h003, 1, "REPAIR SOFT");
+  expect_jobs(4, 1, "REPAIR SOFT");
+  expect_jobs(15, 1, "REPAIR SOFT");
+  expect_first_write(4, 0, 0, mem_mask(4), "slot 0 re-test of mem 4");
+  expect_op_count(4, 0, 2 * mem_words(4), "slot 0 re-test of mem 4");
+  expect_first_write(15, 0, 0, mem_mask(15), "slot 1 re-test of mem 15");
+  expect_op_count(15, 0, 2 * mem_words(15), "slot 1 re-test of mem 15, one background");
+  expect_reported_spares(analyze_cmd, 4, "after REPAIR SOFT");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  finish("retest_ucode_slots");
+endtask
+
+// Memories 15 and 4 fail alg 3 from entry 0 and March C. Memory 4 fails in
+// two bits of one word, so it must take the spare row, and the spare row's
+// own cell in bit 6 of its column-1 word is stuck at 0. A CONFIG write of
+// UCODE[20], which the code does not reach, makes the slots of both memories
+// stale. REPAIR SOFT re-tests March C alone. Memory 15 passes in round 1, and
+// memory 4 fails on the spare row, takes the spare column and passes in round
+// 2. Both count as not run.
+task automatic test_retest_ucode_march();
+  word64_t     failing_command = 64'h1E00043C00000024;
+  word64_t     march_command = 64'h1800043C00000014;
+  int unsigned word4 = pack_addr(4, 0, 20, 2);
+  cmd_rec      analyze_cmd;
+  cmd_rec      soft_cmd;
+  repair_setup();
+
+  tb_note("retest_ucode_march: mem 15 stuck at 0 in bit 5 of 0x050, good spares");
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+  tb_note($sformatf("retest_ucode_march: mem 4 stuck at 0 in bits 3 and 9 of 0x%03h, spare row 0 in bit 6 of its column-1 word",
+                    word4));
+  inject(4, stuck_at(word4, 3, 1'b0));
+  inject(4, stuck_at(word4, 9, 1'b0));
+  inject(4, spare_row_stuck(0, 1, 6, 1'b0));
+
+  tb_note("retest_ucode_march: up(w1), up(r1) from entry 0 and March C fail on both memories");
+  load_ones_microcode();
+  failing_run(failing_command, run_mem(15, 3, 0, 'h1, 0, 9, 0));
+  failing_run(march_command, run_mem(15, 0, 0, 'h1, 0, 5));
+  failing_run(run_word(run_mem(4, 3, 0, 'h1, 0, 9, 0)), run_mem(4, 3, 0, 'h1, 0, 9, 0));
+  failing_run(run_word(run_mem(4, 0, 0, 'h1, 0, 5)), run_mem(4, 0, 0, 'h1, 0, 5));
+
+  tb_note("retest_ucode_march: CONFIG writes UCODE[20], outside the code");
+  command_expect(config_word(REG_UCODE_BASE + 12'(4 * 20), 32'h0002_0000));
+  expect_stale(15, 0, 1, "after the CONFIG");
+  expect_stale(4, 0, 1, "after the CONFIG");
+
+  tb_note("retest_ucode_march: ANALYZE of both groups, both with the lost flag");
+  take(analyze_word(8'h03), RC_OK, analyze_payload(14, 2), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h9, 9'h001, 1, "ANALYZE");
+  expect_verdict_record(analyze_cmd, 4, VD_REPAIRABLE, 0, 4'h9, 9'h001, 1, "ANALYZE");
+
+  tb_note("retest_ucode_march: REPAIR SOFT re-tests March C only, mem 4 in two rounds");
+  watch('{4, 15});
+  take(op_word(OP_REPAIR_SOFT), RC_NOT_TESTED, soft_payload(0, 0, 2), soft_cmd);
+  unwatch();
+  expect_soft_outcome(15, 0, 1, 1, "REPAIR SOFT");
+  expect_soft_outcome(4, 0, 1, 1, "REPAIR SOFT");
+  if (env.rep.soft_round != 2)
+    tb_error($sformatf("retest_ucode_march: the model ran %0d rounds, the scenario expects 2",
+                       env.rep.soft_round));
+  expect_verdict_record(soft_cmd, 15, VD_REPAIRABLE, 0, 4'h9, 9'h001, 1, "REPAIR SOFT");
+  expect_verdict_record(soft_cmd, 4, VD_REPAIRABLE, 0, 4'h9, 9'h001, 1, "REPAIR SOFT");
+  expect_jobs(15, 1, "REPAIR SOFT");
+  expect_jobs(4, 2, "REPAIR SOFT");
+  expect_first_write(15, 0, 0, '0, "March C re-test of mem 15");
+  expect_op_count(15, 0, 10 * mem_words(15), "March C re-test of mem 15");
+  expect_first_write(4, 0, 0, '0, "round 1 March C re-test of mem 4");
+  expect_op_count(4, 0, 10 * mem_words(4), "round 1 March C re-test of mem 4");
+  expect_first_write(4, 1, 0, '0, "round 2 March C re-test of mem 4");
+  expect_op_count(4, 1, 10 * mem_words(4), "round 2 March C re-test of mem 4");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  expect_port(4, 1, line_of(0, 20), 1, 6);
+  finish("retest_ucode_march");
+endtask
+
+// Writes that reach no slot of alg 3. Memory 13 fails March C and the 9N
+// March, and an APB write of the microcode follows, which leaves its 9N March
+// slot alone. Memory 15 then fails alg 3 from entry 0. An APB write of
+// UCODE[0] during a RUN is refused, a CONFIG of UCODE[0] queued behind a RUN
+// is removed by ABORT, and during INFIELD on group 0 a CONFIG of UCODE[0]
+// completes with BUSY and an APB write is refused. None of them writes, so
+// REPAIR SOFT re-tests every setting and repairs both memories, and an APB
+// write during its March C pass is refused too.
+task automatic test_retest_ucode_kept();
+  word64_t     failing_command = 64'h1E00043C00000024;
+  word64_t     ucode_config = config_word(REG_UCODE_BASE, 32'h0000_0002);
+  int unsigned word13 = pack_addr(13, 0, 7, 3);
+  run_args_t   passing = run_mem(8, 0, 0, 'h1);
+  cmd_rec      analyze_cmd;
+  cmd_rec      soft_cmd;
+  cmd_rec      run_cmd;
+  cmd_rec      config_cmd;
+  cmd_rec      abort_cmd;
+  bit          error;
+  repair_setup();
+
+  tb_note($sformatf("retest_ucode_kept: mem 13 stuck at 0 in bit 11 of 0x%03h, mem 15 in bit 5 of 0x050",
+                    word13));
+  inject(13, stuck_at(word13, 11, 1'b0));
+  inject(15, stuck_at(12'h050, 5, 1'b0));
+
+  tb_note("retest_ucode_kept: March C and the 9N March with pause 12 fail on mem 13");
+  failing_run(run_word(run_mem(13, 0, 0, 'h1, 0, 5)), run_mem(13, 0, 0, 'h1, 0, 5));
+  failing_run(run_word(run_mem(13, 1, 0, 'h1, 0, 12)), run_mem(13, 1, 0, 'h1, 0, 12));
+
+  tb_note("retest_ucode_kept: up(w1), up(r1) written, which leaves the 9N March slot of mem 13 alone");
+  load_ones_microcode();
+  expect_lost(13, 0, "after the write");
+  failing_run(failing_command, run_mem(15, 3, 0, 'h1, 0, 9, 0));
+
+  tb_note("retest_ucode_kept: an APB write of UCODE[0] during a RUN of mem 8 is refused");
+  env.issue_run(passing, run_cmd);
+  wait_busy(8);
+  env.apb.write(REG_UCODE_BASE, 32'h0000_0002, error);
+  if (!error) tb_error("retest_ucode_kept: APB write to UCODE during a RUN answered without pslverr");
+  env.drain(2_000_000, "RUN of mem 8");
+  env.check_results();
+  env.apb.expect_read(REG_UCODE_BASE, 32'h8000_0003);
+  expect_stale(15, 0, 0, "after the refused APB write");
+
+  tb_note("retest_ucode_kept: a CONFIG of UCODE[0] behind a RUN of mem 8, removed by ABORT");
+  env.issue_run(passing, run_cmd);
+  env.issue(ucode_config, config_cmd);
+  wait_busy(8);
+  env.issue(op_word(OP_ABORT), abort_cmd);
+  wait_all_idle(STOP_BOUND, "ABORT");
+  env.drain(40_000, "ABORT of the RUN and the CONFIG");
+  env.check_results();
+  if (config_cmd.completion_seen != completion(OP_CONFIG, RC_ABORTED))
+    tb_error($sformatf("retest_ucode_kept: the CONFIG completed as %s, the scenario expects ABORTED",
+                       rec_text(config_cmd.completion_seen)));
+  env.apb.expect_read(REG_UCODE_BASE, 32'h8000_0003);
+  expect_stale(15, 0, 0, "after the CONFIG removed by ABORT");
+
+  // The in-field model checks every word at the end of a window, so it takes
+  // the contents just before the mode and stops before the re-tests
+  tb_note("retest_ucode_kept: INFIELD on group 0, where a CONFIG of UCODE[0] is BUSY and an APB write refused");
+  infield_setup();
+  infield_start(8'h01, 64, 1000);
+  infield_wait_periods(2);
+  infield_expect(ucode_config, RC_BUSY, "CONFIG of UCODE[0]");
+  env.apb.write(REG_UCODE_BASE, 32'h0000_0002, error);
+  if (!error) tb_error("retest_ucode_kept: APB write to UCODE during INFIELD answered without pslverr");
+  env.apb.expect_read(REG_UCODE_BASE, 32'h8000_0003);
+  infield_stop("after ABORT");
+  env.infield.tracking = 0;
+  expect_stale(15, 0, 0, "after INFIELD");
+  expect_lost(13, 0, "after INFIELD");
+  expect_lost(15, 0, "after INFIELD");
+
+  tb_note("retest_ucode_kept: ANALYZE of group 1, no lost flag");
+  take(analyze_word(8'h02), RC_OK, analyze_payload(6, 2), analyze_cmd);
+  expect_verdict_record(analyze_cmd, 13, VD_REPAIRABLE, 0, 4'h3, 9'h001, 0, "ANALYZE");
+  expect_verdict_record(analyze_cmd, 15, VD_REPAIRABLE, 0, 4'h8, 9'h001, 0, "ANALYZE");
+
+  tb_note("retest_ucode_kept: REPAIR SOFT re-tests March C and the 9N March of mem 13 and alg 3 of mem 15");
+  watch('{13, 15});
+  env.issue(op_word(OP_REPAIR_SOFT), soft_cmd);
+
+  // Write UCODE[0] during the March C pass, ahead of the slot pass of mem 15
+  wait_busy(13);
+  env.apb.write(REG_UCODE_BASE, 32'h0000_0002, error);
+  if (!error) tb_error("retest_ucode_kept: APB write to UCODE during REPAIR SOFT answered without pslverr");
+  env.drain(2_000_000, "REPAIR SOFT");
+  unwatch();
+  if (!soft_cmd.completed) tb_error("retest_ucode_kept: REPAIR SOFT has no completion");
+  else if (soft_cmd.completion_seen != completion(OP_REPAIR_SOFT, RC_OK, soft_payload(2, 0, 0)))
+    tb_error($sformatf("retest_ucode_kept: REPAIR SOFT completed as %s, the scenario expects %s",
+                       rec_text(soft_cmd.completion_seen),
+                       rec_text(completion(OP_REPAIR_SOFT, RC_OK, soft_payload(2, 0, 0)))));
+  env.apb.expect_read(REG_UCODE_BASE, 32'h8000_0003);
+  expect_soft_outcome(13, 1, 0, 0, "REPAIR SOFT");
+  expect_soft_outcome(15, 1, 0, 0, "REPAIR SOFT");
+  expect_verdict_record(soft_cmd, 13, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_verdict_record(soft_cmd, 15, VD_CLEAN, 1, 4'h0, 9'h000, 0, "REPAIR SOFT");
+  expect_jobs(13, 2, "REPAIR SOFT");
+  expect_jobs(15, 1, "REPAIR SOFT");
+  expect_first_write(13, 0, 0, '0, "March C re-test of mem 13");
+  expect_gap(13, 1, 9 * mem_words(13), 13, "9N March re-test of mem 13, first pause");
+  expect_first_write(15, 0, 0, mem_mask(15), "alg 3 re-test of mem 15");
+  expect_reported_spares(analyze_cmd, 13, "after REPAIR SOFT");
+  expect_reported_spares(analyze_cmd, 15, "after REPAIR SOFT");
+  finish("retest_ucode_kept");
+endtask

@@ -568,6 +568,74 @@ task automatic test_sig_ucode_second_fail();
   finish("sig_ucode_second_fail");
 endtask
 
+// A microcode write holds back only the flags of alg 3, and only those that a
+// failing signature job set before it. Memory 3 fails a March C signature
+// RUN, the microcode is written, and a compare RUN of March C still clears the
+// flag. A signature RUN of alg 3 then fails and the microcode is written, so
+// the same RUN finds no key and leaves the flag, and a passing signature RUN
+// clears it. The same setting fails again with no write after it, so a
+// compare RUN of that setting clears the flag.
+task automatic test_sig_ucode_fresh();
+  int unsigned mem = 3;
+  setting_t    march = setting_of(0, 0, 'b1);
+  run_args_t   march_misr = run_mem(3, 0, 0, 'b1, 0, 0, 0, 1);
+  run_args_t   march_compare = run_mem(3, 0, 0, 'b1);
+  setting_t    user = setting_of(3, 8, 'b1);
+  run_args_t   user_misr = run_mem(3, 3, 0, 'b1, 0, 0, 8, 1);
+  run_args_t   user_compare = run_mem(3, 3, 0, 'b1, 0, 0, 8);
+  fault_t      stuck = stuck_at(pack_addr(mem, 1, 5, 2), 7, 1'b0);
+  program_t    prog;
+  repair_setup();
+  traffic(10);
+
+  tb_note("sig_ucode_fresh: up(w1), up(r1) at entry 8, March C signed for a good mem 3, then a cell stuck at 0");
+  prog.push_back(element(ORD_UP, '{W1}));
+  prog.push_back(element(ORD_UP, '{R1}));
+  env.load_program(8, prog);
+  env.write_signature(mem, march, env.predict_signature(mem, march, 1));
+  inject(mem, stuck);
+
+  tb_note("sig_ucode_fresh: a March C signature RUN fails, and a compare RUN of March C after a microcode write clears the flag");
+  signature_run(march_misr, RC_FAIL, "signature RUN of March C");
+  expect_signature_flag(mem, 1, "after the failing signature RUN of March C");
+  env.write_microcode(20, 18'(element(ORD_UP, '{R0}, 0, 0, PAT_SOLID, 1)));
+  signature_run(march_compare, RC_FAIL, "compare RUN of March C after a microcode write");
+  expect_signature_flag(mem, 0, "after the compare RUN of March C");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode_fresh: a signature RUN of alg 3 fails, and after a microcode write the same RUN has no key");
+  env.write_signature(mem, user, env.predict_signature(mem, user, 1));
+  signature_run(user_misr, RC_FAIL, "signature RUN of alg 3");
+  expect_signature_flag(mem, 1, "after the failing signature RUN of alg 3");
+  env.write_microcode(21, 18'(prog[0]));
+  signature_run(user_misr, RC_NOT_TESTED, "signature RUN of alg 3 after the write");
+  expect_signature_flag(mem, 1, "after the signature RUN with no key");
+  env.check_signature_registers();
+
+  tb_note("sig_ucode_fresh: without the fault, a signature RUN passes");
+  env.agents[mem].clear_faults();
+  env.forget_all();
+  env.write_signature(mem, user, env.predict_signature(mem, user, 1));
+  signature_run(user_misr, RC_OK, "signature RUN of alg 3 without the fault");
+  expect_signature_flag(mem, 0, "after the passing signature RUN");
+
+  tb_note("sig_ucode_fresh: the fault back, the setting fails with no write after it, and a compare RUN clears the flag");
+  inject(mem, stuck);
+  signature_run(user_misr, RC_FAIL, "signature RUN of alg 3 with no write after it");
+  expect_signature_flag(mem, 1, "after the last failing signature RUN");
+  signature_run(user_compare, RC_FAIL, "compare RUN of alg 3");
+  expect_signature_flag(mem, 0, "after the compare RUN of alg 3");
+  env.check_signature_registers();
+  analyze(8'h01);
+
+  tb_note("sig_ucode_fresh: without the fault, the compare RUN passes");
+  env.agents[mem].clear_faults();
+  env.forget_all();
+  signature_run(user_compare, RC_OK, "compare RUN of alg 3 without the fault");
+  traffic(0);
+  finish("sig_ucode_fresh");
+endtask
+
 // -----------------------------------------------------------------------------
 // ABORT in every stage of signature work
 // -----------------------------------------------------------------------------
