@@ -510,7 +510,9 @@ outside it.
        reach a slot's code would need each slot's ``start`` in flops or a walk
        of the image. The memory counts as not run, so no repair is called
        confirmed wrongly. Listed in Known issues.
-     - ``make test-top_retest_ucode``
+     - ``make test-top_retest_ucode``, ``make test-top_retest_ucode_slots``
+       (an entry written with the value it holds), ``make
+       test-top_retest_ucode_march`` (an entry outside the code, by CONFIG)
    * - RS-14
      - The same memory and code. RUN ``0x1E00043C00000024`` fails and fills
        slot 0. ``UCODE[0]`` = 0x00002 and ``UCODE[1]`` = 0x20000 set the lost

@@ -8,8 +8,8 @@ predicts every outcome from the interface specification. The hardest units
 also have testbenches of their own, and where a unit test is the better place
 for a check, the tables below name it.
 
-``make test`` runs 167 tests, 109 at the top level and 58 unit tests, on 253
-seeds in all, which gives 253 runs in the simulator and 240 in Verilator. Every
+``make test`` runs 171 tests, 113 at the top level and 58 unit tests, on 257
+seeds in all, which gives 257 runs in the simulator and 244 in Verilator. Every
 test runs in the simulator and in Verilator, except 13 top-level tests that
 run in the simulator alone because Verilator takes too long to compile their
 builds: ``top_keyon``, ``top_fuse_retire``, ``top_infield_large``,
@@ -546,6 +546,28 @@ The same failing RUN, then a write that drops the  top_retest_ucode_unterminated
 last flag of the code. REPAIR SOFT completes
 NOT_TESTED with no re-test job and the memory not
 run, and a RUN of the code is INVALID
+Memory 15 fails alg 3 from entry 0, and UCODE[0]   top_retest_ucode_slots
+is written with the value it holds. Memory 4 then
+fails the same setting and memory 15 the same code
+with pause 20, in slots that are not stale, and
+memory 15 fails its stale setting again with two
+backgrounds, which merge into the stale slot.
+REPAIR SOFT re-tests only slot 0 of memory 4 and
+slot 1 of memory 15, repairs memory 4 and counts
+memory 15 as not run
+Memories 15 and 4 fail alg 3 and March C, and a    top_retest_ucode_march
+CONFIG write of UCODE[20], outside the code, makes
+both slots stale. REPAIR SOFT re-tests March C
+alone. Memory 4, whose spare row has a bad cell,
+fails in round 1 and passes in round 2 with the
+spare column, and both memories count as not run
+Memory 13 holds only March C and a 9N March slot,  top_retest_ucode_kept
+so a microcode write sets no lost flag. APB writes
+refused during a RUN, during INFIELD and during
+REPAIR SOFT, a CONFIG removed by ABORT and a
+CONFIG that completes BUSY make no slot stale, so
+REPAIR SOFT re-tests every setting and repairs
+memories 13 and 15
 A wordline failing in every bit, the bit of a      top_repair_wordline
 loaded spare column included, takes the spare row
 and leaves the column (R2-3)
@@ -750,6 +772,12 @@ microcode is written and signed, and the same
 setting fails again on another cell. A compare RUN
 of that setting, which finds only that cell, keeps
 the flag
+A March C signature fail of memory 3 is cleared by top_sig_ucode_fresh
+a compare RUN after a microcode write. A flag of
+alg 3 stays through a signature RUN that finds no
+key after a write, a passing signature RUN clears
+it, and when a failing one sets it again, a
+compare RUN of its setting clears it
 ABORT while the signature folds, in each cycle     top_sig_abort
 from six operations before the end of a job to 30
 cycles after it, during SIGNATURE commands and

@@ -835,7 +835,14 @@ REPAIR SOFT. ``retest_slots`` fills both slots of two memories,
 ``retest_ucode`` writes the microcode between the failing RUN of alg 3 and
 REPAIR SOFT, and then runs the same input with no write.
 ``retest_ucode_unterminated`` drops the last flag of the failing code before
-REPAIR SOFT. After FUSE PROGRAM the
+REPAIR SOFT. ``retest_ucode_slots`` writes an entry with the value it holds,
+then fills slots after the write and merges a failing job into the stale
+slot. ``retest_ucode_march`` writes an entry outside the code by CONFIG while
+two memories also hold March C, one of them with a bad spare row, and
+``retest_ucode_kept`` makes writes that are refused (during a RUN, INFIELD
+and REPAIR SOFT), removed by ABORT or BUSY during INFIELD, and one while no
+slot of alg 3 is used. These tests also compare the model's stale and lost
+marks with the scenario. After FUSE PROGRAM the
 segment is compared word by word with the model, and the pulse list must show
 the header first with bit 15 after its count bits, the words in address order,
 only bits that are ones, and the commit bits last. After FUSE LOAD the payload
@@ -1090,7 +1097,10 @@ compare data in group RUNs, with alg 2 leaving the latter untested.
 build table, ``sig_check_stuck`` S-3 and ``sig_fail_repair`` S-4.
 ``sig_ucode`` writes the microcode between a failing signature RUN of alg 3
 and a compare RUN of its setting, and ``sig_ucode_second_fail`` fails the
-same setting again after the write.
+same setting again after the write. ``sig_ucode_fresh`` writes it between a
+failing signature RUN of March C and its compare RUN, runs a signature RUN of
+alg 3 whose key the write dropped, and sets a flag of alg 3 again after a
+write and a passing signature RUN.
 ``sig_abort``, ``sig_reset``, ``sig_unreachable`` and ``sig_infield`` cover
 the stops and resets, an unreachable group and INFIELD. ``sig_check_stuck``
 forces the group's signature compare by the hierarchical name in the define

@@ -251,7 +251,8 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
   Likewise a failing signature setting of alg 3 is never covered by a compare
   job after a microcode write, so only a passing signature job clears its
   flag (RS-15). No memory is called repaired wrongly in these cases
-  (`top_retest_ucode`, `top_sig_ucode`).
+  (`top_retest_ucode`, `top_retest_ucode_slots`, `top_retest_ucode_march`,
+  `top_sig_ucode`).
 - The review of version 1.2 also reported cases in rules that this version
   did not change, which are open and untested: `rst_n` in the middle of a
   fuse program pulse (RS-5), a compare job with a shorter pause clearing a
