@@ -260,8 +260,14 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
   flag (RS-15). No memory is called repaired wrongly in these cases
   (`top_retest_ucode`, `top_retest_ucode_slots`, `top_retest_ucode_march`,
   `top_sig_ucode`).
-- The review of version 1.2 also reported cases in rules that this version
-  did not change, which are open and untested: `rst_n` in the middle of a
+- The second half of `top_retest_ucode` repeats its input with no microcode
+  write and expects REPAIR SOFT to take two rounds, which holds only when the
+  analysis gives memory 15 its spare row before its spare column. The
+  specification leaves that choice free, so a design that takes the column
+  first would fail that half of the test without a fault. This is a limit of
+  the test.
+- The review of version 1.2 also reported cases in rules that neither it nor
+  version 1.3 changed, which are open and untested: `rst_n` in the middle of a
   fuse program pulse (RS-5), a compare job with a shorter pause clearing a
   retention signature's fail flag (RS-6), `por_n` pulsed with power held
   during an in-field window (RS-7), ABORT during a long re-test pass (RS-8),
