@@ -178,15 +178,11 @@ collar, engine, group, link, scheduler, group safety and signature units
 (`--changed-since`, see [dv/mutants/README.rst](dv/mutants/README.rst)). Rows
 67 to 81 were drawn in the same way over the lines that version 1.3 added or
 changed, three in each of the collar, the group's event store, the host, the
-link centre and the scheduler. In the `.ci/run` of version 1.2, 56 rows were
+link centre and the scheduler. In the `.ci/run` of version 1.3, 69 rows were
 killed by their catching test, rows 8 (return-bus merge node bound) and 16
 (link node fragment count) were proved equivalent on both builds, which waives
-them with the reason in the table, and rows 53 and 66 survive (see Known
-issues). On the tree of version 1.3, `make -j3 mutants MUTANT_JOBS=3` killed
-69 rows, proved rows 8 and 16 equivalent again and left rows 53, 66, 69 and 81
-(see Known issues). Row 72 (the event store's round robin searching from the
-lowest memory) survived `group_infield` until that test gained its check of
-the event order across memories.
+them with the reason in the table, and rows 53, 66, 69 and 81 survive (see
+Known issues).
 
 `make coverage` merges the coverage files of every Verilator run of
 `make test` and counts Verilator's line points (one per statement block) and
@@ -197,9 +193,9 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, in every unit | at least 90% | 97.2% in total, lowest host 91.2%, from all 234 Verilator runs | `make coverage` |
-| Branch coverage of the RTL, in every unit | at least 90% | 98.8% in total, lowest repair 97.3%, from all 234 Verilator runs | `make coverage` |
-| Cover properties of the checkers, among them a signature job's pass, fail and no expected signature | every one reached | 30 of 30, from all 234 Verilator runs | `make coverage` |
+| Line coverage of the RTL, in every unit | at least 90% | 97.2% in total, lowest host 91.5%, from all 244 Verilator runs | `make coverage` |
+| Branch coverage of the RTL, in every unit | at least 90% | 98.9% in total, lowest repair 97.3%, from all 244 Verilator runs | `make coverage` |
+| Cover properties of the checkers, among them a signature job's pass, fail and no expected signature | every one reached | 30 of 30, from all 244 Verilator runs | `make coverage` |
 | Host FIFO: order, no loss or repeat, exact level, depths 4 and 8 | proved | proved, unbounded | `make formal` |
 | JTAG push crossing: written words only, at most once, none written in reset or across a later `rst_n` | proved | proved, unbounded | `make formal` |
 | Link node: commands accepted exactly as the sequence rules state, from a free ring with any error the CRC finds, small build | proved | proved, unbounded | `make formal` |
@@ -214,27 +210,27 @@ branch points (one per arm of an `if`) in `rtl/`, with the exclusions of
 | In-field window within its bound, small build, 64-word memories, window 9 (bound 105 cycles), algorithm 2 and a user algorithm of one read a word | proved | bounded, no failure in 120 cycles, which covers every window starting in the first 13 cycles | `make formal` |
 | Signature unit: the signature equals a reference fold of the job's read answers, each folded exactly once and in order, the compare answers pass exactly when key and every chunk match, the forced check's difference all ones, no write of the compared memory during the compare, no store after an abort, fetch answers from the reference, at 4 bits and in both builds (72 and 144 bits) | proved | proved, unbounded (induction, depth 3) | `make formal` |
 
-Coverage per unit (`make coverage`), from all 234 Verilator runs of
-`make test` on the final tree of version 1.2. A unit is named by the second
+Coverage per unit (`make coverage`), from all 244 Verilator runs of
+`make test` in the `.ci/run` of version 1.3. A unit is named by the second
 word of its file names (`nmb_host_fifo.sv` belongs to host):
 
 | Unit | Line points reached | Branch points reached |
 |---|---|---|
 | bira | 184 of 188 (97.9%) | 188 of 188 (100.0%) |
-| collar | 58 of 63 (92.1%) | 50 of 50 (100.0%) |
+| collar | 66 of 71 (93.0%) | 52 of 52 (100.0%) |
 | diag | 48 of 48 (100.0%) | 74 of 74 (100.0%) |
-| event | 16 of 16 (100.0%) | 12 of 12 (100.0%) |
+| event | 17 of 17 (100.0%) | 38 of 38 (100.0%) |
 | group | 14 of 14 (100.0%) | 10 of 10 (100.0%) |
-| host | 103 of 113 (91.2%) | 141 of 142 (99.3%) |
+| host | 108 of 118 (91.5%) | 159 of 160 (99.4%) |
 | lib | 10 of 10 (100.0%) | 14 of 14 (100.0%) |
-| link | 75 of 75 (100.0%) | 141 of 142 (99.3%) |
-| march | 185 of 191 (96.9%) | 200 of 202 (99.0%) |
+| link | 78 of 78 (100.0%) | 141 of 142 (99.3%) |
+| march | 184 of 191 (96.3%) | 200 of 202 (99.0%) |
 | misr | 40 of 40 (100.0%) | 66 of 66 (100.0%) |
 | repair | 179 of 187 (95.7%) | 251 of 258 (97.3%) |
 | reset | 1 of 1 (100.0%) | 0 of 0 |
 | safe | 37 of 37 (100.0%) | 30 of 30 (100.0%) |
-| sched | 402 of 408 (98.5%) | 517 of 526 (98.3%) |
-| **total** | 1352 of 1391 (97.2%) | 1694 of 1714 (98.8%) |
+| sched | 422 of 428 (98.6%) | 535 of 544 (98.3%) |
+| **total** | 1388 of 1428 (97.2%) | 1758 of 1778 (98.9%) |
 
 ## Known issues
 
@@ -292,6 +288,15 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
   when a group holds a job result and a signature answer at once, which the
   centre never allows and reports as a link protocol error.
 
+- The `.ci/run` of version 1.3 took 3,700 s of wall time, past the half hour
+  that CI aims at, on a machine that ran other simulations beside it for part
+  of that time. The key-on run alone, by the simulator command of `make
+  sim-top_keyon/1` on one thread, took 1,220 s of wall time and 1,486 s of CPU
+  time on that machine with the RTL of version 1.3, and 1,385 s and 1,677 s
+  with the RTL of version 1.2, so it sets the length of the run with either
+  version. The Verilator build of the small build's top-level testbench took
+  about 1,180 s of CPU time (about 990 s on version 1.2), and in the `.ci/run`
+  it waited for job slots behind the long simulator runs that start first.
 - Every top-level test on the large build and the eight campaign parts (fault
   location and signature detection) run in the simulator alone, so their runs add nothing to the coverage figures. The
   reason is Verilator's compile time, over 20 minutes for the large build and
@@ -406,15 +411,15 @@ The checks that CI runs on every change:
 
     make -k -j$(nproc) formal test coverage mutants lint elab
 
-A full `.ci/run` of version 1.2 on a clean clone with an empty HOME took
-1,700 s of wall time (10,886 s user and 370 s system CPU time on 8 cores), on
-a machine that ran other simulations beside it. The longest chain is the
-key-on run in the simulator (432 s). In that run every proof, mutant row,
-lint and elaboration step passed, and one Verilator run of
-`top_reset_traffic` failed on a fault of the top-level model, so `make
-coverage` was not reached. The model was mended, and `make -k -j8 test
-coverage` then ran again on the final tree in 1,449 s of wall time: all 481
-runs passed and coverage passed (figures above).
+A full `.ci/run` of version 1.3 on a clean clone with an empty HOME passed
+in 3,700 s of wall time (24,752 s user and 510 s system CPU time on 8 cores),
+on a machine that ran two other simulation jobs beside it for part of that
+time. Every proof, lint and elaboration step passed, all 501 runs of the 171
+tests passed, coverage passed (figures above) and the mutant step ended as
+described above. The longest chains were the key-on run in the simulator
+(1,812 s) and the Verilator build of the small build's top-level testbench
+(1,836 s of wall time, 1,507 s of CPU time), which every Verilator run of a
+top-level test waits for (see Known issues).
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
