@@ -291,12 +291,13 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
 - The `.ci/run` of version 1.3 took 3,700 s of wall time, past the half hour
   that CI aims at, on a machine that ran other simulations beside it for part
   of that time. The key-on run alone, by the simulator command of `make
-  sim-top_keyon/1` on one thread, took 1,220 s of wall time and 1,486 s of CPU
-  time on that machine with the RTL of version 1.3, and 1,385 s and 1,677 s
-  with the RTL of version 1.2, so it sets the length of the run with either
-  version. The Verilator build of the small build's top-level testbench took
-  about 1,180 s of CPU time (about 990 s on version 1.2), and in the `.ci/run`
-  it waited for job slots behind the long simulator runs that start first.
+  sim-top_keyon/1` on one thread and under varying load on that machine, took
+  1,220 s of wall time (1,486 s of CPU time) with the RTL of version 1.3, and
+  888 s and 1,385 s (1,243 s and 1,677 s of CPU time) in two runs with the RTL
+  of version 1.2, so it sets the length of the run with either version. The
+  Verilator build of the small build's top-level testbench took about 1,180 s
+  of CPU time (about 990 s on version 1.2), and in the `.ci/run` it waited for
+  job slots behind the long simulator runs that start first.
 - Every top-level test on the large build and the eight campaign parts (fault
   location and signature detection) run in the simulator alone, so their runs add nothing to the coverage figures. The
   reason is Verilator's compile time, over 20 minutes for the large build and
