@@ -165,6 +165,9 @@ VL_CFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
 VL_CCACHE := $(if $(shell command -v ccache 2>/dev/null),yes)
 VL_CCACHE_DIR := $(abspath $(BUILD_DIR))/vl/ccache
 
+# Remove the precompiled headers once the binary links. They take about 90 MB
+# a binary and only its compile reads them, and a later build makes them again.
+
 define VL_RULE
 $(call VL_BIN,$(1)): $(SOURCES)
 	@mkdir -p $$(dir $$@)
@@ -183,6 +186,7 @@ $(call VL_BIN,$(1)): $(SOURCES)
 	  echo "verilator: build of $(call VL_KEY,$(1)) FAILED"; rm -f $$@; }
 	@[ ! -e $$@ ] || echo "verilator: built $(call VL_KEY,$(1)) in $$$$(( $$$$(date +%s) - $$$$(cat $$(dir $$@)build.start) )) s," \
 	  "CPU $$(call CPU_SUM,$$(dir $$@)build.cpu) s"
+	@rm -f $$(dir $$@)*.gch
 endef
 
 VL_KEYS :=
