@@ -288,9 +288,9 @@ word of its file names (`nmb_host_fifo.sv` belongs to host):
   when a group holds a job result and a signature answer at once, which the
   centre never allows and reports as a link protocol error.
 
-- The `.ci/run` of version 1.3 took 3,700 s of wall time, past the half hour
-  that CI aims at, on a machine that ran other simulations beside it for part
-  of that time. The key-on run alone, by the simulator command of `make
+- The `.ci/run` of version 1.3 took 2,856 s of wall time, past the half hour
+  that CI aims at, on an 8-core machine that ran nothing else. Its key-on run
+  took 1,562 s of that. The key-on run alone, by the simulator command of `make
   sim-top_keyon/1` on one thread and under varying load on that machine, took
   1,220 s of wall time (1,486 s of CPU time) with the RTL of version 1.3, and
   888 s and 1,385 s (1,243 s and 1,677 s of CPU time) in two runs with the RTL
@@ -413,14 +413,15 @@ The checks that CI runs on every change:
     make -k -j$(nproc) formal test coverage mutants lint elab
 
 A full `.ci/run` of version 1.3 on a clean clone with an empty HOME passed
-in 3,700 s of wall time (24,752 s user and 510 s system CPU time on 8 cores),
-on a machine that ran two other simulation jobs beside it for part of that
-time. Every proof, lint and elaboration step passed, all 501 runs of the 171
+in 2,856 s of wall time (21,861 s user and 455 s system CPU time on 8 cores),
+on a machine that ran nothing else. Sampled every minute, the clone never
+took more than 4.3 GB of disk. Every proof, lint and elaboration step passed, all 501 runs of the 171
 tests passed, coverage passed (figures above) and the mutant step ended as
 described above. The longest chains were the key-on run in the simulator
-(1,812 s) and the Verilator build of the small build's top-level testbench
-(1,836 s of wall time, 1,507 s of CPU time), which every Verilator run of a
-top-level test waits for (see Known issues).
+(1,562 s of wall time, 2,176 s of CPU time) and the Verilator build of the
+small build's top-level testbench (1,468 s of wall time, 1,290 s of CPU
+time), which every Verilator run of a top-level test waits for (see Known
+issues).
 
 `make test` runs every unit and top-level test in the simulator and in
 Verilator, except the tests marked for one simulator in
